@@ -1,0 +1,227 @@
+`ifndef GCR_DEFS_VH
+`define GCR_DEFS_VH
+
+// widths
+`define GCR_VA_W        64
+`define GCR_PA_W        56
+`define GCR_PPN_W       44
+`define GCR_GPA_W       50
+`define GCR_VPN_W       38
+`define GCR_ASID_W      16
+`define GCR_VMID_W      14
+`define GCR_DOM_W       4
+`define GCR_TAG_W       8
+`define GCR_CAUSE_W     5
+`define GCR_MODE_W      4
+`define GCR_KIND_W      2
+`define GCR_SIZE_W      2
+`define GCR_ACC_W       2
+`define GCR_PRIV_W      2
+`define GCR_STATUS_W    2
+`define GCR_S1PERM_W    7
+`define GCR_GPERM_W     6
+`define GCR_SET_W_MAX   9
+`define GCR_BANK_W      2
+`define GCR_NBANKS      4
+`define GCR_KEYGEN_W    2
+`define GCR_KEY_W       192
+`define GCR_FOLD_W      11
+`define GCR_SRC_W       6
+`define GCR_MENTRY_W    3
+`define GCR_MISS_ENTRIES 8
+`define GCR_MSHRS       2
+`define GCR_QUOTA_W     7
+`define GCR_AXI_ID_W    3
+`define GCR_AXI_DATA_W  64
+`define GCR_CT_DL_W     16
+`define GCR_PTE_WIDTH   64
+
+// access type
+`define GCR_ACC_FETCH   2'd0
+`define GCR_ACC_LOAD    2'd1
+`define GCR_ACC_STORE   2'd2
+`define GCR_ACC_HLVX    2'd3
+
+// privilege
+`define GCR_PRIV_U      2'd0
+`define GCR_PRIV_S      2'd1
+`define GCR_PRIV_M      2'd3
+
+// satp, vsatp and hgatp modes (hgatp uses the same codes for Sv39x4 and Sv48x4)
+`define GCR_MODE_BARE   4'd0
+`define GCR_MODE_SV39   4'd8
+`define GCR_MODE_SV48   4'd9
+
+// entry kind
+`define GCR_KIND_S      2'd0
+`define GCR_KIND_VS     2'd1
+`define GCR_KIND_G      2'd2
+
+// page size
+`define GCR_SIZE_4K     2'd0
+`define GCR_SIZE_2M     2'd1
+`define GCR_SIZE_1G     2'd2
+`define GCR_SIZE_512G   2'd3
+
+// translation status
+`define GCR_ST_OK       2'd0
+`define GCR_ST_PF       2'd1
+`define GCR_ST_GPF      2'd2
+`define GCR_ST_AF       2'd3
+
+// fence type
+`define GCR_FENCE_SFENCE 2'd0
+`define GCR_FENCE_VVMA   2'd1
+`define GCR_FENCE_GVMA   2'd2
+
+// exception codes
+`define GCR_CAUSE_FETCH_AF  5'd1
+`define GCR_CAUSE_LOAD_AF   5'd5
+`define GCR_CAUSE_STORE_AF  5'd7
+`define GCR_CAUSE_FETCH_PF  5'd12
+`define GCR_CAUSE_LOAD_PF   5'd13
+`define GCR_CAUSE_STORE_PF  5'd15
+`define GCR_CAUSE_FETCH_GPF 5'd20
+`define GCR_CAUSE_LOAD_GPF  5'd21
+`define GCR_CAUSE_STORE_GPF 5'd23
+
+// pte bits
+`define GCR_PTE_V       0
+`define GCR_PTE_R       1
+`define GCR_PTE_W       2
+`define GCR_PTE_X       3
+`define GCR_PTE_U       4
+`define GCR_PTE_G       5
+`define GCR_PTE_A       6
+`define GCR_PTE_D       7
+`define GCR_PTE_PPN     53:10
+`define GCR_PTE_RSVD    60:54
+`define GCR_PTE_PBMT    62:61
+`define GCR_PTE_N       63
+
+// first-stage leaf bits
+`define GCR_S1_R        0
+`define GCR_S1_W        1
+`define GCR_S1_X        2
+`define GCR_S1_U        3
+`define GCR_S1_G        4
+`define GCR_S1_A        5
+`define GCR_S1_D        6
+
+// g-stage leaf bits
+`define GCR_GS_R        0
+`define GCR_GS_W        1
+`define GCR_GS_X        2
+`define GCR_GS_U        3
+`define GCR_GS_A        4
+`define GCR_GS_D        5
+
+// core translate request
+`define GCR_XREQ_TAG     7:0
+`define GCR_XREQ_VA      71:8
+`define GCR_XREQ_ACC     73:72
+`define GCR_XREQ_PRIV    75:74
+`define GCR_XREQ_VIRT    76
+`define GCR_XREQ_SUM     77
+`define GCR_XREQ_MXR     78
+`define GCR_XREQ_GMXR    79
+`define GCR_XREQ_ASID    95:80
+`define GCR_XREQ_VMID    109:96
+`define GCR_XREQ_DOM     113:110
+`define GCR_XREQ_S1MODE  117:114
+`define GCR_XREQ_S1PPN   161:118
+`define GCR_XREQ_GMODE   165:162
+`define GCR_XREQ_GPPN    209:166
+`define GCR_XREQ_W       210
+
+// core translate response
+`define GCR_XRSP_TAG     7:0
+`define GCR_XRSP_PA      63:8
+`define GCR_XRSP_FAULT   64
+`define GCR_XRSP_CAUSE   69:65
+`define GCR_XRSP_GPA     119:70
+`define GCR_XRSP_IMPL    120
+`define GCR_XRSP_W       121
+
+// walk context, the low bits of an l2 request and of a walk request
+`define GCR_CTX_VPN      37:0
+`define GCR_CTX_KIND     39:38
+`define GCR_CTX_ASID     55:40
+`define GCR_CTX_VMID     69:56
+`define GCR_CTX_DOM      73:70
+`define GCR_CTX_GMXR     74
+`define GCR_CTX_S1MODE   78:75
+`define GCR_CTX_S1PPN    122:79
+`define GCR_CTX_GMODE    126:123
+`define GCR_CTX_GPPN     170:127
+`define GCR_CTX_W        171
+
+// l2 request, mshr to bank
+`define GCR_L2REQ_CTX    170:0
+`define GCR_L2REQ_SET    179:171
+`define GCR_L2REQ_BANK   181:180
+`define GCR_L2REQ_KEYGEN 183:182
+`define GCR_L2REQ_FORCED 184
+`define GCR_L2REQ_CT     185
+`define GCR_L2REQ_SRC    191:186
+`define GCR_L2REQ_W      192
+
+// source id inside GCR_L2REQ_SRC: {core, tlb, mshr}
+`define GCR_SRC_MSHR     0
+`define GCR_SRC_TLB      1
+`define GCR_SRC_CORE     5:2
+
+// translation result, shared by walk results and l2 responses
+`define GCR_XRES_STATUS  1:0
+`define GCR_XRES_PPN     45:2
+`define GCR_XRES_SIZE    47:46
+`define GCR_XRES_S1SIZE  49:48
+`define GCR_XRES_S1PERM  56:50
+`define GCR_XRES_GPERM   62:57
+`define GCR_XRES_GPAGE   100:63
+`define GCR_XRES_IMPL    101
+`define GCR_XRES_S1VALID 102
+`define GCR_XRES_W       103
+
+// l2 response, bank to l1
+`define GCR_L2RSP_XRES   102:0
+`define GCR_L2RSP_RETRY  103
+`define GCR_L2RSP_WALK   104
+`define GCR_L2RSP_W      105
+
+// walk request, allocator to walker
+`define GCR_WREQ_CTX     170:0
+`define GCR_WREQ_CT      171
+`define GCR_WREQ_BANK    173:172
+`define GCR_WREQ_ENTRY   176:174
+`define GCR_WREQ_W       177
+
+// walk result, walker to bank
+`define GCR_WRES_XRES    102:0
+`define GCR_WRES_BANK    104:103
+`define GCR_WRES_ENTRY   107:105
+`define GCR_WRES_W       108
+
+// fence and flush filter
+`define GCR_FENCE_TYPE   1:0
+`define GCR_FENCE_AV     2
+`define GCR_FENCE_VPN    40:3
+`define GCR_FENCE_ASV    41
+`define GCR_FENCE_ASID   57:42
+`define GCR_FENCE_VMV    58
+`define GCR_FENCE_VMID   72:59
+`define GCR_FENCE_DOM    76:73
+`define GCR_FENCE_DONLY  77
+`define GCR_FENCE_W      78
+
+// l2 set array entry, one way of a set word
+`define GCR_L2E_VPN      37:0
+`define GCR_L2E_ASID     53:38
+`define GCR_L2E_VMID     67:54
+`define GCR_L2E_PPN      111:68
+`define GCR_L2E_S1SIZE   113:112
+`define GCR_L2E_S1PERM   120:114
+`define GCR_L2E_GPERM    126:121
+`define GCR_L2E_W        127
+
+`endif
