@@ -1,0 +1,6 @@
++incdir+../../../rtl/include
+../../../rtl/gcr_l1perm.v
+../../../rtl/gcr_l1cam.v
+../../../rtl/gcr_l1tlb.v
+../../checkers/gcr_l1tlb_chk.sv
+tb_l1tlb.sv

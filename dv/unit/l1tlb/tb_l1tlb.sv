@@ -1,0 +1,2410 @@
+`include "gcr_defs.vh"
+
+module tb_l1tlb #(
+  parameter int L1_ENTRIES = 32,
+  parameter int NDOMAINS   = 16
+);
+
+  localparam int CORE = 5;
+  localparam int TLB = 1;
+  localparam int XRSP_W = `GCR_XRSP_W;
+  localparam int XRES_W = `GCR_XRES_W;
+  localparam int L2REQ_W = `GCR_L2REQ_W;
+  localparam int L2RSP_W = `GCR_L2RSP_W;
+  localparam int TAG_AGE_LIMIT = 4000;
+  localparam int CYCLE_LIMIT = 3000000;
+
+  localparam int ST_IDLE = 0;
+  localparam int ST_SEND = 1;
+  localparam int ST_FLIGHT = 2;
+  localparam int ST_WAIT = 3;
+
+  localparam int CL_ERROR = 0;
+  localparam int CL_BARE = 1;
+  localparam int CL_ADDRESS = 2;
+  localparam int CL_LOOKUP = 3;
+
+  localparam int OUT_NONE = 0;
+  localparam int OUT_IMMEDIATE = 1;
+  localparam int OUT_HIT = 2;
+  localparam int OUT_MISS = 3;
+  localparam int OUT_FORCED = 4;
+
+  // clock, reset and dut
+  logic clk = 1'b0;
+  logic rst;
+
+  always #5 clk = ~clk;
+
+  logic                               s_req_valid;
+  logic                               s_req_ready;
+  logic [`GCR_XREQ_W-1:0]             s_req;
+  logic [`GCR_BANK_W-1:0]             s_req_bank;
+  logic [`GCR_SET_W_MAX-1:0]          s_req_set;
+  logic [`GCR_KEYGEN_W-1:0]           s_req_keygen;
+  logic                               m_rsp_valid;
+  logic                               m_rsp_ready;
+  logic [XRSP_W-1:0]                  m_rsp;
+  logic [`GCR_MSHRS-1:0]              m_l2req_valid;
+  logic [`GCR_MSHRS-1:0]              m_l2req_ready;
+  logic [`GCR_MSHRS*L2REQ_W-1:0]      m_l2req;
+  logic                               s_l2rsp_valid;
+  logic                               s_l2rsp_mshr;
+  logic [L2RSP_W-1:0]                 s_l2rsp;
+  logic [`GCR_NBANKS-1:0]             s_wake_valid;
+  logic [`GCR_NBANKS*`GCR_DOM_W-1:0]  s_wake_domain;
+  logic                               flush_fence_valid;
+  logic [`GCR_FENCE_W-1:0]            flush_fence;
+  logic                               flush_domain_valid;
+  logic [NDOMAINS-1:0]                flush_domains;
+  logic [NDOMAINS*`GCR_QUOTA_W-1:0]   quota;
+
+  gcr_l1tlb #(
+    .CORE      (CORE),
+    .TLB       (TLB),
+    .L1_ENTRIES(L1_ENTRIES),
+    .NDOMAINS  (NDOMAINS)
+  ) dut (
+    .clk               (clk),
+    .rst               (rst),
+    .s_req_valid       (s_req_valid),
+    .s_req_ready       (s_req_ready),
+    .s_req             (s_req),
+    .s_req_bank        (s_req_bank),
+    .s_req_set         (s_req_set),
+    .s_req_keygen      (s_req_keygen),
+    .m_rsp_valid       (m_rsp_valid),
+    .m_rsp_ready       (m_rsp_ready),
+    .m_rsp             (m_rsp),
+    .m_l2req_valid     (m_l2req_valid),
+    .m_l2req_ready     (m_l2req_ready),
+    .m_l2req           (m_l2req),
+    .s_l2rsp_valid     (s_l2rsp_valid),
+    .s_l2rsp_mshr      (s_l2rsp_mshr),
+    .s_l2rsp           (s_l2rsp),
+    .s_wake_valid      (s_wake_valid),
+    .s_wake_domain     (s_wake_domain),
+    .flush_fence_valid (flush_fence_valid),
+    .flush_fence       (flush_fence),
+    .flush_domain_valid(flush_domain_valid),
+    .flush_domains     (flush_domains),
+    .quota             (quota)
+  );
+
+  // random numbers, own generator so every simulator draws the same stream
+  longint unsigned rng_state;
+
+  function automatic longint unsigned rnd64();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic int rnd(int n);
+    if (n <= 1) return 0;
+    return int'(rnd64() % longint'(n));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic longint unsigned mix(longint unsigned x);
+    x = x + 64'h9e3779b97f4a7c15;
+    x = (x ^ (x >> 30)) * 64'hbf58476d1ce4e5b9;
+    x = (x ^ (x >> 27)) * 64'h94d049bb133111eb;
+    return x ^ (x >> 31);
+  endfunction
+
+  // error reporting
+  int errors = 0;
+  int cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // request record
+  typedef struct packed {
+    logic [31:0] id;
+    logic [7:0]  tag;
+    logic [63:0] va;
+    logic [1:0]  acc;
+    logic [1:0]  priv;
+    logic        virt;
+    logic        sum;
+    logic        mxr;
+    logic        gmxr;
+    logic [15:0] asid;
+    logic [13:0] vmid;
+    logic [3:0]  dom;
+    logic [3:0]  s1mode;
+    logic [43:0] s1ppn;
+    logic [3:0]  gmode;
+    logic [43:0] gppn;
+    logic [1:0]  bank;
+    logic [8:0]  set;
+    logic [1:0]  keygen;
+  } req_t;
+
+  // translation result fields
+  typedef struct packed {
+    logic        s1valid;
+    logic        impl;
+    logic [37:0] gpage;
+    logic [5:0]  gperm;
+    logic [6:0]  s1perm;
+    logic [1:0]  s1size;
+    logic [1:0]  size;
+    logic [43:0] ppn;
+    logic [1:0]  status;
+  } xres_t;
+
+  // reference cache entry
+  typedef struct {
+    int          uid;
+    logic [1:0]  kind;
+    logic [3:0]  dom;
+    logic [13:0] vmid;
+    logic [15:0] asid;
+    logic        g;
+    logic [37:0] vpn;
+    logic [1:0]  size;
+    logic [1:0]  s1size;
+    xres_t       xres;
+    bit          maybe;
+    int          maybe_cycle;
+  } entry_t;
+
+  function automatic logic [`GCR_XREQ_W-1:0] pack_req(req_t r);
+    logic [`GCR_XREQ_W-1:0] v;
+    v = '0;
+    v[`GCR_XREQ_TAG] = r.tag;
+    v[`GCR_XREQ_VA] = r.va;
+    v[`GCR_XREQ_ACC] = r.acc;
+    v[`GCR_XREQ_PRIV] = r.priv;
+    v[`GCR_XREQ_VIRT] = r.virt;
+    v[`GCR_XREQ_SUM] = r.sum;
+    v[`GCR_XREQ_MXR] = r.mxr;
+    v[`GCR_XREQ_GMXR] = r.gmxr;
+    v[`GCR_XREQ_ASID] = r.asid;
+    v[`GCR_XREQ_VMID] = r.vmid;
+    v[`GCR_XREQ_DOM] = r.dom;
+    v[`GCR_XREQ_S1MODE] = r.s1mode;
+    v[`GCR_XREQ_S1PPN] = r.s1ppn;
+    v[`GCR_XREQ_GMODE] = r.gmode;
+    v[`GCR_XREQ_GPPN] = r.gppn;
+    return v;
+  endfunction
+
+  function automatic logic [XRES_W-1:0] pack_xres(xres_t x);
+    logic [XRES_W-1:0] v;
+    v = '0;
+    v[`GCR_XRES_STATUS] = x.status;
+    v[`GCR_XRES_PPN] = x.ppn;
+    v[`GCR_XRES_SIZE] = x.size;
+    v[`GCR_XRES_S1SIZE] = x.s1size;
+    v[`GCR_XRES_S1PERM] = x.s1perm;
+    v[`GCR_XRES_GPERM] = x.gperm;
+    v[`GCR_XRES_GPAGE] = x.gpage;
+    v[`GCR_XRES_IMPL] = x.impl;
+    v[`GCR_XRES_S1VALID] = x.s1valid;
+    return v;
+  endfunction
+
+  function automatic logic [XRSP_W-1:0] make_rsp(logic [7:0] tag, logic [55:0] pa, bit fault,
+                                                 logic [4:0] cause, logic [49:0] gpa, bit impl);
+    logic [XRSP_W-1:0] v;
+    v = '0;
+    v[`GCR_XRSP_TAG] = tag;
+    v[`GCR_XRSP_PA] = pa;
+    v[`GCR_XRSP_FAULT] = fault;
+    v[`GCR_XRSP_CAUSE] = cause;
+    v[`GCR_XRSP_GPA] = gpa;
+    v[`GCR_XRSP_IMPL] = impl;
+    return v;
+  endfunction
+
+  // reference: request classification
+  function automatic logic [1:0] kind_of(req_t r);
+    if (!r.virt) return `GCR_KIND_S;
+    if (r.s1mode != `GCR_MODE_BARE) return `GCR_KIND_VS;
+    return `GCR_KIND_G;
+  endfunction
+
+  function automatic bit mode_defined(logic [3:0] mode);
+    return mode == 4'd0 || mode == 4'd8 || mode == 4'd9;
+  endfunction
+
+  function automatic bit sign_extended(logic [63:0] va, int top);
+    logic [63:0] high;
+    high = va >> top;
+    return high == '0 || high == ({64{1'b1}} >> top);
+  endfunction
+
+  function automatic int class_of(req_t r);
+    bit machine;
+    machine = r.priv == `GCR_PRIV_M;
+    if (int'(r.dom) >= NDOMAINS) return CL_ERROR;
+    if (r.priv == 2'd2) return CL_ERROR;
+    if (!machine && !mode_defined(r.s1mode)) return CL_ERROR;
+    if (!machine && r.virt && !mode_defined(r.gmode)) return CL_ERROR;
+    if (machine) return CL_BARE;
+    if (r.s1mode == 0 && (!r.virt || r.gmode == 0)) return CL_BARE;
+    if (kind_of(r) == `GCR_KIND_G) begin
+      if (r.gmode == `GCR_MODE_SV39 && (r.va >> 41) != 0) return CL_ADDRESS;
+      if (r.gmode == `GCR_MODE_SV48 && (r.va >> 50) != 0) return CL_ADDRESS;
+    end else begin
+      if (r.s1mode == `GCR_MODE_SV39 && !sign_extended(r.va, 38)) return CL_ADDRESS;
+      if (r.s1mode == `GCR_MODE_SV48 && !sign_extended(r.va, 47)) return CL_ADDRESS;
+    end
+    return CL_LOOKUP;
+  endfunction
+
+  // exception code: 0 access fault, 1 page fault, 2 guest-page fault
+  function automatic logic [4:0] cause_of(logic [1:0] acc, int fault_kind);
+    logic [4:0] fetch_codes[3];
+    logic [4:0] load_codes[3];
+    logic [4:0] store_codes[3];
+    fetch_codes = '{5'd1, 5'd12, 5'd20};
+    load_codes = '{5'd5, 5'd13, 5'd21};
+    store_codes = '{5'd7, 5'd15, 5'd23};
+    if (acc == `GCR_ACC_FETCH) return fetch_codes[fault_kind];
+    if (acc == `GCR_ACC_STORE) return store_codes[fault_kind];
+    return load_codes[fault_kind];
+  endfunction
+
+  // reference: privileged-spec permission rules
+  function automatic bit first_stage_allows(req_t r, logic [6:0] p);
+    bit readable;
+    if (!p[`GCR_S1_A]) return 0;
+    if (r.priv == `GCR_PRIV_U) begin
+      if (!p[`GCR_S1_U]) return 0;
+    end else if (p[`GCR_S1_U]) begin
+      if (r.acc == `GCR_ACC_FETCH) return 0;
+      if (!r.sum) return 0;
+    end
+    readable = p[`GCR_S1_R] || (r.mxr && p[`GCR_S1_X]);
+    case (r.acc)
+      `GCR_ACC_FETCH: return p[`GCR_S1_X];
+      `GCR_ACC_LOAD: return readable;
+      `GCR_ACC_HLVX: return p[`GCR_S1_X];
+      default: return p[`GCR_S1_W] && p[`GCR_S1_D];
+    endcase
+  endfunction
+
+  function automatic bit gstage_allows(req_t r, logic [5:0] p);
+    if (!p[`GCR_GS_U] || !p[`GCR_GS_A]) return 0;
+    case (r.acc)
+      `GCR_ACC_FETCH: return p[`GCR_GS_X];
+      `GCR_ACC_LOAD: return p[`GCR_GS_R] || (r.gmxr && p[`GCR_GS_X]);
+      `GCR_ACC_HLVX: return p[`GCR_GS_X];
+      default: return p[`GCR_GS_W] && p[`GCR_GS_D];
+    endcase
+  endfunction
+
+  function automatic bit first_checked(req_t r);
+    return kind_of(r) != `GCR_KIND_G;
+  endfunction
+
+  function automatic bit gstage_checked(req_t r);
+    return kind_of(r) != `GCR_KIND_S && r.gmode != `GCR_MODE_BARE;
+  endfunction
+
+  function automatic logic [55:0] translate_pa(logic [43:0] ppn, logic [1:0] size, logic [63:0] va);
+    logic [67:0] base;
+    logic [67:0] keep;
+    base = {12'b0, ppn, 12'b0};
+    keep = (68'd1 << (12 + 9 * int'(size))) - 68'd1;
+    return 56'((base & ~keep) | ({4'b0, va} & keep));
+  endfunction
+
+  // expected response for an immediate class
+  function automatic logic [XRSP_W-1:0] immediate_result(req_t r, int klass);
+    case (klass)
+      CL_ERROR: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 0), '0, 0);
+      CL_BARE: return make_rsp(r.tag, r.va[55:0], 0, '0, '0, 0);
+      default: begin
+        if (kind_of(r) == `GCR_KIND_G) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), r.va[49:0], 0);
+        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
+      end
+    endcase
+  endfunction
+
+  // expected response for a translation; needs_gpa is set for a g-stage permission failure
+  function automatic logic [XRSP_W-1:0] translated_result(req_t r, xres_t x, output bit needs_gpa);
+    bit first_ok;
+    bit gstage_ok;
+    logic [49:0] gpa;
+    needs_gpa = 0;
+    first_ok = !first_checked(r) || first_stage_allows(r, x.s1perm);
+    gstage_ok = !gstage_checked(r) || gstage_allows(r, x.gperm);
+    gpa = {x.gpage, r.va[11:0]};
+    case (x.status)
+      `GCR_ST_OK: begin
+        if (!first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
+        if (!gstage_ok) begin
+          needs_gpa = 1;
+          return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), gpa, 0);
+        end
+        return make_rsp(r.tag, translate_pa(x.ppn, x.size, r.va), 0, '0, '0, 0);
+      end
+      `GCR_ST_PF: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
+      `GCR_ST_GPF: begin
+        if (x.s1valid && !first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
+        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), gpa, x.impl);
+      end
+      default: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 0), '0, 0);
+    endcase
+  endfunction
+
+  // expected l2 request word for an mshr
+  function automatic logic [L2REQ_W-1:0] expected_l2req(req_t r, bit forced, int mshr);
+    logic [L2REQ_W-1:0] v;
+    logic [1:0] kind;
+    bit gstage_used;
+    kind = kind_of(r);
+    gstage_used = kind != `GCR_KIND_S && r.gmode != 0;
+    v = '0;
+    v[`GCR_CTX_VPN] = r.va[49:12];
+    v[`GCR_CTX_KIND] = kind;
+    v[`GCR_CTX_ASID] = (kind == `GCR_KIND_G) ? 16'd0 : r.asid;
+    v[`GCR_CTX_VMID] = (kind == `GCR_KIND_S) ? 14'd0 : r.vmid;
+    v[`GCR_CTX_DOM] = r.dom;
+    v[`GCR_CTX_GMXR] = gstage_used ? r.gmxr : 1'b0;
+    v[`GCR_CTX_S1MODE] = (kind == `GCR_KIND_G) ? 4'd0 : r.s1mode;
+    v[`GCR_CTX_S1PPN] = (kind == `GCR_KIND_G) ? 44'd0 : r.s1ppn;
+    v[`GCR_CTX_GMODE] = gstage_used ? r.gmode : 4'd0;
+    v[`GCR_CTX_GPPN] = gstage_used ? r.gppn : 44'd0;
+    v[`GCR_L2REQ_SET] = r.set;
+    v[`GCR_L2REQ_BANK] = r.bank;
+    v[`GCR_L2REQ_KEYGEN] = r.keygen;
+    v[`GCR_L2REQ_FORCED] = forced;
+    v[`GCR_L2REQ_CT] = 1'b0;
+    v[`GCR_L2REQ_SRC] = {4'(CORE), 1'(TLB), 1'(mshr)};
+    return v;
+  endfunction
+
+  // reference: entry matching, duplicates and the fence filter
+  function automatic bit covers(logic [37:0] vpn, logic [1:0] size, logic [37:0] other);
+    return (vpn >> (9 * int'(size))) == (other >> (9 * int'(size)));
+  endfunction
+
+  function automatic bit entry_matches(entry_t e, req_t r);
+    logic [1:0] kind;
+    kind = kind_of(r);
+    if (e.kind != kind || e.dom != r.dom) return 0;
+    if (kind != `GCR_KIND_S && e.vmid != r.vmid) return 0;
+    if (kind != `GCR_KIND_G && !e.g && e.asid != r.asid) return 0;
+    return covers(e.vpn, e.size, r.va[49:12]);
+  endfunction
+
+  function automatic bit entries_collide(entry_t a, entry_t b);
+    logic [1:0] larger;
+    if (a.kind != b.kind || a.dom != b.dom) return 0;
+    if (a.kind != `GCR_KIND_S && a.vmid != b.vmid) return 0;
+    if (a.kind != `GCR_KIND_G && !a.g && !b.g && a.asid != b.asid) return 0;
+    larger = (a.size > b.size) ? a.size : b.size;
+    return covers(a.vpn, larger, b.vpn);
+  endfunction
+
+  function automatic bit fence_removes(entry_t e, logic [`GCR_FENCE_W-1:0] f);
+    bit by_address;
+    bit by_asid;
+    by_address = f[`GCR_FENCE_AV];
+    by_asid = f[`GCR_FENCE_ASV];
+    if (f[`GCR_FENCE_DONLY] && e.dom != f[`GCR_FENCE_DOM]) return 0;
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: begin
+        if (e.kind != `GCR_KIND_S) return 0;
+        if (by_address && !covers(e.vpn, e.size, f[`GCR_FENCE_VPN])) return 0;
+        if (by_asid && (e.g || e.asid != f[`GCR_FENCE_ASID])) return 0;
+        return 1;
+      end
+      `GCR_FENCE_VVMA: begin
+        if (e.kind != `GCR_KIND_VS || e.vmid != f[`GCR_FENCE_VMID]) return 0;
+        if (by_address && !covers(e.vpn, e.s1size, f[`GCR_FENCE_VPN])) return 0;
+        if (by_asid && (e.g || e.asid != f[`GCR_FENCE_ASID])) return 0;
+        return 1;
+      end
+      `GCR_FENCE_GVMA: begin
+        if (e.kind == `GCR_KIND_S) return 0;
+        if (f[`GCR_FENCE_VMV] && e.vmid != f[`GCR_FENCE_VMID]) return 0;
+        if (by_address && e.kind == `GCR_KIND_G && !covers(e.vpn, e.size, f[`GCR_FENCE_VPN])) return 0;
+        return 1;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  // page-table world seen by the l2 model
+  int unsigned world_epoch = 0;
+  bit knob_fault_all = 0;
+  xres_t world_override[string];
+
+  function automatic string page_key(req_t r);
+    logic [1:0] kind;
+    kind = kind_of(r);
+    return $sformatf("%0d/%0d/%0d/%0d/%0h", kind, r.dom, (kind == `GCR_KIND_S) ? 0 : r.vmid,
+                     (kind == `GCR_KIND_G) ? 0 : r.asid, r.va[49:12]);
+  endfunction
+
+  function automatic logic [1:0] region_size(longint unsigned key, logic [37:0] vpn);
+    if (mix(key ^ 64'h11 ^ longint'(vpn >> 27)) % 16 == 0) return `GCR_SIZE_512G;
+    if (mix(key ^ 64'h22 ^ longint'(vpn >> 18)) % 6 == 0) return `GCR_SIZE_1G;
+    if (mix(key ^ 64'h33 ^ longint'(vpn >> 9)) % 3 == 0) return `GCR_SIZE_2M;
+    return `GCR_SIZE_4K;
+  endfunction
+
+  function automatic xres_t world_lookup(req_t r);
+    xres_t x;
+    logic [1:0] kind;
+    logic [37:0] vpn;
+    longint unsigned key;
+    longint unsigned h1;
+    longint unsigned h2;
+    longint unsigned h3;
+    logic [1:0] first_size;
+    logic [1:0] gstage_size;
+    bit global_page;
+    int pick;
+    kind = kind_of(r);
+    vpn = r.va[49:12];
+    if (world_override.exists(page_key(r))) return world_override[page_key(r)];
+    key = mix({32'(world_epoch), 20'(kind), 4'(r.dom)} ^ (longint'(kind == `GCR_KIND_S ? 14'd0 : r.vmid) << 40));
+    first_size = (kind == `GCR_KIND_G) ? 2'd0 : region_size(key ^ 64'h100, vpn);
+    gstage_size = (kind == `GCR_KIND_S) ? 2'd3 : region_size(key ^ 64'h200, vpn);
+    x = '0;
+    x.size = (first_size < gstage_size) ? first_size : gstage_size;
+    if (kind == `GCR_KIND_G) x.size = gstage_size;
+    x.s1size = (kind == `GCR_KIND_G) ? x.size : first_size;
+    global_page = (kind != `GCR_KIND_G) && (mix(key ^ 64'h44 ^ longint'(vpn >> (9 * int'(first_size)))) % 4 == 0);
+    h1 = mix(key ^ mix(longint'(vpn >> (9 * int'(x.size))) ^ (longint'((kind == `GCR_KIND_G || global_page) ? 16'd0 : r.asid) << 40)));
+    h2 = mix(h1);
+    h3 = mix(h2);
+    pick = int'(h1 % 100);
+    if (knob_fault_all) x.status = `GCR_ST_AF;
+    else if (pick < 4) x.status = `GCR_ST_AF;
+    else if (pick < 10) x.status = `GCR_ST_PF;
+    else if (pick < 16 && kind != `GCR_KIND_S) x.status = `GCR_ST_GPF;
+    else x.status = `GCR_ST_OK;
+    x.ppn = h2[43:0];
+    if (kind != `GCR_KIND_G) begin
+      x.s1perm[`GCR_S1_R] = h3[0];
+      x.s1perm[`GCR_S1_W] = h3[1];
+      x.s1perm[`GCR_S1_X] = h3[2];
+      x.s1perm[`GCR_S1_U] = h3[3];
+      x.s1perm[`GCR_S1_G] = global_page;
+      x.s1perm[`GCR_S1_A] = h3[7:4] != 0;
+      x.s1perm[`GCR_S1_D] = h3[8];
+      if (x.s1perm[`GCR_S1_W]) x.s1perm[`GCR_S1_R] = 1'b1;
+      if (!x.s1perm[`GCR_S1_R] && !x.s1perm[`GCR_S1_X]) x.s1perm[`GCR_S1_R] = 1'b1;
+    end
+    if (kind != `GCR_KIND_S) begin
+      x.gperm[`GCR_GS_R] = h3[10];
+      x.gperm[`GCR_GS_W] = h3[11];
+      x.gperm[`GCR_GS_X] = h3[12];
+      x.gperm[`GCR_GS_D] = h3[13];
+      x.gperm[`GCR_GS_U] = h3[17:14] != 0;
+      x.gperm[`GCR_GS_A] = h3[21:18] != 0;
+      if (x.gperm[`GCR_GS_W]) x.gperm[`GCR_GS_R] = 1'b1;
+      if (!x.gperm[`GCR_GS_R] && !x.gperm[`GCR_GS_X]) x.gperm[`GCR_GS_X] = 1'b1;
+    end
+    x.gpage = (kind == `GCR_KIND_G) ? vpn : h3[63:26];
+    x.impl = (x.status == `GCR_ST_GPF) && h3[22];
+    x.s1valid = (kind == `GCR_KIND_VS) && (x.status != `GCR_ST_GPF || h3[23]);
+    if (kind == `GCR_KIND_S && x.status == `GCR_ST_OK) x.s1valid = 1'b1;
+    return x;
+  endfunction
+
+  // knobs for the l2 model and the drivers
+  int knob_req_rate = 100;
+  int knob_rsp_ready = 100;
+  int knob_grant = 100;
+  int knob_retry = 0;
+  int knob_delay_min = 5;
+  int knob_delay_max = 5;
+  int knob_walk = 50;
+  int knob_noise_wake = 0;
+  int knob_inflight_wake = 0;
+  bit knob_l2_hold = 0;
+  bit knob_retry_next = 0;
+  bit knob_no_auto_wake = 0;
+  bit knob_random_traffic = 0;
+  bit knob_random_events = 0;
+  int knob_fence_rate = 5;
+
+  // scheduled single-cycle events
+  int sched_fence_cycle = -1;
+  logic [`GCR_FENCE_W-1:0] sched_fence;
+  int sched_flush_cycle = -1;
+  logic [NDOMAINS-1:0] sched_flush;
+  int sched_reset_cycle = -1;
+  int sched_reset_length = 0;
+  logic [`GCR_QUOTA_W-1:0] quota_value[NDOMAINS];
+
+  typedef struct {
+    int cycle;
+    int bank;
+    logic [3:0] dom;
+  } wake_t;
+
+  wake_t wake_q[$];
+
+  // requests waiting to be driven
+  req_t req_q[$];
+  int next_id = 1;
+
+  // reference state
+  entry_t cache[$];
+  int next_uid = 1;
+  int v_state[2];
+  int v_tag[2];
+  bit v_forced[2];
+  bit v_fence[2];
+  bit v_wake[2];
+  bit rsp_pending[2];
+  int rsp_due[2];
+  logic [L2RSP_W-1:0] rsp_payload[2];
+  bit tag_live[256];
+  req_t tag_req[256];
+  int tag_accept[256];
+  logic [XRSP_W-1:0] tag_expect[256][$];
+  bit hit_full;
+  int hit_tag;
+  int held_count;
+  bit held_tag[256];
+
+  // entry each domain used last, by uid; -1 once unknown or after an invalidation
+  int mru[16];
+
+  // lookup taken in the previous cycle, resolved once the mshr outputs are seen
+  bit pend_valid;
+  int pend_tag;
+  int pend_class;
+  int pend_cycle;
+  entry_t pend_entries[$];
+
+  // outcome log by request id
+  int outcome[int];
+  int accept_cycle_of[int];
+  int answer_cycle_of[int];
+  logic [XRSP_W-1:0] answer_of[int];
+
+  // coverage bins that the run must reach
+  int cov_cause[4][4];
+  int cov_source[2][4];
+  int cov_sum[2];
+  int cov_mxr[2];
+  int cov_gmxr[2];
+  int cov_class[4];
+  int cov_stale_offset[7];
+  int cov_retry_latched;
+  int cov_retry_waited;
+  int cov_forced_hit;
+  int cov_forced_l2;
+  int cov_fence[4][8];
+  int cov_domain_flush;
+  int cov_reset_traffic;
+  int cov_first_after_reset;
+  int cov_dup_dropped;
+  int cov_quota_zero;
+  int cov_replace;
+  int cov_held_full;
+  int cov_third_blocked;
+  int cov_address[4];
+  int cov_bare[3];
+  int cov_global_kept;
+  int cov_global_removed;
+  int cov_mru_kept;
+
+  // drive state
+  bit req_driving;
+  req_t req_current;
+  int reset_countdown;
+  int last_reset_end = -10;
+  int last_fence_cycle = -100;
+
+  function automatic void reset_model();
+    cache.delete();
+    for (int m = 0; m < 2; m++) begin
+      v_state[m] = ST_IDLE;
+      v_forced[m] = 0;
+      v_fence[m] = 0;
+      v_wake[m] = 0;
+      rsp_pending[m] = 0;
+    end
+    for (int t = 0; t < 256; t++) begin
+      if (tag_live[t]) outcome[int'(tag_req[t].id)] = OUT_NONE;
+      tag_live[t] = 0;
+      held_tag[t] = 0;
+      tag_expect[t].delete();
+    end
+    hit_full = 0;
+    held_count = 0;
+    for (int d = 0; d < 16; d++) mru[d] = -1;
+    pend_valid = 0;
+    pend_entries.delete();
+    wake_q.delete();
+  endfunction
+
+  // coverage of the permission rules that decided a result
+  function automatic void cover_result(req_t r, xres_t x, logic [XRSP_W-1:0] rsp, int source);
+    int fault_kind;
+    if (!rsp[`GCR_XRSP_FAULT]) fault_kind = 0;
+    else if (rsp[`GCR_XRSP_CAUSE] == cause_of(r.acc, 0)) fault_kind = 1;
+    else if (rsp[`GCR_XRSP_CAUSE] == cause_of(r.acc, 1)) fault_kind = 2;
+    else fault_kind = 3;
+    cov_cause[r.acc][fault_kind]++;
+    cov_source[source][fault_kind]++;
+    if (x.status != `GCR_ST_OK) return;
+    if (first_checked(r) && r.priv == `GCR_PRIV_S && r.acc != `GCR_ACC_FETCH && x.s1perm[`GCR_S1_U]
+        && x.s1perm[`GCR_S1_A]) begin
+      cov_sum[r.sum]++;
+    end
+    if (first_checked(r) && r.acc == `GCR_ACC_LOAD && !x.s1perm[`GCR_S1_R] && x.s1perm[`GCR_S1_X]) begin
+      cov_mxr[r.mxr]++;
+    end
+    if (gstage_checked(r) && r.acc == `GCR_ACC_LOAD && !x.gperm[`GCR_GS_R] && x.gperm[`GCR_GS_X]
+        && x.gperm[`GCR_GS_U] && x.gperm[`GCR_GS_A]) begin
+      cov_gmxr[r.gmxr]++;
+    end
+  endfunction
+
+  // reference fill with the quota rule; only what is certain is kept as certain
+  function automatic void reference_fill(req_t r, xres_t x, int now, logic [NDOMAINS-1:0] flushed,
+                                         logic [`GCR_QUOTA_W-1:0] domain_quota);
+    entry_t fresh;
+    int own_present;
+    int own_all;
+    int total_present;
+    int total_all;
+    bit dup_present;
+    bit dup_maybe;
+    bit sure_free;
+    bit replace_possible;
+    bit insert_sure;
+    bit insert_possible;
+    if (domain_quota == 0) begin
+      cov_quota_zero++;
+      return;
+    end
+    if (flushed[r.dom]) return;
+    fresh.uid = next_uid++;
+    fresh.kind = kind_of(r);
+    fresh.dom = r.dom;
+    fresh.vmid = r.vmid;
+    fresh.asid = r.asid;
+    fresh.g = x.s1perm[`GCR_S1_G];
+    fresh.vpn = r.va[49:12];
+    fresh.size = x.size;
+    fresh.s1size = x.s1size;
+    fresh.xres = x;
+    fresh.maybe = 0;
+    fresh.maybe_cycle = now;
+    own_present = 0;
+    own_all = 0;
+    total_present = 0;
+    total_all = 0;
+    dup_present = 0;
+    dup_maybe = 0;
+    foreach (cache[i]) begin
+      total_all++;
+      if (!cache[i].maybe) total_present++;
+      if (cache[i].dom == r.dom) begin
+        own_all++;
+        if (!cache[i].maybe) own_present++;
+      end
+      if (entries_collide(cache[i], fresh)) begin
+        if (cache[i].maybe) dup_maybe = 1;
+        else dup_present = 1;
+      end
+    end
+    if (dup_present) begin
+      cov_dup_dropped++;
+      return;
+    end
+    sure_free = own_all < int'(domain_quota) && total_all < L1_ENTRIES;
+    replace_possible = !sure_free && own_all > 0;
+    insert_sure = !dup_maybe && (sure_free || own_present > 0);
+    insert_possible = sure_free || own_all > 0
+                   || (own_present < int'(domain_quota) && total_present < L1_ENTRIES);
+    if (replace_possible) begin
+      cov_replace++;
+      foreach (cache[i]) begin
+        // the entry used last survives while the domain surely holds another
+        if (cache[i].uid == mru[r.dom] && !cache[i].maybe && own_present >= 2) begin
+          cov_mru_kept++;
+        end else if (cache[i].dom == r.dom) begin
+          cache[i].maybe = 1;
+          cache[i].maybe_cycle = now;
+        end
+      end
+    end
+    if (insert_possible) begin
+      fresh.maybe = !insert_sure;
+      cache.push_back(fresh);
+      mru[r.dom] = insert_sure ? fresh.uid : -1;
+    end
+  endfunction
+
+  function automatic void remove_uid(int uid);
+    for (int i = 0; i < cache.size(); i++) begin
+      if (cache[i].uid == uid) begin
+        cache.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void confirm_uid(int uid, int lookup_cycle);
+    foreach (cache[i]) begin
+      if (cache[i].uid == uid && cache[i].maybe_cycle < lookup_cycle) cache[i].maybe = 0;
+    end
+  endfunction
+
+  // predicted action on an l2 response: 0 free, 1 resend, 2 wait, 3 resend forced
+  function automatic int response_action(int m, logic [L2RSP_W-1:0] rsp, bit fence_now, bit wake_now);
+    xres_t x;
+    bit needs_gpa;
+    logic [XRSP_W-1:0] unused;
+    if (rsp[`GCR_L2RSP_RETRY]) return (v_wake[m] || wake_now) ? 1 : 2;
+    if (v_fence[m] || fence_now) return 1;
+    x = xres_t'(rsp[`GCR_L2RSP_XRES]);
+    unused = translated_result(tag_req[v_tag[m]], x, needs_gpa);
+    if (x.status == `GCR_ST_OK && needs_gpa && !rsp[`GCR_L2RSP_WALK]) return 3;
+    return 0;
+  endfunction
+
+  function automatic bit wake_hits(int m, logic [`GCR_NBANKS-1:0] wake_valid,
+                                   logic [`GCR_NBANKS*`GCR_DOM_W-1:0] wake_domain);
+    req_t r;
+    r = tag_req[v_tag[m]];
+    return wake_valid[r.bank] && wake_domain[r.bank*4+:4] == r.dom;
+  endfunction
+
+  // l2 model: answer to a granted request
+  function automatic logic [L2RSP_W-1:0] l2_answer(int m);
+    logic [L2RSP_W-1:0] rsp;
+    xres_t x;
+    bit walk;
+    rsp = '0;
+    if (knob_retry_next || chance(knob_retry)) begin
+      knob_retry_next = 0;
+      rsp[`GCR_L2RSP_RETRY] = 1'b1;
+      rsp[`GCR_L2RSP_XRES] = XRES_W'(rnd64());
+      return rsp;
+    end
+    x = world_lookup(tag_req[v_tag[m]]);
+    walk = v_forced[m] || x.status != `GCR_ST_OK || chance(knob_walk);
+    if (!walk) x.gpage = 38'(rnd64());
+    rsp[`GCR_L2RSP_XRES] = pack_xres(x);
+    rsp[`GCR_L2RSP_WALK] = walk;
+    return rsp;
+  endfunction
+
+  // sampled signals of the cycle that just ended
+  logic                              p_rst;
+  logic                              p_req_valid;
+  logic                              p_req_ready;
+  req_t                              p_req;
+  logic                              p_rsp_valid;
+  logic                              p_rsp_ready;
+  logic [XRSP_W-1:0]                 p_rsp;
+  logic [1:0]                        p_l2req_valid;
+  logic [1:0]                        p_l2req_ready;
+  logic [`GCR_MSHRS*L2REQ_W-1:0]     p_l2req;
+  logic                              p_l2rsp_valid;
+  logic                              p_l2rsp_mshr;
+  logic [L2RSP_W-1:0]                p_l2rsp;
+  logic [`GCR_NBANKS-1:0]            p_wake_valid;
+  logic [`GCR_NBANKS*`GCR_DOM_W-1:0] p_wake_domain;
+  logic                              p_fence_valid;
+  logic [`GCR_FENCE_W-1:0]           p_fence;
+  logic                              p_flush_valid;
+  logic [NDOMAINS-1:0]               p_flush;
+  logic [NDOMAINS*`GCR_QUOTA_W-1:0]  p_quota;
+  int                                stale_offset_probe = -100;
+
+  // one model step per clock edge
+  task automatic model_step();
+    int action;
+    int m_rsp_target;
+    bit fence_now;
+    bit any_free;
+    int busy;
+    bit draining;
+    bit expect_ready;
+    logic [L2REQ_W-1:0] seen_req;
+    logic [NDOMAINS-1:0] flushed_now;
+
+    if (p_rst) begin
+      if (p_req_ready) fail("request ready during reset");
+      reset_model();
+      return;
+    end
+
+    fence_now = p_fence_valid;
+    flushed_now = p_flush_valid ? p_flush : '0;
+
+    // lookup of the previous cycle: did it take an mshr?
+    if (pend_valid) begin
+      req_t r;
+      int found;
+      int which;
+      r = tag_req[pend_tag];
+      found = 0;
+      which = 0;
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_IDLE && p_l2req_valid[m]) begin
+          found++;
+          which = m;
+        end
+      end
+      if (found > 1) fail("one request took two mshrs");
+      if (pend_class != CL_LOOKUP) begin
+        xres_t none;
+        none = '0;
+        none.status = `GCR_ST_AF;
+        if (found != 0) fail($sformatf("tag %0d needs no lookup but took an mshr", pend_tag));
+        found = 0;
+        hit_full = 1;
+        hit_tag = pend_tag;
+        outcome[int'(r.id)] = OUT_IMMEDIATE;
+        cover_result(r, none, tag_expect[pend_tag][0], 0);
+      end else if (found == 0) begin
+        entry_t consistent[$];
+        foreach (pend_entries[i]) begin
+          bit needs_gpa;
+          logic [XRSP_W-1:0] value;
+          value = translated_result(r, pend_entries[i].xres, needs_gpa);
+          if (!needs_gpa) begin
+            consistent.push_back(pend_entries[i]);
+            tag_expect[pend_tag].push_back(value);
+            cover_result(r, pend_entries[i].xres, value, 0);
+          end else if (!pend_entries[i].maybe) begin
+            fail($sformatf("tag %0d hit a present entry needing a forced walk but took no mshr", pend_tag));
+          end
+        end
+        if (consistent.size() == 0) begin
+          fail($sformatf("tag %0d hit without a matching reference entry", pend_tag));
+          tag_expect[pend_tag].push_back('x);
+        end
+        mru[r.dom] = (consistent.size() == 1) ? consistent[0].uid : -1;
+        if (consistent.size() == 1) begin
+          confirm_uid(consistent[0].uid, pend_cycle);
+          foreach (pend_entries[i]) begin
+            if (pend_entries[i].uid != consistent[0].uid) remove_uid(pend_entries[i].uid);
+          end
+        end
+        hit_full = 1;
+        hit_tag = pend_tag;
+        outcome[int'(r.id)] = OUT_HIT;
+      end else begin
+        bit forced;
+        seen_req = p_l2req[which*L2REQ_W+:L2REQ_W];
+        forced = seen_req[`GCR_L2REQ_FORCED];
+        if (forced) begin
+          int count;
+          int only_uid;
+          count = 0;
+          only_uid = 0;
+          foreach (pend_entries[i]) begin
+            bit needs_gpa;
+            logic [XRSP_W-1:0] value;
+            value = translated_result(r, pend_entries[i].xres, needs_gpa);
+            if (needs_gpa) begin
+              count++;
+              only_uid = pend_entries[i].uid;
+            end else if (!pend_entries[i].maybe) begin
+              fail($sformatf("tag %0d forced a walk on a present entry that passes", pend_tag));
+            end
+          end
+          if (count == 0) fail($sformatf("tag %0d forced a walk without a failing entry", pend_tag));
+          mru[r.dom] = (count == 1) ? only_uid : -1;
+          if (count == 1) begin
+            confirm_uid(only_uid, pend_cycle);
+            foreach (pend_entries[i]) begin
+              if (pend_entries[i].uid != only_uid) remove_uid(pend_entries[i].uid);
+            end
+          end
+          cov_forced_hit++;
+          outcome[int'(r.id)] = OUT_FORCED;
+        end else begin
+          foreach (pend_entries[i]) begin
+            if (!pend_entries[i].maybe) begin
+              fail($sformatf("tag %0d missed a present entry uid %0d dom %0d vpn %h size %0d mru %0d",
+                             pend_tag, pend_entries[i].uid, pend_entries[i].dom, pend_entries[i].vpn,
+                             pend_entries[i].size, mru[pend_entries[i].dom]));
+            end
+            remove_uid(pend_entries[i].uid);
+          end
+          outcome[int'(r.id)] = OUT_MISS;
+        end
+        v_state[which] = ST_SEND;
+        v_tag[which] = pend_tag;
+        v_forced[which] = forced;
+        v_fence[which] = 0;
+        v_wake[which] = 0;
+      end
+      // a response that sits alone goes out the cycle after acceptance
+      if (found == 0 && held_count == 0) begin
+        if (!p_rsp_valid || p_rsp[`GCR_XRSP_TAG] != 8'(pend_tag)) begin
+          fail($sformatf("tag %0d not presented the cycle after acceptance", pend_tag));
+        end
+      end
+      pend_valid = 0;
+      pend_entries.delete();
+    end
+
+    // mshr request outputs
+    for (int m = 0; m < 2; m++) begin
+      if (p_l2req_valid[m] != (v_state[m] == ST_SEND)) begin
+        fail($sformatf("mshr %0d valid %0b, expected state %0d", m, p_l2req_valid[m], v_state[m]));
+      end
+      if (p_l2req_valid[m] && v_state[m] == ST_SEND) begin
+        seen_req = p_l2req[m*L2REQ_W+:L2REQ_W];
+        if (seen_req != expected_l2req(tag_req[v_tag[m]], v_forced[m], m)) begin
+          fail($sformatf("mshr %0d request %h, expected %h", m, seen_req,
+                         expected_l2req(tag_req[v_tag[m]], v_forced[m], m)));
+        end
+      end
+    end
+
+    // l2 response action
+    action = -1;
+    m_rsp_target = int'(p_l2rsp_mshr);
+    if (p_l2rsp_valid) begin
+      if (v_state[m_rsp_target] != ST_FLIGHT) begin
+        fail("testbench sent a response to an mshr without a request");
+      end else begin
+        action = response_action(m_rsp_target, p_l2rsp, fence_now,
+                                 wake_hits(m_rsp_target, p_wake_valid, p_wake_domain));
+      end
+    end
+
+    // request ready from the reference state
+    any_free = 0;
+    busy = 0;
+    for (int m = 0; m < 2; m++) begin
+      if (v_state[m] == ST_IDLE) any_free = 1;
+      else busy++;
+    end
+    if (action == 0) any_free = 1;
+    draining = hit_full && p_rsp_valid && p_rsp_ready && p_rsp[`GCR_XRSP_TAG] == 8'(hit_tag);
+    expect_ready = any_free && (busy + held_count < 3) && (!hit_full || draining);
+    if (p_req_ready != expect_ready) begin
+      fail($sformatf("request ready %0b, expected %0b (busy %0d held %0d hit %0b)", p_req_ready,
+                     expect_ready, busy, held_count, hit_full));
+    end
+    if (busy == 2 && p_req_valid && !p_req_ready) cov_third_blocked++;
+    if (busy + held_count == 3 && held_count > 0) cov_held_full++;
+    if (p_rsp_valid != (hit_full || held_count > 0)) begin
+      fail($sformatf("response valid %0b with hit %0b held %0d", p_rsp_valid, hit_full, held_count));
+    end
+
+    // response to the core
+    if (p_rsp_valid && p_rsp_ready) begin
+      int t;
+      bit matched;
+      t = int'(p_rsp[`GCR_XRSP_TAG]);
+      if (!tag_live[t]) begin
+        fail($sformatf("response for tag %0d that is not outstanding", t));
+      end else begin
+        matched = 0;
+        for (int i = 0; i < tag_expect[t].size(); i++) begin
+          if (tag_expect[t][i] === p_rsp) matched = 1;
+        end
+        if (!matched) begin
+          fail($sformatf("tag %0d response %h, expected %h (of %0d)", t, p_rsp,
+                         tag_expect[t].size() > 0 ? tag_expect[t][0] : '0, tag_expect[t].size()));
+        end
+        if (hit_full && t == hit_tag) begin
+          hit_full = 0;
+        end else if (held_tag[t]) begin
+          held_tag[t] = 0;
+          held_count--;
+        end else begin
+          fail($sformatf("tag %0d answered before its l2 response", t));
+        end
+        answer_cycle_of[int'(tag_req[t].id)] = cycle;
+        answer_of[int'(tag_req[t].id)] = p_rsp;
+        tag_live[t] = 0;
+        tag_expect[t].delete();
+      end
+    end
+
+    // acceptance: look up the reference before this cycle's fills and flushes
+    if (p_req_valid && p_req_ready) begin
+      int t;
+      t = int'(p_req.tag);
+      if (tag_live[t]) fail($sformatf("tag %0d reused while outstanding", t));
+      tag_live[t] = 1;
+      tag_req[t] = p_req;
+      tag_accept[t] = cycle;
+      tag_expect[t].delete();
+      accept_cycle_of[int'(p_req.id)] = cycle;
+      if (cycle == last_reset_end + 1) cov_first_after_reset++;
+      pend_valid = 1;
+      pend_tag = t;
+      pend_cycle = cycle;
+      pend_class = class_of(p_req);
+      cov_class[pend_class]++;
+      if (pend_class == CL_ADDRESS) begin
+        cov_address[{kind_of(p_req) == `GCR_KIND_G, (kind_of(p_req) == `GCR_KIND_G ? p_req.gmode : p_req.s1mode)
+                     == `GCR_MODE_SV48}]++;
+      end
+      if (pend_class == CL_BARE) begin
+        cov_bare[p_req.priv == `GCR_PRIV_M ? 0 : (p_req.virt ? 2 : 1)]++;
+      end
+      pend_entries.delete();
+      if (pend_class == CL_LOOKUP) begin
+        foreach (cache[i]) begin
+          if (entry_matches(cache[i], p_req)) pend_entries.push_back(cache[i]);
+        end
+      end else begin
+        tag_expect[t].push_back(immediate_result(p_req, pend_class));
+      end
+    end
+
+    // grants
+    for (int m = 0; m < 2; m++) begin
+      if (p_l2req_valid[m] && p_l2req_ready[m] && v_state[m] == ST_SEND) begin
+        v_state[m] = ST_FLIGHT;
+        v_fence[m] = fence_now;
+        v_wake[m] = wake_hits(m, p_wake_valid, p_wake_domain);
+        rsp_pending[m] = 1;
+        rsp_due[m] = cycle + knob_delay_min + rnd(knob_delay_max - knob_delay_min + 1);
+        rsp_payload[m] = l2_answer(m);
+        if (rsp_payload[m][`GCR_L2RSP_RETRY] && chance(knob_inflight_wake)) begin
+          wake_t w;
+          w.cycle = cycle + 1 + rnd(rsp_due[m] - cycle);
+          w.bank = int'(tag_req[v_tag[m]].bank);
+          w.dom = tag_req[v_tag[m]].dom;
+          wake_q.push_back(w);
+        end
+      end
+    end
+
+    // wake-ups
+    for (int m = 0; m < 2; m++) begin
+      if (wake_hits(m, p_wake_valid, p_wake_domain)) begin
+        if (v_state[m] == ST_FLIGHT) v_wake[m] = 1;
+        if (v_state[m] == ST_WAIT) v_state[m] = ST_SEND;
+      end
+    end
+
+    // l2 response
+    if (action >= 0) begin
+      int m;
+      req_t r;
+      m = m_rsp_target;
+      r = tag_req[v_tag[m]];
+      rsp_pending[m] = 0;
+      if (stale_offset_probe > -100) begin
+        int offset;
+        offset = cycle - stale_offset_probe;
+        if (offset >= -3 && offset <= 3) cov_stale_offset[offset+3]++;
+      end
+      case (action)
+        1: begin
+          if (p_l2rsp[`GCR_L2RSP_RETRY]) cov_retry_latched++;
+          v_state[m] = ST_SEND;
+        end
+        2: begin
+          v_state[m] = ST_WAIT;
+          cov_retry_waited++;
+          if (!knob_no_auto_wake) begin
+            wake_t w;
+            w.cycle = cycle + 1 + rnd(20);
+            w.bank = int'(r.bank);
+            w.dom = r.dom;
+            wake_q.push_back(w);
+          end
+        end
+        3: begin
+          v_state[m] = ST_SEND;
+          v_forced[m] = 1;
+          cov_forced_l2++;
+        end
+        default: begin
+          xres_t x;
+          bit needs_gpa;
+          logic [XRSP_W-1:0] value;
+          x = xres_t'(p_l2rsp[`GCR_L2RSP_XRES]);
+          value = translated_result(r, x, needs_gpa);
+          tag_expect[v_tag[m]].push_back(value);
+          cover_result(r, x, value, 1);
+          held_tag[v_tag[m]] = 1;
+          held_count++;
+          v_state[m] = ST_IDLE;
+          if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT]) begin
+            reference_fill(r, x, cycle, flushed_now, p_quota[int'(r.dom)*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
+          end
+        end
+      endcase
+      v_wake[m] = 0;
+    end
+
+    // fence and domain flush
+    if (fence_now) begin
+      for (int i = cache.size() - 1; i >= 0; i--) begin
+        if (cache[i].g) begin
+          entry_t private_copy;
+          private_copy = cache[i];
+          private_copy.g = 0;
+          if (fence_removes(cache[i], p_fence)) cov_global_removed++;
+          else if (fence_removes(private_copy, p_fence)) cov_global_kept++;
+        end
+        if (fence_removes(cache[i], p_fence)) begin
+          mru[cache[i].dom] = -1;
+          cache.delete(i);
+        end
+      end
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_FLIGHT) v_fence[m] = 1;
+      end
+      cov_fence[p_fence[`GCR_FENCE_TYPE]][{p_fence[`GCR_FENCE_AV], p_fence[`GCR_FENCE_ASV] | p_fence[`GCR_FENCE_VMV],
+                                           p_fence[`GCR_FENCE_DONLY]}]++;
+      world_epoch++;
+    end
+    if (p_flush_valid) begin
+      for (int i = cache.size() - 1; i >= 0; i--) begin
+        if (p_flush[cache[i].dom]) begin
+          mru[cache[i].dom] = -1;
+          cache.delete(i);
+        end
+      end
+      cov_domain_flush++;
+    end
+
+    // age watchdog
+    if (cycle % 64 == 0) begin
+      for (int t = 0; t < 256; t++) begin
+        if (tag_live[t] && cycle - tag_accept[t] > TAG_AGE_LIMIT) begin
+          $fatal(1, "tag %0d unanswered for %0d cycles", t, cycle - tag_accept[t]);
+        end
+      end
+    end
+  endtask
+
+  // random request generation
+  typedef struct {
+    logic        virt;
+    logic [3:0]  s1mode;
+    logic [3:0]  gmode;
+    logic [3:0]  dom;
+    logic [15:0] asid;
+    logic [13:0] vmid;
+  } context_t;
+
+  context_t contexts[$];
+  logic [37:0] vpn_pool[$];
+
+  function automatic logic [63:0] make_va(context_t c, logic [37:0] vpn, logic [11:0] offset);
+    logic [63:0] va;
+    va = {14'b0, vpn, offset};
+    if (c.virt && c.s1mode == 0) return va;
+    if (c.s1mode == `GCR_MODE_SV48) return {{16{va[47]}}, va[47:0]};
+    return {{25{va[38]}}, va[38:0]};
+  endfunction
+
+  function automatic req_t blank_req();
+    req_t r;
+    r = '0;
+    r.id = 32'(next_id++);
+    r.bank = 2'(rnd(4));
+    r.set = 9'(rnd(512));
+    r.keygen = 2'(rnd(4));
+    r.s1ppn = 44'(rnd64());
+    r.gppn = 44'(rnd64());
+    return r;
+  endfunction
+
+  function automatic req_t make_req(context_t c, logic [37:0] vpn, logic [1:0] acc, logic [1:0] priv);
+    req_t r;
+    r = blank_req();
+    r.virt = c.virt;
+    r.s1mode = c.s1mode;
+    r.gmode = c.gmode;
+    r.dom = c.dom;
+    r.asid = c.asid;
+    r.vmid = c.vmid;
+    r.acc = acc;
+    r.priv = priv;
+    r.va = make_va(c, vpn, 12'(rnd(4096)));
+    return r;
+  endfunction
+
+  function automatic context_t random_context();
+    context_t c;
+    int k;
+    k = rnd(10);
+    c.virt = k >= 4;
+    c.s1mode = (k >= 8) ? 4'd0 : (chance(50) ? 4'd8 : 4'd9);
+    c.gmode = c.virt ? (chance(15) && k < 8 ? 4'd0 : (chance(50) ? 4'd8 : 4'd9)) : 4'(rnd(10));
+    c.dom = 4'(rnd(NDOMAINS));
+    c.asid = 16'(1 + rnd(3));
+    c.vmid = 14'(7 + 2 * rnd(2));
+    return c;
+  endfunction
+
+  function automatic void build_pool();
+    logic [37:0] base;
+    contexts.delete();
+    vpn_pool.delete();
+    for (int i = 0; i < 6; i++) contexts.push_back(random_context());
+    for (int region = 0; region < 5; region++) begin
+      base = {11'b0, 1'b0, 26'(rnd64())};
+      if (region == 4) base = {12'h3ff, 26'(rnd64())};
+      for (int k = 0; k < 7; k++) begin
+        vpn_pool.push_back(base ^ 38'(rnd(k < 4 ? 512 : 262144)));
+      end
+    end
+  endfunction
+
+  function automatic req_t random_request();
+    req_t r;
+    context_t c;
+    int pick;
+    // a few hot pages and contexts keep the hit rate up
+    c = contexts[chance(60) ? rnd(2) : rnd(contexts.size())];
+    r = make_req(c, vpn_pool[chance(60) ? rnd(10) : rnd(vpn_pool.size())], 2'(rnd(4)),
+                 chance(50) ? `GCR_PRIV_U : `GCR_PRIV_S);
+    r.sum = chance(50);
+    r.mxr = chance(50);
+    r.gmxr = chance(50);
+    pick = rnd(100);
+    if (pick < 3) r.priv = `GCR_PRIV_M;
+    else if (pick < 4) r.priv = 2'd2;
+    else if (pick < 6) r.va = 64'(rnd64());
+    else if (pick < 7) r.dom = 4'(rnd(16));
+    else if (pick < 8) r.s1mode = 4'(rnd(16));
+    else if (pick < 9) r.gmode = 4'(rnd(16));
+    return r;
+  endfunction
+
+  function automatic logic [`GCR_FENCE_W-1:0] random_fence();
+    logic [`GCR_FENCE_W-1:0] f;
+    context_t c;
+    f = '0;
+    c = contexts[rnd(contexts.size())];
+    f[`GCR_FENCE_TYPE] = 2'(rnd(16) == 0 ? 3 : rnd(3));
+    f[`GCR_FENCE_AV] = chance(50);
+    f[`GCR_FENCE_VPN] = vpn_pool[rnd(vpn_pool.size())];
+    f[`GCR_FENCE_ASV] = chance(50);
+    f[`GCR_FENCE_ASID] = chance(80) ? c.asid : 16'(rnd(8));
+    f[`GCR_FENCE_VMV] = chance(50);
+    f[`GCR_FENCE_VMID] = chance(80) ? c.vmid : 14'(rnd(16));
+    f[`GCR_FENCE_DOM] = chance(80) ? c.dom : 4'(rnd(16));
+    f[`GCR_FENCE_DONLY] = chance(50);
+    return f;
+  endfunction
+
+  // free tag for a new request
+  function automatic int free_tag();
+    int start;
+    start = rnd(256);
+    for (int i = 0; i < 256; i++) begin
+      int t;
+      t = (start + i) % 256;
+      if (!tag_live[t] && !(req_driving && int'(req_current.tag) == t)) return t;
+    end
+    return -1;
+  endfunction
+
+  // drivers for the next cycle, written after the model step
+  task automatic drive_next();
+    int next;
+    bit accepted;
+    next = cycle + 1;
+
+    // reset
+    if (sched_reset_cycle == next) begin
+      reset_countdown = sched_reset_length;
+      sched_reset_cycle = -1;
+      if (req_driving || m_l2req_valid != 0) cov_reset_traffic++;
+    end
+    if (reset_countdown > 0) begin
+      rst <= 1'b1;
+      reset_countdown--;
+      if (reset_countdown == 0) last_reset_end = next;
+    end else begin
+      rst <= 1'b0;
+    end
+
+    // core request
+    accepted = p_req_valid && p_req_ready && !p_rst;
+    if (accepted) req_driving = 0;
+    if (!req_driving) begin
+      if (req_q.size() == 0 && knob_random_traffic && chance(knob_req_rate)) begin
+        req_q.push_back(random_request());
+      end
+      if (req_q.size() > 0) begin
+        int t;
+        t = free_tag();
+        if (t >= 0) begin
+          req_current = req_q.pop_front();
+          req_current.tag = 8'(t);
+          req_driving = 1;
+        end
+      end
+    end
+    s_req_valid <= req_driving;
+    s_req <= pack_req(req_current);
+    s_req_bank <= req_current.bank;
+    s_req_set <= req_current.set;
+    s_req_keygen <= req_current.keygen;
+    p_req <= req_current;
+
+    // core response backpressure
+    m_rsp_ready <= chance(knob_rsp_ready);
+
+    // l2 grants
+    for (int m = 0; m < 2; m++) m_l2req_ready[m] <= chance(knob_grant);
+
+    // l2 responses, one per cycle
+    begin
+      int best;
+      best = -1;
+      if (!knob_l2_hold) begin
+        for (int m = 0; m < 2; m++) begin
+          if (rsp_pending[m] && v_state[m] == ST_FLIGHT && rsp_due[m] <= next) begin
+            if (best < 0 || rsp_due[m] < rsp_due[best]) best = m;
+          end
+        end
+      end
+      s_l2rsp_valid <= best >= 0 && reset_countdown == 0;
+      s_l2rsp_mshr <= best > 0;
+      s_l2rsp <= best >= 0 ? rsp_payload[best] : L2RSP_W'(rnd64());
+      if (best >= 0 && reset_countdown > 0) rsp_pending[best] = 0;
+    end
+
+    // wake-ups, one per bank per cycle
+    begin
+      logic [`GCR_NBANKS-1:0] wake_valid;
+      logic [`GCR_NBANKS*`GCR_DOM_W-1:0] wake_domain;
+      wake_valid = '0;
+      wake_domain = '0;
+      for (int i = 0; i < wake_q.size(); i++) begin
+        if (wake_q[i].cycle <= next && !wake_valid[wake_q[i].bank]) begin
+          wake_valid[wake_q[i].bank] = 1'b1;
+          wake_domain[wake_q[i].bank*4+:4] = wake_q[i].dom;
+          wake_q.delete(i);
+          i--;
+        end
+      end
+      for (int b = 0; b < `GCR_NBANKS; b++) begin
+        if (!wake_valid[b] && chance(knob_noise_wake)) begin
+          wake_valid[b] = 1'b1;
+          wake_domain[b*4+:4] = 4'(rnd(16));
+        end
+      end
+      s_wake_valid <= wake_valid;
+      s_wake_domain <= wake_domain;
+    end
+
+    // fences, domain flushes and quotas
+    if (knob_random_events && sched_fence_cycle < next && rnd(1000) < knob_fence_rate) begin
+      sched_fence_cycle = next;
+      sched_fence = random_fence();
+    end
+    flush_fence_valid <= sched_fence_cycle == next;
+    flush_fence <= (sched_fence_cycle == next) ? sched_fence : `GCR_FENCE_W'(rnd64());
+    if (sched_fence_cycle == next) last_fence_cycle = next;
+    if (knob_random_events && sched_flush_cycle < next && rnd(1000) < 3) begin
+      sched_flush_cycle = next;
+      sched_flush = NDOMAINS'(rnd64() & rnd64());
+    end
+    if (knob_random_events && rnd(1000) < 3) begin
+      int d;
+      logic [`GCR_QUOTA_W-1:0] q;
+      d = rnd(NDOMAINS);
+      q = 7'(chance(30) ? rnd(3) : rnd(L1_ENTRIES + 8));
+      if (chance(20)) q = 7'(L1_ENTRIES);
+      // lowering a quota comes with a flush of that domain, as the block does
+      if (q < quota_value[d]) begin
+        if (sched_flush_cycle != next) sched_flush = '0;
+        sched_flush_cycle = next;
+        sched_flush[d] = 1'b1;
+      end
+      quota_value[d] = q;
+    end
+    flush_domain_valid <= sched_flush_cycle == next;
+    flush_domains <= (sched_flush_cycle == next) ? sched_flush : NDOMAINS'(rnd64());
+    for (int d = 0; d < NDOMAINS; d++) quota[d*`GCR_QUOTA_W+:`GCR_QUOTA_W] <= quota_value[d];
+    if (knob_random_events && sched_reset_cycle < next && rnd(6000) == 0) begin
+      sched_reset_cycle = next + 1;
+      sched_reset_length = 1 + rnd(4);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    p_rst = rst;
+    p_req_valid = s_req_valid;
+    p_req_ready = s_req_ready;
+    p_rsp_valid = m_rsp_valid;
+    p_rsp_ready = m_rsp_ready;
+    p_rsp = m_rsp;
+    p_l2req_valid = m_l2req_valid;
+    p_l2req_ready = m_l2req_ready;
+    p_l2req = m_l2req;
+    p_l2rsp_valid = s_l2rsp_valid;
+    p_l2rsp_mshr = s_l2rsp_mshr;
+    p_l2rsp = s_l2rsp;
+    p_wake_valid = s_wake_valid;
+    p_wake_domain = s_wake_domain;
+    p_fence_valid = flush_fence_valid;
+    p_fence = flush_fence;
+    p_flush_valid = flush_domain_valid;
+    p_flush = flush_domains;
+    p_quota = quota;
+    model_step();
+    drive_next();
+    if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: run exceeded %0d cycles", CYCLE_LIMIT);
+  end
+
+  // directed sequences
+  function automatic void set_knobs_quiet();
+    knob_req_rate = 100;
+    knob_rsp_ready = 100;
+    knob_grant = 100;
+    knob_retry = 0;
+    knob_delay_min = 5;
+    knob_delay_max = 5;
+    knob_walk = 50;
+    knob_noise_wake = 0;
+    knob_inflight_wake = 0;
+    knob_l2_hold = 0;
+    knob_retry_next = 0;
+    knob_no_auto_wake = 0;
+    knob_random_traffic = 0;
+    knob_random_events = 0;
+    knob_fault_all = 0;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    forever begin
+      bit busy;
+      @(negedge clk);
+      busy = req_q.size() != 0 || req_driving || pend_valid || hit_full || held_count != 0;
+      for (int t = 0; t < 256; t++) busy |= tag_live[t];
+      for (int m = 0; m < 2; m++) busy |= v_state[m] != ST_IDLE;
+      if (!busy) break;
+      guard++;
+      if (guard > 20000) $fatal(1, "wait_idle did not drain");
+    end
+  endtask
+
+  task automatic reset_dut(int length);
+    @(negedge clk);
+    sched_reset_cycle = cycle + 1;
+    sched_reset_length = length;
+    wait_cycles(length + 2);
+  endtask
+
+  task automatic flush_all();
+    @(negedge clk);
+    sched_flush_cycle = cycle + 1;
+    sched_flush = '1;
+    wait_cycles(2);
+  endtask
+
+  task automatic issue(req_t r);
+    req_q.push_back(r);
+  endtask
+
+  task automatic run_one(req_t r, output int result);
+    int id;
+    id = int'(r.id);
+    issue(r);
+    wait_idle();
+    result = outcome.exists(id) ? outcome[id] : OUT_NONE;
+  endtask
+
+  task automatic fence_now(logic [`GCR_FENCE_W-1:0] f);
+    @(negedge clk);
+    sched_fence_cycle = cycle + 1;
+    sched_fence = f;
+    wait_cycles(2);
+  endtask
+
+  function automatic xres_t ok_page(logic [1:0] size, logic [1:0] s1size, bit global_page);
+    xres_t x;
+    x = '0;
+    x.status = `GCR_ST_OK;
+    x.ppn = 44'(rnd64());
+    x.size = size;
+    x.s1size = s1size;
+    x.s1perm = 7'b1101111;
+    x.s1perm[`GCR_S1_U] = 1'b0;
+    x.s1perm[`GCR_S1_G] = global_page;
+    x.gperm = 6'b111111;
+    x.gpage = 38'(rnd64());
+    x.s1valid = 1'b1;
+    return x;
+  endfunction
+
+  function automatic context_t context_of(logic [1:0] kind, logic [3:0] dom, logic [15:0] asid,
+                                          logic [13:0] vmid);
+    context_t c;
+    c.virt = kind != `GCR_KIND_S;
+    c.s1mode = (kind == `GCR_KIND_G) ? 4'd0 : 4'd9;
+    c.gmode = (kind == `GCR_KIND_S) ? 4'd0 : 4'd9;
+    c.dom = dom;
+    c.asid = asid;
+    c.vmid = vmid;
+    return c;
+  endfunction
+
+  function automatic void set_quota_all(int value);
+    for (int d = 0; d < NDOMAINS; d++) quota_value[d] = 7'(value);
+  endfunction
+
+  // hit in one cycle and back-to-back hits
+  task automatic test_hits();
+    context_t c;
+    req_t r;
+    int result;
+    int first_id;
+    $display("test: hit timing");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    for (int i = 0; i < 4; i++) begin
+      world_override[page_key(make_req(c, 38'h100 + 38'(i), 0, 0))] = ok_page(0, 0, 0);
+      r = make_req(c, 38'h100 + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      run_one(r, result);
+      if (result != OUT_MISS) fail("first access to a page must miss");
+    end
+    first_id = next_id;
+    for (int i = 0; i < 12; i++) issue(make_req(c, 38'h100 + 38'(i % 4), `GCR_ACC_LOAD, `GCR_PRIV_S));
+    wait_idle();
+    for (int id = first_id; id < first_id + 12; id++) begin
+      if (outcome[id] != OUT_HIT) fail($sformatf("request %0d should hit", id));
+      if (answer_cycle_of[id] != accept_cycle_of[id] + 1) fail("hit not answered in one cycle");
+      if (id > first_id && accept_cycle_of[id] != accept_cycle_of[id-1] + 1) fail("hits not back to back");
+    end
+  endtask
+
+  // hit under miss, two misses, third blocked, held responses
+  task automatic test_misses();
+    context_t c;
+    int first_id;
+    $display("test: misses and held responses");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 1 % NDOMAINS, 2, 0);
+    world_override[page_key(make_req(c, 38'h200, 0, 0))] = ok_page(0, 0, 0);
+    issue(make_req(c, 38'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    wait_idle();
+    knob_delay_min = 40;
+    knob_delay_max = 40;
+    first_id = next_id;
+    issue(make_req(c, 38'h300, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 38'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 38'h200, `GCR_ACC_FETCH, `GCR_PRIV_S));
+    issue(make_req(c, 38'h301, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 38'h302, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 38'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    wait_idle();
+    if (outcome[first_id+1] != OUT_HIT) fail("hit under miss");
+    if (answer_cycle_of[first_id+1] > answer_cycle_of[first_id]) fail("hit waited for the miss");
+    if (accept_cycle_of[first_id+4] < answer_cycle_of[first_id] - 2) fail("third miss was not held back");
+    // held responses: the core stops taking responses
+    knob_delay_min = 3;
+    knob_delay_max = 9;
+    knob_rsp_ready = 0;
+    for (int i = 0; i < 6; i++) issue(make_req(c, 38'h400 + 38'(i), `GCR_ACC_STORE, `GCR_PRIV_U));
+    wait_cycles(80);
+    if (held_count != 3 && !(held_count == 2 && hit_full)) fail($sformatf("held %0d responses", held_count));
+    knob_rsp_ready = 30;
+    wait_idle();
+    knob_rsp_ready = 100;
+  endtask
+
+  // quota and replacement
+  task automatic fill_pages(context_t c, logic [37:0] base, int count);
+    int result;
+    for (int i = 0; i < count; i++) begin
+      req_t r;
+      r = make_req(c, base + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      run_one(r, result);
+    end
+  endtask
+
+  // probes never refill: every miss is answered with an access fault
+  task automatic probe_pages(context_t c, logic [37:0] base, int count, output int hits,
+                             output logic [63:0] hit_mask);
+    int result;
+    bit saved;
+    saved = knob_fault_all;
+    knob_fault_all = 1;
+    hits = 0;
+    hit_mask = '0;
+    for (int i = 0; i < count; i++) begin
+      req_t r;
+      r = make_req(c, base + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override.delete(page_key(r));
+      run_one(r, result);
+      if (result == OUT_HIT) begin
+        hits++;
+        hit_mask[i] = 1'b1;
+      end
+    end
+    knob_fault_all = saved;
+  endtask
+
+  task automatic test_quota();
+    context_t a;
+    context_t b;
+    int hits;
+    int result;
+    logic [63:0] mask;
+    int low;
+    $display("test: quotas");
+    set_knobs_quiet();
+
+    // reset default quota: a full l1 of one domain, then one more
+    reset_dut(3);
+    set_quota_all(L1_ENTRIES);
+    wait_cycles(2);
+    a = context_of(`GCR_KIND_S, 0, 1, 0);
+    b = context_of(`GCR_KIND_S, 1, 1, 0);
+    fill_pages(a, 38'h1000, L1_ENTRIES + 1);
+    probe_pages(a, 38'h1000, L1_ENTRIES + 1, hits, mask);
+    if (hits != L1_ENTRIES) fail($sformatf("default quota: %0d of %0d pages kept", hits, L1_ENTRIES + 1));
+    // a full l1 of another domain is never evicted for this one
+    fill_pages(b, 38'h2000, 2);
+    probe_pages(b, 38'h2000, 2, hits, mask);
+    if (hits != 0) fail("a domain with no entries took a full l1");
+
+    // low quota
+    flush_all();
+    low = (L1_ENTRIES >= 8) ? 3 : 1;
+    quota_value[1] = 7'(low);
+    wait_cycles(2);
+    fill_pages(a, 38'h3000, 4);
+    fill_pages(b, 38'h4000, low + 2);
+    probe_pages(b, 38'h4000, low + 2, hits, mask);
+    if (hits != low) fail($sformatf("low quota: %0d kept, quota %0d", hits, low));
+    probe_pages(a, 38'h3000, 4, hits, mask);
+    if (hits != 4) fail("another domain's entries were replaced");
+
+    // quota zero while the domain still holds entries: nothing new is cached, nothing is replaced
+    quota_value[1] = 0;
+    wait_cycles(2);
+    for (int i = 0; i < 2; i++) begin
+      req_t r;
+      r = make_req(b, 38'h4800, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      run_one(r, result);
+      if (result != OUT_MISS) fail("quota zero cached a page over its own entries");
+    end
+    probe_pages(b, 38'h4000, low + 2, hits, mask);
+    if (hits != low) fail("quota zero replaced an entry");
+    flush_all();
+    for (int i = 0; i < 3; i++) begin
+      req_t r;
+      r = make_req(b, 38'h5000, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      run_one(r, result);
+      if (result != OUT_MISS) fail("quota zero cached a page");
+    end
+    set_quota_all(L1_ENTRIES);
+    wait_cycles(2);
+  endtask
+
+  // replacement state of one domain is not moved by another domain's accesses
+  task automatic replacement_run(bit with_other, output logic [63:0] mask);
+    context_t a;
+    context_t b;
+    int half;
+    int hits;
+    logic [63:0] other_mask;
+    int result;
+    a = context_of(`GCR_KIND_S, 0, 1, 0);
+    b = context_of(`GCR_KIND_VS, 1, 3, 9);
+    half = L1_ENTRIES / 2;
+    reset_dut(2);
+    set_quota_all(half);
+    wait_cycles(2);
+    fill_pages(b, 38'h7000, half);
+    for (int step = 0; step < 3 * half; step++) begin
+      req_t r;
+      int page;
+      page = (step * 7 + step / 3) % (half + 4);
+      r = make_req(a, 38'h6000 + 38'(page), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      if (!world_override.exists(page_key(r))) world_override[page_key(r)] = ok_page(0, 0, 0);
+      run_one(r, result);
+      if (with_other) begin
+        for (int k = 0; k < 3; k++) begin
+          req_t o;
+          o = make_req(b, 38'h7000 + 38'((step + k * 5) % (half + 3)), `GCR_ACC_LOAD, `GCR_PRIV_S);
+          if (!world_override.exists(page_key(o))) world_override[page_key(o)] = ok_page(0, 0, 0);
+          run_one(o, result);
+        end
+      end
+    end
+    probe_pages(a, 38'h6000, half + 4, hits, mask);
+    if (hits != half) fail($sformatf("replacement run kept %0d of quota %0d", hits, half));
+    probe_pages(b, 38'h7000, half + 3, hits, other_mask);
+    if (hits != half) fail("other domain lost entries");
+  endtask
+
+  // the entry used last is never the next victim, also when a fill lands the cycle after a hit
+  task automatic test_recent_use();
+    context_t c;
+    int hits;
+    int result;
+    logic [63:0] mask;
+    $display("test: recent use protects an entry");
+    set_knobs_quiet();
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    for (int variant = 0; variant < 3; variant++) begin
+      req_t r;
+      int quota_now;
+      int hit_page;
+      quota_now = (variant == 2) ? 2 : 3;
+      hit_page = (variant == 2) ? 1 : 0;
+      reset_dut(2);
+      set_quota_all(quota_now);
+      wait_cycles(2);
+      fill_pages(c, 38'h8000, quota_now);
+      r = make_req(c, 38'h8010, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_delay_min = 40;
+      knob_delay_max = 40;
+      issue(r);
+      while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_FLIGHT) rsp_due[m] = cycle + (variant == 1 ? 8 : 2);
+      end
+      issue(make_req(c, 38'h8000 + 38'(hit_page), `GCR_ACC_LOAD, `GCR_PRIV_S));
+      knob_delay_min = 5;
+      knob_delay_max = 5;
+      wait_idle();
+      if (variant != 1 && accept_cycle_of[next_id-1] + 1 != rsp_due[0]
+          && accept_cycle_of[next_id-1] + 1 != rsp_due[1]) begin
+        fail("hit and fill not in consecutive cycles");
+      end
+      if (variant == 2) begin
+        // the fill is newer than the hit, so the next fill must not take it
+        r = make_req(c, 38'h8011, `GCR_ACC_LOAD, `GCR_PRIV_S);
+        world_override[page_key(r)] = ok_page(0, 0, 0);
+        run_one(r, result);
+        probe_pages(c, 38'h8010, 2, hits, mask);
+        if (mask[1:0] != 2'b11) fail($sformatf("newest fills lost after a same-cycle hit: %b", mask[1:0]));
+      end else begin
+        probe_pages(c, 38'h8000 + 38'(hit_page), 1, hits, mask);
+        if (hits != 1) fail($sformatf("entry used last was replaced (variant %0d)", variant));
+      end
+    end
+    set_quota_all(L1_ENTRIES);
+    wait_cycles(2);
+  endtask
+
+  task automatic test_replacement();
+    logic [63:0] alone;
+    logic [63:0] shared;
+    $display("test: replacement isolation");
+    set_knobs_quiet();
+    replacement_run(0, alone);
+    replacement_run(1, shared);
+    if (alone != shared) fail($sformatf("victims moved by another domain: %h vs %h", alone, shared));
+    set_quota_all(L1_ENTRIES);
+    wait_cycles(2);
+  endtask
+
+  // fence filter: fill a small set, fence, probe every page
+  task automatic test_fence_filter(int rounds);
+    context_t fill_context[$];
+    logic [37:0] fill_vpn[$];
+    logic [3:0] fill_sizes[$];
+    $display("test: fence filter");
+    set_knobs_quiet();
+    set_quota_all(L1_ENTRIES);
+    for (int round = 0; round < rounds; round++) begin
+      int count;
+      logic [`GCR_FENCE_W-1:0] f;
+      int result;
+      flush_all();
+      fill_context.delete();
+      fill_vpn.delete();
+      fill_sizes.delete();
+      count = (L1_ENTRIES < 12) ? L1_ENTRIES : 12;
+      for (int i = 0; i < count; i++) begin
+        context_t c;
+        req_t r;
+        xres_t x;
+        logic [1:0] kind;
+        logic [1:0] size;
+        logic [1:0] s1size;
+        kind = 2'(rnd(3));
+        c = context_of(kind, 4'(rnd(2)), 16'(1 + rnd(2)), 14'(7 + 2 * rnd(2)));
+        size = 2'(rnd(3));
+        s1size = size;
+        if (kind == `GCR_KIND_VS && chance(50)) begin
+          size = 0;
+          s1size = 2'(1 + rnd(2));
+        end
+        r = make_req(c, {12'b0, 26'(rnd64())} & ~((38'd1 << (9 * int'(s1size))) - 1)
+                        | 38'(rnd(1 << (9 * int'(size)))), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        x = ok_page(size, s1size, kind != `GCR_KIND_G && chance(30));
+        world_override[page_key(r)] = x;
+        run_one(r, result);
+        fill_context.push_back(c);
+        fill_vpn.push_back(r.va[49:12]);
+        fill_sizes.push_back({s1size, size});
+      end
+      begin
+        int pick;
+        logic [1:0] wanted;
+        logic [1:0] region;
+        f = random_fence();
+        f[`GCR_FENCE_TYPE] = 2'(round % 3);
+        f[`GCR_FENCE_AV] = round / 3 % 2;
+        f[`GCR_FENCE_ASV] = round / 6 % 2;
+        f[`GCR_FENCE_VMV] = round / 6 % 2;
+        f[`GCR_FENCE_DONLY] = round / 12 % 2;
+        // aim at an entry of the kind the fence type removes, a fractured one where possible
+        wanted = (round % 3 == 0) ? `GCR_KIND_S : ((round % 3 == 1) ? `GCR_KIND_VS : `GCR_KIND_G);
+        pick = rnd(count);
+        for (int i = 0; i < count; i++) begin
+          int k;
+          k = (pick + i) % count;
+          if (kind_of(make_req(fill_context[k], fill_vpn[k], 0, 0)) == wanted) begin
+            pick = k;
+            if (fill_sizes[k] != 0) break;
+          end
+        end
+        // the fence page is the entry's own page, another page of its first-stage leaf, or elsewhere
+        region = 2'(fill_sizes[pick] >> 2);
+        case (rnd(3))
+          0: f[`GCR_FENCE_VPN] = fill_vpn[pick];
+          1: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ 38'(1 + rnd((1 << (9 * int'(region))) - 1));
+          default: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ (38'd1 << (9 * int'(region) + rnd(9)));
+        endcase
+        f[`GCR_FENCE_ASID] = chance(80) ? fill_context[pick].asid : 16'(3);
+        f[`GCR_FENCE_VMID] = chance(80) ? fill_context[pick].vmid : 14'(3);
+        f[`GCR_FENCE_DOM] = fill_context[pick].dom;
+      end
+      fence_now(f);
+      knob_fault_all = 1;
+      for (int i = 0; i < count; i++) begin
+        req_t r;
+        r = make_req(fill_context[i], fill_vpn[i], `GCR_ACC_LOAD, `GCR_PRIV_S);
+        world_override.delete(page_key(r));
+        run_one(r, result);
+      end
+      knob_fault_all = 0;
+    end
+  endtask
+
+  task automatic test_domain_flush();
+    int hits;
+    logic [63:0] mask;
+    logic [NDOMAINS-1:0] flagged;
+    $display("test: domain flush");
+    set_knobs_quiet();
+    flush_all();
+    for (int d = 0; d < NDOMAINS && d < 4; d++) begin
+      fill_pages(context_of(`GCR_KIND_S, 4'(d), 1, 0), 38'h9000 + 38'(d * 16), 2);
+    end
+    flagged = '0;
+    flagged[1] = 1'b1;
+    @(negedge clk);
+    sched_flush_cycle = cycle + 1;
+    sched_flush = flagged;
+    wait_cycles(2);
+    for (int d = 0; d < NDOMAINS && d < 4; d++) begin
+      probe_pages(context_of(`GCR_KIND_S, 4'(d), 1, 0), 38'h9000 + 38'(d * 16), 2, hits, mask);
+      if (hits != ((d == 1) ? 0 : 2)) fail($sformatf("domain flush left domain %0d with %0d", d, hits));
+    end
+    // a fill of the flushed domain in the flush cycle itself, and one cycle either side
+    for (int offset = -1; offset <= 1; offset++) begin
+      req_t r;
+      int result;
+      r = make_req(context_of(`GCR_KIND_S, 1, 1, 0), 38'h9100 + 38'(offset + 1), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_delay_min = 20;
+      knob_delay_max = 20;
+      issue(r);
+      while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+      sched_flush_cycle = cycle + 4;
+      sched_flush = flagged;
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_FLIGHT) rsp_due[m] = cycle + 4 + offset;
+      end
+      knob_delay_min = 5;
+      knob_delay_max = 5;
+      wait_idle();
+      probe_pages(context_of(`GCR_KIND_S, 1, 1, 0), 38'h9100 + 38'(offset + 1), 1, hits, mask);
+      if (hits != ((offset < 0) ? 0 : (offset == 0 ? 0 : 1))) begin
+        fail($sformatf("fill at flush offset %0d left %0d entries", offset, hits));
+      end
+    end
+  endtask
+
+  // l2 response arriving around the flush cycle
+  task automatic test_stale_sweep();
+    context_t c;
+    int result;
+    $display("test: stale responses around a fence");
+    set_knobs_quiet();
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    for (int offset = -3; offset <= 3; offset++) begin
+      for (int hit_page = 0; hit_page < 2; hit_page++) begin
+        req_t r;
+        logic [`GCR_FENCE_W-1:0] f;
+        flush_all();
+        r = make_req(c, 38'ha000 + 38'(offset + 3), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        world_override[page_key(r)] = ok_page(0, 0, 0);
+        knob_delay_min = 30;
+        knob_delay_max = 30;
+        issue(r);
+        while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+        f = '0;
+        f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+        f[`GCR_FENCE_AV] = 1'b1;
+        f[`GCR_FENCE_VPN] = hit_page ? r.va[49:12] : 38'h3ffffff;
+        sched_fence_cycle = cycle + 5;
+        sched_fence = f;
+        stale_offset_probe = cycle + 5;
+        for (int m = 0; m < 2; m++) begin
+          if (v_state[m] == ST_FLIGHT) rsp_due[m] = cycle + 5 + offset;
+        end
+        knob_delay_min = 5;
+        knob_delay_max = 5;
+        wait_idle();
+        stale_offset_probe = -100;
+        issue(make_req(c, r.va[49:12], `GCR_ACC_LOAD, `GCR_PRIV_S));
+        wait_idle();
+      end
+    end
+    // grant in the flush cycle
+    begin
+      req_t r;
+      r = make_req(c, 38'hb000, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_grant = 0;
+      issue(r);
+      wait_cycles(6);
+      sched_fence_cycle = cycle + 1;
+      sched_fence = '0;
+      knob_grant = 100;
+      wait_idle();
+    end
+  endtask
+
+  // retry with the wake-up after, before and in the same cycle
+  task automatic test_retry();
+    context_t c;
+    $display("test: retry and wake-up");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_VS, 0, 1, 7);
+    for (int order = 0; order < 5; order++) begin
+      req_t r;
+      int m;
+      r = make_req(c, 38'hc000 + 38'(order), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_retry_next = 1;
+      knob_no_auto_wake = 1;
+      knob_delay_min = 8;
+      knob_delay_max = 8;
+      if (order == 4) begin
+        // the wake-up lands in the grant cycle itself
+        wake_t w;
+        knob_grant = 0;
+        issue(r);
+        while (v_state[0] != ST_SEND && v_state[1] != ST_SEND) @(negedge clk);
+        wait_cycles(3);
+        w.bank = int'(r.bank);
+        w.dom = r.dom;
+        w.cycle = cycle + 1;
+        wake_q.push_back(w);
+        knob_grant = 100;
+      end else begin
+        issue(r);
+      end
+      while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+      if (order == 4) begin
+        m = (v_state[0] == ST_FLIGHT) ? 0 : 1;
+        if (!v_wake[m]) fail("wake-up in the grant cycle not seen");
+        wait_idle();
+        continue;
+      end
+      m = (v_state[0] == ST_FLIGHT) ? 0 : 1;
+      begin
+        wake_t w;
+        w.bank = int'(r.bank);
+        w.dom = r.dom;
+        case (order)
+          0: w.cycle = rsp_due[m] + 6;
+          1: w.cycle = cycle + 2;
+          2: w.cycle = rsp_due[m];
+          default: begin
+            // wrong domain first, then the right one
+            wake_t other;
+            other.bank = int'(r.bank);
+            other.dom = r.dom ^ 4'd1;
+            other.cycle = cycle + 2;
+            wake_q.push_back(other);
+            other.bank = (int'(r.bank) + 1) % 4;
+            other.dom = r.dom;
+            other.cycle = rsp_due[m] + 2;
+            wake_q.push_back(other);
+            w.cycle = rsp_due[m] + 9;
+          end
+        endcase
+        wake_q.push_back(w);
+      end
+      wait_idle();
+      knob_no_auto_wake = 0;
+    end
+  endtask
+
+  // g-stage failure: on an l2 hit response and on an l1 hit
+  task automatic test_forced_walk();
+    context_t c;
+    req_t r;
+    xres_t x;
+    int result;
+    $display("test: forced walks");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_VS, 0, 1, 7);
+    // l2 hit with a g-stage store failure
+    r = make_req(c, 38'hd000, `GCR_ACC_STORE, `GCR_PRIV_S);
+    x = ok_page(0, 0, 0);
+    x.gperm[`GCR_GS_W] = 1'b0;
+    world_override[page_key(r)] = x;
+    knob_walk = 0;
+    run_one(r, result);
+    // l1 hit with the same failure
+    r = make_req(c, 38'hd001, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = x;
+    run_one(r, result);
+    r = make_req(c, 38'hd001, `GCR_ACC_STORE, `GCR_PRIV_S);
+    run_one(r, result);
+    if (result != OUT_FORCED) fail("store to a g-stage read-only page did not force a walk");
+    // first-stage dirty bit clear: page fault from the l1 hit
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    r = make_req(c, 38'hd002, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    x = ok_page(0, 0, 0);
+    x.s1perm[`GCR_S1_D] = 1'b0;
+    world_override[page_key(r)] = x;
+    run_one(r, result);
+    r = make_req(c, 38'hd002, `GCR_ACC_STORE, `GCR_PRIV_S);
+    run_one(r, result);
+    if (result != OUT_HIT) fail("store to a clean page did not fault from the hit");
+    // vs with a bare g stage: the g-stage bits are not checked, on a hit or on a response
+    c = context_of(`GCR_KIND_VS, 0, 2, 7);
+    c.gmode = 4'd0;
+    r = make_req(c, 38'hd004, `GCR_ACC_STORE, `GCR_PRIV_S);
+    x = ok_page(0, 0, 0);
+    x.gperm = '0;
+    world_override[page_key(r)] = x;
+    run_one(r, result);
+    run_one(r, result);
+    if (result != OUT_HIT) fail("bare g stage checked on a hit");
+    // kind g entry
+    c = context_of(`GCR_KIND_G, 0, 1, 9);
+    r = make_req(c, 38'hd003, `GCR_ACC_LOAD, `GCR_PRIV_U);
+    x = ok_page(0, 0, 0);
+    x.s1perm = '0;
+    x.gperm[`GCR_GS_X] = 1'b0;
+    world_override[page_key(r)] = x;
+    run_one(r, result);
+    r = make_req(c, 38'hd003, `GCR_ACC_FETCH, `GCR_PRIV_U);
+    run_one(r, result);
+    if (result != OUT_FORCED) fail("fetch from a g-stage no-execute page did not force a walk");
+    knob_walk = 50;
+  endtask
+
+  // permission and cause sweep over fresh pages
+  task automatic test_permissions(int count);
+    $display("test: permissions and causes");
+    set_knobs_quiet();
+    knob_delay_min = 1;
+    knob_delay_max = 6;
+    knob_walk = 50;
+    for (int i = 0; i < count; i++) begin
+      context_t c;
+      req_t r;
+      xres_t x;
+      logic [1:0] kind;
+      if (i % 200 == 0) flush_all();
+      kind = 2'(rnd(3));
+      c = context_of(kind, 4'(rnd(NDOMAINS)), 16'(rnd(4)), 14'(rnd(4)));
+      if (kind != `GCR_KIND_S && chance(20)) c.gmode = (kind == `GCR_KIND_VS) ? 4'd0 : 4'd8;
+      if (kind == `GCR_KIND_VS && chance(30)) c.s1mode = 4'd8;
+      r = make_req(c, 38'(i % 64) + 38'he000, 2'(rnd(4)), chance(50) ? `GCR_PRIV_U : `GCR_PRIV_S);
+      r.sum = chance(50);
+      r.mxr = chance(50);
+      r.gmxr = chance(50);
+      x = '0;
+      x.status = chance(70) ? `GCR_ST_OK : 2'(rnd(4));
+      x.ppn = 44'(rnd64());
+      x.size = 2'(rnd(4));
+      x.s1size = x.size;
+      x.s1perm = 7'(rnd(128));
+      x.s1perm[`GCR_S1_A] = chance(95);
+      if (x.s1perm[`GCR_S1_W]) x.s1perm[`GCR_S1_R] = 1'b1;
+      x.gperm = 6'(rnd(64));
+      x.gperm[`GCR_GS_U] = chance(95);
+      x.gperm[`GCR_GS_A] = chance(95);
+      if (kind == `GCR_KIND_S) x.gperm = '0;
+      if (kind == `GCR_KIND_G) x.s1perm = '0;
+      x.gpage = 38'(rnd64());
+      x.impl = chance(50);
+      x.s1valid = kind == `GCR_KIND_VS ? chance(50) : kind == `GCR_KIND_S;
+      world_override[page_key(r)] = x;
+      issue(r);
+      // a repeat of the same page from the l1 with another access
+      if (chance(50)) begin
+        req_t again;
+        again = r;
+        again.id = 32'(next_id++);
+        again.acc = 2'(rnd(4));
+        again.priv = chance(50) ? `GCR_PRIV_U : `GCR_PRIV_S;
+        again.sum = chance(50);
+        again.mxr = chance(50);
+        again.gmxr = chance(50);
+        issue(again);
+      end
+      if (i % 4 == 3) wait_idle();
+    end
+    wait_idle();
+  endtask
+
+  // requests that are answered without a lookup
+  task automatic test_immediate(int count);
+    $display("test: errors, canonical checks, machine mode and bare");
+    set_knobs_quiet();
+    for (int i = 0; i < count; i++) begin
+      context_t c;
+      req_t r;
+      c = context_of(2'(rnd(3)), 4'(rnd(16)), 16'(1), 14'(1));
+      c.s1mode = (c.virt && c.s1mode == 0) ? 4'd0 : 4'(chance(70) ? (chance(50) ? 8 : 9) : rnd(16));
+      c.gmode = 4'(chance(70) ? (chance(50) ? 8 : 9) : rnd(16));
+      if (chance(20)) c.s1mode = 0;
+      if (chance(20)) c.gmode = 0;
+      r = make_req(c, 38'(rnd64()), 2'(rnd(4)), 2'(rnd(4)));
+      case (rnd(5))
+        0: r.va = 64'(rnd64());
+        1: r.va[63:38] = 26'(chance(50) ? 0 : -1) ^ (26'd1 << rnd(26));
+        2: r.va[63:47] = 17'(chance(50) ? 0 : -1) ^ (17'd1 << rnd(17));
+        3: r.va[63:41] = 23'd1 << rnd(23);
+        default: r.va[63:50] = 14'd1 << rnd(14);
+      endcase
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      issue(r);
+    end
+    wait_idle();
+    // machine mode, bare satp, and bare vsatp with bare hgatp
+    for (int k = 0; k < 3; k++) begin
+      context_t c;
+      req_t r;
+      c = context_of(k == 2 ? `GCR_KIND_G : `GCR_KIND_S, 0, 1, 1);
+      c.s1mode = (k == 0) ? 4'd8 : 4'd0;
+      c.gmode = 4'd0;
+      r = make_req(c, 38'(rnd64()), 2'(rnd(4)), k == 0 ? `GCR_PRIV_M : `GCR_PRIV_S);
+      r.va = rnd64();
+      issue(r);
+    end
+    // the first address past each mode's range and the last one inside it
+    for (int mode = 0; mode < 4; mode++) begin
+      for (int in_range = 0; in_range < 2; in_range++) begin
+        context_t c;
+        req_t r;
+        int top;
+        c = context_of(mode < 2 ? `GCR_KIND_S : `GCR_KIND_G, 0, 1, 1);
+        if (mode < 2) c.s1mode = (mode == 0) ? 4'd8 : 4'd9;
+        else c.gmode = (mode == 2) ? 4'd8 : 4'd9;
+        top = (mode == 0) ? 38 : ((mode == 1) ? 47 : ((mode == 2) ? 41 : 50));
+        r = make_req(c, '0, `GCR_ACC_LOAD, `GCR_PRIV_S);
+        r.va = in_range ? (64'd1 << top) - 64'h1000 : (64'd1 << top);
+        if (mode < 2 && in_range) r.va = ~r.va & ~64'hfff;
+        world_override[page_key(r)] = ok_page(0, 0, 0);
+        issue(r);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // reset in the middle of traffic and a request in the first cycle after it
+  task automatic test_reset_traffic();
+    $display("test: reset under traffic");
+    set_knobs_quiet();
+    build_pool();
+    knob_random_traffic = 1;
+    knob_delay_min = 2;
+    knob_delay_max = 12;
+    knob_retry = 10;
+    for (int i = 0; i < 6; i++) begin
+      wait_cycles(30 + rnd(40));
+      @(negedge clk);
+      sched_reset_cycle = cycle + 1;
+      sched_reset_length = 1 + rnd(3);
+      while (reset_countdown != 0 || sched_reset_cycle >= 0) @(negedge clk);
+      // a request waits at the port through the reset
+      if (!req_driving) req_q.push_back(random_request());
+    end
+    knob_random_traffic = 0;
+    wait_idle();
+  endtask
+
+  // long random traffic
+  task automatic test_random(int cycles_to_run);
+    $display("test: random traffic");
+    set_knobs_quiet();
+    build_pool();
+    knob_random_traffic = 1;
+    knob_random_events = 1;
+    knob_noise_wake = 3;
+    knob_inflight_wake = 30;
+    for (int phase = 0; phase < cycles_to_run / 2000; phase++) begin
+      knob_req_rate = 20 + rnd(81);
+      knob_rsp_ready = chance(25) ? 100 : 10 + rnd(91);
+      knob_grant = 20 + rnd(81);
+      knob_retry = rnd(25);
+      knob_delay_min = 1 + rnd(5);
+      knob_delay_max = knob_delay_min + rnd(30);
+      knob_walk = rnd(101);
+      knob_fence_rate = chance(30) ? 20 : rnd(6);
+      if (phase % 4 == 3) build_pool();
+      wait_cycles(2000);
+    end
+    knob_random_traffic = 0;
+    knob_random_events = 0;
+    wait_idle();
+    set_quota_all(L1_ENTRIES);
+  endtask
+
+  function automatic void require(bit ok, string what);
+    if (!ok) fail($sformatf("not covered: %s", what));
+  endfunction
+
+  function automatic void check_coverage();
+    for (int a = 0; a < 4; a++) begin
+      for (int k = 0; k < 4; k++) require(cov_cause[a][k] > 0, $sformatf("access %0d result %0d", a, k));
+    end
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 4; k++) require(cov_source[s][k] > 0, $sformatf("source %0d result %0d", s, k));
+    end
+    for (int v = 0; v < 2; v++) begin
+      require(cov_sum[v] > 0, "sum decides");
+      require(cov_mxr[v] > 0, "mxr decides");
+      require(cov_gmxr[v] > 0, "gmxr decides");
+    end
+    for (int k = 0; k < 4; k++) require(cov_class[k] > 0, $sformatf("request class %0d", k));
+    for (int o = 0; o < 7; o++) require(cov_stale_offset[o] > 0, $sformatf("response at fence %0d", o - 3));
+    for (int t = 0; t < 3; t++) begin
+      for (int k = 0; k < 8; k++) require(cov_fence[t][k] > 0, $sformatf("fence type %0d filters %0d", t, k));
+    end
+    require(cov_retry_latched > 0, "retry after a latched wake-up");
+    require(cov_retry_waited > 0, "retry waiting for a wake-up");
+    require(cov_forced_hit > 0, "forced walk from an l1 hit");
+    require(cov_forced_l2 > 0, "forced walk from an l2 hit");
+    require(cov_domain_flush > 0, "domain flush");
+    require(cov_reset_traffic > 0, "reset under traffic");
+    require(cov_first_after_reset > 0, "request in the first cycle after reset");
+    require(cov_dup_dropped > 0, "duplicate fill dropped");
+    require(cov_quota_zero > 0, "quota zero");
+    require(cov_replace > 0, "replacement");
+    require(cov_held_full > 0, "outstanding and held at the limit");
+    require(cov_third_blocked > 0, "third miss held back");
+    for (int k = 0; k < 4; k++) require(cov_address[k] > 0, $sformatf("address fault kind %0d", k));
+    for (int k = 0; k < 3; k++) require(cov_bare[k] > 0, $sformatf("bare kind %0d", k));
+    require(cov_global_kept > 0, "global entry kept by an asid fence");
+    require(cov_global_removed > 0, "global entry removed by a wide fence");
+    require(cov_mru_kept > 0, "entry used last kept through a replacement");
+  endfunction
+
+  initial begin
+    longint unsigned seed;
+    int scale;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scale=%d", scale)) scale = 1;
+    rng_state = mix(seed ^ 64'h5eed) | 64'd1;
+    $display("tb_l1tlb: L1_ENTRIES=%0d NDOMAINS=%0d seed=%0d", L1_ENTRIES, NDOMAINS, seed);
+    set_knobs_quiet();
+    set_quota_all(L1_ENTRIES);
+    for (int t = 0; t < 256; t++) tag_live[t] = 0;
+    req_driving = 0;
+    req_current = '0;
+    reset_countdown = 4;
+    rst = 1'b1;
+    s_req_valid = 1'b0;
+    s_req = '0;
+    s_req_bank = '0;
+    s_req_set = '0;
+    s_req_keygen = '0;
+    m_rsp_ready = 1'b0;
+    m_l2req_ready = '0;
+    s_l2rsp_valid = 1'b0;
+    s_l2rsp_mshr = 1'b0;
+    s_l2rsp = '0;
+    s_wake_valid = '0;
+    s_wake_domain = '0;
+    flush_fence_valid = 1'b0;
+    flush_fence = '0;
+    flush_domain_valid = 1'b0;
+    flush_domains = '0;
+    quota = '0;
+    reset_model();
+    build_pool();
+
+    // a request waits at the port from the start of reset
+    begin
+      context_t c;
+      c = context_of(`GCR_KIND_S, 0, 1, 0);
+      c.s1mode = 0;
+      req_q.push_back(make_req(c, 38'h1, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    end
+    wait_idle();
+
+    test_hits();
+    test_misses();
+    test_quota();
+    test_replacement();
+    test_recent_use();
+    test_fence_filter(96);
+    test_domain_flush();
+    test_stale_sweep();
+    test_retry();
+    test_forced_walk();
+    test_permissions(1200);
+    test_immediate(400);
+    test_reset_traffic();
+    test_random(40000 * scale);
+
+    check_coverage();
+    begin
+      int kinds[5];
+      foreach (outcome[id]) kinds[outcome[id]]++;
+      $display("tb_l1tlb: requests %0d: immediate %0d hit %0d miss %0d forced %0d dropped by reset %0d",
+               outcome.size(), kinds[OUT_IMMEDIATE], kinds[OUT_HIT], kinds[OUT_MISS], kinds[OUT_FORCED],
+               kinds[OUT_NONE]);
+      $display("tb_l1tlb: retries latched %0d waited %0d, forced from l2 %0d, duplicates %0d, replacements %0d",
+               cov_retry_latched, cov_retry_waited, cov_forced_l2, cov_dup_dropped, cov_replace);
+    end
+    $display("tb_l1tlb: %0d cycles, %0d errors", cycle, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+endmodule

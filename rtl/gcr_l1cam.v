@@ -1,0 +1,319 @@
+`include "gcr_defs.vh"
+
+module gcr_l1cam #(
+    parameter L1_ENTRIES = 32,
+    parameter NDOMAINS   = 16
+) (
+    input wire clk,
+    input wire rst,
+
+    // lookup, cycle 0
+    input  wire                     lookup_valid,
+    input  wire [   `GCR_VPN_W-1:0] lookup_vpn,
+    input  wire [  `GCR_KIND_W-1:0] lookup_kind,
+    input  wire [   `GCR_DOM_W-1:0] lookup_domain,
+    input  wire [  `GCR_ASID_W-1:0] lookup_asid,
+    input  wire [  `GCR_VMID_W-1:0] lookup_vmid,
+    output wire                     lookup_hit,
+    output reg  [   `GCR_PPN_W-1:0] lookup_ppn,
+    output reg  [  `GCR_SIZE_W-1:0] lookup_size,
+    output reg  [`GCR_S1PERM_W-1:0] lookup_s1perm,
+    output reg  [ `GCR_GPERM_W-1:0] lookup_gperm,
+
+    // fill from an l2 response
+    input wire                     fill_valid,
+    input wire [   `GCR_VPN_W-1:0] fill_vpn,
+    input wire [  `GCR_KIND_W-1:0] fill_kind,
+    input wire [   `GCR_DOM_W-1:0] fill_domain,
+    input wire [  `GCR_ASID_W-1:0] fill_asid,
+    input wire [  `GCR_VMID_W-1:0] fill_vmid,
+    input wire [  `GCR_SIZE_W-1:0] fill_size,
+    input wire [  `GCR_SIZE_W-1:0] fill_s1size,
+    input wire [   `GCR_PPN_W-1:0] fill_ppn,
+    input wire [`GCR_S1PERM_W-1:0] fill_s1perm,
+    input wire [ `GCR_GPERM_W-1:0] fill_gperm,
+    input wire [ `GCR_QUOTA_W-1:0] fill_quota,
+
+    // invalidation
+    input wire                    flush_fence_valid,
+    input wire [`GCR_FENCE_W-1:0] flush_fence,
+    input wire                    flush_domain_valid,
+    input wire [    NDOMAINS-1:0] flush_domains
+);
+
+  localparam FENCE_TYPE_W = 2;
+
+  // entry state
+  reg [   L1_ENTRIES-1:0] valid_reg;
+  reg [   L1_ENTRIES-1:0] referenced_reg;
+  reg [   `GCR_VPN_W-1:0] vpn_reg        [0:L1_ENTRIES-1];
+  reg [  `GCR_KIND_W-1:0] kind_reg       [0:L1_ENTRIES-1];
+  reg [   `GCR_DOM_W-1:0] domain_reg     [0:L1_ENTRIES-1];
+  reg [  `GCR_ASID_W-1:0] asid_reg       [0:L1_ENTRIES-1];
+  reg [  `GCR_VMID_W-1:0] vmid_reg       [0:L1_ENTRIES-1];
+  reg [   L1_ENTRIES-1:0] global_reg;
+  reg [  `GCR_SIZE_W-1:0] size_reg       [0:L1_ENTRIES-1];
+  reg [  `GCR_SIZE_W-1:0] s1size_reg     [0:L1_ENTRIES-1];
+  reg [   `GCR_PPN_W-1:0] ppn_reg        [0:L1_ENTRIES-1];
+  reg [`GCR_S1PERM_W-1:0] s1perm_reg     [0:L1_ENTRIES-1];
+  reg [ `GCR_GPERM_W-1:0] gperm_reg      [0:L1_ENTRIES-1];
+
+  // vpn segments of 9 bits, the top one 11 bits
+  function segments_equal;
+    input [`GCR_VPN_W-1:0] a;
+    input [`GCR_VPN_W-1:0] b;
+    input [`GCR_SIZE_W-1:0] size;
+    begin
+      segments_equal = ((a[8:0] == b[8:0]) | (size >= `GCR_SIZE_2M))
+                     & ((a[17:9] == b[17:9]) | (size >= `GCR_SIZE_1G))
+                     & ((a[26:18] == b[26:18]) | (size == `GCR_SIZE_512G))
+                     & (a[37:27] == b[37:27]);
+    end
+  endfunction
+
+  function [`GCR_SIZE_W-1:0] larger_size;
+    input [`GCR_SIZE_W-1:0] a;
+    input [`GCR_SIZE_W-1:0] b;
+    begin
+      larger_size = (a > b) ? a : b;
+    end
+  endfunction
+
+  // lookup compare
+  reg [L1_ENTRIES-1:0] lookup_match;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      lookup_match[i] = valid_reg[i] & segments_equal(vpn_reg[i], lookup_vpn, size_reg[i]) &
+          (kind_reg[i] == lookup_kind) & (domain_reg[i] == lookup_domain) &
+          ((lookup_kind == `GCR_KIND_S) | (vmid_reg[i] == lookup_vmid)) &
+          ((lookup_kind == `GCR_KIND_G) | global_reg[i] | (asid_reg[i] == lookup_asid));
+    end
+  end
+
+  assign lookup_hit = |lookup_match;
+
+  // one-hot read of the hit entry
+  always @(*) begin
+    lookup_ppn    = {`GCR_PPN_W{1'b0}};
+    lookup_size   = {`GCR_SIZE_W{1'b0}};
+    lookup_s1perm = {`GCR_S1PERM_W{1'b0}};
+    lookup_gperm  = {`GCR_GPERM_W{1'b0}};
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      lookup_ppn    = lookup_ppn | ({`GCR_PPN_W{lookup_match[i]}} & ppn_reg[i]);
+      lookup_size   = lookup_size | ({`GCR_SIZE_W{lookup_match[i]}} & size_reg[i]);
+      lookup_s1perm = lookup_s1perm | ({`GCR_S1PERM_W{lookup_match[i]}} & s1perm_reg[i]);
+      lookup_gperm  = lookup_gperm | ({`GCR_GPERM_W{lookup_match[i]}} & gperm_reg[i]);
+    end
+  end
+
+  // hit touch, applied the cycle after the lookup to keep it off the compare path
+  reg [L1_ENTRIES-1:0] touch_reg;
+  reg [`GCR_DOM_W-1:0] touch_domain_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      touch_reg <= {L1_ENTRIES{1'b0}};
+    end else begin
+      touch_reg <= lookup_valid ? lookup_match : {L1_ENTRIES{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    touch_domain_reg <= lookup_domain;
+  end
+
+  // fence filter
+  wire [  `GCR_VPN_W-1:0] fence_vpn;
+  wire [ `GCR_ASID_W-1:0] fence_asid;
+  wire [ `GCR_VMID_W-1:0] fence_vmid;
+  wire [  `GCR_DOM_W-1:0] fence_domain;
+  wire [FENCE_TYPE_W-1:0] fence_type;
+
+  assign fence_vpn    = flush_fence[`GCR_FENCE_VPN];
+  assign fence_asid   = flush_fence[`GCR_FENCE_ASID];
+  assign fence_vmid   = flush_fence[`GCR_FENCE_VMID];
+  assign fence_domain = flush_fence[`GCR_FENCE_DOM];
+  assign fence_type   = flush_fence[`GCR_FENCE_TYPE];
+
+  reg [L1_ENTRIES-1:0] fence_match;
+  reg                  fence_asid_ok;
+  reg                  fence_vmid_equal;
+
+  always @(*) begin
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      fence_asid_ok = ~flush_fence[`GCR_FENCE_ASV] | ((asid_reg[i] == fence_asid) & ~global_reg[i]);
+      fence_vmid_equal = vmid_reg[i] == fence_vmid;
+      case (fence_type)
+        `GCR_FENCE_SFENCE: begin
+          fence_match[i] = (kind_reg[i] == `GCR_KIND_S)
+                         & (~flush_fence[`GCR_FENCE_AV]
+                            | segments_equal(vpn_reg[i], fence_vpn, size_reg[i])) & fence_asid_ok;
+        end
+        `GCR_FENCE_VVMA: begin
+          fence_match[i] = (kind_reg[i] == `GCR_KIND_VS)
+                         & fence_vmid_equal
+                         & (~flush_fence[`GCR_FENCE_AV]
+                            | segments_equal(vpn_reg[i], fence_vpn, s1size_reg[i])) & fence_asid_ok;
+        end
+        `GCR_FENCE_GVMA: begin
+          // address fences drop every vs entry, which are tagged by guest va
+          fence_match[i] = ((kind_reg[i] == `GCR_KIND_VS) | (kind_reg[i] == `GCR_KIND_G))
+                         & (~flush_fence[`GCR_FENCE_VMV] | fence_vmid_equal)
+                         & (~flush_fence[`GCR_FENCE_AV] | (kind_reg[i] == `GCR_KIND_VS)
+                            | segments_equal(vpn_reg[i], fence_vpn, size_reg[i]));
+        end
+        default: begin
+          fence_match[i] = 1'b0;
+        end
+      endcase
+      fence_match[i] = fence_match[i]
+                     & (~flush_fence[`GCR_FENCE_DONLY] | (domain_reg[i] == fence_domain));
+    end
+  end
+
+  // domain flush
+  reg     [L1_ENTRIES-1:0] domain_flush_match;
+  reg                      fill_domain_flushed;
+  integer                  d;
+
+  always @(*) begin
+    fill_domain_flushed = 1'b0;
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      domain_flush_match[i] = 1'b0;
+    end
+    for (d = 0; d < NDOMAINS; d = d + 1) begin
+      for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+        domain_flush_match[i] = domain_flush_match[i]
+                              | (flush_domains[d] & (domain_reg[i] == d[`GCR_DOM_W-1:0]));
+      end
+      fill_domain_flushed = fill_domain_flushed
+                          | (flush_domains[d] & (fill_domain == d[`GCR_DOM_W-1:0]));
+    end
+  end
+
+  // duplicate check: an entry that some lookup would match together with the fill
+  reg [L1_ENTRIES-1:0] duplicate;
+  reg [L1_ENTRIES-1:0] own;
+
+  always @(*) begin
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      own[i] = valid_reg[i] & (domain_reg[i] == fill_domain);
+      duplicate[i] = own[i]
+                   & (kind_reg[i] == fill_kind)
+                   & ((fill_kind == `GCR_KIND_S) | (vmid_reg[i] == fill_vmid))
+                   & ((fill_kind == `GCR_KIND_G) | global_reg[i]
+                      | fill_s1perm[`GCR_S1_G] | (asid_reg[i] == fill_asid))
+                   & segments_equal(vpn_reg[i], fill_vpn, larger_size(size_reg[i], fill_size));
+    end
+  end
+
+  // own entry count, an adder tree padded to 64 leaves
+  localparam TREE_LEAVES = 64;
+
+  reg [`GCR_QUOTA_W-1:0] count_level[0:2*TREE_LEAVES-2];
+  reg [`GCR_QUOTA_W-1:0] own_count;
+
+  always @(*) begin
+    for (i = 0; i < TREE_LEAVES; i = i + 1) begin
+      if (i < L1_ENTRIES) begin
+        count_level[TREE_LEAVES-1+i] = {{(`GCR_QUOTA_W - 1) {1'b0}}, own[i]};
+      end else begin
+        count_level[TREE_LEAVES-1+i] = {`GCR_QUOTA_W{1'b0}};
+      end
+    end
+    for (i = TREE_LEAVES - 2; i >= 0; i = i - 1) begin
+      count_level[i] = count_level[2*i+1] + count_level[2*i+2];
+    end
+    own_count = count_level[0];
+  end
+
+  // placement: a free entry under quota, else one of the domain's own
+  wire [L1_ENTRIES-1:0] free_entries;
+  wire [L1_ENTRIES-1:0] free_first;
+  wire [L1_ENTRIES-1:0] own_unreferenced;
+  wire [L1_ENTRIES-1:0] own_untouched;
+  wire [L1_ENTRIES-1:0] own_candidates;
+  wire [L1_ENTRIES-1:0] own_first;
+  wire                  use_free;
+  wire                  fill_write;
+  wire [L1_ENTRIES-1:0] fill_target;
+
+  assign free_entries = ~valid_reg;
+  assign free_first = free_entries & (~free_entries + 1'b1);
+  // an entry hit in the previous cycle is not marked yet, but it is no victim either
+  assign own_unreferenced = own & ~referenced_reg & ~touch_reg;
+  assign own_untouched = own & ~touch_reg;
+  assign own_candidates = (|own_unreferenced) ? own_unreferenced
+                        : ((|own_untouched) ? own_untouched : own);
+  assign own_first = own_candidates & (~own_candidates + 1'b1);
+
+  assign use_free = (|free_entries) & (own_count < fill_quota);
+
+  assign fill_write = fill_valid
+                    & ~(|duplicate)
+                    & (fill_quota != {`GCR_QUOTA_W{1'b0}})
+                    & (use_free | (|own))
+                    & ~(flush_domain_valid & fill_domain_flushed);
+
+  assign fill_target = {L1_ENTRIES{fill_write}} & (use_free ? free_first : own_first);
+
+  // not recently used: once every entry of a domain is marked, the domain's other marks are
+  // cleared, so the entry used last is never its next victim. A fill is newer than a hit
+  // touched in the same cycle, so only the filled entry keeps its mark then.
+  reg  [L1_ENTRIES-1:0] touch_own;
+  wire [L1_ENTRIES-1:0] fill_own;
+  wire [L1_ENTRIES-1:0] referenced_set;
+  wire                  touch_round;
+  wire                  fill_round;
+  wire [L1_ENTRIES-1:0] referenced_clear;
+
+  always @(*) begin
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      touch_own[i] = valid_reg[i] & (domain_reg[i] == touch_domain_reg);
+    end
+  end
+
+  assign fill_own = own | fill_target;
+  assign referenced_set = referenced_reg | touch_reg | fill_target;
+  assign touch_round = (|touch_reg) & (&(referenced_set | ~touch_own));
+  assign fill_round = fill_write & (&(referenced_set | ~fill_own));
+  assign referenced_clear = (({L1_ENTRIES{touch_round}} & touch_own & ~touch_reg)
+                           | ({L1_ENTRIES{fill_round}} & fill_own)) & ~fill_target;
+
+  // entry update
+  wire [L1_ENTRIES-1:0] invalidate;
+
+  assign invalidate = ({L1_ENTRIES{flush_fence_valid}} & fence_match)
+                    | ({L1_ENTRIES{flush_domain_valid}} & domain_flush_match);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg      <= {L1_ENTRIES{1'b0}};
+      referenced_reg <= {L1_ENTRIES{1'b0}};
+    end else begin
+      valid_reg <= (valid_reg & ~invalidate) | fill_target;
+      referenced_reg <= referenced_set & ~referenced_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      if (fill_target[i]) begin
+        vpn_reg[i]    <= fill_vpn;
+        kind_reg[i]   <= fill_kind;
+        domain_reg[i] <= fill_domain;
+        asid_reg[i]   <= fill_asid;
+        vmid_reg[i]   <= fill_vmid;
+        global_reg[i] <= fill_s1perm[`GCR_S1_G];
+        size_reg[i]   <= fill_size;
+        s1size_reg[i] <= fill_s1size;
+        ppn_reg[i]    <= fill_ppn;
+        s1perm_reg[i] <= fill_s1perm;
+        gperm_reg[i]  <= fill_gperm;
+      end
+    end
+  end
+
+endmodule

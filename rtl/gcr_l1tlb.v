@@ -1,0 +1,645 @@
+`include "gcr_defs.vh"
+
+module gcr_l1tlb #(
+    parameter CORE       = 0,
+    parameter TLB        = 0,
+    parameter L1_ENTRIES = 32,
+    parameter NDOMAINS   = 16
+) (
+    input wire clk,
+    input wire rst,
+
+    // core request, steered by access type
+    input  wire                      s_req_valid,
+    output wire                      s_req_ready,
+    input  wire [   `GCR_XREQ_W-1:0] s_req,
+    input  wire [   `GCR_BANK_W-1:0] s_req_bank,
+    input  wire [`GCR_SET_W_MAX-1:0] s_req_set,
+    input  wire [ `GCR_KEYGEN_W-1:0] s_req_keygen,
+
+    // response towards the per-core merge
+    output wire                   m_rsp_valid,
+    input  wire                   m_rsp_ready,
+    output wire [`GCR_XRSP_W-1:0] m_rsp,
+
+    // one l2 request channel per mshr
+    output wire [             `GCR_MSHRS-1:0] m_l2req_valid,
+    input  wire [             `GCR_MSHRS-1:0] m_l2req_ready,
+    output wire [`GCR_MSHRS*`GCR_L2REQ_W-1:0] m_l2req,
+
+    // l2 responses, never refused
+    input wire                    s_l2rsp_valid,
+    input wire                    s_l2rsp_mshr,
+    input wire [`GCR_L2RSP_W-1:0] s_l2rsp,
+
+    // miss-table wake-ups, one per bank
+    input wire [           `GCR_NBANKS-1:0] s_wake_valid,
+    input wire [`GCR_NBANKS*`GCR_DOM_W-1:0] s_wake_domain,
+
+    // flushes
+    input wire                    flush_fence_valid,
+    input wire [`GCR_FENCE_W-1:0] flush_fence,
+    input wire                    flush_domain_valid,
+    input wire [    NDOMAINS-1:0] flush_domains,
+
+    // per-domain fill quota
+    input wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota
+);
+
+  localparam [`GCR_DOM_W-1:0] CORE_ID = CORE[`GCR_DOM_W-1:0];
+  localparam TLB_ID = TLB[0];
+  localparam [2:0] HELD_LIMIT = 3'd3;
+  localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
+
+  // mshr states
+  localparam [1:0] MSHR_IDLE = 2'd0;
+  localparam [1:0] MSHR_SEND = 2'd1;
+  localparam [1:0] MSHR_FLIGHT = 2'd2;
+  localparam [1:0] MSHR_WAIT = 2'd3;
+
+  // request fields
+  wire [ `GCR_TAG_W-1:0] req_tag;
+  wire [  `GCR_VA_W-1:0] req_va;
+  wire [ `GCR_ACC_W-1:0] req_access;
+  wire [`GCR_PRIV_W-1:0] req_priv;
+  wire                   req_virt;
+  wire                   req_sum;
+  wire                   req_mxr;
+  wire                   req_gmxr;
+  wire [`GCR_ASID_W-1:0] req_asid;
+  wire [`GCR_VMID_W-1:0] req_vmid;
+  wire [ `GCR_DOM_W-1:0] req_domain;
+  wire [`GCR_MODE_W-1:0] req_first_mode;
+  wire [ `GCR_PPN_W-1:0] req_first_ppn;
+  wire [`GCR_MODE_W-1:0] req_gstage_mode;
+  wire [ `GCR_PPN_W-1:0] req_gstage_ppn;
+
+  assign req_tag         = s_req[`GCR_XREQ_TAG];
+  assign req_va          = s_req[`GCR_XREQ_VA];
+  assign req_access      = s_req[`GCR_XREQ_ACC];
+  assign req_priv        = s_req[`GCR_XREQ_PRIV];
+  assign req_virt        = s_req[`GCR_XREQ_VIRT];
+  assign req_sum         = s_req[`GCR_XREQ_SUM];
+  assign req_mxr         = s_req[`GCR_XREQ_MXR];
+  assign req_gmxr        = s_req[`GCR_XREQ_GMXR];
+  assign req_asid        = s_req[`GCR_XREQ_ASID];
+  assign req_vmid        = s_req[`GCR_XREQ_VMID];
+  assign req_domain      = s_req[`GCR_XREQ_DOM];
+  assign req_first_mode  = s_req[`GCR_XREQ_S1MODE];
+  assign req_first_ppn   = s_req[`GCR_XREQ_S1PPN];
+  assign req_gstage_mode = s_req[`GCR_XREQ_GMODE];
+  assign req_gstage_ppn  = s_req[`GCR_XREQ_GPPN];
+
+  // translation mode and kind
+  wire                   first_bare;
+  wire                   first_known;
+  wire                   gstage_bare;
+  wire                   gstage_known;
+  wire                   req_machine;
+  wire                   req_bare;
+  wire                   req_error;
+  wire [`GCR_KIND_W-1:0] req_kind;
+
+  assign first_bare = req_first_mode == `GCR_MODE_BARE;
+  assign first_known  = first_bare
+                      | (req_first_mode == `GCR_MODE_SV39)
+                      | (req_first_mode == `GCR_MODE_SV48);
+  assign gstage_bare = req_gstage_mode == `GCR_MODE_BARE;
+  assign gstage_known = gstage_bare
+                      | (req_gstage_mode == `GCR_MODE_SV39)
+                      | (req_gstage_mode == `GCR_MODE_SV48);
+  assign req_machine = req_priv == `GCR_PRIV_M;
+
+  assign req_kind = ~req_virt ? `GCR_KIND_S : (first_bare ? `GCR_KIND_G : `GCR_KIND_VS);
+
+  assign req_bare = req_machine | (first_bare & (~req_virt | gstage_bare));
+
+  // priv 2 has no meaning here and is refused like a reserved mode
+  assign req_error = ~DOMAIN_PRESENT[req_domain]
+                   | (req_priv == 2'd2)
+                   | (~req_machine & (~first_known | (req_virt & ~gstage_known)));
+
+  // canonical va, or gpa range for kind g
+  wire first_canonical;
+  wire gpa_in_range;
+  wire address_fault;
+
+  assign first_canonical = (req_first_mode == `GCR_MODE_SV48)
+                         ? ((&req_va[63:47]) | ~(|req_va[63:47]))
+                         : ((&req_va[63:38]) | ~(|req_va[63:38]));
+  assign gpa_in_range = (req_gstage_mode == `GCR_MODE_SV48) ? ~(|req_va[63:50]) : ~(|req_va[63:41]);
+  assign address_fault = (req_kind == `GCR_KIND_G) ? ~gpa_in_range : ~first_canonical;
+
+  // cam lookup
+  wire                     lookup_needed;
+  wire                     accept;
+  wire                     lookup_hit;
+  wire [   `GCR_PPN_W-1:0] lookup_ppn;
+  wire [  `GCR_SIZE_W-1:0] lookup_size;
+  wire [`GCR_S1PERM_W-1:0] lookup_s1perm;
+  wire [ `GCR_GPERM_W-1:0] lookup_gperm;
+
+  assign lookup_needed = ~req_error & ~req_bare & ~address_fault;
+
+  // fill from the response path
+  wire                    fill_valid;
+  wire [  `GCR_VPN_W-1:0] fill_vpn;
+  wire [ `GCR_KIND_W-1:0] fill_kind;
+  wire [  `GCR_DOM_W-1:0] fill_domain;
+  wire [ `GCR_ASID_W-1:0] fill_asid;
+  wire [ `GCR_VMID_W-1:0] fill_vmid;
+  wire [`GCR_QUOTA_W-1:0] fill_quota;
+  wire [ `GCR_XRES_W-1:0] rsp_result;
+
+  assign rsp_result = s_l2rsp[`GCR_L2RSP_XRES];
+
+  gcr_l1cam #(
+      .L1_ENTRIES(L1_ENTRIES),
+      .NDOMAINS  (NDOMAINS)
+  ) u_cam (
+      .clk               (clk),
+      .rst               (rst),
+      .lookup_valid      (accept & lookup_needed),
+      .lookup_vpn        (req_va[49:12]),
+      .lookup_kind       (req_kind),
+      .lookup_domain     (req_domain),
+      .lookup_asid       (req_asid),
+      .lookup_vmid       (req_vmid),
+      .lookup_hit        (lookup_hit),
+      .lookup_ppn        (lookup_ppn),
+      .lookup_size       (lookup_size),
+      .lookup_s1perm     (lookup_s1perm),
+      .lookup_gperm      (lookup_gperm),
+      .fill_valid        (fill_valid),
+      .fill_vpn          (fill_vpn),
+      .fill_kind         (fill_kind),
+      .fill_domain       (fill_domain),
+      .fill_asid         (fill_asid),
+      .fill_vmid         (fill_vmid),
+      .fill_size         (rsp_result[`GCR_XRES_SIZE]),
+      .fill_s1size       (rsp_result[`GCR_XRES_S1SIZE]),
+      .fill_ppn          (rsp_result[`GCR_XRES_PPN]),
+      .fill_s1perm       (rsp_result[`GCR_XRES_S1PERM]),
+      .fill_gperm        (rsp_result[`GCR_XRES_GPERM]),
+      .fill_quota        (fill_quota),
+      .flush_fence_valid (flush_fence_valid),
+      .flush_fence       (flush_fence),
+      .flush_domain_valid(flush_domain_valid),
+      .flush_domains     (flush_domains)
+  );
+
+  // hit permission check
+  wire                    hit_first_fault;
+  wire                    hit_gstage_fault;
+  wire [`GCR_CAUSE_W-1:0] hit_cause_access;
+  wire [`GCR_CAUSE_W-1:0] hit_cause_page;
+  wire [`GCR_CAUSE_W-1:0] hit_cause_guest;
+
+  gcr_l1perm u_hit_perm (
+      .access      (req_access),
+      .priv        (req_priv),
+      .sum         (req_sum),
+      .mxr         (req_mxr),
+      .gmxr        (req_gmxr),
+      .check_first (req_kind != `GCR_KIND_G),
+      .check_gstage((req_kind != `GCR_KIND_S) & ~gstage_bare),
+      .s1perm      (lookup_s1perm),
+      .gperm       (lookup_gperm),
+      .first_fault (hit_first_fault),
+      .gstage_fault(hit_gstage_fault),
+      .cause_access(hit_cause_access),
+      .cause_page  (hit_cause_page),
+      .cause_guest (hit_cause_guest)
+  );
+
+  // physical address, page offset bits taken from the va
+  function [`GCR_PA_W-1:0] physical_address;
+    input [`GCR_PPN_W-1:0] ppn;
+    input [`GCR_SIZE_W-1:0] size;
+    input [38:0] va;
+    begin
+      physical_address = {
+        ppn[43:27],
+        (size == `GCR_SIZE_512G) ? va[38:30] : ppn[26:18],
+        (size >= `GCR_SIZE_1G) ? va[29:21] : ppn[17:9],
+        (size >= `GCR_SIZE_2M) ? va[20:12] : ppn[8:0],
+        va[11:0]
+      };
+    end
+  endfunction
+
+  // immediate result for the hit slot
+  wire                   immediate;
+  wire                   need_mshr;
+  wire                   forced_walk;
+  reg  [`GCR_XRSP_W-1:0] immediate_rsp;
+
+  assign immediate   = ~lookup_needed | (lookup_hit & (hit_first_fault | ~hit_gstage_fault));
+  assign need_mshr   = ~immediate;
+  assign forced_walk = lookup_hit;
+
+  always @(*) begin
+    immediate_rsp                = {`GCR_XRSP_W{1'b0}};
+    immediate_rsp[`GCR_XRSP_TAG] = req_tag;
+    if (req_error) begin
+      immediate_rsp[`GCR_XRSP_FAULT] = 1'b1;
+      immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_access;
+    end else if (req_bare) begin
+      immediate_rsp[`GCR_XRSP_PA] = req_va[`GCR_PA_W-1:0];
+    end else if (address_fault) begin
+      immediate_rsp[`GCR_XRSP_FAULT] = 1'b1;
+      if (req_kind == `GCR_KIND_G) begin
+        immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_guest;
+        immediate_rsp[`GCR_XRSP_GPA]   = req_va[`GCR_GPA_W-1:0];
+      end else begin
+        immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_page;
+      end
+    end else if (hit_first_fault) begin
+      immediate_rsp[`GCR_XRSP_FAULT] = 1'b1;
+      immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_page;
+    end else begin
+      immediate_rsp[`GCR_XRSP_PA] = physical_address(lookup_ppn, lookup_size, req_va[38:0]);
+    end
+  end
+
+  // mshr state
+  reg     [               1:0] mshr_state_reg      [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_stale_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_wake_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_forced_reg;
+  reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
+  reg     [              49:0] mshr_va_reg         [0:`GCR_MSHRS-1];
+  reg     [    `GCR_ACC_W-1:0] mshr_access_reg     [0:`GCR_MSHRS-1];
+  reg     [   `GCR_PRIV_W-1:0] mshr_priv_reg       [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_sum_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_mxr_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_gmxr_reg;
+  reg     [   `GCR_ASID_W-1:0] mshr_asid_reg       [0:`GCR_MSHRS-1];
+  reg     [   `GCR_VMID_W-1:0] mshr_vmid_reg       [0:`GCR_MSHRS-1];
+  reg     [    `GCR_DOM_W-1:0] mshr_domain_reg     [0:`GCR_MSHRS-1];
+  reg     [   `GCR_KIND_W-1:0] mshr_kind_reg       [0:`GCR_MSHRS-1];
+  reg     [   `GCR_MODE_W-1:0] mshr_first_mode_reg [0:`GCR_MSHRS-1];
+  reg     [    `GCR_PPN_W-1:0] mshr_first_ppn_reg  [0:`GCR_MSHRS-1];
+  reg     [   `GCR_MODE_W-1:0] mshr_gstage_mode_reg[0:`GCR_MSHRS-1];
+  reg     [    `GCR_PPN_W-1:0] mshr_gstage_ppn_reg [0:`GCR_MSHRS-1];
+  reg     [   `GCR_BANK_W-1:0] mshr_bank_reg       [0:`GCR_MSHRS-1];
+  reg     [`GCR_SET_W_MAX-1:0] mshr_set_reg        [0:`GCR_MSHRS-1];
+  reg     [ `GCR_KEYGEN_W-1:0] mshr_keygen_reg     [0:`GCR_MSHRS-1];
+
+  // hit slot and return buffer
+  reg                          hit_valid_reg;
+  reg     [   `GCR_XRSP_W-1:0] hit_rsp_reg;
+  reg     [   `GCR_XRSP_W-1:0] held_rsp_reg        [0:HELD_LIMIT-1];
+  reg     [               1:0] held_read_reg;
+  reg     [               1:0] held_write_reg;
+  reg     [               1:0] held_count_reg;
+
+  // wake-up for each mshr's own bank and domain
+  reg     [    `GCR_MSHRS-1:0] wake_match;
+  reg     [    `GCR_MSHRS-1:0] mshr_busy;
+  reg     [    `GCR_MSHRS-1:0] grant;
+  reg     [  `GCR_QUOTA_W-1:0] mshr_quota          [0:`GCR_MSHRS-1];
+  integer                      m;
+  integer                      d;
+
+  always @(*) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      wake_match[m] = s_wake_valid[mshr_bank_reg[m]]
+                    & (s_wake_domain[mshr_bank_reg[m]*`GCR_DOM_W+:`GCR_DOM_W]
+                       == mshr_domain_reg[m]);
+      mshr_busy[m] = mshr_state_reg[m] != MSHR_IDLE;
+      grant[m] = (mshr_state_reg[m] == MSHR_SEND) & m_l2req_ready[m];
+      mshr_quota[m] = {`GCR_QUOTA_W{1'b0}};
+      for (d = 0; d < NDOMAINS; d = d + 1) begin
+        mshr_quota[m] = mshr_quota[m]
+                      | ({`GCR_QUOTA_W{mshr_domain_reg[m] == d[`GCR_DOM_W-1:0]}}
+                         & quota[d*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
+      end
+    end
+  end
+
+  // l2 response, checked against the request saved in its mshr
+  wire                     rsp_index;
+  wire                     rsp_active;
+  wire                     rsp_retry;
+  wire                     rsp_walk;
+  wire                     rsp_stale;
+  wire [`GCR_STATUS_W-1:0] rsp_status;
+  wire                     rsp_ok;
+  wire [  `GCR_KIND_W-1:0] rsp_kind;
+  wire [             49:0] rsp_va;
+  wire                     rsp_first_fault;
+  wire                     rsp_gstage_fault;
+  wire [ `GCR_CAUSE_W-1:0] rsp_cause_access;
+  wire [ `GCR_CAUSE_W-1:0] rsp_cause_page;
+  wire [ `GCR_CAUSE_W-1:0] rsp_cause_guest;
+  wire                     rsp_resend;
+  wire                     rsp_force;
+  wire                     rsp_done;
+  reg  [  `GCR_XRSP_W-1:0] rsp_word;
+
+  assign rsp_index  = s_l2rsp_mshr;
+  assign rsp_active = s_l2rsp_valid & ~rst;
+  assign rsp_retry  = s_l2rsp[`GCR_L2RSP_RETRY];
+  assign rsp_walk   = s_l2rsp[`GCR_L2RSP_WALK];
+  assign rsp_status = rsp_result[`GCR_XRES_STATUS];
+  assign rsp_ok     = rsp_status == `GCR_ST_OK;
+  assign rsp_kind   = mshr_kind_reg[rsp_index];
+  assign rsp_va     = mshr_va_reg[rsp_index];
+
+  // a response in the flush cycle itself is treated as stale
+  assign rsp_stale  = mshr_stale_reg[rsp_index] | flush_fence_valid;
+
+  gcr_l1perm u_rsp_perm (
+      .access(mshr_access_reg[rsp_index]),
+      .priv(mshr_priv_reg[rsp_index]),
+      .sum(mshr_sum_reg[rsp_index]),
+      .mxr(mshr_mxr_reg[rsp_index]),
+      .gmxr(mshr_gmxr_reg[rsp_index]),
+      .check_first(rsp_kind != `GCR_KIND_G),
+      .check_gstage((rsp_kind != `GCR_KIND_S)
+                  & (mshr_gstage_mode_reg[rsp_index] != `GCR_MODE_BARE)),
+      .s1perm(rsp_result[`GCR_XRES_S1PERM]),
+      .gperm(rsp_result[`GCR_XRES_GPERM]),
+      .first_fault(rsp_first_fault),
+      .gstage_fault(rsp_gstage_fault),
+      .cause_access(rsp_cause_access),
+      .cause_page(rsp_cause_page),
+      .cause_guest(rsp_cause_guest)
+  );
+
+  // a g-stage failure on an l2 hit has no gpa, so the walk is forced to get one
+  assign rsp_force  = rsp_ok & ~rsp_first_fault & rsp_gstage_fault & ~rsp_walk;
+  assign rsp_resend = rsp_retry | rsp_stale | rsp_force;
+  assign rsp_done   = rsp_active & ~rsp_resend;
+  assign fill_valid = rsp_done & rsp_ok & ~rsp_first_fault & ~rsp_gstage_fault;
+
+  assign fill_vpn    = rsp_va[49:12];
+  assign fill_kind   = rsp_kind;
+  assign fill_domain = mshr_domain_reg[rsp_index];
+  assign fill_asid   = mshr_asid_reg[rsp_index];
+  assign fill_vmid   = mshr_vmid_reg[rsp_index];
+  assign fill_quota  = mshr_quota[rsp_index];
+
+  always @(*) begin
+    rsp_word                = {`GCR_XRSP_W{1'b0}};
+    rsp_word[`GCR_XRSP_TAG] = mshr_tag_reg[rsp_index];
+    case (rsp_status)
+      `GCR_ST_OK: begin
+        if (rsp_first_fault) begin
+          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
+        end else if (rsp_gstage_fault) begin
+          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
+          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_va[11:0]};
+        end else begin
+          rsp_word[`GCR_XRSP_PA] =
+              physical_address(rsp_result[`GCR_XRES_PPN], rsp_result[`GCR_XRES_SIZE], rsp_va[38:0]);
+        end
+      end
+      `GCR_ST_PF: begin
+        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+        rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
+      end
+      `GCR_ST_GPF: begin
+        // the first-stage leaf is checked before the final g-stage translation
+        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+        if (rsp_result[`GCR_XRES_S1VALID] & rsp_first_fault) begin
+          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
+        end else begin
+          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
+          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_va[11:0]};
+          rsp_word[`GCR_XRSP_IMPL]  = rsp_result[`GCR_XRES_IMPL];
+        end
+      end
+      default: begin
+        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+        rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_access;
+      end
+    endcase
+  end
+
+  // acceptance
+  wire [`GCR_MSHRS-1:0] mshr_free;
+  wire [`GCR_MSHRS-1:0] mshr_allocate;
+  wire [           1:0] busy_count;
+  wire                  hit_drain;
+  wire                  held_present;
+  wire                  held_pop;
+  wire                  present_hit;
+  reg                   hit_hold_reg;
+
+  assign mshr_free[0] = ~mshr_busy[0] | (rsp_done & (rsp_index == 1'b0));
+  assign mshr_free[1] = ~mshr_busy[1] | (rsp_done & (rsp_index == 1'b1));
+  assign busy_count = {1'b0, mshr_busy[0]} + {1'b0, mshr_busy[1]};
+  // held responses go first, but a hit already on the port stays there until taken
+  assign held_present = held_count_reg != 2'd0;
+  assign present_hit = hit_valid_reg & (~held_present | hit_hold_reg);
+  assign hit_drain = present_hit & m_rsp_ready;
+  assign held_pop = held_present & ~present_hit & m_rsp_ready;
+
+  assign s_req_ready = ~rst
+                     & (|mshr_free)
+                     & (({1'b0, busy_count} + {1'b0, held_count_reg}) < HELD_LIMIT)
+                     & (~hit_valid_reg | hit_drain);
+
+  assign accept = s_req_valid & s_req_ready;
+
+  assign mshr_allocate[0] = accept & need_mshr & mshr_free[0];
+  assign mshr_allocate[1] = accept & need_mshr & ~mshr_free[0];
+
+  // mshr control
+  always @(posedge clk) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      if (rst) begin
+        mshr_state_reg[m]  <= MSHR_IDLE;
+        mshr_stale_reg[m]  <= 1'b0;
+        mshr_wake_reg[m]   <= 1'b0;
+        mshr_forced_reg[m] <= 1'b0;
+      end else if (mshr_allocate[m]) begin
+        mshr_state_reg[m]  <= MSHR_SEND;
+        mshr_stale_reg[m]  <= 1'b0;
+        mshr_wake_reg[m]   <= 1'b0;
+        mshr_forced_reg[m] <= forced_walk;
+      end else begin
+        // a request sent in the flush cycle can still see the old translation
+        if (grant[m]) begin
+          mshr_stale_reg[m] <= flush_fence_valid;
+        end else if (flush_fence_valid & mshr_busy[m]) begin
+          mshr_stale_reg[m] <= 1'b1;
+        end
+
+        case (mshr_state_reg[m])
+          MSHR_SEND: begin
+            if (grant[m]) begin
+              mshr_state_reg[m] <= MSHR_FLIGHT;
+              mshr_wake_reg[m]  <= wake_match[m];
+            end
+          end
+          MSHR_FLIGHT: begin
+            if (rsp_active & (rsp_index == m[0])) begin
+              mshr_wake_reg[m] <= 1'b0;
+              if (rsp_retry) begin
+                mshr_state_reg[m] <= (mshr_wake_reg[m] | wake_match[m]) ? MSHR_SEND : MSHR_WAIT;
+              end else if (rsp_resend) begin
+                mshr_state_reg[m] <= MSHR_SEND;
+              end else begin
+                mshr_state_reg[m] <= MSHR_IDLE;
+              end
+              if (~rsp_retry & ~rsp_stale & rsp_force) begin
+                mshr_forced_reg[m] <= 1'b1;
+              end
+            end else if (wake_match[m]) begin
+              mshr_wake_reg[m] <= 1'b1;
+            end
+          end
+          MSHR_WAIT: begin
+            if (wake_match[m]) begin
+              mshr_state_reg[m] <= MSHR_SEND;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // mshr request copy
+  always @(posedge clk) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      if (mshr_allocate[m]) begin
+        mshr_tag_reg[m]         <= req_tag;
+        mshr_va_reg[m]          <= req_va[49:0];
+        mshr_access_reg[m]      <= req_access;
+        mshr_priv_reg[m]        <= req_priv;
+        mshr_sum_reg[m]         <= req_sum;
+        mshr_mxr_reg[m]         <= req_mxr;
+        mshr_gmxr_reg[m]        <= req_gmxr;
+        mshr_asid_reg[m]        <= req_asid;
+        mshr_vmid_reg[m]        <= req_vmid;
+        mshr_domain_reg[m]      <= req_domain;
+        mshr_kind_reg[m]        <= req_kind;
+        mshr_first_mode_reg[m]  <= req_first_mode;
+        mshr_first_ppn_reg[m]   <= req_first_ppn;
+        mshr_gstage_mode_reg[m] <= req_gstage_mode;
+        mshr_gstage_ppn_reg[m]  <= req_gstage_ppn;
+        mshr_bank_reg[m]        <= s_req_bank;
+        mshr_set_reg[m]         <= s_req_set;
+        mshr_keygen_reg[m]      <= s_req_keygen;
+      end
+    end
+  end
+
+  // l2 requests, fields of an unused stage sent as zero so that misses coalesce
+  reg [`GCR_MSHRS*`GCR_L2REQ_W-1:0] l2req;
+  reg [           `GCR_L2REQ_W-1:0] l2req_one;
+  reg                               kind_first;
+  reg                               kind_gstage;
+  reg                               gstage_used;
+
+  always @(*) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      kind_first = mshr_kind_reg[m] != `GCR_KIND_G;
+      kind_gstage = mshr_kind_reg[m] != `GCR_KIND_S;
+      gstage_used = kind_gstage & (mshr_gstage_mode_reg[m] != `GCR_MODE_BARE);
+
+      l2req_one = {`GCR_L2REQ_W{1'b0}};
+      l2req_one[`GCR_CTX_VPN] = mshr_va_reg[m][49:12];
+      l2req_one[`GCR_CTX_KIND] = mshr_kind_reg[m];
+      l2req_one[`GCR_CTX_ASID] = kind_first ? mshr_asid_reg[m] : {`GCR_ASID_W{1'b0}};
+      l2req_one[`GCR_CTX_VMID] = kind_gstage ? mshr_vmid_reg[m] : {`GCR_VMID_W{1'b0}};
+      l2req_one[`GCR_CTX_DOM] = mshr_domain_reg[m];
+      l2req_one[`GCR_CTX_GMXR] = gstage_used & mshr_gmxr_reg[m];
+      l2req_one[`GCR_CTX_S1MODE] = kind_first ? mshr_first_mode_reg[m] : `GCR_MODE_BARE;
+      l2req_one[`GCR_CTX_S1PPN] = kind_first ? mshr_first_ppn_reg[m] : {`GCR_PPN_W{1'b0}};
+      l2req_one[`GCR_CTX_GMODE] = gstage_used ? mshr_gstage_mode_reg[m] : `GCR_MODE_BARE;
+      l2req_one[`GCR_CTX_GPPN] = gstage_used ? mshr_gstage_ppn_reg[m] : {`GCR_PPN_W{1'b0}};
+      l2req_one[`GCR_L2REQ_SET] = mshr_set_reg[m];
+      l2req_one[`GCR_L2REQ_BANK] = mshr_bank_reg[m];
+      l2req_one[`GCR_L2REQ_KEYGEN] = mshr_keygen_reg[m];
+      l2req_one[`GCR_L2REQ_FORCED] = mshr_forced_reg[m];
+      l2req_one[`GCR_L2REQ_CT] = 1'b0;
+      l2req_one[`GCR_L2REQ_SRC] = {CORE_ID, TLB_ID[0], m[0]};
+      l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] = l2req_one;
+    end
+  end
+
+  assign m_l2req = l2req;
+
+  assign m_l2req_valid[0] = ~rst & (mshr_state_reg[0] == MSHR_SEND);
+  assign m_l2req_valid[1] = ~rst & (mshr_state_reg[1] == MSHR_SEND);
+
+  // hit slot
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_valid_reg <= 1'b0;
+    end else if (accept & immediate) begin
+      hit_valid_reg <= 1'b1;
+    end else if (hit_drain) begin
+      hit_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_hold_reg <= 1'b0;
+    end else begin
+      hit_hold_reg <= present_hit & ~m_rsp_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept & immediate) begin
+      hit_rsp_reg <= immediate_rsp;
+    end
+  end
+
+  // return buffer, a three-entry ring
+  wire [1:0] held_read_next;
+  wire [1:0] held_write_next;
+
+  assign held_read_next  = (held_read_reg == 2'd2) ? 2'd0 : held_read_reg + 2'd1;
+  assign held_write_next = (held_write_reg == 2'd2) ? 2'd0 : held_write_reg + 2'd1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held_read_reg  <= 2'd0;
+      held_write_reg <= 2'd0;
+      held_count_reg <= 2'd0;
+    end else begin
+      if (held_pop) begin
+        held_read_reg <= held_read_next;
+      end
+      if (rsp_done) begin
+        held_write_reg <= held_write_next;
+      end
+      held_count_reg <= held_count_reg + {1'b0, rsp_done} - {1'b0, held_pop};
+    end
+  end
+
+  integer h;
+
+  always @(posedge clk) begin
+    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
+      if (rsp_done & (held_write_reg == h[1:0])) begin
+        held_rsp_reg[h] <= rsp_word;
+      end
+    end
+  end
+
+  reg [`GCR_XRSP_W-1:0] held_head;
+
+  always @(*) begin
+    case (held_read_reg)
+      2'd1: held_head = held_rsp_reg[1];
+      2'd2: held_head = held_rsp_reg[2];
+      default: held_head = held_rsp_reg[0];
+    endcase
+  end
+
+  assign m_rsp_valid = ~rst & (held_present | hit_valid_reg);
+  assign m_rsp       = present_hit ? hit_rsp_reg : held_head;
+
+endmodule
