@@ -1,0 +1,293 @@
+`include "gcr_defs.vh"
+
+module gcr_l2bank_chk #(
+    parameter int NCORES     = 8,
+    parameter int L2_ENTRIES = 2048,
+    parameter int L2_WAYS    = 8
+) (
+    input logic clk,
+    input logic rst,
+
+    // lookup and fill inputs
+    input logic                    s_req_valid,
+    input logic                    s_req_ready,
+    input logic [`GCR_L2REQ_W-1:0] s_req,
+    input logic                    fill_ready,
+    input logic                    fill_valid,
+
+    // output queue
+    input logic                    m_out_valid,
+    input logic [`GCR_L2RSP_W-1:0] m_out_rsp,
+    input logic [    4*NCORES-1:0] m_out_waiters,
+    input logic [    4*NCORES-1:0] m_out_taken,
+    input logic                    oq_push,
+    input logic [    4*NCORES-1:0] oq_push_waiters,
+    input logic [             2:0] oq_count,
+    input logic                    s2_valid,
+    input logic                    s3_valid,
+
+    // set write in s3
+    input logic                                    set_write,
+    input logic [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] write_set,
+    input logic [             $clog2(L2_WAYS)-1:0] write_way,
+    input logic [                  `GCR_DOM_W-1:0] write_domain,
+    input logic [                 `GCR_KIND_W-1:0] write_kind,
+    input logic [          L2_WAYS*`GCR_L2E_W-1:0] write_word,
+    input logic [                L2_ENTRIES/4-1:0] valid_reg,
+    input logic [    L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
+    input logic [     L2_ENTRIES/4*`GCR_DOM_W-1:0] domain_reg,
+
+    // miss table
+    input logic                                    miss_allocated,
+    input logic                                    miss_joined,
+    input logic                                    miss_retry,
+    input logic [                  `GCR_DOM_W-1:0] miss_domain,
+    input logic [           `GCR_MISS_ENTRIES-1:0] alloc_hot,
+    input logic [           `GCR_MISS_ENTRIES-1:0] match_hot,
+    input logic                                    free_valid,
+    input logic [               `GCR_MENTRY_W-1:0] free_entry,
+    input logic                                    grant_valid,
+    input logic [               `GCR_MENTRY_W-1:0] grant_entry,
+    input logic [           `GCR_MISS_ENTRIES-1:0] entry_queued,
+    input logic [           `GCR_MISS_ENTRIES-1:0] entry_walking,
+    input logic [         `GCR_MISS_ENTRIES*2-1:0] entry_state,
+    input logic [`GCR_MISS_ENTRIES*`GCR_DOM_W-1:0] entry_owner
+);
+
+  localparam int ENTRIES = L2_ENTRIES / 4;
+  localparam int MISS_ENTRIES = `GCR_MISS_ENTRIES;
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_RESERVED = 2'd3;
+
+  // input handshakes
+  assert property (@(posedge clk) disable iff (rst)
+    s_req_valid && !s_req_ready |=> s_req_valid && $stable(
+      s_req
+  ))
+  else $error("l2bank: bank input register changed before it was taken");
+
+  assert property (@(posedge clk) rst |-> !s_req_ready && !fill_ready)
+  else $error("l2bank: ready during reset");
+
+  assert property (@(posedge clk) disable iff (rst) fill_valid |-> fill_ready)
+  else $error("l2bank: fill entered while the bank could not take it");
+
+  assert property (@(posedge clk) disable iff (rst) !(fill_valid && s_req_valid && s_req_ready))
+  else $error("l2bank: lookup issued beside a fill");
+
+  // output queue: room counted over the queue and the ops in flight
+  assert property (@(posedge clk) disable iff (rst)
+    (32'(oq_count) + 32'(s2_valid) + 32'(s3_valid)) <= 4)
+  else $error("l2bank: output queue overcommitted");
+
+  assert property (@(posedge clk) disable iff (rst) oq_push |-> oq_count < 3'd4)
+  else $error("l2bank: output queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) oq_push |-> oq_push_waiters != '0)
+  else $error("l2bank: output entry without a waiter");
+
+  assert property (@(posedge clk) disable iff (rst) !m_out_valid |-> m_out_taken == '0)
+  else $error("l2bank: response taken from an empty queue");
+
+  // every waiter bit is delivered exactly once
+  assert property (@(posedge clk) disable iff (rst) (m_out_taken & ~m_out_waiters) == '0)
+  else $error("l2bank: waiter bit taken twice or never set");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_out_valid && ((m_out_waiters & ~m_out_taken) != '0) |=>
+      m_out_valid && (m_out_waiters == $past(
+      m_out_waiters & ~m_out_taken
+  )) && $stable(
+      m_out_rsp
+  ))
+  else $error("l2bank: head changed before all its waiters were delivered");
+
+  // no fill evicts another domain's entry
+  function automatic int slot(int set, int way);
+    return set * L2_WAYS + way;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (rst) set_write && valid_reg[slot(
+      int'(write_set), int'(write_way)
+  )] |-> domain_reg[slot(
+      int'(write_set), int'(write_way)
+  )*`GCR_DOM_W+:`GCR_DOM_W] == write_domain)
+  else $error("l2bank: fill evicted another domain's entry");
+
+  // no set holds two valid entries that one lookup would hit
+  // only the first-stage G bit of the entry is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit global_bit(logic [`GCR_L2E_W-1:0] entry);
+    logic [`GCR_S1PERM_W-1:0] perm;
+    perm = entry[`GCR_L2E_S1PERM];
+    return perm[`GCR_S1_G];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bit same_lookup(
+      logic [`GCR_L2E_W-1:0] a, logic [`GCR_KIND_W-1:0] a_kind, logic [`GCR_DOM_W-1:0] a_domain,
+      logic [`GCR_L2E_W-1:0] b, logic [`GCR_KIND_W-1:0] b_kind, logic [`GCR_DOM_W-1:0] b_domain);
+    if (a_kind != b_kind || a_domain != b_domain) return 1'b0;
+    if (a[`GCR_L2E_VPN] != b[`GCR_L2E_VPN]) return 1'b0;
+    if (a_kind != `GCR_KIND_S && a[`GCR_L2E_VMID] != b[`GCR_L2E_VMID]) return 1'b0;
+    if (a_kind != `GCR_KIND_G && !global_bit(
+            a
+        ) && !global_bit(
+            b
+        ) && a[`GCR_L2E_ASID] != b[`GCR_L2E_ASID]) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // arguments carry the sampled values into the function
+  function automatic bit write_overlaps(
+      logic [L2_WAYS*`GCR_L2E_W-1:0] word, int set, int way, logic [`GCR_KIND_W-1:0] kind,
+      logic [`GCR_DOM_W-1:0] domain, logic [ENTRIES-1:0] valid,
+      logic [ENTRIES*`GCR_KIND_W-1:0] kinds, logic [ENTRIES*`GCR_DOM_W-1:0] domains);
+    logic [`GCR_L2E_W-1:0] written;
+    int s;
+    written = word[way*`GCR_L2E_W+:`GCR_L2E_W];
+    for (int w = 0; w < L2_WAYS; w++) begin
+      s = slot(set, w);
+      if (w != way && valid[s] && same_lookup(
+              word[w*`GCR_L2E_W+:`GCR_L2E_W],
+              kinds[s*`GCR_KIND_W+:`GCR_KIND_W],
+              domains[s*`GCR_DOM_W+:`GCR_DOM_W],
+              written,
+              kind,
+              domain
+          )) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (rst) set_write |-> !write_overlaps(
+      write_word,
+      int'(write_set),
+      int'(write_way),
+      write_kind,
+      write_domain,
+      valid_reg,
+      kind_reg,
+      domain_reg
+  ))
+  else
+    $error(
+        "l2bank: set %0d would hold two entries matching one lookup after the write of way %0d",
+        write_set,
+        write_way
+    );
+
+  // miss table: a shadow of live entries, each freed exactly once per allocation
+  logic [MISS_ENTRIES-1:0] live_reg;
+  logic [MISS_ENTRIES-1:0] free_hot;
+  logic [MISS_ENTRIES-1:0] grant_hot;
+
+  always_comb begin
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      free_hot[e]  = free_valid && (free_entry == e[`GCR_MENTRY_W-1:0]);
+      grant_hot[e] = grant_valid && (grant_entry == e[`GCR_MENTRY_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_reg <= '0;
+    end else begin
+      live_reg <= (live_reg & ~free_hot) | (miss_allocated ? alloc_hot : '0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) miss_allocated |-> $onehot(alloc_hot))
+  else $error("l2bank: allocation without exactly one entry");
+
+  assert property (@(posedge clk) disable iff (rst) miss_allocated |-> (alloc_hot & live_reg) == '0)
+  else $error("l2bank: allocation of a live miss entry");
+
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> (free_hot & live_reg) != '0)
+  else $error("l2bank: miss entry freed twice or never allocated");
+
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> (free_hot & entry_walking) != '0)
+  else $error("l2bank: miss entry freed before its walk");
+
+  assert property (@(posedge clk) disable iff (rst) grant_valid |-> (grant_hot & entry_queued) != '0)
+  else $error("l2bank: walker granted to an entry that is not queued");
+
+  assert property (@(posedge clk) disable iff (rst) miss_joined |-> $onehot(match_hot & live_reg))
+  else $error("l2bank: join without exactly one live entry");
+
+  assert property (@(posedge clk) disable iff (rst) (entry_queued | entry_walking) == live_reg)
+  else $error("l2bank: busy entries differ from the allocations");
+
+  // an allocation takes a free entry or one reserved for the miss's domain
+  function automatic logic [MISS_ENTRIES-1:0] takeable(logic [MISS_ENTRIES*2-1:0] states,
+                                                       logic [MISS_ENTRIES*`GCR_DOM_W-1:0] owners,
+                                                       logic [`GCR_DOM_W-1:0] domain);
+    logic [1:0] state;
+    for (int e = 0; e < MISS_ENTRIES; e++) begin
+      state = states[e*2+:2];
+      takeable[e] = state == ST_FREE ||
+          (state == ST_RESERVED && owners[e*`GCR_DOM_W+:`GCR_DOM_W] == domain);
+    end
+  endfunction
+
+  assert property (@(posedge clk) disable iff (rst) miss_allocated |-> (alloc_hot & ~takeable(
+      entry_state, entry_owner, miss_domain
+  )) == '0)
+  else $error("l2bank: allocation of an entry reserved for another domain");
+
+  assert property (@(posedge clk) disable iff (rst) miss_retry |-> takeable(
+      entry_state, entry_owner, miss_domain
+  ) == '0)
+  else $error("l2bank: retry although an entry could be taken");
+
+endmodule
+
+bind gcr_l2bank gcr_l2bank_chk #(
+    .NCORES    (NCORES),
+    .L2_ENTRIES(L2_ENTRIES),
+    .L2_WAYS   (L2_WAYS)
+) u_gcr_l2bank_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .s_req_valid    (s_req_valid),
+    .s_req_ready    (s_req_ready),
+    .s_req          (s_req),
+    .fill_ready     (fill_ready),
+    .fill_valid     (fill_valid),
+    .m_out_valid    (m_out_valid),
+    .m_out_rsp      (m_out_rsp),
+    .m_out_waiters  (m_out_waiters),
+    .m_out_taken    (m_out_taken),
+    .oq_push        (oq_push),
+    .oq_push_waiters(oq_push_waiters),
+    .oq_count       (oq_count),
+    .s2_valid       (s2_valid_reg),
+    .s3_valid       (s3_valid_reg),
+    .set_write      (set_write),
+    .write_set      (s3_set_reg),
+    .write_way      (s3_way_reg),
+    .write_domain   (s3_domain),
+    .write_kind     (s3_kind),
+    .write_word     (ram_wdata),
+    .valid_reg      (valid_reg),
+    .kind_reg       (kind_reg),
+    .domain_reg     (domain_reg),
+    .miss_allocated (mt_allocated),
+    .miss_joined    (mt_joined),
+    .miss_retry     (mt_retry),
+    .miss_domain    (s3_domain),
+    .alloc_hot      (u_mt.alloc_hot),
+    .match_hot      (u_mt.match_hot),
+    .free_valid     (mt_free_valid),
+    .free_entry     (s3_entry_reg),
+    .grant_valid    (walk_grant_valid),
+    .grant_entry    (walk_grant_entry),
+    .entry_queued   (mt_queued),
+    .entry_walking  (mt_walking),
+    .entry_state    (u_mt.state_reg),
+    .entry_owner    (u_mt.owner_reg)
+);

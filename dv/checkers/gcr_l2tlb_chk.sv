@@ -1,0 +1,123 @@
+`include "gcr_defs.vh"
+
+module gcr_l2tlb_chk #(
+    parameter int NWALKERS = 6,
+    parameter int NDOMAINS = 16
+) (
+    input logic clk,
+    input logic rst,
+
+    // walk requests and results
+    input logic [            NWALKERS-1:0] m_walk_valid,
+    input logic [            NWALKERS-1:0] m_walk_ready,
+    input logic [NWALKERS*`GCR_WREQ_W-1:0] m_walk_req,
+    input logic [            NWALKERS-1:0] s_wres_valid,
+    input logic [            NWALKERS-1:0] s_wres_ready,
+    input logic [NWALKERS*`GCR_WRES_W-1:0] s_wres,
+
+    // fills, superpage writes and walker grants inside
+    input logic [                  `GCR_NBANKS-1:0] fill_valid,
+    input logic [                  `GCR_NBANKS-1:0] sp_wr_valid,
+    input logic [                  `GCR_NBANKS-1:0] walk_grant_valid,
+    input logic [`GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] walk_queued
+);
+
+  localparam int ENTRIES = `GCR_MISS_ENTRIES;
+  localparam int SLOTS = `GCR_NBANKS * ENTRIES;
+
+  // A queued entry waits for at most NDOMAINS turns of the domain round robin
+  // per grant to its domain, four of those per grant to its bank and eight of
+  // those before the entry pointer reaches it.
+  localparam int PROGRESS_BOUND = NDOMAINS * SLOTS + 4;
+
+  // handshakes
+  for (genvar w = 0; w < NWALKERS; w++) begin : g_walker
+    logic [`GCR_WREQ_W-1:0] walk_req;
+    logic [`GCR_WRES_W-1:0] walk_result;
+
+    assign walk_req = m_walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W];
+    assign walk_result = s_wres[w*`GCR_WRES_W+:`GCR_WRES_W];
+
+    assert property (@(posedge clk) disable iff (rst)
+      m_walk_valid[w] && !m_walk_ready[w] |=> m_walk_valid[w] && $stable(
+        walk_req
+    ))
+    else $error("l2tlb: walk request %0d dropped or changed before it was taken", w);
+
+    assert property (@(posedge clk) disable iff (rst)
+      s_wres_valid[w] && !s_wres_ready[w] |=> s_wres_valid[w] && $stable(
+        walk_result
+    ))
+    else $error("l2tlb: walk result %0d dropped or changed before it was taken", w);
+  end
+
+  // registered outputs are known from the second reset cycle on
+  logic rst_seen;
+
+  always_ff @(posedge clk) rst_seen <= rst;
+
+  assert property (@(posedge clk) rst |-> s_wres_ready == '0)
+  else $error("l2tlb: walk result taken during reset");
+
+  assert property (@(posedge clk) rst && rst_seen |-> m_walk_valid == '0)
+  else $error("l2tlb: walk request during reset");
+
+  assert property (@(posedge clk) disable iff (rst) (s_wres_ready & ~s_wres_valid) == '0)
+  else $error("l2tlb: walk result taken without valid");
+
+  // at most one fill enters s1 a cycle, so one superpage write at most
+  assert property (@(posedge clk) disable iff (rst) $onehot0(s_wres_ready))
+  else $error("l2tlb: more than one walk result taken");
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(fill_valid))
+  else $error("l2tlb: more than one fill entered s1");
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(sp_wr_valid))
+  else $error("l2tlb: superpage write collision");
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(walk_grant_valid))
+  else $error("l2tlb: more than one walker grant");
+
+  // progress: a queued entry gets a walker while walkers are free
+  logic [NWALKERS-1:0] spare_walkers;
+  int                  wait_count    [SLOTS];
+
+  assign spare_walkers = m_walk_ready & ~m_walk_valid;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rst || !walk_queued[s]) begin
+        wait_count[s] <= 0;
+      end else if (spare_walkers != '0) begin
+        wait_count[s] <= wait_count[s] + 1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    assert property (@(posedge clk) disable iff (rst) wait_count[s] <= PROGRESS_BOUND)
+    else
+      $error(
+          "l2tlb: miss entry %0d of bank %0d waited too long for a walker", s % ENTRIES, s / ENTRIES
+      );
+  end
+
+endmodule
+
+bind gcr_l2tlb gcr_l2tlb_chk #(
+    .NWALKERS(NWALKERS),
+    .NDOMAINS(NDOMAINS)
+) u_gcr_l2tlb_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .m_walk_valid    (m_walk_valid),
+    .m_walk_ready    (m_walk_ready),
+    .m_walk_req      (m_walk_req),
+    .s_wres_valid    (s_wres_valid),
+    .s_wres_ready    (s_wres_ready),
+    .s_wres          (s_wres),
+    .fill_valid      (fill_valid),
+    .sp_wr_valid     (bank_wr_valid),
+    .walk_grant_valid(walk_grant_valid),
+    .walk_queued     (walk_queued)
+);

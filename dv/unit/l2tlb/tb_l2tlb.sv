@@ -1,0 +1,1795 @@
+`include "gcr_defs.vh"
+
+module tb_l2tlb #(
+    parameter int NCORES     = 8,
+    parameter int L2_ENTRIES = 2048,
+    parameter int L2_WAYS    = 8,
+    parameter int NWALKERS   = 6,
+    parameter int NDOMAINS   = 16,
+    parameter int SP_ENTRIES = 128
+);
+
+  localparam int BANKS = `GCR_NBANKS;
+  localparam int SETS = L2_ENTRIES / L2_WAYS / BANKS;
+  localparam int WAITERS = 4 * NCORES;
+  localparam int MISS_ENTRIES = `GCR_MISS_ENTRIES;
+  localparam int REQ_W = `GCR_L2REQ_W;
+  localparam int RSP_W = `GCR_L2RSP_W;
+  localparam int WREQ_W = `GCR_WREQ_W;
+  localparam int WRES_W = `GCR_WRES_W;
+  localparam int XRES_W = `GCR_XRES_W;
+  localparam int CTX_W = `GCR_CTX_W;
+  localparam int E_W = `GCR_L2E_W;
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int DRAIN_CYCLES = 20000;
+  localparam int NEVER = 32'h7fffffff;
+
+  localparam int KIND_S = 0;
+  localparam int KIND_VS = 1;
+  localparam int KIND_G = 2;
+
+  typedef logic [CTX_W-1:0] ctx_t;
+  typedef logic [XRES_W-1:0] xres_t;
+  typedef logic [REQ_W-1:0] req_t;
+  typedef logic [RSP_W-1:0] rsp_t;
+  typedef logic [E_W-1:0] entry_t;
+
+  // clock, reset and the unit's ports
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #5 clk = ~clk;
+
+  logic [BANKS-1:0] s_req_valid;
+  logic [BANKS-1:0] s_req_ready;
+  logic [BANKS*REQ_W-1:0] s_req;
+  logic [BANKS-1:0] m_out_valid;
+  logic [BANKS*RSP_W-1:0] m_out_rsp;
+  logic [BANKS*WAITERS-1:0] m_out_waiters;
+  logic [BANKS*WAITERS-1:0] m_out_taken;
+  logic [BANKS-1:0] m_wake_valid;
+  logic [BANKS*`GCR_DOM_W-1:0] m_wake_domain;
+  logic [NWALKERS-1:0] m_walk_valid;
+  logic [NWALKERS-1:0] m_walk_ready;
+  logic [NWALKERS*WREQ_W-1:0] m_walk_req;
+  logic [NWALKERS-1:0] s_wres_valid;
+  logic [NWALKERS-1:0] s_wres_ready;
+  logic [NWALKERS*WRES_W-1:0] s_wres;
+  logic [NDOMAINS-1:0] key_valid;
+  logic [NDOMAINS*`GCR_KEYGEN_W-1:0] key_gen;
+  logic [NDOMAINS*L2_WAYS-1:0] way_mask;
+  logic flush_domain_valid;
+  logic [NDOMAINS-1:0] flush_domains;
+
+  gcr_l2tlb #(
+      .NCORES    (NCORES),
+      .L2_ENTRIES(L2_ENTRIES),
+      .L2_WAYS   (L2_WAYS),
+      .NWALKERS  (NWALKERS),
+      .NDOMAINS  (NDOMAINS),
+      .SP_ENTRIES(SP_ENTRIES)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .s_req_valid       (s_req_valid),
+      .s_req_ready       (s_req_ready),
+      .s_req             (s_req),
+      .m_out_valid       (m_out_valid),
+      .m_out_rsp         (m_out_rsp),
+      .m_out_waiters     (m_out_waiters),
+      .m_out_taken       (m_out_taken),
+      .m_wake_valid      (m_wake_valid),
+      .m_wake_domain     (m_wake_domain),
+      .m_walk_valid      (m_walk_valid),
+      .m_walk_ready      (m_walk_ready),
+      .m_walk_req        (m_walk_req),
+      .s_wres_valid      (s_wres_valid),
+      .s_wres_ready      (s_wres_ready),
+      .s_wres            (s_wres),
+      .key_valid         (key_valid),
+      .key_gen           (key_gen),
+      .way_mask          (way_mask),
+      .flush_domain_valid(flush_domain_valid),
+      .flush_domains     (flush_domains)
+  );
+
+  // write decisions inside the banks, to check the victims that the plru picks
+  logic [  BANKS-1:0] obs_set_write;
+  logic [BANKS*4-1:0] obs_way;
+  for (genvar gb = 0; gb < BANKS; gb++) begin : g_obs
+    assign obs_set_write[gb] = dut.g_bank[gb].u_bank.set_write;
+    assign obs_way[gb*4+:4]  = 4'(dut.g_bank[gb].u_bank.s3_way_reg);
+  end
+
+  // bookkeeping
+
+  int cyc = 0;
+  int errors = 0;
+  int seed = 1;
+  logic [63:0] rng_state;
+
+  int n_lookup, n_hit, n_sp_hit, n_join, n_alloc, n_retry, n_fill, n_set_write, n_sp_write;
+  int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
+  int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cyc, msg);
+  endfunction
+
+  function automatic logic [63:0] mix64(input logic [63:0] x);
+    logic [63:0] z;
+    z = x + 64'h9e3779b97f4a7c15;
+    z = (z ^ (z >> 30)) * 64'hbf58476d1ce4e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d049bb133111eb;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic int rnd(input int n);
+    rng_state = mix64(rng_state);
+    if (n <= 1) return 0;
+    return int'(rng_state[31:0] % 32'(n));
+  endfunction
+
+  function automatic int dm(input int d);
+    return d % NDOMAINS;
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // page tables and index
+
+  typedef struct {
+    int dom;
+    int kind;
+    int vmid;
+    logic [37:0] base;
+    int size;
+  } region_t;
+
+  region_t regions[$];
+  logic [37:0] force_global[$];
+  int fault_pct = 0;
+  int set_span = SETS;
+
+  function automatic int field_kind(ctx_t c);
+    return int'(c[`GCR_CTX_KIND]);
+  endfunction
+
+  function automatic int field_dom(ctx_t c);
+    return int'(c[`GCR_CTX_DOM]);
+  endfunction
+
+  // bank and set of a page, a fixed hash of page, vmid, domain and key generation
+  function automatic void index_of(input logic [37:0] vpn, input int kind, input int vmid,
+                                   input int dom, input int gen, output int bank, output int set);
+    logic [63:0] h;
+    int vmid_idx;
+    vmid_idx = (kind == KIND_S) ? 0 : vmid;
+    h = mix64({26'd0, vpn} ^ (64'(vmid_idx) << 38) ^ (64'(dom) << 52) ^ (64'(gen) << 58));
+    bank = int'(h[1:0]);
+    set = int'(h[10:2]) & (set_span - 1);
+  endfunction
+
+  function automatic ctx_t make_ctx(input logic [37:0] vpn, input int kind, input int asid,
+                                    input int vmid, input int dom, input bit gmxr);
+    ctx_t c;
+    c = '0;
+    c[`GCR_CTX_VPN] = vpn;
+    c[`GCR_CTX_KIND] = 2'(kind);
+    c[`GCR_CTX_ASID] = 16'(asid);
+    c[`GCR_CTX_VMID] = 14'(vmid);
+    c[`GCR_CTX_DOM] = 4'(dom);
+    c[`GCR_CTX_GMXR] = gmxr;
+    c[`GCR_CTX_S1MODE] = (kind == KIND_G) ? `GCR_MODE_BARE : `GCR_MODE_SV39;
+    c[`GCR_CTX_S1PPN] = 44'(mix64(64'(dom * 977 + asid)));
+    c[`GCR_CTX_GMODE] = (kind == KIND_S) ? `GCR_MODE_BARE : `GCR_MODE_SV48;
+    c[`GCR_CTX_GPPN] = 44'(mix64(64'(dom * 131 + vmid + 7)));
+    return c;
+  endfunction
+
+  // The walk result of a context: a pure function of page, kind, domain,
+  // vmid (not for kind S) and asid (not for global pages), so that every
+  // walk and every cached copy of one page agree.
+  function automatic xres_t page_table(input ctx_t c);
+    xres_t r;
+    logic [37:0] vpn;
+    int kind, dom, asid, vmid, size, s1size;
+    bit region, glob;
+    logic [63:0] g, h;
+    logic [6:0] s1perm;
+    logic [5:0] gperm;
+    vpn = c[`GCR_CTX_VPN];
+    kind = field_kind(c);
+    dom = field_dom(c);
+    asid = int'(c[`GCR_CTX_ASID]);
+    vmid = (kind == KIND_S) ? 0 : int'(c[`GCR_CTX_VMID]);
+    size = 0;
+    region = 1'b0;
+    foreach (regions[i]) begin
+      if (regions[i].dom == dom && regions[i].kind == kind && regions[i].vmid == vmid &&
+          (vpn >> (9 * regions[i].size)) == (regions[i].base >> (9 * regions[i].size))) begin
+        size   = regions[i].size;
+        region = 1'b1;
+      end
+    end
+    g = mix64(64'(vpn >> (9 * size)) ^ (64'(dom) << 40) ^ (64'(kind) << 44) ^ (64'(vmid) << 46) ^
+              64'h1234_5678);
+    glob = (kind != KIND_G) && (region || g[3:0] == 4'd0);
+    foreach (force_global[i]) if (force_global[i] == vpn) glob = 1'b1;
+    h = mix64(g ^ ((glob || kind == KIND_G) ? 64'd0 : (64'(asid) << 20)) ^ 64'hfeed);
+    r = '0;
+    r[`GCR_XRES_STATUS] = `GCR_ST_OK;
+    if (!region && fault_pct > 0 && int'(h[15:8]) % 100 < fault_pct) begin
+      case (int'(h[17:16]) % 3)
+        0: r[`GCR_XRES_STATUS] = `GCR_ST_PF;
+        1: r[`GCR_XRES_STATUS] = (kind == KIND_S) ? `GCR_ST_PF : `GCR_ST_GPF;
+        default: r[`GCR_XRES_STATUS] = `GCR_ST_AF;
+      endcase
+    end
+    r[`GCR_XRES_PPN] = h[63:20] & ~((44'd1 << (9 * size)) - 44'd1);
+    r[`GCR_XRES_SIZE] = 2'(size);
+    s1size = size;
+    if (kind == KIND_VS && h[18]) s1size = (size < 2) ? size + 1 : size;
+    if (kind == KIND_G) s1size = 0;
+    r[`GCR_XRES_S1SIZE] = 2'(s1size);
+    s1perm = {h[30], 1'b1, glob, h[31], h[32], h[33], 1'b1};
+    gperm = {h[34], 1'b1, 1'b1, h[35], h[36], 1'b1};
+    r[`GCR_XRES_S1PERM] = (kind == KIND_G) ? 7'd0 : s1perm;
+    r[`GCR_XRES_GPERM] = (kind == KIND_S) ? 6'd0 : gperm;
+    r[`GCR_XRES_GPAGE] = (kind == KIND_S) ? 38'd0 : h[37:0] ^ h[63:26];
+    r[`GCR_XRES_IMPL] = (r[`GCR_XRES_STATUS] == `GCR_ST_GPF) && h[40];
+    r[`GCR_XRES_S1VALID] = (kind != KIND_G);
+    return r;
+  endfunction
+
+  // requesters (mshrs)
+
+  localparam int M_IDLE = 0;
+  localparam int M_PEND = 1;
+  localparam int M_INREG = 2;
+  localparam int M_FLIGHT = 3;
+  localparam int M_RETRY = 4;
+
+  int ms_state[WAITERS];
+  bit inreg_v[BANKS];
+  int inreg_src[BANKS];
+  req_t ms_req[WAITERS];
+  int ms_bank[WAITERS];
+  bit ms_wake[WAITERS];
+  int ms_hold[WAITERS];
+  int ms_next[WAITERS];
+  int ms_order[WAITERS];
+  int ms_accept[WAITERS];
+  int ms_sent[WAITERS];
+  int ms_head[WAITERS];
+  rsp_t ms_rsp[WAITERS];
+  int ms_retries[WAITERS];
+  int order_count = 0;
+
+  // key state seen by new requests
+  int tb_key_gen[16];
+
+  function automatic req_t make_req(input ctx_t c, input bit forced, input bit ct, input int src,
+                                    output int bank);
+    req_t r;
+    int   set;
+    int   gen;
+    gen = tb_key_gen[field_dom(c)];
+    index_of(c[`GCR_CTX_VPN], field_kind(c), int'(c[`GCR_CTX_VMID]), field_dom(c), gen, bank, set);
+    r = '0;
+    r[`GCR_L2REQ_CTX] = c;
+    r[`GCR_L2REQ_SET] = 9'(set);
+    r[`GCR_L2REQ_BANK] = 2'(bank);
+    r[`GCR_L2REQ_KEYGEN] = 2'(gen);
+    r[`GCR_L2REQ_FORCED] = forced;
+    r[`GCR_L2REQ_CT] = ct;
+    r[`GCR_L2REQ_SRC] = 6'(src);
+    return r;
+  endfunction
+
+  function automatic void send(input int src, input ctx_t c, input bit forced, input bit ct);
+    int bank;
+    if (ms_state[src] != M_IDLE) fail($sformatf("test sends from busy source %0d", src));
+    ms_req[src] = make_req(c, forced, ct, src, bank);
+    ms_bank[src] = bank;
+    ms_state[src] = M_PEND;
+    ms_wake[src] = 1'b0;
+    ms_order[src] = order_count++;
+    ms_sent[src] = cyc;
+    ms_accept[src] = -1;
+    ms_head[src] = -1;
+    ms_retries[src] = 0;
+  endfunction
+
+  // walkers
+
+  localparam int W_IDLE = 0;
+  localparam int W_BUSY = 1;
+  localparam int W_DONE = 2;
+  localparam int W_REST = 3;
+
+  int wk_state[NWALKERS];
+  logic [WREQ_W-1:0] wk_req[NWALKERS];
+  int wk_due[NWALKERS];
+  int wk_start[NWALKERS];
+  bit hold_walks = 1'b0;
+  int walk_min = 1;
+  int walk_max = 20;
+  int rest_max = 3;
+
+  // release the oldest held walk of a bank, or of any bank for -1
+  function automatic bit release_walk(input int bank);
+    int pick;
+    pick = -1;
+    for (int w = 0; w < NWALKERS; w++) begin
+      if (wk_state[w] == W_BUSY && wk_due[w] == NEVER &&
+          (bank < 0 || int'(wk_req[w][`GCR_WREQ_BANK]) == bank)) begin
+        if (pick < 0 || wk_start[w] < wk_start[pick]) pick = w;
+      end
+    end
+    if (pick >= 0) wk_due[pick] = cyc;
+    return pick >= 0;
+  endfunction
+
+  // reference model
+
+  typedef struct packed {
+    logic v;
+    logic [1:0] kind;
+    logic [3:0] dom;
+    entry_t e;
+  } way_t;
+
+  typedef struct packed {
+    logic [1:0] kind;
+    logic [3:0] dom;
+    logic [1:0] size;
+    entry_t e;
+  } sp_t;
+
+  typedef struct {
+    ctx_t ctx;
+    logic [1:0] keygen;
+    int set;
+    bit ct;
+    bit ct_any;
+    logic [63:0] waiters;
+    int dut;
+  } mte_t;
+
+  typedef struct {
+    int dom;
+    int made;
+  } resv_t;
+
+  typedef struct {
+    bit fill;
+    req_t req;
+    ctx_t ctx;
+    int entry;
+    xres_t xres;
+    int accept;
+    bit sp_hit;
+    sp_t sp_ent;
+    bit set_hit;
+    way_t set_ent;
+    bit dup;
+    logic [15:0] mask;
+    logic [15:0] inv_cands;
+    logic [15:0] own_cands;
+    bit killed;
+  } op_t;
+
+  typedef struct {
+    rsp_t rsp;
+    logic [63:0] waiters;
+  } oqe_t;
+
+  way_t sa[BANKS][SETS][L2_WAYS];
+  sp_t spm[$];
+  mte_t mt[BANKS][$];
+  int mt_free[BANKS];
+  resv_t resv[BANKS][$];
+  logic [15:0] record[BANKS];
+  int rr_start[BANKS];
+  bit wake_exp[BANKS];
+  int wake_exp_dom[BANKS];
+  op_t pipe[BANKS][$];
+  oqe_t oq[BANKS][$];
+
+  // victims picked by the plru, for the isolation test
+  int victim_log_set[$];
+  int victim_log_way[$];
+  int victim_log_bank[$];
+
+  function automatic bit global_of(entry_t e);
+    logic [6:0] p;
+    p = e[`GCR_L2E_S1PERM];
+    return p[`GCR_S1_G];
+  endfunction
+
+  // a lookup's hit rule in the set array
+  function automatic bit set_match(input ctx_t c, input way_t w);
+    if (!w.v) return 1'b0;
+    if (int'(w.kind) != field_kind(c) || int'(w.dom) != field_dom(c)) return 1'b0;
+    if (w.e[`GCR_L2E_VPN] != c[`GCR_CTX_VPN]) return 1'b0;
+    if (int'(w.kind) != KIND_S && w.e[`GCR_L2E_VMID] != c[`GCR_CTX_VMID]) return 1'b0;
+    if (int'(w.kind) != KIND_G && !global_of(w.e) && w.e[`GCR_L2E_ASID] != c[`GCR_CTX_ASID])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a fill is a duplicate of any entry that one lookup would hit beside it
+  function automatic bit fill_match(input ctx_t c, input bit new_global, input way_t w);
+    if (!w.v) return 1'b0;
+    if (int'(w.kind) != field_kind(c) || int'(w.dom) != field_dom(c)) return 1'b0;
+    if (w.e[`GCR_L2E_VPN] != c[`GCR_CTX_VPN]) return 1'b0;
+    if (int'(w.kind) != KIND_S && w.e[`GCR_L2E_VMID] != c[`GCR_CTX_VMID]) return 1'b0;
+    if (int'(w.kind) != KIND_G && !global_of(
+            w.e
+        ) && !new_global && w.e[`GCR_L2E_ASID] != c[`GCR_CTX_ASID])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit vpn_same(input logic [37:0] a, input logic [37:0] b, input int size);
+    return (a >> (9 * size)) == (b >> (9 * size));
+  endfunction
+
+  function automatic bit sp_match(input ctx_t c, input sp_t s);
+    if (int'(s.kind) != field_kind(c) || int'(s.dom) != field_dom(c)) return 1'b0;
+    if (!vpn_same(s.e[`GCR_L2E_VPN], c[`GCR_CTX_VPN], int'(s.size))) return 1'b0;
+    if (int'(s.kind) != KIND_S && s.e[`GCR_L2E_VMID] != c[`GCR_CTX_VMID]) return 1'b0;
+    if (int'(s.kind) != KIND_G && !global_of(s.e) && s.e[`GCR_L2E_ASID] != c[`GCR_CTX_ASID])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit sp_dup(input sp_t a, input sp_t b);
+    int larger;
+    larger = (a.size > b.size) ? int'(a.size) : int'(b.size);
+    if (a.kind != b.kind || a.dom != b.dom) return 1'b0;
+    if (!vpn_same(a.e[`GCR_L2E_VPN], b.e[`GCR_L2E_VPN], larger)) return 1'b0;
+    if (int'(a.kind) != KIND_S && a.e[`GCR_L2E_VMID] != b.e[`GCR_L2E_VMID]) return 1'b0;
+    if (int'(a.kind) != KIND_G && !global_of(
+            a.e
+        ) && !global_of(
+            b.e
+        ) && a.e[`GCR_L2E_ASID] != b.e[`GCR_L2E_ASID])
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit walk_key_eq(input ctx_t a, input ctx_t b);
+    return a[`GCR_CTX_VPN] == b[`GCR_CTX_VPN] && a[`GCR_CTX_KIND] == b[`GCR_CTX_KIND] &&
+        a[`GCR_CTX_ASID] == b[`GCR_CTX_ASID] && a[`GCR_CTX_VMID] == b[`GCR_CTX_VMID] &&
+        a[`GCR_CTX_DOM] == b[`GCR_CTX_DOM] && a[`GCR_CTX_GMXR] == b[`GCR_CTX_GMXR];
+  endfunction
+
+  function automatic entry_t new_entry(input ctx_t c, input xres_t x);
+    entry_t e;
+    e = '0;
+    e[`GCR_L2E_VPN] = c[`GCR_CTX_VPN];
+    e[`GCR_L2E_ASID] = c[`GCR_CTX_ASID];
+    e[`GCR_L2E_VMID] = c[`GCR_CTX_VMID];
+    e[`GCR_L2E_PPN] = x[`GCR_XRES_PPN];
+    e[`GCR_L2E_S1SIZE] = x[`GCR_XRES_S1SIZE];
+    e[`GCR_L2E_S1PERM] = x[`GCR_XRES_S1PERM];
+    e[`GCR_L2E_GPERM] = x[`GCR_XRES_GPERM];
+    return e;
+  endfunction
+
+  function automatic xres_t hit_xres(input entry_t e, input int size, input int kind);
+    xres_t x;
+    x = '0;
+    x[`GCR_XRES_STATUS] = `GCR_ST_OK;
+    x[`GCR_XRES_PPN] = e[`GCR_L2E_PPN];
+    x[`GCR_XRES_SIZE] = 2'(size);
+    x[`GCR_XRES_S1SIZE] = e[`GCR_L2E_S1SIZE];
+    x[`GCR_XRES_S1PERM] = e[`GCR_L2E_S1PERM];
+    x[`GCR_XRES_GPERM] = e[`GCR_L2E_GPERM];
+    x[`GCR_XRES_S1VALID] = (kind != KIND_G);
+    return x;
+  endfunction
+
+  function automatic logic [15:0] mask_of(input int dom);
+    logic [15:0] m;
+    m = '0;
+    for (int w = 0; w < L2_WAYS; w++) m[w] = way_mask[dom*L2_WAYS+w];
+    return m;
+  endfunction
+
+  function automatic bit flushed_now(input int dom);
+    return flush_domain_valid && dom < NDOMAINS && flush_domains[dom];
+  endfunction
+
+  function automatic int lowest(input logic [15:0] v);
+    for (int i = 0; i < 16; i++) if (v[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int find_bound(input int b, input int entry);
+    for (int i = 0; i < mt[b].size(); i++) if (mt[b][i].dut == entry) return i;
+    return -1;
+  endfunction
+
+  function automatic void model_reset();
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SETS; s++) for (int w = 0; w < L2_WAYS; w++) sa[b][s][w] = '0;
+      mt[b].delete();
+      mt_free[b] = MISS_ENTRIES;
+      resv[b].delete();
+      record[b]   = '0;
+      rr_start[b] = 0;
+      wake_exp[b] = 1'b0;
+      pipe[b].delete();
+      oq[b].delete();
+    end
+    spm.delete();
+  endfunction
+
+  // responses to the requesters
+  function automatic void deliver(input int src, input int b, input rsp_t rsp);
+    xres_t x, want;
+    ctx_t c;
+    n_delivered++;
+    if (ms_state[src] != M_FLIGHT || ms_bank[src] != b) begin
+      fail($sformatf("response for source %0d from bank %0d, which it did not ask", src, b));
+      return;
+    end
+    ms_rsp[src] = rsp;
+    if (rsp[`GCR_L2RSP_RETRY]) begin
+      ms_retries[src]++;
+      if (ms_wake[src] && cyc >= ms_hold[src]) begin
+        ms_state[src] = M_PEND;
+        ms_wake[src]  = 1'b0;
+        ms_order[src] = order_count++;
+      end else begin
+        ms_state[src] = M_RETRY;
+      end
+      return;
+    end
+    c = ms_req[src][`GCR_L2REQ_CTX];
+    x = rsp[`GCR_L2RSP_XRES];
+    want = page_table(c);
+    if (rsp[`GCR_L2RSP_WALK]) begin
+      if (x != want) fail($sformatf("source %0d walk response %h, page table %h", src, x, want));
+    end else begin
+      if (ms_req[src][`GCR_L2REQ_FORCED]) fail($sformatf("forced walk of source %0d hit", src));
+      want[`GCR_XRES_GPAGE] = '0;
+      want[`GCR_XRES_IMPL]  = 1'b0;
+      if (x != want) fail($sformatf("source %0d hit %h, page table %h", src, x, want));
+    end
+    ms_state[src] = M_IDLE;
+    ms_next[src]  = cyc + 1 + rnd(4);
+  endfunction
+
+  function automatic void wake_sources(input int b, input int dom);
+    for (int s = 0; s < WAITERS; s++) begin
+      if (ms_bank[s] == b && field_dom(ms_req[s][`GCR_L2REQ_CTX]) == dom) begin
+        if (ms_state[s] == M_RETRY && cyc >= ms_hold[s]) begin
+          ms_state[s] = M_PEND;
+          ms_wake[s]  = 1'b0;
+          ms_order[s] = order_count++;
+        end else if (ms_state[s] != M_IDLE) begin
+          ms_wake[s] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // one cycle of the model, from the values sampled at the clock edge
+  function automatic void model_step();
+    int c;
+    bit fill_ok[BANKS];
+    bit want_fill;
+    int fills_taken;
+    int sp_writes;
+    c = cyc;
+
+    // output heads and wake-ups
+    for (int b = 0; b < BANKS; b++) begin
+      rsp_t rsp;
+      logic [63:0] wt;
+      rsp = m_out_rsp[b*RSP_W+:RSP_W];
+      wt  = 64'(m_out_waiters[b*WAITERS+:WAITERS]);
+      if (oq[b].size() == 0) begin
+        if (m_out_valid[b]) fail($sformatf("bank %0d head valid, model queue empty", b));
+      end else if (!m_out_valid[b] || rsp != oq[b][0].rsp || wt != oq[b][0].waiters) begin
+        fail($sformatf(
+             "bank %0d head %0b %h %h, model %h %h",
+             b,
+             m_out_valid[b],
+             rsp,
+             wt,
+             oq[b][0].rsp,
+             oq[b][0].waiters
+             ));
+      end
+      if (m_out_valid[b]) begin
+        for (int s = 0; s < WAITERS; s++) if (wt[s] && ms_head[s] < 0) ms_head[s] = c;
+      end
+      if (m_wake_valid[b] != wake_exp[b] ||
+          (wake_exp[b] && int'(m_wake_domain[b*4+:4]) != wake_exp_dom[b])) begin
+        fail($sformatf(
+             "bank %0d wake %0b domain %0d, model %0b domain %0d",
+             b,
+             m_wake_valid[b],
+             m_wake_domain[b*4+:4],
+             wake_exp[b],
+             wake_exp_dom[b]
+             ));
+      end
+      wake_exp[b] = 1'b0;
+    end
+
+    // issue rule: room for one output entry over the queue and the ops ahead,
+    // and a fill keeps the bank to itself until its write
+    for (int b = 0; b < BANKS; b++) begin
+      int ahead;
+      bit fill_ahead;
+      bit fill_now;
+      ahead = 0;
+      fill_ahead = 1'b0;
+      for (int i = 0; i < pipe[b].size(); i++) begin
+        ahead++;
+        if (pipe[b][i].fill) fill_ahead = 1'b1;
+      end
+      fill_ok[b] = (oq[b].size() + ahead < 4) && !fill_ahead;
+      fill_now   = 1'b0;
+      for (int w = 0; w < NWALKERS; w++) begin
+        logic [WRES_W-1:0] r;
+        r = s_wres[w*WRES_W+:WRES_W];
+        if (s_wres_valid[w] && s_wres_ready[w] && int'(r[`GCR_WRES_BANK]) == b) fill_now = 1'b1;
+      end
+      if (s_req_ready[b] != (fill_ok[b] && !fill_now))
+        fail($sformatf("bank %0d ready %0b, model %0b", b, s_req_ready[b], fill_ok[b] && !fill_now
+             ));
+    end
+
+    // walk results entering s1
+    want_fill   = 1'b0;
+    fills_taken = 0;
+    for (int w = 0; w < NWALKERS; w++) begin
+      logic [WRES_W-1:0] r;
+      int b, e, k;
+      op_t op;
+      r = s_wres[w*WRES_W+:WRES_W];
+      b = int'(r[`GCR_WRES_BANK]);
+      e = int'(r[`GCR_WRES_ENTRY]);
+      if (s_wres_valid[w] && fill_ok[b]) want_fill = 1'b1;
+      if (s_wres_valid[w] && s_wres_ready[w]) begin
+        fills_taken++;
+        if (!fill_ok[b]) fail($sformatf("fill taken into bank %0d, which had no room", b));
+        k = find_bound(b, e);
+        if (k < 0) begin
+          fail($sformatf("fill for bank %0d entry %0d, which has no walk", b, e));
+        end else begin
+          op = '{default: '0};
+          op.fill = 1'b1;
+          op.entry = e;
+          op.ctx = mt[b][k].ctx;
+          op.xres = r[`GCR_WRES_XRES];
+          op.accept = c;
+          pipe[b].push_back(op);
+        end
+        wk_state[w] = (rest_max > 0 && chance(50)) ? W_REST : W_IDLE;
+        wk_due[w]   = c + 1 + rnd(rest_max + 1);
+      end
+    end
+    if (want_fill && fills_taken == 0) fail("no fill taken while a bank could take one");
+    if (fills_taken > 1) fail("more than one fill taken in a cycle");
+
+    // lookups entering s1
+    for (int b = 0; b < BANKS; b++) begin
+      if (s_req_valid[b] && s_req_ready[b]) begin
+        op_t  op;
+        req_t r;
+        int   src;
+        r = s_req[b*REQ_W+:REQ_W];
+        op = '{default: '0};
+        op.req = r;
+        op.ctx = r[`GCR_L2REQ_CTX];
+        op.accept = c;
+        pipe[b].push_back(op);
+        n_lookup++;
+        src = int'(r[`GCR_L2REQ_SRC]);
+        ms_state[src] = M_FLIGHT;
+        ms_accept[src] = c;
+        ms_head[src] = -1;
+        inreg_v[b] = 1'b0;
+      end
+    end
+
+    // s1: superpage compare, against entries not flushed in this cycle
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < pipe[b].size(); i++) begin
+        if (pipe[b][i].accept == c) begin
+          if (pipe[b][i].fill) begin
+            pipe[b][i].killed = flushed_now(field_dom(pipe[b][i].ctx));
+          end else begin
+            foreach (spm[j]) begin
+              if (!flushed_now(int'(spm[j].dom)) && sp_match(pipe[b][i].ctx, spm[j])) begin
+                if (pipe[b][i].sp_hit) fail("superpage array holds two entries for one lookup");
+                pipe[b][i].sp_hit = 1'b1;
+                pipe[b][i].sp_ent = spm[j];
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // s2: set compare, duplicate and victim
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < pipe[b].size(); i++) begin
+        if (pipe[b][i].accept == c - 1) begin
+          ctx_t cx;
+          int set, dom;
+          bit ng;
+          logic [6:0] p;
+          cx  = pipe[b][i].ctx;
+          dom = field_dom(cx);
+          if (pipe[b][i].fill) begin
+            set = mt[b][find_bound(b, pipe[b][i].entry)].set;
+            p = pipe[b][i].xres[`GCR_XRES_S1PERM];
+            ng = p[`GCR_S1_G];
+            pipe[b][i].mask = mask_of(dom);
+            for (int w = 0; w < L2_WAYS; w++) begin
+              if (fill_match(cx, ng, sa[b][set][w])) pipe[b][i].dup = 1'b1;
+              if (pipe[b][i].mask[w] && !sa[b][set][w].v) pipe[b][i].inv_cands[w] = 1'b1;
+              if (pipe[b][i].mask[w] && sa[b][set][w].v && int'(sa[b][set][w].dom) == dom)
+                pipe[b][i].own_cands[w] = 1'b1;
+            end
+            if (flushed_now(dom)) pipe[b][i].killed = 1'b1;
+          end else begin
+            set = int'(pipe[b][i].req[`GCR_L2REQ_SET]);
+            for (int w = 0; w < L2_WAYS; w++) begin
+              if (set_match(cx, sa[b][set][w])) begin
+                if (pipe[b][i].set_hit) fail($sformatf("bank %0d set %0d two matches", b, set));
+                pipe[b][i].set_hit = 1'b1;
+                pipe[b][i].set_ent = sa[b][set][w];
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // s3
+    sp_writes = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      bit freed, consumed_first, retried, has_s3, expect_write;
+      int retry_dom, lapse_ok;
+      op_t op;
+      logic [15:0] record_now;
+      freed = 1'b0;
+      consumed_first = 1'b0;
+      retried = 1'b0;
+      retry_dom = 0;
+      has_s3 = 1'b0;
+      expect_write = 1'b0;
+      lapse_ok = (resv[b].size() > 0) && (c - resv[b][0].made >= 32);
+
+      if (pipe[b].size() > 0 && pipe[b][0].accept == c - 2) begin
+        op = pipe[b].pop_front();
+        has_s3 = 1'b1;
+      end
+
+      if (has_s3 && !op.fill) begin
+        int dom, src;
+        bit hit;
+        dom = field_dom(op.ctx);
+        src = int'(op.req[`GCR_L2REQ_SRC]);
+        hit = (op.sp_hit || op.set_hit) && !op.req[`GCR_L2REQ_FORCED] && key_valid[dom];
+        if (hit) begin
+          oqe_t q;
+          q.rsp = '0;
+          if (op.sp_hit) begin
+            q.rsp[`GCR_L2RSP_XRES] =
+                hit_xres(op.sp_ent.e, int'(op.sp_ent.size), field_kind(op.ctx));
+            n_sp_hit++;
+          end else begin
+            q.rsp[`GCR_L2RSP_XRES] = hit_xres(op.set_ent.e, 0, field_kind(op.ctx));
+          end
+          q.waiters = 64'd1 << src;
+          oq[b].push_back(q);
+          n_hit++;
+        end else begin
+          int k;
+          k = -1;
+          for (int i = 0; i < mt[b].size(); i++) if (walk_key_eq(mt[b][i].ctx, op.ctx)) k = i;
+          if (k >= 0) begin
+            mt[b][k].waiters[src] = 1'b1;
+            if (op.req[`GCR_L2REQ_CT]) mt[b][k].ct_any = 1'b1;
+            n_join++;
+            if (op.req[`GCR_L2REQ_FORCED]) n_forced_join++;
+          end else begin
+            int r;
+            r = -1;
+            for (int i = 0; i < resv[b].size(); i++)
+            if (resv[b][i].dom == dom) begin
+              if (r >= 0) fail("two reservations for one domain");
+              r = i;
+            end
+            if (r >= 0 || mt_free[b] > 0) begin
+              mte_t m;
+              if (r >= 0) begin
+                if (r == 0) consumed_first = 1'b1;
+                resv[b].delete(r);
+              end else begin
+                mt_free[b]--;
+              end
+              m.ctx = op.ctx;
+              m.keygen = op.req[`GCR_L2REQ_KEYGEN];
+              m.set = int'(op.req[`GCR_L2REQ_SET]);
+              m.ct = op.req[`GCR_L2REQ_CT];
+              m.ct_any = op.req[`GCR_L2REQ_CT];
+              m.waiters = 64'd1 << src;
+              m.dut = -1;
+              mt[b].push_back(m);
+              n_alloc++;
+            end else begin
+              oqe_t q;
+              q.rsp = '0;
+              q.rsp[`GCR_L2RSP_RETRY] = 1'b1;
+              q.waiters = 64'd1 << src;
+              oq[b].push_back(q);
+              retried   = 1'b1;
+              retry_dom = dom;
+              n_retry++;
+            end
+          end
+        end
+      end
+
+      if (has_s3 && op.fill) begin
+        int k, dom, set, size, way;
+        bit ok, current, live, cache;
+        oqe_t q;
+        mte_t m;
+        k = find_bound(b, op.entry);
+        m = mt[b][k];
+        dom = field_dom(m.ctx);
+        set = m.set;
+        size = int'(op.xres[`GCR_XRES_SIZE]);
+        ok = (op.xres[`GCR_XRES_STATUS] == `GCR_ST_OK);
+        current = key_valid[dom] && (m.keygen == key_gen[dom*2+:2]);
+        live = !op.killed && !flushed_now(dom);
+        cache = ok && current && live;
+        n_fill++;
+        if (!ok) n_fault++;
+        else if (!key_valid[dom]) n_unkeyed++;
+        else if (!current) n_stale++;
+        else if (!live) n_killed++;
+        if (cache && size == 0 && !op.dup && (op.inv_cands | op.own_cands) != '0) begin
+          expect_write = 1'b1;
+          way = int'(obs_way[b*4+:4]);
+          if (!obs_set_write[b]) begin
+            fail($sformatf("bank %0d fill of set %0d not written", b, set));
+          end else if (op.inv_cands != '0) begin
+            if (way != lowest(op.inv_cands))
+              fail($sformatf(
+                   "bank %0d fill took way %0d, lowest invalid candidate is %0d",
+                   b,
+                   way,
+                   lowest(
+                       op.inv_cands
+                   )
+                   ));
+          end else begin
+            if (!op.own_cands[way])
+              fail($sformatf(
+                   "bank %0d fill took way %0d outside its own candidates %h", b, way, op.own_cands
+                   ));
+            victim_log_bank.push_back(b);
+            victim_log_set.push_back(set);
+            victim_log_way.push_back(way);
+          end
+          if (sa[b][set][way].v && int'(sa[b][set][way].dom) != dom)
+            fail($sformatf(
+                 "bank %0d fill evicted domain %0d for domain %0d", b, sa[b][set][way].dom, dom));
+          sa[b][set][way].v = 1'b1;
+          sa[b][set][way].kind = m.ctx[`GCR_CTX_KIND];
+          sa[b][set][way].dom = 4'(dom);
+          sa[b][set][way].e = new_entry(m.ctx, op.xres);
+          n_set_write++;
+        end else begin
+          if (cache && size == 0 && op.dup) n_dup++;
+          if (cache && size == 0 && !op.dup) n_no_way++;
+        end
+        if (cache && size != 0 && op.mask != '0) begin
+          sp_t s;
+          bit  d;
+          s.kind = m.ctx[`GCR_CTX_KIND];
+          s.dom = 4'(dom);
+          s.size = 2'(size);
+          s.e = new_entry(m.ctx, op.xres);
+          d = 1'b0;
+          foreach (spm[j]) if (sp_dup(spm[j], s)) d = 1'b1;
+          sp_writes++;
+          if (!dut.sp_wr_valid || dut.sp_wr_written == d)
+            fail($sformatf(
+                 "superpage write %0b written %0b, model duplicate %0b",
+                 dut.sp_wr_valid,
+                 dut.sp_wr_written,
+                 d
+                 ));
+          if (d) n_dup++;
+          else begin
+            spm.push_back(s);
+            n_sp_write++;
+          end
+        end else if (cache && size != 0) begin
+          n_no_way++;
+        end
+        q.rsp = '0;
+        q.rsp[`GCR_L2RSP_XRES] = op.xres;
+        q.rsp[`GCR_L2RSP_WALK] = 1'b1;
+        q.waiters = m.waiters;
+        oq[b].push_back(q);
+        mt[b].delete(k);
+        freed = 1'b1;
+      end
+
+      if (obs_set_write[b] && !expect_write) fail($sformatf("bank %0d wrote the set array", b));
+
+      // free event: a fill's free, else the oldest lapsed reservation
+      record_now = record[b];
+      if (retried) record_now[retry_dom] = 1'b1;
+      if (!freed && lapse_ok && !consumed_first) begin
+        resv[b].pop_front();
+        n_lapse++;
+        freed = 1'b1;
+      end
+      if (freed) begin
+        if (record_now != '0) begin
+          int pick;
+          resv_t rv;
+          pick = -1;
+          for (int i = 0; i < NDOMAINS; i++) begin
+            int d;
+            d = rr_start[b] + i;
+            if (d >= NDOMAINS) d -= NDOMAINS;
+            if (pick < 0 && record_now[d]) pick = d;
+          end
+          record_now[pick] = 1'b0;
+          rv.dom = pick;
+          rv.made = c;
+          resv[b].push_back(rv);
+          rr_start[b] = (pick + 1 == NDOMAINS) ? 0 : pick + 1;
+          wake_exp[b] = 1'b1;
+          wake_exp_dom[b] = pick;
+        end else begin
+          mt_free[b]++;
+        end
+      end
+      record[b] = record_now;
+      if (mt[b].size() + resv[b].size() + mt_free[b] != MISS_ENTRIES)
+        fail($sformatf("bank %0d miss table model lost an entry", b));
+    end
+    if (sp_writes == 0 && dut.sp_wr_valid) fail("unexpected superpage write");
+
+    // walk requests
+    for (int w = 0; w < NWALKERS; w++) begin
+      if (m_walk_valid[w] && m_walk_ready[w]) begin
+        logic [WREQ_W-1:0] r;
+        ctx_t cx;
+        int b, e, k;
+        r  = m_walk_req[w*WREQ_W+:WREQ_W];
+        cx = r[`GCR_WREQ_CTX];
+        b  = int'(r[`GCR_WREQ_BANK]);
+        e  = int'(r[`GCR_WREQ_ENTRY]);
+        k  = -1;
+        for (int i = 0; i < mt[b].size(); i++)
+        if (mt[b][i].dut < 0 && walk_key_eq(mt[b][i].ctx, cx)) k = i;
+        if (k < 0) begin
+          fail($sformatf("walk request bank %0d entry %0d matches no queued miss", b, e));
+        end else begin
+          if (find_bound(b, e) >= 0) fail($sformatf("bank %0d entry %0d walked twice", b, e));
+          if (mt[b][k].ctx != cx) fail("walk request context differs from the allocating miss");
+          if (r[`GCR_WREQ_CT] < mt[b][k].ct || r[`GCR_WREQ_CT] > mt[b][k].ct_any)
+            fail("walk request constant-time flag wrong");
+          mt[b][k].dut = e;
+        end
+        wk_state[w] = W_BUSY;
+        wk_req[w]   = r;
+        wk_start[w] = c;
+        wk_due[w]   = hold_walks ? NEVER : c + walk_min + rnd(walk_max - walk_min + 1);
+        n_walk++;
+      end
+    end
+
+    // output queues: delivered waiters leave the head, then the s3 entry joins
+    for (int b = 0; b < BANKS; b++) begin
+      logic [63:0] taken;
+      taken = 64'(m_out_taken[b*WAITERS+:WAITERS]);
+      if (taken != '0) begin
+        if (oq[b].size() == 0 || (taken & ~oq[b][0].waiters) != '0) begin
+          fail($sformatf("bank %0d waiters %h taken, not pending", b, taken));
+        end else begin
+          for (int s = 0; s < WAITERS; s++) if (taken[s]) deliver(s, b, oq[b][0].rsp);
+          oq[b][0].waiters &= ~taken;
+        end
+      end
+    end
+    // the s3 entries were pushed behind the old head, so only the head can empty
+    for (int b = 0; b < BANKS; b++) begin
+      while (oq[b].size() > 0 && oq[b][0].waiters == '0) void'(oq[b].pop_front());
+      if (oq[b].size() > 4) fail($sformatf("bank %0d output queue over four", b));
+    end
+
+    // array updates at the end of the cycle
+    if (flush_domain_valid) begin
+      n_flush++;
+      for (int b = 0; b < BANKS; b++)
+      for (int s = 0; s < SETS; s++)
+      for (int w = 0; w < L2_WAYS; w++)
+      if (sa[b][s][w].v && flushed_now(int'(sa[b][s][w].dom))) sa[b][s][w].v = 1'b0;
+      for (int j = spm.size() - 1; j >= 0; j--) if (flushed_now(int'(spm[j].dom))) spm.delete(j);
+    end
+
+    // wake-ups reach the requesters
+    for (int b = 0; b < BANKS; b++) begin
+      if (m_wake_valid[b]) begin
+        n_wake++;
+        wake_sources(b, int'(m_wake_domain[b*4+:4]));
+      end
+    end
+  endfunction
+
+  // stimulus
+
+  bit random_mode = 1'b0;
+  int req_pct = 30;
+  int take_pct = 80;
+  int inreg_pct = 90;
+
+  // request mix of the random phases
+  int mix_domains[$];
+  logic [37:0] mix_pages[$];
+  int forced_pct = 5;
+  int ct_pct = 10;
+  int gmxr_pct = 5;
+  int super_pct = 10;
+
+  ctx_t recent[$];
+  int reuse_pct = 50;
+
+  function automatic ctx_t random_ctx();
+    int kind, dom, asid, vmid;
+    logic [37:0] vpn;
+    ctx_t c;
+    // recently used contexts give hits and misses that meet on one walk
+    if (recent.size() > 0 && chance(reuse_pct)) return recent[rnd(recent.size())];
+    dom  = mix_domains[rnd(mix_domains.size())];
+    kind = rnd(3);
+    asid = 1 + rnd(2);
+    vmid = 3 + 2 * rnd(2);
+    if (regions.size() > 0 && chance(super_pct)) begin
+      int i;
+      i = rnd(regions.size());
+      dom = regions[i].dom;
+      kind = regions[i].kind;
+      if (kind != KIND_S) vmid = regions[i].vmid;
+      vpn = regions[i].base + 38'(rnd(4) * 17);
+    end else begin
+      vpn = mix_pages[rnd(mix_pages.size())];
+    end
+    c = make_ctx(vpn, kind, asid, vmid, dom, chance(gmxr_pct));
+    recent.push_back(c);
+    if (recent.size() > 12) void'(recent.pop_front());
+    return c;
+  endfunction
+
+  function automatic void drive_step();
+    // new random requests
+    if (random_mode && !rst) begin
+      for (int s = 0; s < WAITERS; s++) begin
+        if (ms_state[s] == M_IDLE && cyc >= ms_next[s] && chance(req_pct))
+          send(s, random_ctx(), chance(forced_pct), chance(ct_pct));
+      end
+    end
+    // held retries whose wake came during the hold
+    for (int s = 0; s < WAITERS; s++) begin
+      if (ms_state[s] == M_RETRY && ms_wake[s] && cyc >= ms_hold[s]) begin
+        ms_state[s] = M_PEND;
+        ms_wake[s]  = 1'b0;
+        ms_order[s] = order_count++;
+      end
+    end
+    // walkers
+    for (int w = 0; w < NWALKERS; w++) begin
+      if (rst) begin
+        wk_state[w] = W_IDLE;
+      end else if (wk_state[w] == W_BUSY && cyc >= wk_due[w]) begin
+        wk_state[w] = W_DONE;
+      end else if (wk_state[w] == W_REST && cyc >= wk_due[w]) begin
+        wk_state[w] = W_IDLE;
+      end
+      m_walk_ready[w] = !rst && wk_state[w] == W_IDLE;
+      s_wres_valid[w] = !rst && wk_state[w] == W_DONE;
+      if (wk_state[w] == W_DONE) begin
+        logic [WRES_W-1:0] r;
+        r = '0;
+        r[`GCR_WRES_XRES] = page_table(wk_req[w][`GCR_WREQ_CTX]);
+        r[`GCR_WRES_BANK] = wk_req[w][`GCR_WREQ_BANK];
+        r[`GCR_WRES_ENTRY] = wk_req[w][`GCR_WREQ_ENTRY];
+        s_wres[w*WRES_W+:WRES_W] = r;
+      end
+    end
+    // bank input registers
+    for (int b = 0; b < BANKS; b++) begin
+      if (!inreg_v[b] && (!random_mode || chance(inreg_pct))) begin
+        int pick;
+        int seen;
+        pick = -1;
+        seen = 0;
+        for (int s = 0; s < WAITERS; s++) begin
+          if (ms_state[s] == M_PEND && ms_bank[s] == b) begin
+            seen++;
+            if (random_mode) begin
+              if (rnd(seen) == 0) pick = s;
+            end else if (pick < 0 || ms_order[s] < ms_order[pick]) begin
+              pick = s;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          inreg_v[b] = 1'b1;
+          inreg_src[b] = pick;
+          ms_state[pick] = M_INREG;
+        end
+      end
+      s_req_valid[b] = inreg_v[b];
+      s_req[b*REQ_W+:REQ_W] = inreg_v[b] ? ms_req[inreg_src[b]] : '0;
+    end
+    // response return: per l1 at most one bank and one mshr a cycle
+    m_out_taken = '0;
+    for (int l = 0; l < 2 * NCORES; l++) begin
+      int pick_b;
+      int seen;
+      pick_b = -1;
+      seen   = 0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (m_out_valid[b] && m_out_waiters[b*WAITERS+2*l+:2] != 2'b00) begin
+          seen++;
+          if (rnd(seen) == 0) pick_b = b;
+        end
+      end
+      if (pick_b >= 0 && chance(take_pct)) begin
+        logic [1:0] two;
+        two = m_out_waiters[pick_b*WAITERS+2*l+:2];
+        if (two == 2'b11) two = chance(50) ? 2'b01 : 2'b10;
+        m_out_taken[pick_b*WAITERS+2*l+:2] = two;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (rst) begin
+      model_reset();
+    end else begin
+      model_step();
+    end
+  end
+
+  always @(negedge clk) begin
+    #1;
+    drive_step();
+  end
+
+  // test helpers
+
+  task automatic step(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic bit all_quiet();
+    for (int s = 0; s < WAITERS; s++) if (ms_state[s] != M_IDLE) return 1'b0;
+    for (int w = 0; w < NWALKERS; w++)
+    if (wk_state[w] == W_BUSY || wk_state[w] == W_DONE) return 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (oq[b].size() != 0 || pipe[b].size() != 0 || mt[b].size() != 0 || inreg_v[b]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drain(input string name);
+    int start;
+    bit saved;
+    saved = random_mode;
+    random_mode = 1'b0;
+    hold_walks = 1'b0;
+    for (int w = 0; w < NWALKERS; w++)
+      if (wk_state[w] == W_BUSY && wk_due[w] == NEVER) wk_due[w] = cyc;
+    start = cyc;
+    while (!all_quiet()) begin
+      step(1);
+      if (cyc - start > DRAIN_CYCLES) begin
+        for (int s = 0; s < WAITERS; s++)
+        if (ms_state[s] != M_IDLE)
+          $display("  source %0d state %0d bank %0d", s, ms_state[s], ms_bank[s]);
+        $fatal(1, "%s: traffic did not drain", name);
+      end
+    end
+    step(40);
+    random_mode = saved;
+  endtask
+
+  task automatic wait_source(input int src, input int limit);
+    int start;
+    start = cyc;
+    while (ms_state[src] != M_IDLE) begin
+      step(1);
+      if (cyc - start > limit) $fatal(1, "source %0d got no response", src);
+    end
+  endtask
+
+  // a page of a given bank and set, with an ordinary 4 KiB translation
+  function automatic logic [37:0] page_at(input int bank, input int set, input int kind,
+                                          input int vmid, input int dom, input int salt);
+    int b, s;
+    logic [37:0] vpn;
+    xres_t x;
+    for (int i = 0; i < 200000; i++) begin
+      vpn = 38'(mix64(64'(salt * 1000003 + i)) & 64'h3f_ffff_ffff);
+      index_of(vpn, kind, vmid, dom, tb_key_gen[dom], b, s);
+      x = page_table(make_ctx(vpn, kind, 1, vmid, dom, 0));
+      if (b == bank && s == set && x[`GCR_XRES_STATUS] == `GCR_ST_OK &&
+          x[`GCR_XRES_SIZE] == `GCR_SIZE_4K) begin
+        return vpn;
+      end
+    end
+    $fatal(1, "no page found for bank %0d set %0d", bank, set);
+    return '0;
+  endfunction
+
+  function automatic void set_mask(input int dom, input logic [15:0] m);
+    for (int w = 0; w < L2_WAYS; w++) way_mask[dom*L2_WAYS+w] = m[w];
+  endfunction
+
+  task automatic flush_domain(input logic [15:0] doms);
+    flush_domain_valid = 1'b1;
+    flush_domains = NDOMAINS'(doms);
+    step(1);
+    flush_domain_valid = 1'b0;
+    flush_domains = '0;
+  endtask
+
+  task automatic rekey(input int dom);
+    tb_key_gen[dom]   = (tb_key_gen[dom] + 1) % 4;
+    key_gen[dom*2+:2] = 2'(tb_key_gen[dom]);
+    n_rekey++;
+    flush_domain(16'd1 << dom);
+  endtask
+
+  // directed phases
+
+  task automatic phase_reset_edge();
+    ctx_t cx;
+    int   bank;
+    $display("[%0d] reset: request waiting in the first cycle after reset", cyc);
+    rst = 1'b1;
+    step(3);
+    cx = make_ctx(page_at(0, 1, KIND_S, 0, 0, 11), KIND_S, 1, 0, 0, 1'b0);
+    send(0, cx, 1'b0, 1'b0);
+    // the input register holds the request through the last reset cycles
+    step(2);
+    if (!inreg_v[ms_bank[0]]) fail("request not in the input register during reset");
+    if (s_req_ready != '0) fail("ready during reset");
+    rst = 1'b0;
+    step(1);
+    if (ms_state[0] != M_FLIGHT || ms_accept[0] != cyc - 1)
+      fail("request was not taken in the first cycle after reset");
+    wait_source(0, 200);
+    drain("reset");
+  endtask
+
+  task automatic phase_latency();
+    ctx_t cx;
+    int   lat;
+    $display("[%0d] hit latency", cyc);
+    cx = make_ctx(page_at(2, 3, KIND_S, 0, dm(1), 21), KIND_S, 1, 0, dm(1), 1'b0);
+    send(1, cx, 1'b0, 1'b0);
+    wait_source(1, 200);
+    if (!ms_rsp[1][`GCR_L2RSP_WALK]) fail("first lookup did not walk");
+    drain("latency fill");
+    take_pct = 100;
+    send(2, cx, 1'b0, 1'b0);
+    wait_source(2, 200);
+    lat = ms_head[2] - ms_accept[2];
+    if (ms_rsp[2][`GCR_L2RSP_WALK] || ms_rsp[2][`GCR_L2RSP_RETRY])
+      fail("second lookup did not hit");
+    if (lat != 3) fail($sformatf("hit head %0d cycles after s1, not 3", lat));
+    $display(
+        "  s1 in cycle %0d, head valid in cycle %0d (request at the bank input in cycle 2, head in cycle 5)",
+        ms_accept[2], ms_head[2]);
+    // back to back hits, one a cycle from four sources into one bank
+    for (int s = 3; s < 7 && s < WAITERS; s++) send(s, cx, 1'b0, 1'b0);
+    for (int s = 3; s < 7 && s < WAITERS; s++) wait_source(s, 200);
+    for (int s = 4; s < 7 && s < WAITERS; s++)
+      if (ms_accept[s] != ms_accept[s-1] + 1)
+        fail("back-to-back lookups were not taken one a cycle");
+    take_pct = 80;
+    drain("latency");
+  endtask
+
+  task automatic phase_coalesce();
+    ctx_t cx;
+    int   walks;
+    int   gaps  [4] = '{0, 0, 1, 2};
+    $display("[%0d] coalescing of same-page misses", cyc);
+    cx = make_ctx(page_at(1, 5, KIND_VS, 3, dm(2), 31), KIND_VS, 1, 3, dm(2), 1'b0);
+    walks = n_walk;
+    walk_min = 40;
+    walk_max = 40;
+    // the same page from several sources, back to back and with gaps
+    for (int i = 0; i < 4 && i < WAITERS; i++) begin
+      send(i, cx, (i == 2), (i == 3));
+      step(1 + gaps[i]);
+    end
+    for (int i = 0; i < 4 && i < WAITERS; i++) wait_source(i, 400);
+    if (n_walk - walks != 1) fail($sformatf("%0d walks for one page", n_walk - walks));
+    for (int i = 0; i < 4 && i < WAITERS; i++)
+      if (!ms_rsp[i][`GCR_L2RSP_WALK]) fail($sformatf("source %0d not answered by the walk", i));
+    walk_min = 1;
+    walk_max = 20;
+    drain("coalesce");
+    // two sources in the same arb cycle: the bank takes them in consecutive cycles
+    cx = make_ctx(page_at(3, 2, KIND_S, 0, dm(2), 32), KIND_S, 2, 0, dm(2), 1'b0);
+    walks = n_walk;
+    send(4, cx, 1'b0, 1'b0);
+    send(5, cx, 1'b0, 1'b0);
+    wait_source(4, 400);
+    wait_source(5, 400);
+    if (n_walk - walks != 1) fail("two same-cycle misses walked twice");
+    drain("coalesce same cycle");
+  endtask
+
+  task automatic phase_table_full();
+    int b;
+    int dom_a, dom_b;
+    int src_b1, src_b2, src_a9;
+    int first_dom;
+    int lapses;
+    $display("[%0d] miss table full, retry, wake-up, reservation lapse", cyc);
+    if (WAITERS < MISS_ENTRIES + 5) begin
+      $display("  not reachable: %0d sources cannot fill %0d entries and still miss", WAITERS,
+               MISS_ENTRIES);
+      return;
+    end
+    b = 2;
+    dom_a = 0;
+    dom_b = 1;
+    hold_walks = 1'b1;
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      send(i, make_ctx(page_at(b, i % SETS, KIND_S, 0, dom_a, 100 + i), KIND_S, 1, 0, dom_a, 1'b0),
+           1'b0, 1'b0);
+    end
+    step(30);
+    if (mt[b].size() != MISS_ENTRIES) fail("table did not fill");
+    src_b1 = MISS_ENTRIES;
+    src_a9 = MISS_ENTRIES + 1;
+    src_b2 = MISS_ENTRIES + 2;
+    send(src_b1, make_ctx(page_at(b, 0, KIND_S, 0, dom_b, 200), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
+         1'b0);
+    step(2);
+    send(src_a9, make_ctx(page_at(b, 1, KIND_S, 0, dom_a, 201), KIND_S, 1, 0, dom_a, 1'b0), 1'b0,
+         1'b0);
+    step(2);
+    send(src_b2, make_ctx(page_at(b, 2, KIND_S, 0, dom_b, 202), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
+         1'b0);
+    step(20);
+    if (ms_state[src_b1] != M_RETRY || ms_state[src_a9] != M_RETRY || ms_state[src_b2] != M_RETRY)
+      fail("misses to a full table were not retried");
+    if (record[b][dom_a] != 1'b1 || record[b][dom_b] != 1'b1) fail("both domains not recorded");
+    // the first free goes to the recorded domain next in round robin order
+    first_dom = (rr_start[b] == dom_b) ? dom_b : dom_a;
+    void'(release_walk(b));
+    step(20);
+    if (first_dom == dom_a) begin
+      if (ms_state[src_a9] == M_RETRY) fail("domain a not woken by the first free");
+      if (ms_state[src_b1] != M_RETRY || ms_state[src_b2] != M_RETRY)
+        fail("domain b woken out of turn");
+    end else begin
+      if (ms_state[src_b1] == M_RETRY && ms_state[src_b2] == M_RETRY)
+        fail("domain b not served by the first free");
+      if (ms_state[src_a9] != M_RETRY) fail("domain a woken out of turn");
+    end
+    // the second free goes to the other domain
+    void'(release_walk(b));
+    step(20);
+    if (ms_state[src_a9] == M_RETRY || (ms_state[src_b1] == M_RETRY && ms_state[src_b2] == M_RETRY))
+      fail("second free did not serve the other domain");
+    if (ms_state[src_b1] != M_RETRY && ms_state[src_b2] != M_RETRY)
+      fail("both misses of domain b got one entry");
+    // domain b's second miss was retried again: let its reservation lapse
+    ms_hold[src_b1] = cyc + 90;
+    ms_hold[src_b2] = cyc + 90;
+    lapses = n_lapse;
+    void'(release_walk(b));
+    step(12);
+    if (resv[b].size() != 1 || resv[b][0].dom != dom_b) fail("no reservation for domain b");
+    step(40);
+    if (n_lapse == lapses) fail("reservation did not lapse");
+    if (resv[b].size() != 0) fail("lapsed reservation not freed");
+    step(60);
+    if (ms_state[src_b1] == M_RETRY || ms_state[src_b2] == M_RETRY)
+      fail("domain b not served after its hold");
+    // a lapse hands the entry to the next recorded domain, with its wake-up
+    if (mt[b].size() != MISS_ENTRIES) fail("table not full again");
+    send(MISS_ENTRIES + 3, make_ctx(page_at(b, 3, KIND_S, 0, dom_b, 203), KIND_S, 1, 0, dom_b, 1'b0
+         ), 1'b0, 1'b0);
+    ms_hold[MISS_ENTRIES+3] = cyc + 100;
+    step(12);
+    if (ms_state[MISS_ENTRIES+3] != M_RETRY) fail("domain b miss to a full table not retried");
+    lapses = n_lapse;
+    void'(release_walk(b));
+    step(12);
+    if (resv[b].size() != 1 || resv[b][0].dom != dom_b) fail("no second reservation for domain b");
+    send(MISS_ENTRIES + 4, make_ctx(page_at(b, 4, KIND_S, 0, dom_a, 204), KIND_S, 1, 0, dom_a, 1'b0
+         ), 1'b0, 1'b0);
+    step(12);
+    if (ms_state[MISS_ENTRIES+4] != M_RETRY) fail("domain a took an entry reserved for domain b");
+    step(30);
+    if (n_lapse == lapses) fail("second reservation did not lapse");
+    step(10);
+    if (ms_state[MISS_ENTRIES+4] == M_RETRY) fail("domain a not served after the lapse");
+    drain("table full");
+    ms_hold[src_b1] = 0;
+    ms_hold[src_b2] = 0;
+    ms_hold[MISS_ENTRIES+3] = 0;
+  endtask
+
+  // a domain without a valid key never hits, and its fills are not written
+  task automatic phase_unkeyed();
+    ctx_t cx;
+    int   d;
+    int   writes;
+    $display("[%0d] domain without a valid key", cyc);
+    d  = dm(1);
+    cx = make_ctx(page_at(1, 7, KIND_S, 0, d, 700), KIND_S, 1, 0, d, 1'b0);
+    send(0, cx, 1'b0, 1'b0);
+    wait_source(0, 300);
+    send(0, cx, 1'b0, 1'b0);
+    wait_source(0, 300);
+    if (ms_rsp[0][`GCR_L2RSP_WALK]) fail("keyed domain did not hit");
+    key_valid[d] = 1'b0;
+    writes = n_set_write;
+    send(0, cx, 1'b0, 1'b0);
+    wait_source(0, 300);
+    if (!ms_rsp[0][`GCR_L2RSP_WALK]) fail("domain without a key hit");
+    send(1, make_ctx(page_at(1, 8, KIND_S, 0, d, 701), KIND_S, 1, 0, d, 1'b0), 1'b0, 1'b0);
+    wait_source(1, 300);
+    if (n_set_write != writes) fail("fill written for a domain without a key");
+    key_valid[d] = 1'b1;
+    flush_domain(16'd1 << d);
+    drain("unkeyed");
+  endtask
+
+  // tables rewritten without a fence: a global fill meets a non-global entry
+  // of another asid, which one lookup would also hit, so it is dropped
+  task automatic phase_global_rewrite();
+    ctx_t c1, c2;
+    logic [37:0] vpn;
+    int d;
+    int dups;
+    $display("[%0d] global fill beside a non-global entry", cyc);
+    d = dm(2);
+    for (int salt = 800; salt < 900; salt++) begin
+      xres_t x;
+      logic [6:0] p;
+      vpn = page_at(2, 9, KIND_S, 0, d, salt);
+      x   = page_table(make_ctx(vpn, KIND_S, 1, 0, d, 1'b0));
+      p   = x[`GCR_XRES_S1PERM];
+      if (!p[`GCR_S1_G]) break;
+    end
+    c1 = make_ctx(vpn, KIND_S, 1, 0, d, 1'b0);
+    c2 = make_ctx(vpn, KIND_S, 2, 0, d, 1'b0);
+    send(0, c1, 1'b0, 1'b0);
+    wait_source(0, 300);
+    force_global.push_back(vpn);
+    dups = n_dup;
+    send(1, c2, 1'b0, 1'b0);
+    wait_source(1, 300);
+    if (n_dup != dups + 1) fail("global fill beside a non-global entry was not dropped");
+    flush_domain(16'd1 << d);
+    force_global.delete();
+    drain("global rewrite");
+  endtask
+
+  // one domain keeps every walker busy; another domain's walks still start
+  task automatic phase_walker_fairness();
+    int da, db, src_b, waits, worst;
+    $display("[%0d] walker allocation across domains", cyc);
+    da = dm(3);
+    db = dm(4);
+    src_b = WAITERS - 1;
+    walk_min = 3;
+    walk_max = 6;
+    worst = 0;
+    for (int t = 0; t < 3000; t++) begin
+      for (int s = 0; s < src_b; s++) begin
+        if (ms_state[s] == M_IDLE)
+          send(s, make_ctx(38'(mix64(64'(t * 64 + s)) & 64'hfff_ffff), KIND_S, 1, 0, da, 1'b0),
+               1'b0, 1'b0);
+      end
+      if (ms_state[src_b] == M_IDLE) begin
+        if (t > 0) begin
+          waits = cyc - ms_sent[src_b];
+          if (waits > worst) worst = waits;
+        end
+        send(src_b, make_ctx(38'(mix64(64'(t + 99999)) & 64'hfff_ffff), KIND_S, 1, 0, db, 1'b0),
+             1'b0, 1'b0);
+      end
+      step(1);
+    end
+    $display("  longest miss of the quiet domain: %0d cycles", worst);
+    if (worst > 40 * NDOMAINS) fail("quiet domain's walks were starved");
+    walk_min = 1;
+    walk_max = 20;
+    drain("walker fairness");
+  endtask
+
+  task automatic phase_race();
+    int b, set;
+    logic [37:0] pages[4];
+    $display("[%0d] fills racing lookups to one set", cyc);
+    b   = 1;
+    set = 6;
+    for (int i = 0; i < 4; i++) pages[i] = page_at(b, set, KIND_S, 0, dm(3), 300 + i);
+    // one page cached, then misses and hits to the set around every fill
+    send(0, make_ctx(pages[0], KIND_S, 1, 0, dm(3), 1'b0), 1'b0, 1'b0);
+    wait_source(0, 300);
+    for (int round = 0; round < 24; round++) begin
+      walk_min = 4 + round % 5;
+      walk_max = walk_min;
+      for (int s = 0; s < 8 && s < WAITERS; s++) begin
+        if (ms_state[s] == M_IDLE)
+          send(s, make_ctx(pages[(s+round)%4], KIND_S, 1, 0, dm(3), 1'b0), 1'b0, 1'b0);
+        step(round % 3);
+      end
+      step(round % 7);
+    end
+    walk_min = 1;
+    walk_max = 20;
+    drain("race");
+  endtask
+
+  // plru isolation: the same accesses of domain b in two sets give the same
+  // victims, whatever domain a does in one of them
+  task automatic phase_plru_isolation(input bit interleaved);
+    int b, dom_a, dom_b, half, set_x, set_y, first;
+    logic [37:0] bx[16], by[16], ay[16];
+    logic [15:0] low, high;
+    $display("[%0d] plru isolation between disjoint masks (%s)", cyc,
+             interleaved ? "interleaved" : "halves");
+    b = 0;
+    dom_a = 4 % NDOMAINS;
+    dom_b = 5 % NDOMAINS;
+    if (dom_a == dom_b) dom_b = (dom_a + 1) % NDOMAINS;
+    half  = L2_WAYS / 2;
+    low   = interleaved ? 16'h5555 : (16'd1 << half) - 1;
+    low   = low & ((16'd1 << L2_WAYS) - 1);
+    high  = ((16'd1 << L2_WAYS) - 1) & ~low;
+    set_x = interleaved ? 4 : 2;
+    set_y = interleaved ? 5 : 3;
+    set_mask(dom_b, low);
+    set_mask(dom_a, high);
+    // both sets start empty, so that domain b's entries take the same ways
+    flush_domain(16'hffff);
+    for (int i = 0; i < 16; i++) begin
+      bx[i] = page_at(b, set_x, KIND_S, 0, dom_b, 400 + i);
+      by[i] = page_at(b, set_y, KIND_S, 0, dom_b, 500 + i);
+      ay[i] = page_at(b, set_y, KIND_S, 0, dom_a, 600 + i);
+    end
+    for (int i = 0; i < half; i++) begin
+      send(0, make_ctx(bx[i], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+      send(0, make_ctx(by[i], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+    end
+    first = victim_log_way.size();
+    for (int round = 0; round < 3 * half; round++) begin
+      int pick;
+      // domain a churns its own ways of set y
+      for (int j = 0; j < 3; j++) begin
+        send(1, make_ctx(ay[rnd(16)], KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+        wait_source(1, 300);
+      end
+      // domain b touches one page, then fills a new one, in both sets
+      pick = rnd(half);
+      send(0, make_ctx(bx[pick], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+      send(0, make_ctx(by[pick], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+      send(1, make_ctx(ay[rnd(16)], KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+      wait_source(1, 300);
+      send(0, make_ctx(bx[half+round%(16-half)], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+      send(0, make_ctx(by[half+round%(16-half)], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+    end
+    begin
+      int wx[$], wy[$];
+      for (int i = first; i < victim_log_way.size(); i++) begin
+        if (victim_log_bank[i] == b && victim_log_set[i] == set_x) wx.push_back(victim_log_way[i]);
+        if (victim_log_bank[i] == b && victim_log_set[i] == set_y && low[victim_log_way[i]])
+          wy.push_back(victim_log_way[i]);
+      end
+      if (wx.size() == 0) fail("plru isolation: no plru victims seen");
+      if (wx.size() != wy.size()) fail("plru isolation: victim counts differ");
+      for (int i = 0; i < wx.size() && i < wy.size(); i++)
+      if (wx[i] != wy[i])
+        fail($sformatf(
+             "plru isolation: victim %0d is way %0d in set x, %0d in set y", i, wx[i], wy[i]));
+      $display("  %0d victims compared", wx.size());
+    end
+    drain("plru");
+    set_mask(dom_a, 16'hffff);
+    set_mask(dom_b, 16'hffff);
+    flush_domain((16'd1 << dom_a) | (16'd1 << dom_b));
+  endtask
+
+  // random phases
+
+  task automatic random_phase(input string name, input int cycles, input int page_count,
+                              input int with_flush, input int with_reset);
+    $display("[%0d] random: %s", cyc, name);
+    mix_pages.delete();
+    recent.delete();
+    for (int i = 0; i < page_count; i++)
+      mix_pages.push_back(38'(mix64(64'(i * 7 + 99)) & 64'hff_ffff));
+    random_mode = 1'b1;
+    for (int t = 0; t < cycles; t++) begin
+      step(1);
+      if (with_flush && chance(1)) begin
+        int d;
+        d = mix_domains[rnd(mix_domains.size())];
+        case (rnd(
+            4
+        ))
+          0: rekey(d);
+          1: begin
+            logic [15:0] m;
+            m = 16'(rnd(1 << L2_WAYS));
+            if (chance(20)) m = '0;
+            set_mask(d, m);
+            flush_domain(16'd1 << d);
+          end
+          2: flush_domain(16'd1 << d);
+          default: if (!key_valid[d]) key_valid[d] = 1'b1;
+        endcase
+      end
+      if (with_reset && t == cycles / 2) begin
+        $display("[%0d] reset in mid-traffic", cyc);
+        n_reset++;
+        rst = 1'b1;
+        random_mode = 1'b0;
+        for (int s = 0; s < WAITERS; s++) ms_state[s] = M_IDLE;
+        for (int b = 0; b < BANKS; b++) inreg_v[b] = 1'b0;
+        step(3);
+        // an access waits for the first cycle after reset
+        send(0, random_ctx(), 1'b0, 1'b0);
+        step(1);
+        rst = 1'b0;
+        step(1);
+        if (ms_state[0] != M_FLIGHT || ms_accept[0] != cyc - 1)
+          fail("request was not taken in the first cycle after the reset");
+        random_mode = 1'b1;
+      end
+    end
+    drain(name);
+  endtask
+
+  // main
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = mix64(64'(seed) ^ 64'h6c62_7472);
+    for (int s = 0; s < WAITERS; s++) begin
+      ms_state[s] = M_IDLE;
+      ms_next[s]  = 0;
+      ms_hold[s]  = 0;
+      ms_bank[s]  = 0;
+      ms_req[s]   = '0;
+    end
+    for (int w = 0; w < NWALKERS; w++) begin
+      wk_state[w] = W_IDLE;
+      wk_due[w]   = 0;
+    end
+    for (int d = 0; d < 16; d++) tb_key_gen[d] = 0;
+    for (int b = 0; b < BANKS; b++) inreg_v[b] = 1'b0;
+    s_req_valid = '0;
+    s_req = '0;
+    m_out_taken = '0;
+    m_walk_ready = '0;
+    s_wres_valid = '0;
+    s_wres = '0;
+    key_valid = '1;
+    key_gen = '0;
+    way_mask = '1;
+    flush_domain_valid = 1'b0;
+    flush_domains = '0;
+    $display(
+        "l2tlb bench: NCORES %0d L2_ENTRIES %0d L2_WAYS %0d NWALKERS %0d NDOMAINS %0d SP_ENTRIES %0d seed %0d",
+        NCORES, L2_ENTRIES, L2_WAYS, NWALKERS, NDOMAINS, SP_ENTRIES, seed);
+
+    phase_reset_edge();
+    phase_latency();
+    phase_coalesce();
+    phase_table_full();
+    phase_race();
+    phase_unkeyed();
+    phase_global_rewrite();
+    phase_walker_fairness();
+    phase_plru_isolation(1'b0);
+    phase_plru_isolation(1'b1);
+
+    // masks: disjoint, overlapping and zero, with few sets so that fills evict
+    mix_domains.delete();
+    for (int d = 0; d < 3 && d < NDOMAINS; d++) mix_domains.push_back(d);
+    regions.delete();
+    set_span = 2;
+    set_mask(0, 16'h5555);
+    set_mask(1, 16'haaaa);
+    if (NDOMAINS > 2) set_mask(2, 16'h0000);
+    flush_domain(16'h7);
+    random_phase("disjoint and zero masks", 3000, 24, 0, 0);
+    set_mask(0, 16'hffff);
+    set_mask(1, 16'h00f0);
+    if (NDOMAINS > 2) set_mask(2, 16'h0ff0);
+    flush_domain(16'h7);
+    random_phase("overlapping masks", 3000, 24, 0, 0);
+    for (int d = 0; d < 3 && d < NDOMAINS; d++) set_mask(d, 16'hffff);
+    flush_domain(16'h7);
+
+    // everything at once: faults, superpages, duplicates, stale and unkeyed domains, flushes
+    mix_domains.delete();
+    for (int d = 0; d < NDOMAINS && d < 5; d++) mix_domains.push_back(d);
+    key_valid[mix_domains[mix_domains.size()-1]] = 1'b0;
+    regions.push_back('{dom: 0, kind: KIND_S, vmid: 0, base: 38'h12_3400_0000 & ~38'h1ff,
+                      size: 1});
+    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_VS, vmid: 3,
+                      base: 38'h00_5500_0000 & ~38'h3ffff, size: 2});
+    regions.push_back('{dom: 0, kind: KIND_G, vmid: 5, base: 38'h01_0000_0200 & ~38'h1ff,
+                      size: 1});
+    fault_pct = 8;
+    set_span  = 4;
+    random_phase("mixed, small page set", 8000, 40, 1, 0);
+    set_span = SETS;
+    random_phase("mixed, large page set", 8000, 2000, 1, 0);
+    req_pct  = 70;
+    take_pct = 50;
+    walk_max = 60;
+    random_phase("mixed, heavy load with reset", 8000, 200, 1, 1);
+    req_pct  = 30;
+    take_pct = 80;
+    walk_max = 20;
+
+    $display(
+        "lookups %0d hits %0d (superpage %0d) joins %0d (forced %0d) allocations %0d retries %0d",
+        n_lookup, n_hit, n_sp_hit, n_join, n_forced_join, n_alloc, n_retry);
+    $display("walks %0d fills %0d set writes %0d superpage writes %0d duplicates %0d no way %0d",
+             n_walk, n_fill, n_set_write, n_sp_write, n_dup, n_no_way);
+    $display(
+        "faults %0d stale %0d unkeyed %0d flushed %0d wake-ups %0d lapses %0d flushes %0d rekeys %0d resets %0d",
+        n_fault, n_stale, n_unkeyed, n_killed, n_wake, n_lapse, n_flush, n_rekey, n_reset);
+    if (n_hit == 0 || n_join == 0 || n_set_write == 0 || n_sp_write == 0 || n_dup == 0 ||
+        n_fault == 0 || n_stale + n_unkeyed == 0 || n_sp_hit == 0)
+      fail("a feature was never exercised");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

@@ -1,0 +1,617 @@
+`include "gcr_defs.vh"
+
+module gcr_l2bank #(
+    parameter NCORES     = 8,
+    parameter L2_ENTRIES = 2048,
+    parameter L2_WAYS    = 8,
+    parameter NDOMAINS   = 16
+) (
+    input wire clk,
+    input wire rst,
+
+    // lookup from the bank input register
+    input  wire                    s_req_valid,
+    output wire                    s_req_ready,
+    // the bank field only steered the request here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`GCR_L2REQ_W-1:0] s_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // walk result entering s1
+    output wire                     fill_ready,
+    input  wire                     fill_valid,
+    input  wire [`GCR_MENTRY_W-1:0] fill_entry,
+    input  wire [  `GCR_XRES_W-1:0] fill_xres,
+
+    // output queue head
+    output wire                    m_out_valid,
+    output wire [`GCR_L2RSP_W-1:0] m_out_rsp,
+    output wire [    4*NCORES-1:0] m_out_waiters,
+    input  wire [    4*NCORES-1:0] m_out_taken,
+
+    // miss-table wake-up
+    output wire                  m_wake_valid,
+    output wire [`GCR_DOM_W-1:0] m_wake_domain,
+
+    // superpage compare port, key in s1 and result in s2
+    output wire                   sp_cmp_valid,
+    output wire [ `GCR_VPN_W-1:0] sp_cmp_vpn,
+    output wire [`GCR_KIND_W-1:0] sp_cmp_kind,
+    output wire [`GCR_ASID_W-1:0] sp_cmp_asid,
+    output wire [`GCR_VMID_W-1:0] sp_cmp_vmid,
+    output wire [ `GCR_DOM_W-1:0] sp_cmp_domain,
+    input  wire                   sp_cmp_hit,
+    input  wire [ `GCR_L2E_W-1:0] sp_cmp_entry,
+    input  wire [`GCR_SIZE_W-1:0] sp_cmp_size,
+
+    // superpage write in s3
+    output wire                   sp_wr_valid,
+    output wire [ `GCR_L2E_W-1:0] sp_wr_entry,
+    output wire [`GCR_KIND_W-1:0] sp_wr_kind,
+    output wire [`GCR_SIZE_W-1:0] sp_wr_size,
+    output wire [ `GCR_DOM_W-1:0] sp_wr_domain,
+    output wire [    L2_WAYS-1:0] sp_wr_mask,
+    input  wire                   sp_wr_written,
+    input  wire                   sp_wr_dropped,
+
+    // miss table to the walker allocator
+    output wire [           `GCR_MISS_ENTRIES-1:0] walk_queued,
+    output wire [`GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] walk_ctx,
+    output wire [           `GCR_MISS_ENTRIES-1:0] walk_ct,
+    input  wire                                    walk_grant_valid,
+    input  wire [               `GCR_MENTRY_W-1:0] walk_grant_entry,
+
+    // key state and partitioning
+    input wire [              NDOMAINS-1:0] key_valid,
+    input wire [NDOMAINS*`GCR_KEYGEN_W-1:0] key_gen,
+    input wire [      NDOMAINS*L2_WAYS-1:0] way_mask,
+
+    // domain flush
+    input wire                flush_domain_valid,
+    input wire [NDOMAINS-1:0] flush_domains
+);
+
+  localparam SETS = L2_ENTRIES / L2_WAYS / `GCR_NBANKS;
+  localparam SET_W = $clog2(SETS);
+  localparam WAY_W = $clog2(L2_WAYS);
+  localparam ENTRIES = SETS * L2_WAYS;
+  localparam INDEX_W = $clog2(ENTRIES);
+  localparam [INDEX_W-1:0] WAYS_COUNT = L2_WAYS[INDEX_W-1:0];
+  localparam ENTRY_W = `GCR_L2E_W;
+  localparam WORD_W = L2_WAYS * ENTRY_W;
+  localparam WAITERS = 4 * NCORES;
+  localparam MISS_ENTRIES = `GCR_MISS_ENTRIES;
+  localparam MENTRY_W = `GCR_MENTRY_W;
+  localparam CTX_W = `GCR_CTX_W;
+  localparam XRES_W = `GCR_XRES_W;
+  localparam RSP_W = `GCR_L2RSP_W;
+  localparam DOM_W = `GCR_DOM_W;
+  localparam KIND_W = `GCR_KIND_W;
+  localparam KEYGEN_W = `GCR_KEYGEN_W;
+  localparam DOM_SLOTS = 1 << DOM_W;
+  localparam OQ_DEPTH = 4;
+
+  // ops of the bank pipeline; probes and scans take the next codes
+  localparam OP_W = 2;
+  localparam [OP_W-1:0] OP_LOOKUP = 2'd0;
+  localparam [OP_W-1:0] OP_FILL = 2'd1;
+
+  // per-domain inputs over every tag value
+  wire [         DOM_SLOTS-1:0] key_valid_all;
+  wire [DOM_SLOTS*KEYGEN_W-1:0] key_gen_all;
+  wire [ DOM_SLOTS*L2_WAYS-1:0] way_mask_all;
+  wire [         DOM_SLOTS-1:0] flush_all;
+
+  genvar d;
+  generate
+    for (d = 0; d < DOM_SLOTS; d = d + 1) begin : g_domain
+      if (d < NDOMAINS) begin : g_used
+        assign key_valid_all[d] = key_valid[d];
+        assign key_gen_all[d*KEYGEN_W+:KEYGEN_W] = key_gen[d*KEYGEN_W+:KEYGEN_W];
+        assign way_mask_all[d*L2_WAYS+:L2_WAYS] = way_mask[d*L2_WAYS+:L2_WAYS];
+        assign flush_all[d] = flush_domain_valid && flush_domains[d];
+      end else begin : g_unused
+        assign key_valid_all[d] = 1'b0;
+        assign key_gen_all[d*KEYGEN_W+:KEYGEN_W] = {KEYGEN_W{1'b0}};
+        assign way_mask_all[d*L2_WAYS+:L2_WAYS] = {L2_WAYS{1'b0}};
+        assign flush_all[d] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // entry flops beside the set ram
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES*KIND_W-1:0] kind_reg;
+  // read by the fence clears, which come with the maintenance ops
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ENTRIES-1:0] fractured_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ENTRIES*DOM_W-1:0] domain_reg;
+  reg [ENTRIES-1:0] plru_reg;
+
+  // miss table
+  wire mt_miss_valid;
+  wire mt_joined;
+  wire mt_allocated;
+  wire mt_retry;
+  wire mt_free_valid;
+  wire [MISS_ENTRIES-1:0] mt_queued;
+  // walking entries are watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MISS_ENTRIES-1:0] mt_walking;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MISS_ENTRIES*CTX_W-1:0] mt_ctx;
+  wire [MISS_ENTRIES*KEYGEN_W-1:0] mt_keygen;
+  wire [MISS_ENTRIES*SET_W-1:0] mt_set;
+  wire [MISS_ENTRIES-1:0] mt_ct;
+  wire [MISS_ENTRIES*WAITERS-1:0] mt_waiters;
+  wire mt_lapse;
+
+  // output queue
+  wire oq_push;
+  wire [RSP_W-1:0] oq_push_rsp;
+  wire [WAITERS-1:0] oq_push_waiters;
+  wire [2:0] oq_count;
+
+  // set ram
+  wire ram_en;
+  wire ram_we;
+  wire [SET_W-1:0] ram_addr;
+  wire [WORD_W-1:0] ram_wdata;
+  wire [WORD_W-1:0] ram_rdata;
+
+  // pipeline registers
+  reg s2_valid_reg;
+  reg [OP_W-1:0] s2_op_reg;
+  reg [CTX_W-1:0] s2_ctx_reg;
+  reg [SET_W-1:0] s2_set_reg;
+  reg [KEYGEN_W-1:0] s2_keygen_reg;
+  reg s2_forced_reg;
+  reg s2_ct_reg;
+  reg [`GCR_SRC_W-1:0] s2_src_reg;
+  reg [MENTRY_W-1:0] s2_entry_reg;
+  reg [XRES_W-1:0] s2_xres_reg;
+  reg s2_killed_reg;
+
+  reg s3_valid_reg;
+  reg [OP_W-1:0] s3_op_reg;
+  reg [CTX_W-1:0] s3_ctx_reg;
+  reg [SET_W-1:0] s3_set_reg;
+  reg [KEYGEN_W-1:0] s3_keygen_reg;
+  reg s3_forced_reg;
+  reg s3_ct_reg;
+  reg [`GCR_SRC_W-1:0] s3_src_reg;
+  reg [MENTRY_W-1:0] s3_entry_reg;
+  reg [XRES_W-1:0] s3_xres_reg;
+  reg s3_hit_reg;
+  reg s3_set_hit_reg;
+  reg [WAY_W-1:0] s3_way_reg;
+  reg s3_dup_reg;
+  reg s3_victim_valid_reg;
+  reg [L2_WAYS-1:0] s3_mask_reg;
+  reg s3_killed_reg;
+
+  wire s2_fill = s2_valid_reg && (s2_op_reg == OP_FILL);
+  wire s3_fill = s3_valid_reg && (s3_op_reg == OP_FILL);
+  wire s3_lookup = s3_valid_reg && (s3_op_reg == OP_LOOKUP);
+
+  // s1: issue
+  //
+  // An op issues only with room for its output entry counted over the queue
+  // and the ops ahead of it. A fill keeps the bank to itself until its write.
+  wire [2:0] committed = oq_count + {2'b00, s2_valid_reg} + {2'b00, s3_valid_reg};
+  wire room = (committed < OQ_DEPTH);
+  wire fill_alone = !s2_fill && !s3_fill;
+
+  assign fill_ready  = !rst && room && fill_alone;
+  assign s_req_ready = !rst && room && fill_alone && !fill_valid;
+
+  wire lookup_issue = s_req_valid && s_req_ready;
+  wire fill_issue = fill_valid && fill_ready;
+  wire s1_valid = lookup_issue || fill_issue;
+
+  // op fields, a fill takes its context from its miss entry
+  wire [CTX_W-1:0] req_ctx = s_req[`GCR_L2REQ_CTX];
+  // set bits above SET_W are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_SET_W_MAX-1:0] req_set = s_req[`GCR_L2REQ_SET];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTX_W-1:0] fill_ctx = mt_ctx[fill_entry*CTX_W+:CTX_W];
+  wire [SET_W-1:0] fill_set = mt_set[fill_entry*SET_W+:SET_W];
+  wire [CTX_W-1:0] s1_ctx = fill_issue ? fill_ctx : req_ctx;
+  wire [SET_W-1:0] s1_set = fill_issue ? fill_set : req_set[SET_W-1:0];
+  wire [DOM_W-1:0] s1_domain = s1_ctx[`GCR_CTX_DOM];
+
+  assign sp_cmp_valid  = lookup_issue;
+  assign sp_cmp_vpn    = req_ctx[`GCR_CTX_VPN];
+  assign sp_cmp_kind   = req_ctx[`GCR_CTX_KIND];
+  assign sp_cmp_asid   = req_ctx[`GCR_CTX_ASID];
+  assign sp_cmp_vmid   = req_ctx[`GCR_CTX_VMID];
+  assign sp_cmp_domain = req_ctx[`GCR_CTX_DOM];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      s2_op_reg     <= fill_issue ? OP_FILL : OP_LOOKUP;
+      s2_ctx_reg    <= s1_ctx;
+      s2_set_reg    <= s1_set;
+      s2_keygen_reg <= s_req[`GCR_L2REQ_KEYGEN];
+      s2_forced_reg <= s_req[`GCR_L2REQ_FORCED];
+      s2_ct_reg     <= s_req[`GCR_L2REQ_CT];
+      s2_src_reg    <= s_req[`GCR_L2REQ_SRC];
+      s2_entry_reg  <= fill_entry;
+      s2_xres_reg   <= fill_xres;
+      s2_killed_reg <= flush_all[s1_domain];
+    end
+  end
+
+  // s2: compare and victim
+  wire [DOM_W-1:0] s2_domain = s2_ctx_reg[`GCR_CTX_DOM];
+  wire [KIND_W-1:0] s2_kind = s2_ctx_reg[`GCR_CTX_KIND];
+  wire [L2_WAYS-1:0] s2_valid_ways = valid_reg[s2_set_reg*L2_WAYS+:L2_WAYS];
+  wire [L2_WAYS*KIND_W-1:0] s2_kind_ways = kind_reg[s2_set_reg*L2_WAYS*KIND_W+:L2_WAYS*KIND_W];
+  wire [L2_WAYS*DOM_W-1:0] s2_domain_ways = domain_reg[s2_set_reg*L2_WAYS*DOM_W+:L2_WAYS*DOM_W];
+  wire [L2_WAYS-1:0] s2_plru = plru_reg[s2_set_reg*L2_WAYS+:L2_WAYS];
+  // fields of packed records, not all of them used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_S1PERM_W-1:0] s2_new_s1perm = s2_xres_reg[`GCR_XRES_S1PERM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire s2_new_global = s2_fill && s2_new_s1perm[`GCR_S1_G];
+
+  // tag compare; a fill also treats its own global bit as a match so that it
+  // never sits beside an entry that one lookup would also hit
+  wire [L2_WAYS-1:0] way_match;
+  wire [L2_WAYS-1:0] way_own;
+
+  genvar w;
+  generate
+    for (w = 0; w < L2_WAYS; w = w + 1) begin : g_way
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENTRY_W-1:0] way_entry = ram_rdata[w*ENTRY_W+:ENTRY_W];
+      wire [`GCR_S1PERM_W-1:0] way_s1perm = way_entry[`GCR_L2E_S1PERM];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [KIND_W-1:0] way_kind = s2_kind_ways[w*KIND_W+:KIND_W];
+      wire [DOM_W-1:0] way_domain = s2_domain_ways[w*DOM_W+:DOM_W];
+      wire asid_ok = (s2_kind == `GCR_KIND_G) ||
+          (way_entry[`GCR_L2E_ASID] == s2_ctx_reg[`GCR_CTX_ASID]) ||
+          way_s1perm[`GCR_S1_G] || s2_new_global;
+      wire vmid_ok = (s2_kind == `GCR_KIND_S) ||
+          (way_entry[`GCR_L2E_VMID] == s2_ctx_reg[`GCR_CTX_VMID]);
+
+      assign way_match[w] = s2_valid_ways[w] && (way_kind == s2_kind) &&
+          (way_domain == s2_domain) &&
+          (way_entry[`GCR_L2E_VPN] == s2_ctx_reg[`GCR_CTX_VPN]) && asid_ok && vmid_ok;
+      assign way_own[w] = s2_valid_ways[w] && (way_domain == s2_domain);
+    end
+  endgenerate
+
+  // hit way and its response
+  reg [WAY_W-1:0] s2_hit_way;
+  reg [ENTRY_W-1:0] s2_hit_entry;
+  integer hw;
+
+  always @* begin
+    s2_hit_way   = {WAY_W{1'b0}};
+    s2_hit_entry = {ENTRY_W{1'b0}};
+    for (hw = 0; hw < L2_WAYS; hw = hw + 1) begin
+      s2_hit_way   = s2_hit_way | ({WAY_W{way_match[hw]}} & hw[WAY_W-1:0]);
+      s2_hit_entry = s2_hit_entry | ({ENTRY_W{way_match[hw]}} & ram_rdata[hw*ENTRY_W+:ENTRY_W]);
+    end
+  end
+
+  wire s2_set_hit = |way_match;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ENTRY_W-1:0] s2_rsp_entry = sp_cmp_hit ? sp_cmp_entry : s2_hit_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`GCR_SIZE_W-1:0] s2_rsp_size = sp_cmp_hit ? sp_cmp_size : `GCR_SIZE_4K;
+  reg [XRES_W-1:0] s2_hit_xres;
+
+  always @* begin
+    s2_hit_xres = {XRES_W{1'b0}};
+    s2_hit_xres[`GCR_XRES_STATUS] = `GCR_ST_OK;
+    s2_hit_xres[`GCR_XRES_PPN] = s2_rsp_entry[`GCR_L2E_PPN];
+    s2_hit_xres[`GCR_XRES_SIZE] = s2_rsp_size;
+    s2_hit_xres[`GCR_XRES_S1SIZE] = s2_rsp_entry[`GCR_L2E_S1SIZE];
+    s2_hit_xres[`GCR_XRES_S1PERM] = s2_rsp_entry[`GCR_L2E_S1PERM];
+    s2_hit_xres[`GCR_XRES_GPERM] = s2_rsp_entry[`GCR_L2E_GPERM];
+    s2_hit_xres[`GCR_XRES_S1VALID] = (s2_kind != `GCR_KIND_G);
+  end
+
+  // victim for a fill, with the domain's way mask sampled here
+  wire [L2_WAYS-1:0] s2_mask = way_mask_all[s2_domain*L2_WAYS+:L2_WAYS];
+  wire s2_victim_valid;
+  wire [WAY_W-1:0] s2_victim_way;
+  // the victim instance never touches
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [L2_WAYS-1:0] s2_plru_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gcr_repl #(
+      .L2_WAYS(L2_WAYS)
+  ) u_victim (
+      .mask        (s2_mask),
+      .valid       (s2_valid_ways),
+      .own         (way_own),
+      .plru        (s2_plru),
+      .victim_valid(s2_victim_valid),
+      .victim_way  (s2_victim_way),
+      .touch_valid (1'b0),
+      .touch_way   ({WAY_W{1'b0}}),
+      .plru_next   (s2_plru_unused)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s3_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      s3_op_reg           <= s2_op_reg;
+      s3_ctx_reg          <= s2_ctx_reg;
+      s3_set_reg          <= s2_set_reg;
+      s3_keygen_reg       <= s2_keygen_reg;
+      s3_forced_reg       <= s2_forced_reg;
+      s3_ct_reg           <= s2_ct_reg;
+      s3_src_reg          <= s2_src_reg;
+      s3_entry_reg        <= s2_entry_reg;
+      s3_xres_reg         <= s2_fill ? s2_xres_reg : s2_hit_xres;
+      s3_hit_reg          <= s2_set_hit || sp_cmp_hit;
+      s3_set_hit_reg      <= s2_set_hit && !sp_cmp_hit;
+      s3_way_reg          <= s2_fill ? s2_victim_way : s2_hit_way;
+      s3_dup_reg          <= s2_set_hit;
+      s3_victim_valid_reg <= s2_victim_valid;
+      s3_mask_reg         <= s2_mask;
+      s3_killed_reg       <= s2_killed_reg || flush_all[s2_domain];
+    end
+  end
+
+  // s3: resolve and write
+  wire [DOM_W-1:0] s3_domain = s3_ctx_reg[`GCR_CTX_DOM];
+  wire [KIND_W-1:0] s3_kind = s3_ctx_reg[`GCR_CTX_KIND];
+  wire s3_keyed = key_valid_all[s3_domain];
+  wire [KEYGEN_W-1:0] s3_key_gen = key_gen_all[s3_domain*KEYGEN_W+:KEYGEN_W];
+  wire [L2_WAYS-1:0] s3_mask_now = way_mask_all[s3_domain*L2_WAYS+:L2_WAYS];
+
+  // lookup: hit, else join or allocate a miss entry, else retry
+  wire lookup_hit = s3_lookup && s3_hit_reg && !s3_forced_reg && s3_keyed;
+  wire lookup_miss = s3_lookup && !lookup_hit;
+
+  assign mt_miss_valid = lookup_miss;
+
+  // fill: the walk result is written when it is a translation that is still
+  // current and has a place; its response goes out in every case
+  wire [KEYGEN_W-1:0] fill_keygen = mt_keygen[s3_entry_reg*KEYGEN_W+:KEYGEN_W];
+  wire fill_ok = (s3_xres_reg[`GCR_XRES_STATUS] == `GCR_ST_OK);
+  wire fill_super = (s3_xres_reg[`GCR_XRES_SIZE] != `GCR_SIZE_4K);
+  wire fill_current = s3_keyed && (fill_keygen == s3_key_gen);
+  wire fill_live = !s3_killed_reg && !flush_all[s3_domain];
+  wire fill_cacheable = s3_fill && fill_ok && fill_current && fill_live;
+  wire set_write = fill_cacheable && !fill_super && !s3_dup_reg && s3_victim_valid_reg;
+
+  assign mt_free_valid = s3_fill;
+
+  // new set-array entry
+  reg [ENTRY_W-1:0] new_entry;
+
+  always @* begin
+    new_entry = {ENTRY_W{1'b0}};
+    new_entry[`GCR_L2E_VPN] = s3_ctx_reg[`GCR_CTX_VPN];
+    new_entry[`GCR_L2E_ASID] = s3_ctx_reg[`GCR_CTX_ASID];
+    new_entry[`GCR_L2E_VMID] = s3_ctx_reg[`GCR_CTX_VMID];
+    new_entry[`GCR_L2E_PPN] = s3_xres_reg[`GCR_XRES_PPN];
+    new_entry[`GCR_L2E_S1SIZE] = s3_xres_reg[`GCR_XRES_S1SIZE];
+    new_entry[`GCR_L2E_S1PERM] = s3_xres_reg[`GCR_XRES_S1PERM];
+    new_entry[`GCR_L2E_GPERM] = s3_xres_reg[`GCR_XRES_GPERM];
+  end
+
+  wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] != `GCR_SIZE_4K);
+
+  assign sp_wr_valid  = fill_cacheable && fill_super && (s3_mask_reg != {L2_WAYS{1'b0}});
+  assign sp_wr_entry  = new_entry;
+  assign sp_wr_kind   = s3_kind;
+  assign sp_wr_size   = s3_xres_reg[`GCR_XRES_SIZE];
+  assign sp_wr_domain = s3_domain;
+  assign sp_wr_mask   = s3_mask_reg;
+
+  // The ram word was read again in s2, so the whole set is on the ram output
+  // here and only the victim way changes.
+  genvar mw;
+  generate
+    for (mw = 0; mw < L2_WAYS; mw = mw + 1) begin : g_merge
+      assign ram_wdata[mw*ENTRY_W+:ENTRY_W] = (s3_way_reg == mw[WAY_W-1:0]) ?
+          new_entry : ram_rdata[mw*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  assign ram_we   = set_write;
+  assign ram_en   = s1_valid || s2_fill || set_write;
+  assign ram_addr = s3_fill ? s3_set_reg : (s2_fill ? s2_set_reg : s1_set);
+
+  gcr_ram #(
+      .DEPTH(SETS),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // plru touch by a set-array hit or a set write
+  wire touch = (lookup_hit && s3_set_hit_reg) || set_write;
+  wire [L2_WAYS-1:0] s3_plru = plru_reg[s3_set_reg*L2_WAYS+:L2_WAYS];
+  wire [L2_WAYS-1:0] s3_plru_next;
+  // the touch instance picks no victim
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire s3_victim_unused_valid;
+  wire [WAY_W-1:0] s3_victim_unused_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gcr_repl #(
+      .L2_WAYS(L2_WAYS)
+  ) u_touch (
+      .mask        (s3_fill ? s3_mask_reg : s3_mask_now),
+      .valid       ({L2_WAYS{1'b1}}),
+      .own         ({L2_WAYS{1'b1}}),
+      .plru        (s3_plru),
+      .victim_valid(s3_victim_unused_valid),
+      .victim_way  (s3_victim_unused_way),
+      .touch_valid (touch),
+      .touch_way   (s3_way_reg),
+      .plru_next   (s3_plru_next)
+  );
+
+  // entry flops: set write, domain flush
+  reg [ENTRIES-1:0] flush_hit;
+  integer fe;
+
+  always @* begin
+    for (fe = 0; fe < ENTRIES; fe = fe + 1) begin
+      flush_hit[fe] = flush_all[domain_reg[fe*DOM_W+:DOM_W]];
+    end
+  end
+
+  wire [INDEX_W-1:0] write_index = {{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT +
+      {{(INDEX_W - WAY_W) {1'b0}}, s3_way_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      plru_reg  <= {ENTRIES{1'b0}};
+    end else begin
+      if (flush_domain_valid) begin
+        valid_reg <= valid_reg & ~flush_hit;
+      end
+      if (set_write) begin
+        valid_reg[write_index] <= 1'b1;
+      end
+      if (touch) begin
+        plru_reg[s3_set_reg*L2_WAYS+:L2_WAYS] <= s3_plru_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_write) begin
+      kind_reg[write_index*KIND_W+:KIND_W] <= s3_kind;
+      domain_reg[write_index*DOM_W+:DOM_W] <= s3_domain;
+      fractured_reg[write_index]           <= new_fractured;
+    end
+  end
+
+  // miss table
+  gcr_l2mt #(
+      .NCORES  (NCORES),
+      .NDOMAINS(NDOMAINS),
+      .SET_W   (SET_W)
+  ) u_mt (
+      .clk           (clk),
+      .rst           (rst),
+      .miss_valid    (mt_miss_valid),
+      .miss_ctx      (s3_ctx_reg),
+      .miss_keygen   (s3_keygen_reg),
+      .miss_set      (s3_set_reg),
+      .miss_ct       (s3_ct_reg),
+      .miss_src      (s3_src_reg),
+      .miss_joined   (mt_joined),
+      .miss_allocated(mt_allocated),
+      .miss_retry    (mt_retry),
+      .free_valid    (mt_free_valid),
+      .free_entry    (s3_entry_reg),
+      .grant_valid   (walk_grant_valid),
+      .grant_entry   (walk_grant_entry),
+      .entry_queued  (mt_queued),
+      .entry_walking (mt_walking),
+      .entry_ctx     (mt_ctx),
+      .entry_keygen  (mt_keygen),
+      .entry_set     (mt_set),
+      .entry_ct      (mt_ct),
+      .entry_waiters (mt_waiters),
+      .wake_valid    (m_wake_valid),
+      .wake_domain   (m_wake_domain),
+      .lapse_valid   (mt_lapse)
+  );
+
+  assign walk_queued = mt_queued;
+  assign walk_ctx    = mt_ctx;
+  assign walk_ct     = mt_ct;
+
+  // output queue
+  reg [RSP_W-1:0] s3_rsp;
+
+  always @* begin
+    s3_rsp = {RSP_W{1'b0}};
+    if (s3_fill) begin
+      s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
+      s3_rsp[`GCR_L2RSP_WALK] = 1'b1;
+    end else if (lookup_hit) begin
+      s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
+    end else begin
+      s3_rsp[`GCR_L2RSP_RETRY] = 1'b1;
+    end
+  end
+
+  reg [WAITERS-1:0] s3_src_hot;
+  integer sw;
+
+  always @* begin
+    for (sw = 0; sw < WAITERS; sw = sw + 1) begin
+      s3_src_hot[sw] = (s3_src_reg == sw[`GCR_SRC_W-1:0]);
+    end
+  end
+
+  assign oq_push = s3_fill || lookup_hit || mt_retry;
+  assign oq_push_rsp = s3_rsp;
+  assign oq_push_waiters = s3_fill ? mt_waiters[s3_entry_reg*WAITERS+:WAITERS] : s3_src_hot;
+
+  gcr_l2oq #(
+      .NCORES(NCORES)
+  ) u_oq (
+      .clk         (clk),
+      .rst         (rst),
+      .push_valid  (oq_push),
+      .push_rsp    (oq_push_rsp),
+      .push_waiters(oq_push_waiters),
+      .head_valid  (m_out_valid),
+      .head_rsp    (m_out_rsp),
+      .head_waiters(m_out_waiters),
+      .head_taken  (m_out_taken),
+      .count       (oq_count)
+  );
+
+  // single-cycle events for the per-domain counters
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DOM_W-1:0] stat_domain = s3_domain;
+  wire stat_lookup = s3_lookup;
+  wire stat_hit = lookup_hit;
+  wire stat_miss_join = mt_joined;
+  wire stat_miss_alloc = mt_allocated;
+  wire stat_retry = mt_retry;
+  wire stat_fill = s3_fill;
+  wire stat_fill_fault = s3_fill && !fill_ok;
+  wire stat_fill_unkeyed = s3_fill && fill_ok && !s3_keyed;
+  wire stat_fill_stale = s3_fill && fill_ok && s3_keyed && !fill_current;
+  wire stat_fill_flushed = s3_fill && fill_ok && fill_current && !fill_live;
+  wire stat_fill_written = set_write || (sp_wr_valid && sp_wr_written);
+  wire stat_fill_duplicate = fill_cacheable && !fill_super && s3_dup_reg;
+  wire stat_fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
+      (!s3_dup_reg && !s3_victim_valid_reg));
+  wire stat_fill_super_dropped = sp_wr_valid && sp_wr_dropped;
+  wire stat_wake = m_wake_valid;
+  wire stat_lapse = mt_lapse;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
