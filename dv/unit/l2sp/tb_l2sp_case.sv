@@ -1,0 +1,426 @@
+`include "gcr_defs.vh"
+
+module tb_l2sp_case #(
+    parameter int SP_ENTRIES = 128,
+    parameter int L2_WAYS = 8,
+    parameter int NDOMAINS = 16,
+    parameter int CASE_ID = 0,
+    parameter int CYCLES = 20000
+) (
+    input  logic clk,
+    input  int   seed,
+    input  logic start,
+    output logic done,
+    output int   errors
+);
+
+  localparam int PORTS = `GCR_NBANKS;
+  localparam int EW = `GCR_L2E_W;
+  localparam int GROUP_SIZE = SP_ENTRIES / L2_WAYS;
+
+  // dut
+  logic                         rst;
+  logic [            PORTS-1:0] cmp_valid;
+  logic [ PORTS*`GCR_VPN_W-1:0] cmp_vpn;
+  logic [PORTS*`GCR_KIND_W-1:0] cmp_kind;
+  logic [PORTS*`GCR_ASID_W-1:0] cmp_asid;
+  logic [PORTS*`GCR_VMID_W-1:0] cmp_vmid;
+  logic [ PORTS*`GCR_DOM_W-1:0] cmp_domain;
+  logic [            PORTS-1:0] cmp_hit;
+  logic [         PORTS*EW-1:0] cmp_entry;
+  logic [PORTS*`GCR_SIZE_W-1:0] cmp_size;
+  logic                         wr_valid;
+  logic [               EW-1:0] wr_entry;
+  logic [      `GCR_KIND_W-1:0] wr_kind;
+  logic [      `GCR_SIZE_W-1:0] wr_size;
+  logic [       `GCR_DOM_W-1:0] wr_domain;
+  logic [          L2_WAYS-1:0] wr_mask;
+  logic                         wr_written;
+  logic                         wr_dropped;
+  logic                         flush_domain_valid;
+  logic [         NDOMAINS-1:0] flush_domains;
+
+  gcr_l2sp #(
+      .SP_ENTRIES(SP_ENTRIES),
+      .L2_WAYS   (L2_WAYS),
+      .NDOMAINS  (NDOMAINS)
+  ) dut (
+      .clk               (clk),
+      .rst               (rst),
+      .cmp_valid         (cmp_valid),
+      .cmp_vpn           (cmp_vpn),
+      .cmp_kind          (cmp_kind),
+      .cmp_asid          (cmp_asid),
+      .cmp_vmid          (cmp_vmid),
+      .cmp_domain        (cmp_domain),
+      .cmp_hit           (cmp_hit),
+      .cmp_entry         (cmp_entry),
+      .cmp_size          (cmp_size),
+      .wr_valid          (wr_valid),
+      .wr_entry          (wr_entry),
+      .wr_kind           (wr_kind),
+      .wr_size           (wr_size),
+      .wr_domain         (wr_domain),
+      .wr_mask           (wr_mask),
+      .wr_written        (wr_written),
+      .wr_dropped        (wr_dropped),
+      .flush_domain_valid(flush_domain_valid),
+      .flush_domains     (flush_domains)
+  );
+
+  // reference model: entries, replacement pointers, results due next cycle
+  typedef struct {
+    bit                     valid;
+    logic [EW-1:0]          entry;
+    logic [`GCR_KIND_W-1:0] kind;
+    logic [`GCR_SIZE_W-1:0] size;
+    logic [`GCR_DOM_W-1:0]  domain;
+  } slot_t;
+
+  slot_t          model             [SP_ENTRIES];
+  int             pointer           [  NDOMAINS];
+  bit             due_hit           [     PORTS];
+  logic  [EW-1:0] due_entry         [     PORTS];
+  logic  [   1:0] due_size          [     PORTS];
+  bit             reset_seen = 1'b0;
+
+  // event counts, every one must be seen
+  int             hits;
+  int             misses;
+  int             written_free;
+  int             written_own;
+  int             dropped_duplicate;
+  int             dropped_full;
+  int             dropped_flush;
+  int             flushed_entries;
+  int             resets;
+
+  function automatic bit global_of(logic [EW-1:0] entry);
+    logic [`GCR_S1PERM_W-1:0] perm = entry[`GCR_L2E_S1PERM];
+    return perm[`GCR_S1_G];
+  endfunction
+
+  function automatic bit page_same(logic [`GCR_VPN_W-1:0] a, logic [`GCR_VPN_W-1:0] b,
+                                   logic [1:0] size);
+    return (a >> (9 * size)) == (b >> (9 * size));
+  endfunction
+
+  function automatic bit lookup_hits(slot_t s, logic [`GCR_VPN_W-1:0] vpn, logic [1:0] kind,
+                                     logic [15:0] asid, logic [13:0] vmid, logic [3:0] domain);
+    if (!s.valid || s.kind != kind || s.domain != domain) return 1'b0;
+    if (kind != `GCR_KIND_S && s.entry[`GCR_L2E_VMID] != vmid) return 1'b0;
+    if (kind != `GCR_KIND_G && !global_of(s.entry) && s.entry[`GCR_L2E_ASID] != asid) return 1'b0;
+    return page_same(s.entry[`GCR_L2E_VPN], vpn, s.size);
+  endfunction
+
+  function automatic bit flushing(logic [3:0] domain);
+    return flush_domain_valid && int'(domain) < NDOMAINS && flush_domains[domain];
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $error("l2sp case %0d (%0d entries, %0d ways, %0d domains) at %0t: %s", CASE_ID, SP_ENTRIES,
+           L2_WAYS, NDOMAINS, $time, what);
+  endtask
+
+  // checks against the model and its update, on the inputs sampled at each edge
+  always @(posedge clk) begin
+    if (start && !done) begin
+      bit exp_written;
+      int victim;
+      bit duplicate;
+
+      // registered compare results, defined from the first reset edge on
+      for (int b = 0; b < PORTS && reset_seen; b++) begin
+        if (cmp_hit[b] !== due_hit[b]) begin
+          fail($sformatf("port %0d hit %b, expected %b", b, cmp_hit[b], due_hit[b]));
+        end else if (due_hit[b]) begin
+          if (cmp_entry[b*EW+:EW] !== due_entry[b]) begin
+            fail($sformatf("port %0d entry %h, expected %h", b, cmp_entry[b*EW+:EW], due_entry[b]));
+          end
+          if (cmp_size[b*2+:2] !== due_size[b]) begin
+            fail($sformatf("port %0d size %0d, expected %0d", b, cmp_size[b*2+:2], due_size[b]));
+          end
+        end
+      end
+
+      // lookups of this cycle see the array before the write and after the flush
+      for (int b = 0; b < PORTS; b++) begin
+        int found;
+        found = 0;
+        due_hit[b] = 1'b0;
+        if (!rst && cmp_valid[b]) begin
+          for (int e = 0; e < SP_ENTRIES; e++) begin
+            if (!flushing(
+                    model[e].domain
+                ) && lookup_hits(
+                    model[e],
+                    cmp_vpn[b*`GCR_VPN_W+:`GCR_VPN_W],
+                    cmp_kind[b*2+:2],
+                    cmp_asid[b*16+:16],
+                    cmp_vmid[b*14+:14],
+                    cmp_domain[b*4+:4]
+                )) begin
+              found++;
+              due_hit[b]   = 1'b1;
+              due_entry[b] = model[e].entry;
+              due_size[b]  = model[e].size;
+            end
+          end
+          if (found > 1) fail($sformatf("model holds %0d entries for one lookup", found));
+          if (found > 0) hits++;
+          else misses++;
+        end
+      end
+
+      // the write: duplicate, free entry in the groups, own entry from the pointer
+      exp_written = 1'b0;
+      victim = -1;
+      duplicate = 1'b0;
+      if (!rst && wr_valid) begin
+        slot_t incoming;
+        incoming.valid  = 1'b1;
+        incoming.entry  = wr_entry;
+        incoming.kind   = wr_kind;
+        incoming.size   = wr_size;
+        incoming.domain = wr_domain;
+        for (int e = 0; e < SP_ENTRIES; e++) begin
+          logic [1:0] larger;
+          larger = (model[e].size > wr_size) ? model[e].size : wr_size;
+          if (model[e].valid && model[e].kind == wr_kind && model[e].domain == wr_domain &&
+              (wr_kind == `GCR_KIND_S || model[e].entry[`GCR_L2E_VMID] == wr_entry[`GCR_L2E_VMID]) &&
+              (wr_kind == `GCR_KIND_G || global_of(
+                  model[e].entry
+              ) || global_of(
+                  wr_entry
+              ) || model[e].entry[`GCR_L2E_ASID] == wr_entry[`GCR_L2E_ASID]) && page_same(
+                  model[e].entry[`GCR_L2E_VPN], wr_entry[`GCR_L2E_VPN], larger
+              )) begin
+            duplicate = 1'b1;
+          end
+        end
+        if (int'(wr_domain) >= NDOMAINS || flushing(wr_domain)) begin
+          dropped_flush++;
+        end else if (duplicate) begin
+          dropped_duplicate++;
+        end else begin
+          for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
+            if (!model[e].valid && wr_mask[e/GROUP_SIZE]) victim = e;
+          end
+          if (victim >= 0) begin
+            written_free++;
+          end else begin
+            for (int i = 0; i < SP_ENTRIES && victim < 0; i++) begin
+              int e;
+              e = (pointer[wr_domain] + i) % SP_ENTRIES;
+              if (model[e].valid && model[e].domain == wr_domain && wr_mask[e/GROUP_SIZE]) begin
+                victim = e;
+              end
+            end
+            if (victim >= 0) begin
+              written_own++;
+              pointer[wr_domain] = (victim + 1) % SP_ENTRIES;
+            end else begin
+              dropped_full++;
+            end
+          end
+        end
+        exp_written = (victim >= 0);
+        if (victim >= 0 && model[victim].valid && model[victim].domain != wr_domain) begin
+          fail("model evicted another domain's entry");
+        end
+        if (victim >= 0) begin
+          // flush first, the written entry survives it
+          for (int e = 0; e < SP_ENTRIES; e++) begin
+            if (model[e].valid && flushing(model[e].domain)) begin
+              model[e].valid = 1'b0;
+              flushed_entries++;
+            end
+          end
+          model[victim] = incoming;
+        end
+      end
+      if (wr_written !== exp_written || wr_dropped !== (wr_valid && !exp_written)) begin
+        fail($sformatf(
+             "write result written %b dropped %b, expected written %b",
+             wr_written,
+             wr_dropped,
+             exp_written
+             ));
+      end
+
+      // flush
+      for (int e = 0; e < SP_ENTRIES; e++) begin
+        if (model[e].valid && flushing(model[e].domain)) begin
+          model[e].valid = 1'b0;
+          flushed_entries++;
+        end
+      end
+
+      // reset
+      if (rst) begin
+        reset_seen = 1'b1;
+        for (int e = 0; e < SP_ENTRIES; e++) model[e].valid = 1'b0;
+        for (int d = 0; d < NDOMAINS; d++) pointer[d] = 0;
+        for (int b = 0; b < PORTS; b++) due_hit[b] = 1'b0;
+      end
+    end
+  end
+
+  // stimulus, driven on the falling edge
+  logic [L2_WAYS-1:0] domain_mask[NDOMAINS];
+  logic [       10:0] vpn_top    [       4];
+  logic [        8:0] vpn_mid    [       4];
+  logic [        8:0] vpn_low    [       4];
+
+  function automatic logic [`GCR_VPN_W-1:0] random_vpn();
+    return {
+      vpn_top[$urandom_range(0, 3)],
+      vpn_mid[$urandom_range(0, 3)],
+      vpn_low[$urandom_range(0, 3)],
+      9'($urandom())
+    };
+  endfunction
+
+  function automatic logic [L2_WAYS-1:0] random_mask();
+    logic [L2_WAYS-1:0] m = '0;
+    int pick = $urandom_range(0, 9);
+    if (pick < 3) return '1;
+    for (int w = 0; w < L2_WAYS; w++) m[w] = ($urandom_range(0, 2) == 0);
+    return m;
+  endfunction
+
+  // one write: sizes above 4K, fields from small pools so that they collide
+  task automatic drive_write();
+    logic [EW-1:0] entry;
+    entry = EW'({$urandom(), $urandom(), $urandom(), $urandom()});
+    entry[`GCR_L2E_VPN] = random_vpn();
+    entry[`GCR_L2E_ASID] = 16'($urandom_range(1, 3));
+    entry[`GCR_L2E_VMID] = 14'($urandom_range(1, 3));
+    entry[`GCR_L2E_S1PERM] = 7'($urandom()) & ~(7'(1) << `GCR_S1_G);
+    if ($urandom_range(0, 4) == 0) entry[`GCR_L2E_S1PERM] |= 7'(1) << `GCR_S1_G;
+    wr_valid  = 1'b1;
+    wr_entry  = entry;
+    wr_kind   = 2'($urandom_range(0, 2));
+    wr_size   = 2'($urandom_range(1, 3));
+    wr_domain = 4'($urandom_range(0, NDOMAINS - 1));
+    if (NDOMAINS < 16 && $urandom_range(0, 49) == 0) wr_domain = 4'($urandom_range(NDOMAINS, 15));
+    wr_mask = domain_mask[wr_domain%NDOMAINS];
+  endtask
+
+  // one lookup, mostly aimed at a model entry
+  task automatic drive_lookup(int b);
+    logic [`GCR_VPN_W-1:0] vpn = random_vpn();
+    logic [1:0] kind = 2'($urandom_range(0, 2));
+    logic [15:0] asid = 16'($urandom_range(1, 3));
+    logic [13:0] vmid = 14'($urandom_range(1, 3));
+    logic [3:0] domain = 4'($urandom_range(0, NDOMAINS - 1));
+    int e = $urandom_range(0, SP_ENTRIES - 1);
+    if ($urandom_range(0, 9) < 7 && model[e].valid) begin
+      logic [`GCR_VPN_W-1:0] offset_bits = `GCR_VPN_W'($urandom()) & ((38'd1 << (9 * model[e].size)) - 1);
+      vpn = model[e].entry[`GCR_L2E_VPN] & ~((38'd1 << (9 * model[e].size)) - 1) | offset_bits;
+      kind = model[e].kind;
+      domain = model[e].domain;
+      vmid = model[e].entry[`GCR_L2E_VMID];
+      if ($urandom_range(0, 3) != 0) asid = model[e].entry[`GCR_L2E_ASID];
+      if ($urandom_range(0, 9) == 0) vmid = vmid ^ 14'd1;
+    end
+    cmp_valid[b] = 1'b1;
+    cmp_vpn[b*`GCR_VPN_W+:`GCR_VPN_W] = vpn;
+    cmp_kind[b*2+:2] = kind;
+    cmp_asid[b*16+:16] = asid;
+    cmp_vmid[b*14+:14] = vmid;
+    cmp_domain[b*4+:4] = domain;
+  endtask
+
+  task automatic drive_idle();
+    cmp_valid = '0;
+    cmp_vpn = '0;
+    cmp_kind = '0;
+    cmp_asid = '0;
+    cmp_vmid = '0;
+    cmp_domain = '0;
+    wr_valid = 1'b0;
+    wr_entry = '0;
+    wr_kind = '0;
+    wr_size = '0;
+    wr_domain = '0;
+    wr_mask = '0;
+    flush_domain_valid = 1'b0;
+    flush_domains = '0;
+  endtask
+
+  // random traffic for one cycle; a mask change flushes the domain, as the register file does
+  task automatic drive_cycle(int write_percent, bit all_ports);
+    drive_idle();
+    for (int b = 0; b < PORTS; b++) if (all_ports || $urandom_range(0, 9) < 6) drive_lookup(b);
+    if ($urandom_range(0, 99) < write_percent) drive_write();
+    if ($urandom_range(0, 99) < 2) begin
+      int d = $urandom_range(0, NDOMAINS - 1);
+      flush_domain_valid = 1'b1;
+      flush_domains[d]   = 1'b1;
+      if ($urandom_range(0, 3) == 0) flush_domains = NDOMAINS'($urandom());
+      if ($urandom_range(0, 1) == 0) domain_mask[d] = random_mask();
+    end
+  endtask
+
+  initial begin
+    int unsigned dummy;
+    errors = 0;
+    done = 1'b0;
+    rst = 1'b1;
+    drive_idle();
+    for (int b = 0; b < PORTS; b++) due_hit[b] = 1'b0;
+    for (int e = 0; e < SP_ENTRIES; e++) model[e].valid = 1'b0;
+    for (int d = 0; d < NDOMAINS; d++) pointer[d] = 0;
+    wait (start);
+    dummy = $urandom(seed * 7919 + CASE_ID);
+    for (int i = 0; i < 4; i++) begin
+      vpn_top[i] = 11'($urandom());
+      vpn_mid[i] = 9'($urandom());
+      vpn_low[i] = 9'($urandom());
+    end
+    for (int d = 0; d < NDOMAINS; d++) domain_mask[d] = random_mask();
+
+    // reset with traffic on every port; the first cycle after it accesses every port
+    repeat (3) begin
+      @(negedge clk);
+      drive_cycle(100, 1'b1);
+    end
+    rst = 1'b0;
+    resets++;
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      drive_cycle((cycle % 2000 < 1000) ? 60 : 20, cycle == 0);
+
+      // reset in mid-traffic, two cycles long
+      if (cycle == CYCLES / 2) begin
+        rst = 1'b1;
+        @(negedge clk);
+        drive_cycle(100, 1'b1);
+        @(negedge clk);
+        drive_cycle(100, 1'b1);
+        rst = 1'b0;
+        resets++;
+        @(negedge clk);
+        drive_cycle(100, 1'b1);
+      end
+    end
+
+    @(negedge clk);
+    drive_idle();
+    @(negedge clk);
+    @(negedge clk);
+    $display(
+        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d dropped dup %0d full %0d flush %0d flushed %0d resets %0d",
+        CASE_ID, hits, misses, written_free, written_own, dropped_duplicate, dropped_full,
+        dropped_flush, flushed_entries, resets);
+    if (hits == 0 || misses == 0 || written_free == 0 || written_own == 0 ||
+        dropped_duplicate == 0 || dropped_full == 0 || flushed_entries == 0) begin
+      fail("some event was never exercised");
+    end
+    done = 1'b1;
+  end
+
+endmodule
