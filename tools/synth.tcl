@@ -1,0 +1,61 @@
+# words: top= reset= parameters= files= sdc= libs= dont_use= threads= out=
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
+    error "synth.tcl: expected key=value, got '$word'"
+  }
+  set arg($key) $value
+}
+foreach key {top reset parameters files sdc libs dont_use threads out} {
+  if {![info exists arg($key)]} {
+    error "synth.tcl: missing $key="
+  }
+}
+
+# file list with +incdir+ and nested -F lists, paths relative to the list
+proc read_file_list {list} {
+  set folder [file dirname $list]
+  set channel [open $list]
+  set words [regexp -all -inline {\S+} [regsub -all -line {//.*$} [read $channel] {}]]
+  close $channel
+  set index 0
+  while {$index < [llength $words]} {
+    set word [lindex $words $index]
+    incr index
+    if {[regexp {^\+incdir\+(.*)$} $word -> dirs]} {
+      foreach dir [split [string trimright $dirs +] +] {
+        read_rtl -include [file join $folder $dir]
+      }
+    } elseif {$word eq "-F"} {
+      read_file_list [file join $folder [lindex $words $index]]
+      incr index
+    } else {
+      read_rtl [file join $folder $word]
+    }
+  }
+}
+
+set_thread_count $arg(threads)
+
+# standard cells first, since the first library sets the units
+read_liberty -dont_use $arg(dont_use) {*}$arg(libs)
+
+read_rtl -top $arg(top)
+set_reset_inputs $arg(reset)
+foreach parameter $arg(parameters) {
+  read_rtl -parameter $parameter
+}
+read_file_list $arg(files)
+
+set_design_rules -same_polarity
+read_sdc $arg(sdc)
+synthesize
+
+file mkdir $arg(out)
+set report [file join $arg(out) report.txt]
+write_netlist [file join $arg(out) $arg(top).v]
+report_results > $report
+report_checks -path_count 40 -format end >> $report
+report_checks >> $report
+report_cell_usage >> $report
+report_memories >> $report
+report_estimate >> $report

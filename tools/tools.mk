@@ -1,0 +1,35 @@
+# commands of the simulator, synthesis, router and equivalence checker
+
+TOOLS_DIR ?= $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+SIM    ?= poppy
+SYNTH  ?= gatesyn
+ROUTER ?= laypnr
+EQUIV  ?= eqcheck
+
+TOOL_VERSIONS = $(SIM) --version; $(SYNTH) --version; $(ROUTER) --version; $(EQUIV) --version
+
+# unit testbench: $(call SIM_RUN,file list,top,seed)
+SIM_RUN = $(SIM) sim -F $(1) --top $(2) --seed $(3) +seed=$(3)
+
+# structural lint: $(call SYNTH_LINT,top,parameters,file list,macro models)
+SYNTH_LINT = $(SYNTH) lint --top $(1) --rules chip --no-latches --portable \
+  $(addprefix -G,$(2)) \
+  $(foreach model,$(4),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+  -F $(3)
+
+# synthesis: $(call SYNTH_RUN,top,reset,parameters,file list,constraints,liberty files,dont-use cells,output folder)
+SYNTH_THREADS ?= 2
+SYNTH_RUN = $(SYNTH) $(TOOLS_DIR)/synth.tcl \
+  top=$(1) \
+  reset=$(2) \
+  parameters='$(3)' \
+  files=$(4) \
+  sdc=$(5) \
+  libs='$(6)' \
+  dont_use='$(7)' \
+  threads=$(SYNTH_THREADS) \
+  out=$(8)
+
+# layout flow, run on the router in place of OpenROAD
+ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(ROUTER))
