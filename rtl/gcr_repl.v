@@ -59,6 +59,7 @@ module gcr_repl #(
     input integer last;
     integer r;
     begin
+      ranks_upto = {L2_WAYS{1'b0}};
       for (r = 0; r < L2_WAYS; r = r + 1) begin
         ranks_upto[r] = (r <= last);
       end

@@ -24,7 +24,10 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_MSHRS*`GCR_L2REQ_W-1:0]  m_l2req,
   input logic                                s_l2rsp_valid,
   input logic                                s_l2rsp_mshr,
+  // only the retry and walk flags are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic [`GCR_L2RSP_W-1:0]             s_l2rsp,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic [NDOMAINS*`GCR_QUOTA_W-1:0]    quota,
 
   // internal state
@@ -70,7 +73,10 @@ module gcr_l1tlb_chk #(
     l2req_payload_stable: assert property (@(posedge clk) disable iff (rst)
       m_l2req_valid[m] && !m_l2req_ready[m] |=>
         $stable(m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W]));
+    // only the source id is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [`GCR_L2REQ_W-1:0] request;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [`GCR_SRC_W-1:0] source;
     assign request = m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W];
     assign source = request[`GCR_L2REQ_SRC];

@@ -1,0 +1,204 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+include tools/tools.mk
+
+TOP   := gcr_top
+RESET := rst
+BUILD := build
+NPROC := $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+RUMUR     ?= rumur
+CC        ?= cc
+
+# build points
+PARAMETERS     := NCORES L1_ENTRIES L2_ENTRIES L2_WAYS NWALKERS NDOMAINS SP_ENTRIES PWC_ENTRIES
+POINTS         := min default max mixed
+VALUES_min     := 2 8 512 4 2 2 16 8
+VALUES_default := 8 32 2048 8 6 16 128 64
+VALUES_max     := 16 64 8192 16 8 16 128 64
+VALUES_mixed   := 4 16 1024 4 3 5 32 16
+VALUES_layout  := $(VALUES_min)
+
+point_parameters = $(join $(addsuffix =,$(PARAMETERS)),$(VALUES_$(1)))
+point_overrides = $(addprefix -G,$(call point_parameters,$(1)))
+
+RTL_LIST      := rtl/gcr.f
+SIM_LIST      := rtl/gcr_sim.f
+CHECKER_LIST  := dv/checkers.f
+MACRO_MODELS  := $(sort $(wildcard rtl/macros/*.v))
+DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(MACRO_MODELS)
+CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
+SDC           := syn/constraints/$(TOP).sdc
+
+.PHONY: all versions lint test elab synth model pnr clean FORCE
+all: lint test elab
+
+versions:
+	@$(TOOL_VERSIONS)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+
+# lint, RTL alone as Verilog-2005 and then with the bound checkers
+lint: $(foreach p,$(POINTS),lint-rtl-$(p) lint-checkers-$(p) lint-slang-$(p))
+
+lint-rtl-%: FORCE
+	$(VERILATOR) --lint-only -Wall +1364-2005ext+v --top-module $(TOP) $(call point_overrides,$*) \
+	  -F $(SIM_LIST)
+
+lint-checkers-%: FORCE
+	$(VERILATOR) --lint-only -Wall +1364-2005ext+v --top-module $(TOP) $(call point_overrides,$*) \
+	  -F $(SIM_LIST) -F $(CHECKER_LIST)
+
+lint-slang-%: FORCE
+	$(SLANG) --quiet --std 1364-2005 -Wextra -Werror --top $(TOP) $(call point_overrides,$*) \
+	  -F $(SIM_LIST)
+	$(SLANG) --quiet -Wextra -Werror --top $(TOP) $(call point_overrides,$*) \
+	  -F $(SIM_LIST) -F $(CHECKER_LIST)
+
+# tests
+#
+# each test writes one line to its .result file (name, pass or fail, seconds, where to
+# look) and never stops the run, so the summary sees them all. a known issue names a test
+# or any leading part of its name (unit/ram covers every seed of that testbench).
+TEST_DIR     := $(BUILD)/test
+KNOWN_ISSUES ?= dv/known_issues.txt
+
+# unit testbenches in the simulator
+UNIT_SEEDS   ?= 1 2
+UNIT_TESTS   := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(foreach s,$(UNIT_SEEDS),$(TEST_DIR)/unit/$(t)/seed$(s).result))
+
+# top-level harness in Verilator, one build for each point and one run for each test
+HARNESS_SRCS  ?= $(wildcard dv/tb/*.cpp) $(filter-out %/selftest.cpp,$(wildcard dv/refmodel/*.cpp))
+HARNESS_DEPS  ?= $(wildcard dv/tb/*.h dv/refmodel/*.h)
+HARNESS_FLAGS ?= -CFLAGS -I$(CURDIR)/dv/refmodel
+HARNESS_TESTS ?=
+HARNESS_ARGS  ?= +seed=1
+HARNESS_BIN   := V$(TOP)
+
+ifeq ($(strip $(HARNESS_TESTS)),)
+TOP_RESULTS := $(TEST_DIR)/top/harness.result
+else
+TOP_RESULTS := $(foreach p,$(POINTS),$(foreach t,$(HARNESS_TESTS),$(TEST_DIR)/top/$(p)/$(t).result))
+endif
+
+test: $(UNIT_RESULTS) $(TOP_RESULTS)
+	@cat $^ | awk -v known="$(KNOWN_ISSUES)" ' \
+	  BEGIN { \
+	    while ((getline line < known) > 0) { \
+	      at = index(line, ": "); \
+	      if (line !~ /^#/ && at > 1) reason[substr(line, 1, at - 1)] = substr(line, at + 2); \
+	    } \
+	  } \
+	  { \
+	    detail = $$0; sub(/^[^ ]+ [^ ]+ [^ ]+ */, "", detail); \
+	    why = ""; probe = $$1; \
+	    while (probe != "") { \
+	      if (probe in reason) { why = reason[probe]; break; } \
+	      if (!sub(/\/[^\/]*$$/, "", probe)) probe = ""; \
+	    } \
+	    if (why != "") { known++; if ($$2 == "pass") passed++; \
+	      printf "KNOWN %s (%s, %s s): %s\n", $$1, $$2, $$3, why; } \
+	    else if ($$2 == "pass") { passed++; printf "PASS  %s (%s s)\n", $$1, $$3; } \
+	    else { failed++; printf "FAIL  %s (%s s, %s)\n", $$1, $$3, detail; } \
+	  } \
+	  END { printf "%d known issues\n%d passed, %d failed\n", known, passed, failed; exit (failed > 0); }'
+
+$(TEST_DIR)/unit/%.result: FORCE
+	@mkdir -p $(TEST_DIR)/unit/$*
+	@cd $(TEST_DIR)/unit/$* && \
+	  if $(call SIM_RUN,$(CURDIR)/dv/unit/$(*D)/tb.f,tb_$(*D),$(patsubst seed%,%,$(*F))) > log 2>&1 \
+	    && grep -q "TEST PASSED" log; then status=pass; else status=fail; fi; \
+	  echo "unit/$* $$status $$SECONDS $(TEST_DIR)/unit/$*/log" > $(CURDIR)/$@
+
+$(TEST_DIR)/top/harness.result: FORCE
+	@mkdir -p $(@D)
+	@echo "top/harness fail 0 no top-level tests are listed in HARNESS_TESTS" > $@
+
+$(TEST_DIR)/top/%/build.status: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory $(@D)/obj/$(HARNESS_BIN) > $(@D)/build.log 2>&1; \
+	  then echo pass $$SECONDS; else echo fail $$SECONDS; fi > $@
+
+# a test passes if the harness exits 0 and reports PASS for it
+.SECONDEXPANSION:
+$(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
+	@mkdir -p $(TEST_DIR)/top/$*
+	@if [ "$$(cut -d' ' -f1 $(@D)/build.status)" != pass ]; then \
+	  echo "top/$* fail 0 $(@D)/build.log" > $@; \
+	elif (cd $(TEST_DIR)/top/$* && $(CURDIR)/$(@D)/obj/$(HARNESS_BIN) +test=$(*F) $(HARNESS_ARGS)) \
+	  > $(TEST_DIR)/top/$*/log 2>&1 && grep -q "^PASS $(*F) " $(TEST_DIR)/top/$*/log; then \
+	  echo "top/$* pass $$SECONDS $(TEST_DIR)/top/$*/log" > $@; \
+	else \
+	  echo "top/$* fail $$SECONDS $(TEST_DIR)/top/$*/log" > $@; \
+	fi
+
+$(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_FILES) $(CHECKER_FILES)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --coverage -Wno-fatal +1364-2005ext+v \
+	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
+	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
+	  $(HARNESS_FLAGS) -F $(SIM_LIST) -F $(CHECKER_LIST) $(abspath $(HARNESS_SRCS))
+
+# structural checks of the whole design at the default point
+elab:
+	$(call SYNTH_LINT,$(TOP),$(call point_parameters,default),$(RTL_LIST),$(MACRO_MODELS))
+
+# synthesis on the slow corner of the platform, the macros' Liberty last
+SYNTH_POINTS := default layout
+PLATFORM_DIR  = $(FLOW_HOME)/platforms/asap7
+SLOW_LIBS     = $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBS    = $(patsubst rtl/macros/%.v,$(PLATFORM_DIR)/lib/NLDM/%.lib,$(MACRO_MODELS))
+DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth: $(foreach p,$(SYNTH_POINTS),$(BUILD)/synth/$(p)/report.txt)
+
+$(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@mkdir -p $(@D)
+	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
+	  2>&1 | tee $(@D)/synth.log
+
+# model checking
+MODELS    := $(wildcard dv/model/*.m)
+MODEL_DIR := $(BUILD)/model
+
+model: $(patsubst dv/model/%.m,$(MODEL_DIR)/%.done,$(MODELS))
+	@test -n "$(MODELS)" || { echo "no models in dv/model"; exit 1; }
+
+$(MODEL_DIR)/%.done: dv/model/%.m
+	@mkdir -p $(@D)
+	$(RUMUR) $(RUMUR_FLAGS) --output $(MODEL_DIR)/$*.c $<
+	$(CC) -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
+	$(MODEL_DIR)/$* 2>&1 | tee $(MODEL_DIR)/$*.log
+	@touch $@
+
+# place and route of the layout point with the stock flow, then its sign-off figures
+PNR_DIR     := $(BUILD)/pnr
+PNR_METRICS := $(PNR_DIR)/logs/asap7/$(TOP)/base
+
+pnr: $(BUILD)/synth/layout/report.txt
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/layout/$(TOP).v \
+	  NUM_CORES=$(NPROC) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
+	@cat $(PNR_METRICS)/5_2_route.json $(PNR_METRICS)/6_report.json | awk -F': ' ' \
+	  { key = $$1; gsub(/[\t "]/, "", key); value = $$2 + 0; } \
+	  key ~ /^finish__timing__(setup|hold)__ws$$/ { print key, value; if (value < 0) failed = 1; } \
+	  key == "detailedroute__route__drc_errors" { print key, value; if (value > 0) failed = 1; } \
+	  key == "finish__design__instance__count__stdcell" { print key, value; } \
+	  END { exit failed; }'
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,24 @@
++incdir+include
+gcr_rr.v
+gcr_ram_macro.v
+gcr_ram.v
+gcr_idx_fn.v
+gcr_idx.v
+gcr_l1cam.v
+gcr_l1perm.v
+gcr_l1tlb.v
+gcr_arb.v
+gcr_repl.v
+gcr_l2sp.v
+gcr_l2mt.v
+gcr_l2oq.v
+gcr_l2bank.v
+gcr_walloc.v
+gcr_l2tlb.v
+gcr_pwc.v
+gcr_walk_fctx.v
+gcr_walk_rr.v
+gcr_walk.v
+gcr_axi.v
+gcr_walkers.v
+gcr_top.v
