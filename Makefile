@@ -85,7 +85,7 @@ else
 TOP_RESULTS := $(foreach p,$(POINTS),$(foreach t,$(HARNESS_TESTS),$(TEST_DIR)/top/$(p)/$(t).result))
 endif
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS)
+test: $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spike.result
 	@cat $^ | awk -v known="$(KNOWN_ISSUES)" ' \
 	  BEGIN { \
 	    while ((getline line < known) > 0) { \
@@ -141,6 +141,46 @@ $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_F
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
 	  $(HARNESS_FLAGS) -F $(SIM_LIST) -F $(CHECKER_LIST) $(abspath $(HARNESS_SRCS))
+
+# single-stage cross-check of the reference model on the Spike simulator
+$(TEST_DIR)/spike.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory spike > $(@D)/spike.log 2>&1; \
+	  then echo "spike/crosscheck pass $$SECONDS $(@D)/spike.log"; \
+	  else echo "spike/crosscheck fail $$SECONDS $(@D)/spike.log"; fi > $@
+
+SPIKE_DIR     := $(BUILD)/spike
+SPIKE_VENV    := $(SPIKE_DIR)/venv
+SPIKE_PYTHON  ?= python3.11
+SPIKE_PACKAGE ?= spike==0.0.5.dev20
+SPIKE         ?= $(SPIKE_VENV)/bin/spike
+RISCV_PREFIX  ?= riscv64-unknown-elf-
+SPIKE_MEMORY  := -m0x80000000:0x80000000,0xf0000000000000:0x10000000000
+
+.PHONY: spike
+spike: $(SPIKE_DIR)/spike_check $(SPIKE_DIR)/probe.elf | $(SPIKE_VENV)/bin/spike
+	rm -f $(SPIKE_DIR)/commit.log
+	$(SPIKE) --isa=rv64gc $(SPIKE_MEMORY) --instructions=20000000 -l --log-commits \
+	  --log=$(SPIKE_DIR)/commit.log $(SPIKE_DIR)/probe.elf || echo "spike: simulator exited with $$?"
+	$(SPIKE_DIR)/spike_check compare $(SPIKE_DIR)/expected.txt $(SPIKE_DIR)/probe.sym \
+	  $(SPIKE_DIR)/commit.log
+
+$(SPIKE_VENV)/bin/spike:
+	$(SPIKE_PYTHON) -m venv $(SPIKE_VENV)
+	$(SPIKE_VENV)/bin/pip install --no-cache-dir --disable-pip-version-check $(SPIKE_PACKAGE)
+
+$(SPIKE_DIR)/spike_check: dv/spike/spike_check.cpp dv/refmodel/translate.cpp \
+    dv/refmodel/page_tables.cpp $(wildcard dv/refmodel/*.h)
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/refmodel -o $@ $(filter %.cpp,$^)
+
+$(SPIKE_DIR)/cases.S $(SPIKE_DIR)/expected.txt &: $(SPIKE_DIR)/spike_check
+	$(SPIKE_DIR)/spike_check generate $(SPIKE_DIR)/cases.S $(SPIKE_DIR)/expected.txt
+
+$(SPIKE_DIR)/probe.elf: dv/spike/probe.S dv/spike/link.ld $(SPIKE_DIR)/cases.S
+	$(RISCV_PREFIX)gcc -march=rv64gc -mabi=lp64d -nostdlib -static -Wl,--no-warn-rwx-segments \
+	  -T dv/spike/link.ld -o $@ dv/spike/probe.S $(SPIKE_DIR)/cases.S
+	$(RISCV_PREFIX)nm $@ > $(SPIKE_DIR)/probe.sym
 
 # structural checks of the whole design at the default point
 elab:
