@@ -1,0 +1,492 @@
+Model check of shootdown and walks
+==================================
+
+The race between fences and translations in flight is checked with two
+Murphi models before gcr_sdn is written. ``dv/model/fence_msg.m`` models the
+protocol as messages between the fence ports, gcr_sdn, the L1 MSHRs, one L2
+bank, the walkers, the walk cache and memory. ``dv/model/bank_pipe.m`` models
+the same agents one clock cycle at a time, with the bank pipeline and every
+table that the pipeline reads in one stage and writes in a later one. Both are
+checked with rumur. Its C output is compiled with ``cc -O2 -mcx16`` and run
+with two threads. ``make model`` runs ``dv/model/check.sh``, which checks
+every configuration listed under Results, outside CI.
+
+Both models are written for the fence rule recommended below (rule B with the
+request hold). Constants at the top of each file select the other rule and
+remove single fixes, so that every counterexample in this document can be
+replayed.
+
+Method
+------
+
+The models carry no PTE values. The design branches on a PTE only to fault or
+to choose the page size, and a faulting walk takes the same path as a filling
+one, so a PTE write is represented by what it requires: every copy of a
+matching PTE read before the next fence must be gone when that fence is done.
+Each copy of PTE data carries a mark that is not part of the design. The mark
+is set when a fence is accepted, on every copy that was read in or before the
+acceptance cycle (cycle A) and that matches the fence. Copies are the walker's
+registers, the walk-cache entry and a pending walk-cache insert, a fill in the
+bank pipeline, set-array and superpage entries, bank output queue entries, the
+response registers toward the L1s, L1 entries, and responses held in the hit
+slot or return buffer.
+
+When done is raised, every marked copy must be on a path that discards it:
+inside a stale walker, or a response on its way to a stale MSHR that will not
+keep it. Any other marked copy is an error, because it would be cached or
+returned after done. This is stricter than comparing translations, since a
+fence with no PTE write is checked in the same way.
+
+The translation of a page uses two PTEs, the root PTE and a leaf. In the
+cycle model software also turns the root PTE into a superpage leaf and back.
+A fence with an address matches the leaf PTE of its page, and the root PTE
+while it is a superpage leaf. Only a fence without an address matches a
+non-leaf PTE, as in the privileged specification. Walkers and the walk cache
+are still flushed by every fence of their context.
+
+Message model
+-------------
+
+Each rule of ``fence_msg.m`` is one event: a message sent or taken, or one
+atomic action of an agent. A message that its receiver does not expect in its
+current state is an error.
+
+.. list-table:: Contents of fence_msg.m
+   :header-rows: 1
+
+   * - Agent
+     - Modeled as
+   * - Core (two)
+     - One MSHR, one response slot toward the core (hit slot and return
+       buffer together), a fence port with one fence outstanding. The core
+       takes its response at any time.
+   * - gcr_sdn
+     - Queue of accepted fences in acceptance order, one fence running at a
+       time. Starting a fence does the work of cycles A and A+1 in one step.
+   * - L2 bank (one)
+     - One entry and one miss-table entry per page, lookups of the two MSHRs,
+       one fence op. A request sent before the fence started may pass the
+       fence op, a later one may not.
+   * - Walkers (two)
+     - Root read, leaf read, result, fill. A stale walker discards its read
+       data or result and restarts, keeping its miss-table entry.
+   * - Walk cache
+     - One entry holding the root PTE, and one pending insert per walker.
+   * - Memory
+     - Two pages under one root PTE. A read returns in one event.
+   * - Fences
+     - Address of either page, without address, or of another context
+       (matches no entry and no walker).
+
+Messages and the states that expect them:
+
+* lookup request: an MSHR that is busy and has no response or waiter bit
+  elsewhere;
+* L2 response: a busy MSHR of the same page with no response pending;
+* read data: a walker waiting on that read level;
+* fill: a miss-table entry that is walking with that walker;
+* fence start: a port holding an accepted fence;
+* done: a port whose fence is running.
+
+Cycle model
+-----------
+
+Each rule of ``bank_pipe.m`` is one clock cycle. The rule's parameters are the
+inputs of that cycle: one new translate request, a new fence, which walker
+reads return, and whether core 0 holds its response channel.
+
+.. list-table:: Timing in bank_pipe.m
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - L1 lookup. A hit is registered in the response slot, a miss allocates
+       the MSHR.
+   * - 1
+     - Request valid, grant into the bank input register (round robin).
+   * - 2
+     - S1: set read (RAM and valid flops), superpage compare.
+   * - 3
+     - S2: a 4 KiB fill drops itself if the set holds a valid entry.
+   * - 4
+     - S3: hit, or miss-table join or allocate, fill write and miss-table
+       free, probe clear. One output queue entry is written.
+   * - 5
+     - Output queue head registered toward each waiting L1.
+   * - 6
+     - L1 takes the response: discard and send again if stale, else fill
+       the L1 and the response slot.
+
+A fence accepted in cycle A is registered and takes effect in A+1. In A+1 the
+L1s invalidate matching entries and mark busy MSHRs stale, including one whose
+response arrives in A+1. The superpage array clears matching entries valid at
+the start of A+1, the walk cache is invalidated, walkers of the context are
+marked stale and their pending inserts cancelled, and an insert granted in
+A+1 is dropped. Probes (one for an address, a scan of both sets without one)
+take S1 from A+1 ahead of fills and lookups. Done is raised in the cycle after
+the last probe leaves S3.
+
+The only stalls and bypasses are those that the architecture (sections L2
+banks and Shootdown) and the interface specification state, plus the fixes
+found here:
+
+* a fill occupies the bank from S1 to its write in S3, so no op enters S1
+  while a fill is in S2 or S3;
+* probes enter ahead of every request sent after A+1;
+* a walker keeps its result, under its stale mark, until the fill enters S1;
+* a fill that writes while a fence is running is checked against its
+  filter;
+* the fixes listed under Counterexamples (response drain, set hit checked in
+  S3, walk-cache miss in A+1, insert cancel, request hold).
+
+The model has two cores with one L1 each, holding a 4 KiB entry per page and
+one superpage entry. One bank has two sets of two ways, and page V0 indexes
+set 0 and page V1 set 1. Both pages lie in one superpage. There is one
+superpage entry, a miss-table entry per page, a two-entry output queue, two
+walkers and one walk-cache entry. Software rewrites the root PTE between a
+pointer to the leaf table and a superpage leaf, and issues a fence without
+address in the same cycle. The fence port also issues address fences for V0
+and V1. A walker read returns in any later cycle.
+
+Properties
+----------
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - No translation returned after done uses a matching PTE read before
+       the fence
+     - Mark check at done in both models (see Method)
+   * - Nothing lost or duplicated
+     - Invariant: a sent request is in exactly one place (input register,
+       pipeline, miss-table waiter bit, output entry or response register).
+       A second response for one MSHR, a response for an idle MSHR and a
+       second waiter bit are errors. Every walking miss-table entry has its
+       walker and every busy walker its entry
+   * - No two entries matching one lookup
+     - Invariant on each set and, once no fence is pending, across the set
+       array and the superpage array and within each L1 (bank_pipe)
+   * - No deadlock
+     - Liveness: from every state, a state with no fence pending and every
+       MSHR, response slot and walker idle is reachable. rumur also reports a
+       state with no enabled rule
+   * - Every walk finishes within its attempt bound
+     - Error when a walk restarts past ``RESTART_LIMIT``
+   * - Every request is answered within its discard bound
+     - Error when a request is discarded past ``DISCARD_LIMIT``
+   * - Fence latency
+     - With ``LATENCY_CHECK``, done within ``LATENCY_LIMIT`` cycles of
+       acceptance (bank_pipe), not counting cycles in which a matching
+       response waits for its core
+
+Each model also has cover properties (a restarted walk, a stale MSHR
+receiving a fresh walk response, a fill checked against a running fence, a
+fence waiting at its port, superpage and 4 KiB translations in the L1s). rumur reports a cover that is never reached as an error, so a
+configuration cannot pass with these scenarios out of reach.
+
+Fence rules compared
+--------------------
+
+Two rules for fences against walks were checked.
+
+Rule A (architecture, section Shootdown): fences start in acceptance order, and gcr_sdn starts no
+new fence while a walk restarted by an earlier fence is unfinished. Every busy
+MSHR is marked stale and discards its next response.
+
+Rule B: accepted fences start at once. MSHRs are marked only by fences of
+their context (kind, ASID, VMID, domain, as for walkers). A stale MSHR keeps a
+response whose walk began after the latest matching fence. Fence-port ready
+is withheld while a walk has restarted ``RESTART_HOLD`` (2) times, until that
+walk's response is delivered.
+
+A response's walk began after the latest matching fence when it carries a
+fresh flag. The flag is set when a fill enters S1, travels with the fill, the
+output queue entry and the response register, and is cleared in A+1 by a
+fence of the same context. A hit response is never fresh. A stale MSHR keeps a
+fresh response and discards any other.
+
+Neither rule bounds the discards of one request. Under a stream of fences,
+each fence can mark an MSHR again while its re-sent request is in flight, so
+the request is never answered (counterexample C6). Both rules therefore get
+the request hold: each MSHR counts the responses it discarded for its current
+request, and fence-port ready is withheld while a count has reached
+``DISCARD_HOLD`` (2), until that request is answered.
+
+.. list-table:: Comparison of the rules, with the request hold
+   :header-rows: 1
+
+   * - Property
+     - Rule A
+     - Rule B
+   * - Attempts of one walk
+     - At most 2
+     - At most RESTART_HOLD + NCORES + 1, which is 5 in the model and 19 at
+       16 cores. Fences accepted before ready is withheld still run
+   * - Discards of one request
+     - At most DISCARD_HOLD + NCORES
+     - At most DISCARD_HOLD + NCORES
+   * - Done after acceptance
+     - Within 7 cycles in the model
+     - Within 7 cycles in the model
+   * - Wait before a fence starts
+     - A whole restarted walk whenever an earlier fence restarted one, and
+       after 2 discards of one request
+     - Only after 2 restarts of one walk or 2 discards of one request
+
+Both bounds are exact in the model: with one less, the run fails. In the
+model, acceptance to done is the probe count plus the pipeline plus two cycles
+for a fill already past S1. Added to the architecture's estimate of 22 cycles for an
+address fence at the default size, a fill in the way gives about 24 cycles.
+Done also waits for matching responses held at a core port (decision 6),
+which the latency count leaves out.
+
+Only rule A keeps every walk within two attempts. It does so by holding the
+next fence for as long as a restarted walk runs, which is up to 24 reads at
+memory latency, several thousand cycles with the harness memory. With six
+walks in flight, an address fence that follows another fence within one walk
+time waits for the restarted walks and misses the 32-cycle target. Rule
+B meets the latency target for every fence that is accepted, and holds a fence
+at its port only under a fence stream that has already restarted one walk
+twice. Rule B with the request hold is recommended, with the progress property
+restated as the bounds of the table.
+
+Results
+-------
+
+``make model`` runs every configuration below. A pass run must report no error
+and reach every cover. A counterexample run must stop with the error given in
+the Counterexamples section, which shows that the property it checks can fail.
+
+.. list-table:: Runs (two threads)
+   :header-rows: 1
+
+   * - Run
+     - Model and change
+     - States
+     - Time (s)
+     - Result
+   * - fence_msg_b
+     - fence_msg, rule B
+     - 4,898,707
+     - 174
+     - pass
+   * - fence_msg_a
+     - fence_msg, rule A
+     - 4,242,197
+     - 162
+     - pass
+   * - bank_pipe_b
+     - bank_pipe, rule B
+     - 627,354
+     - 79
+     - pass
+   * - bank_pipe_a
+     - bank_pipe, rule A
+     - 401,150
+     - 52
+     - pass
+   * - bank_pipe_latency
+     - bank_pipe, rule B, latency count in place of liveness
+     - 1,405,621
+     - 43
+     - pass
+   * - bank_pipe_latency_a
+     - bank_pipe, rule A, latency count in place of liveness
+     - 1,099,567
+     - 32
+     - pass
+
+The whole set, counterexample runs included, takes about ten minutes. Most
+of a pass run of fence_msg goes to the liveness proof.
+
+Each counterexample run stops within about ten seconds.
+
+What the models leave out
+-------------------------
+
+PTE writes appear only in the cycle model, as the rewrite of the root PTE. The
+message model relies on the mark of the Method section alone.
+
+The message model leaves out L1 entries, superpages, cycle timing (cycles A
+and A+1 are one step), several banks, scans joined by later fences, retries and
+wake-ups of a full miss table, forced walks, two-stage walks, faults, domain
+flushes, rekeying and constant-time pacing. Its fences run one at a time.
+
+The cycle model leaves out a second bank and the sharing of the superpage
+array between banks, scans joined by later fences, fences from more than one
+port, fences of another context, the second MSHR of an L1, reuse of an MSHR in
+the cycle its response arrives, a return buffer deeper than one, a core 1 that
+holds its response channel, round robin between walker results (walker 0 goes
+first), retries and wake-ups, forced walks, two-stage walks, faults and domain
+flushes. Its superpage array has one entry, so duplicate superpage writes from
+two banks are out of reach. The latency count and the liveness check do not
+run together, because the liveness proof is too slow with the count in the
+state.
+
+Decisions
+---------
+
+The architecture and the interface specification left these points open. The models fix them as
+follows, and each belongs in the interface specification.
+
+#. A PTE read whose data returns in cycle A counts as read before the fence.
+   Every marking action happens in A+1 and applies to the state at the start
+   of A+1.
+#. MSHRs busy at the start of A+1 are marked, whether or not their request
+   was granted. An MSHR allocated in A+1 is not marked, because its request
+   is sent after A+1.
+#. Probes take S1 from A+1 and have priority over fills and lookups. A request
+   already in the bank input register waits behind them.
+#. Done is raised in the cycle after the last probe leaves S3, and not before
+   every matching response held at the core port has left it (decision 6).
+#. A set-array hit is decided with the valid flops as they stand in S3, so a
+   probe that clears an entry in S3 also stops a lookup that read the set in
+   S1 of the same cycle.
+#. A response held in the hit slot or return buffer in A+1 that matches the
+   fence, including one registered by an L1 hit in A+1, must leave the core
+   port before done. A core that holds its response channel therefore delays
+   done.
+#. Walk-cache lookups in A+1 are misses for a fence of their context. This
+   covers a walker that restarts in A+1 and one allocated in A+1.
+#. A fence cancels every pending walk-cache insert of its context, whether
+   or not the walker that asked for it is still busy.
+#. A stale walker restarts as a new walk: it reads the walk cache again, which
+   holds no entry read before the fence.
+#. The fill write check uses the filter of the running fence from A+1 until
+   done. A superpage fill that writes in A+1 is checked, because the flush of
+   A+1 only clears entries valid at its start.
+#. Under rule B, MSHR stale marks use the context filter of the walkers, and
+   the fresh flag is carried as described above.
+#. The request hold counts discards per MSHR for the current request and is
+   cleared when that request is answered. ``DISCARD_HOLD`` and
+   ``RESTART_HOLD`` are 2.
+
+Counterexamples
+---------------
+
+Each counterexample was found with the fix removed and is replayed by the run
+named in the last column.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Fix
+     - Run
+   * - C1
+     - A walk response sits in core 1's response slot while core 1 holds its
+       response channel. A fence for that page is accepted, probes, and
+       raises done. Core 1 then takes a translation read before the fence
+     - Decision 6
+     - cex_held
+   * - C2
+     - Core 0 looks up a page in A+1 and hits the entry that A+1 invalidates.
+       The hit is registered after the A+1 marks, core 0 holds its response
+       channel, and done passes before the response leaves
+     - Decision 6 (hits in A+1 included)
+     - cex_hit_a1
+   * - C3
+     - A walker reads the root PTE, finishes its walk while its walk-cache
+       insert still waits for the port, and goes idle. A fence without
+       address cancels inserts of busy walkers only, so the insert lands
+       after the invalidation and serves later walks
+     - Decision 8
+     - cex_idle_insert
+   * - C4
+     - A fill writes page V0 in cycle A. The probe for V0 is in S1 in A+1 and
+       clears the entry in S3 in A+3. Core 1 misses on V0 in A+1, so its
+       MSHR is not stale, and its lookup enters S1 in A+3 with the old valid
+       flop. It hits in A+5 and returns the old translation after done
+     - Decision 5
+     - cex_valid_s3
+   * - C5
+     - A walker's root PTE is written into the walk cache in cycle A. The
+       walker is marked in A+1, its leaf read returns in A+1, and it restarts
+       in A+1 from the walk-cache entry that is only cleared at the end of
+       A+1. The restarted walk is not stale and holds the old root PTE at
+       done
+     - Decision 7
+     - cex_walk_cache_a1
+   * - C6
+     - Fences follow each other, each marking an MSHR while its re-sent
+       request is in the bank. The request is discarded again and again and
+       never answered, under rule A and rule B alike
+     - Request hold
+     - cex_starve_a, cex_starve_b
+   * - R2
+     - A superpage fill enters S1 in A-1 and writes in A+1, after the flush
+       of A+1 has cleared the entries valid at its start
+     - Fill write check (architecture)
+     - cex_r2_fill
+   * - R3
+     - The root PTE returns in cycle A and its insert is granted in A+1
+     - Insert in A+1 dropped (architecture)
+     - cex_r3_insert
+   * - R4
+     - A superpage response reaches core 1 in A+1 and is filled into its L1
+       after the invalidation of A+1
+     - Response in A+1 is stale (architecture)
+     - cex_r4_response
+
+Two further runs show that the progress bounds are exact rather than loose:
+``cex_restart_bound`` and ``cex_discard_bound`` lower ``RESTART_LIMIT`` and
+``DISCARD_LIMIT`` by one and fail. ``cex_latency`` lowers the latency limit to
+6 cycles and fails on a fence without address that waits for a fill already
+past S1.
+
+Directed tests
+--------------
+
+Each counterexample becomes a top-level test. Cycle A is the cycle in which
+the fence is accepted at its port.
+
+#. C1. Core 1 misses on page P and its walk completes. Core 1 keeps its
+   response channel not ready. Core 0 issues SFENCE.VMA for P. Core 1 stays
+   not ready for 200 cycles, then takes the response. Expected: done is not
+   raised before core 1 has taken the response, and a translation of P after
+   done walks the new table.
+#. C2. Core 1 holds P in its L1. Core 0 issues SFENCE.VMA for P. Core 1
+   requests P in each cycle from A-1 to A+2 (one run per cycle) and keeps its
+   response channel not ready for 200 cycles. Expected: done waits for the
+   response of every request made up to A+1, and no translation of P taken
+   after done comes from the old entry.
+#. C3. Six walkers receive root PTEs in the same cycle so that inserts queue
+   for the walk-cache port, and one of them ends its walk with its insert
+   still pending (a superpage leaf at the next level). Software replaces the
+   root's level-1 table and issues SFENCE.VMA without address in that window.
+   Expected: after done every walk reads the new level-1 table, seen in the
+   PTE read addresses on AXI.
+#. C4. Page P is filled in the L2 in cycle A. An address fence for P is
+   accepted in A. Another core misses on P with its request accepted in each
+   cycle from A to A+4 (one run per cycle). Expected: no response after done
+   carries the old translation, and the miss that reaches S1 in the probe's
+   S3 cycle walks.
+#. C5. A walk's last PTE read returns in each cycle from A-1 to A+2 of a
+   SFENCE.VMA without address that replaces the root table, and another walk
+   is allocated in A+1. Expected: both walks read the new root PTE from
+   memory, and their translations use the new table.
+#. C6. Core 0 loops on loads to a page resident in the L2 with its L1 quota
+   at zero. Cores 1 to 7 issue SFENCE.VMA without filters back to back.
+   Expected: every core 0 request is answered after at most
+   DISCARD_HOLD + NCORES discards, fence ready drops while a request has two
+   discards, and a progress assertion bounds core 0's latency.
+#. Rule B bound. One walk with 40 to 200 cycle memory latency while all cores
+   issue fences of its context back to back. Expected: ready drops after the
+   second restart, and the walk completes within RESTART_HOLD + NCORES + 1
+   attempts.
+#. R2. A superpage fill enters S1 in each cycle from A-3 to A+1 of an address
+   fence inside the superpage. Expected: the superpage is not cached after
+   done.
+#. R3. The root PTE of a walk returns in A and its walk-cache insert is
+   granted in A+1 of SFENCE.VMA without address. Expected: the walk cache
+   holds no entry of the old root after done.
+#. R4. An L2 response reaches the L1 in each cycle from A-2 to A+3 of an
+   address fence for its page. Expected: the response reaching the L1 in A+1
+   is discarded and re-sent, and the L1 holds no old entry after done.
+#. Latency. Address fence and SFENCE.VMA without address at the default size
+   with a fill in S2 of every bank in A+1 and six walks in flight. Expected:
+   done within 32 and 80 cycles of acceptance.

@@ -1,0 +1,98 @@
+#!/bin/sh
+# usage: dv/model/check.sh BUILD_DIR [RUN...]
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${1:?build directory}
+shift
+only=" $* "
+threads=${MODEL_THREADS:-2}
+cc=${CC:-cc}
+mkdir -p "$build"
+
+# run name, model, changed constants, and "pass" or the error the run must find
+runs='
+fence_msg_b|fence_msg||pass
+fence_msg_a|fence_msg|FENCE_RULE=0|pass
+bank_pipe_b|bank_pipe||pass
+bank_pipe_a|bank_pipe|FENCE_RULE=0|pass
+bank_pipe_latency|bank_pipe|LATENCY_CHECK=true|pass
+bank_pipe_latency_a|bank_pipe|FENCE_RULE=0 LATENCY_CHECK=true|pass
+cex_held|fence_msg|HELD_DRAIN=false|translation read before the fence is returned after done
+cex_idle_insert|fence_msg|IDLE_INSERT_CANCEL=false|walk-cache insert read before the fence is pending at done
+cex_starve_a|fence_msg|FENCE_RULE=0 DISCARD_HOLD=0|request discarded past its limit
+cex_starve_b|fence_msg|DISCARD_HOLD=0|request discarded past its limit
+cex_restart_bound|fence_msg|RESTART_LIMIT=RESTART_HOLD+NCORE-1|walk restarted past its limit
+cex_discard_bound|fence_msg|DISCARD_LIMIT=DISCARD_HOLD+NCORE-1|request discarded past its limit
+cex_r2_fill|bank_pipe|FILL_WRITE_CHECK=false|superpage entry read before the fence survives done
+cex_r3_insert|bank_pipe|INSERT_A1_CHECK=false|walk-cache entry read before the fence survives done
+cex_r4_response|bank_pipe|RESPONSE_A1_STALE=false|L1 entry read before the fence survives done
+cex_hit_a1|bank_pipe|HIT_A1_DRAIN=false|translation read before the fence is returned after done
+cex_valid_s3|bank_pipe|VALID_AT_S3=false|lookup of an entry read before the fence answers a live MSHR after done
+cex_walk_cache_a1|bank_pipe|WALK_CACHE_A1_MISS=false|live walk holds a PTE read before the fence at done
+cex_latency|bank_pipe|LATENCY_CHECK=true LATENCY_LIMIT=6|fence took longer than its latency limit
+'
+
+for name in $only; do
+  echo "$runs" | grep -q "^$name|" || { echo "no run named $name"; exit 1; }
+done
+
+rm -f "$build/failed"
+printf '%-20s %-8s %12s %8s  %s\n' run result states seconds detail
+while IFS='|' read -r name model changes expect; do
+  [ -n "$name" ] || continue
+  [ "$only" = "  " ] || case "$only" in *" $name "*) ;; *) continue ;; esac
+
+  # constants are changed by rewriting their declaration line
+  : > "$build/$name.sed"
+  for change in $changes; do
+    echo "s/^  ${change%%=*} : .*;/  ${change%%=*} : ${change#*=};/" >> "$build/$name.sed"
+  done
+  sed -f "$build/$name.sed" "$here/$model.m" > "$build/$name.m"
+  missing=
+  for change in $changes; do
+    grep -q "^  ${change%%=*} : ${change#*=};" "$build/$name.m" || missing="$missing ${change%%=*}"
+  done
+  if [ -n "$missing" ] || [ ! -s "$build/$name.m" ]; then
+    echo "$name: constant not found:$missing"
+    echo "$name" >> "$build/failed"
+    continue
+  fi
+
+  if ! rumur --quiet --threads "$threads" --deadlock-detection stuck \
+      --output "$build/$name.c" "$build/$name.m" < /dev/null \
+    || ! $cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+    echo "$name: build failed"
+    echo "$name" >> "$build/failed"
+    continue
+  fi
+
+  start=$(date +%s)
+  "$build/$name" > "$build/$name.log" 2>&1 < /dev/null
+  status=$?
+  seconds=$(( $(date +%s) - start ))
+  states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' "$build/$name.log" | tail -n 1)
+
+  if [ "$expect" = pass ]; then
+    if [ "$status" -eq 0 ] && grep -q 'No error found' "$build/$name.log" && [ "${states:-0}" -gt 0 ]; then
+      result=pass; detail=
+    else
+      result=FAIL; detail="see $build/$name.log"
+    fi
+  else
+    if [ "$status" -ne 0 ] && grep -q "$expect" "$build/$name.log"; then
+      result=found; detail=$expect
+    else
+      result=FAIL; detail="expected: $expect"
+    fi
+  fi
+  printf '%-20s %-8s %12s %8s  %s\n' "$name" "$result" "${states:-?}" "$seconds" "$detail"
+  [ "$result" != FAIL ] || echo "$name" >> "$build/failed"
+done <<EOF
+$runs
+EOF
+
+if [ -s "$build/failed" ]; then
+  echo "failed: $(tr '\n' ' ' < "$build/failed")"
+  exit 1
+fi
