@@ -10,7 +10,6 @@ NPROC := $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
-RUMUR     ?= rumur
 CC        ?= cc
 
 # build points
@@ -79,6 +78,11 @@ HARNESS_TESTS ?=
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
+# the generated model is large, so it is compiled without optimization to keep builds short,
+# and line and branch coverage is collected at the default point only
+HARNESS_OPT     ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+COVERAGE_POINTS ?= default
+
 ifeq ($(strip $(HARNESS_TESTS)),)
 TOP_RESULTS := $(TEST_DIR)/top/harness.result
 else
@@ -137,7 +141,8 @@ $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	fi
 
 $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_FILES) $(CHECKER_FILES)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --coverage -Wno-fatal +1364-2005ext+v \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage) \
+	  -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal +1364-2005ext+v \
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
 	  $(HARNESS_FLAGS) -F $(SIM_LIST) -F $(CHECKER_LIST) $(abspath $(HARNESS_SRCS))
@@ -206,19 +211,9 @@ $(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
 	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
 	  2>&1 | tee $(@D)/synth.log
 
-# model checking
-MODELS    := $(wildcard dv/model/*.m)
-MODEL_DIR := $(BUILD)/model
-
-model: $(patsubst dv/model/%.m,$(MODEL_DIR)/%.done,$(MODELS))
-	@test -n "$(MODELS)" || { echo "no models in dv/model"; exit 1; }
-
-$(MODEL_DIR)/%.done: dv/model/%.m
-	@mkdir -p $(@D)
-	$(RUMUR) $(RUMUR_FLAGS) --output $(MODEL_DIR)/$*.c $<
-	$(CC) -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
-	$(MODEL_DIR)/$* 2>&1 | tee $(MODEL_DIR)/$*.log
-	@touch $@
+# model checking of the fence and walk race, outside CI
+model:
+	sh dv/model/check.sh $(BUILD)/model
 
 # place and route of the layout point with the stock flow, then its sign-off figures
 PNR_DIR     := $(BUILD)/pnr
