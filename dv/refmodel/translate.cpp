@@ -1,0 +1,364 @@
+#include "translate.h"
+
+#include <cstdio>
+#include <sstream>
+
+namespace gcr {
+
+namespace {
+
+// picks one admissible value per read, enumerating all combinations over runs
+class Chooser {
+ public:
+  explicit Chooser(const MemoryView& memory) : memory_(memory) {}
+
+  void start() {
+    position_ = 0;
+    counts_.clear();
+  }
+
+  ReadValue read(uint64_t address) {
+    memory_.admissible(address, options_);
+    if (position_ >= choices_.size()) choices_.push_back(0);
+    size_t index = choices_[position_];
+    if (index >= options_.size()) index = options_.size() - 1;
+    counts_.push_back(options_.size());
+    position_++;
+    return options_[index];
+  }
+
+  // advance to the next combination; false when all were visited
+  bool next() {
+    choices_.resize(position_);
+    while (!choices_.empty()) {
+      size_t last = choices_.size() - 1;
+      if (choices_[last] + 1 < counts_[last]) {
+        choices_[last]++;
+        return true;
+      }
+      choices_.pop_back();
+    }
+    return false;
+  }
+
+ private:
+  const MemoryView& memory_;
+  std::vector<ReadValue> options_;
+  std::vector<size_t> choices_;
+  std::vector<size_t> counts_;
+  size_t position_ = 0;
+};
+
+bool bit(uint64_t value, uint64_t mask) { return (value & mask) != 0; }
+
+// encodings that fault at any level of any stage
+bool pte_malformed(uint64_t pte) {
+  if (!bit(pte, kPteV)) return true;
+  if (!bit(pte, kPteR) && bit(pte, kPteW)) return true;
+  if ((pte >> 54) & 0x7f) return true;  // reserved
+  if ((pte >> 61) & 0x3) return true;   // pbmt
+  if (bit(pte, kPteN)) return true;     // napot
+  return false;
+}
+
+bool pte_leaf(uint64_t pte) { return bit(pte, kPteR) || bit(pte, kPteX); }
+
+uint64_t low_mask(int bits) { return bits >= 64 ? ~0ull : ((1ull << bits) - 1); }
+
+// leaf at `level` maps `address`: ppn with its low 9*level bits from the address
+uint64_t leaf_address(uint64_t pte, int level, uint64_t address) {
+  uint64_t page_mask = low_mask(9 * level);
+  uint64_t ppn = (pte_ppn(pte) & ~page_mask) | ((address >> 12) & page_mask);
+  return (ppn << 12) | (address & 0xfff);
+}
+
+struct StageResult {
+  int status = kOk;
+  uint64_t address = 0;
+  int level = 0;
+  uint64_t pte = 0;
+};
+
+class Walker {
+ public:
+  Walker(const Request& request, Chooser& chooser, Outcome& out)
+      : request_(request), chooser_(chooser), out_(out) {}
+
+  bool read(uint64_t address, uint64_t& data) {
+    out_.reads.push_back(address);
+    ReadValue value = chooser_.read(address);
+    data = value.data;
+    return !value.bus_error();
+  }
+
+  // G-stage translation of a guest physical address, as a U-mode access.
+  // implicit: a read of a VS-stage PTE.
+  StageResult g_stage(uint64_t gpa, bool implicit) {
+    StageResult result;
+    if (request_.gmode == kModeBare) {
+      result.address = gpa;
+      result.level = 4;
+      return result;
+    }
+    int levels = request_.gmode == kModeSv39 ? 3 : 4;
+    int width = request_.gmode == kModeSv39 ? 41 : 50;
+    if (gpa >> width) {
+      result.status = kGuestPageFault;
+      return result;
+    }
+    uint64_t table = (request_.gppn & ~3ull) << 12;
+    for (int level = levels - 1; level >= 0; level--) {
+      uint64_t index_mask = level == levels - 1 ? 0x7ff : 0x1ff;
+      uint64_t index = (gpa >> (12 + 9 * level)) & index_mask;
+      uint64_t pte = 0;
+      if (!read(table + index * 8, pte)) {
+        result.status = kAccessFault;
+        return result;
+      }
+      if (pte_malformed(pte)) {
+        result.status = kGuestPageFault;
+        return result;
+      }
+      if (!pte_leaf(pte)) {
+        if (bit(pte, kPteA) || bit(pte, kPteD) || bit(pte, kPteU)) {
+          result.status = kGuestPageFault;
+          return result;
+        }
+        table = pte_ppn(pte) << 12;
+        continue;
+      }
+      bool ok = true;
+      if (level > 0 && (pte_ppn(pte) & low_mask(9 * level))) ok = false;
+      if (!bit(pte, kPteU) || !bit(pte, kPteA)) ok = false;
+      bool readable = bit(pte, kPteR) || (bit(pte, kPteX) && request_.gmxr);
+      if (implicit) {
+        if (!readable) ok = false;
+      } else {
+        switch (request_.access) {
+          case kFetch: ok = ok && bit(pte, kPteX); break;
+          case kLoad: ok = ok && readable; break;
+          case kHlvx: ok = ok && bit(pte, kPteX); break;
+          default: ok = ok && bit(pte, kPteW) && bit(pte, kPteD); break;
+        }
+      }
+      if (!ok) {
+        result.status = kGuestPageFault;
+        return result;
+      }
+      result.address = leaf_address(pte, level, gpa);
+      result.level = level;
+      result.pte = pte;
+      return result;
+    }
+    result.status = kGuestPageFault;
+    return result;
+  }
+
+  bool s1_permitted(uint64_t pte) const {
+    const Request& r = request_;
+    bool user_page = bit(pte, kPteU);
+    if (r.priv == kPrivU && !user_page) return false;
+    if (r.priv != kPrivU && user_page) {
+      if (r.access == kFetch || !r.sum) return false;
+    }
+    if (!bit(pte, kPteA)) return false;
+    switch (r.access) {
+      case kFetch: return bit(pte, kPteX);
+      case kLoad: return bit(pte, kPteR) || (bit(pte, kPteX) && r.mxr);
+      case kHlvx: return bit(pte, kPteX);
+      default: return bit(pte, kPteW) && bit(pte, kPteD);
+    }
+  }
+
+  void fault(int status, uint64_t gpa = 0, bool implicit = false) {
+    out_.fault = true;
+    out_.pa = 0;
+    out_.status = status;
+    out_.cause = cause_for(request_.access, status);
+    if (status == kGuestPageFault) {
+      out_.gpa = gpa & kGpaMask;
+      out_.implicit = implicit;
+    }
+  }
+
+  // first stage (kind S, or kind VS with every table address a GPA)
+  void first_stage(bool two_stage) {
+    const Request& r = request_;
+    int levels = r.s1mode == kModeSv39 ? 3 : 4;
+    int va_bits = r.s1mode == kModeSv39 ? 39 : 48;
+    int64_t extended = (int64_t)(r.va << (64 - va_bits)) >> (64 - va_bits);
+    if ((uint64_t)extended != r.va) {
+      fault(kPageFault);
+      return;
+    }
+    uint64_t table = r.s1ppn << 12;
+    for (int level = levels - 1; level >= 0; level--) {
+      uint64_t index = (r.va >> (12 + 9 * level)) & 0x1ff;
+      uint64_t pte_address = table + index * 8;
+      if (two_stage) {
+        StageResult g = g_stage(pte_address, true);
+        if (g.status != kOk) {
+          fault(g.status, pte_address, g.status == kGuestPageFault);
+          return;
+        }
+        pte_address = g.address;
+      }
+      uint64_t pte = 0;
+      if (!read(pte_address, pte)) {
+        fault(kAccessFault);
+        return;
+      }
+      if (pte_malformed(pte)) {
+        fault(kPageFault);
+        return;
+      }
+      if (!pte_leaf(pte)) {
+        if (bit(pte, kPteA) || bit(pte, kPteD) || bit(pte, kPteU)) {
+          fault(kPageFault);
+          return;
+        }
+        table = pte_ppn(pte) << 12;
+        continue;
+      }
+      if (level > 0 && (pte_ppn(pte) & low_mask(9 * level))) {
+        fault(kPageFault);
+        return;
+      }
+      if (!s1_permitted(pte)) {
+        fault(kPageFault);
+        return;
+      }
+      uint64_t gpa = leaf_address(pte, level, r.va);
+      out_.s1size = level;
+      out_.size = level;
+      if (!two_stage) {
+        out_.pa = gpa & kPaMask;
+        return;
+      }
+      StageResult g = g_stage(gpa, false);
+      if (g.status != kOk) {
+        fault(g.status, gpa, false);
+        return;
+      }
+      out_.pa = g.address & kPaMask;
+      if (g.level < out_.size) out_.size = g.level;
+      return;
+    }
+    fault(kPageFault);
+  }
+
+  void run() {
+    const Request& r = request_;
+    out_.kind = kind_of(r);
+    auto reserved = [](int mode) {
+      return mode != kModeBare && mode != kModeSv39 && mode != kModeSv48;
+    };
+    if (r.priv == kPrivM || out_.kind == kKindNone) {
+      out_.bare = true;
+      out_.pa = r.va & kPaMask;
+      return;
+    }
+    bool bad_mode = reserved(r.s1mode) || (r.virt && reserved(r.gmode));
+    if (bad_mode) {
+      out_.request_error = true;
+      fault(kAccessFault);
+      return;
+    }
+    if (out_.kind == kKindS) {
+      first_stage(false);
+    } else if (out_.kind == kKindVS) {
+      first_stage(true);
+    } else {
+      StageResult g = g_stage(r.va, false);
+      if (g.status != kOk) {
+        fault(g.status, r.va, false);
+        return;
+      }
+      out_.pa = g.address & kPaMask;
+      out_.size = g.level;
+    }
+  }
+
+ private:
+  const Request& request_;
+  Chooser& chooser_;
+  Outcome& out_;
+};
+
+}  // namespace
+
+uint32_t cause_for(int access, int status) {
+  static const uint32_t access_fault[4] = {1, 5, 7, 5};
+  static const uint32_t page_fault[4] = {12, 13, 15, 13};
+  static const uint32_t guest_page_fault[4] = {20, 21, 23, 21};
+  switch (status) {
+    case kAccessFault: return access_fault[access & 3];
+    case kPageFault: return page_fault[access & 3];
+    case kGuestPageFault: return guest_page_fault[access & 3];
+    default: return 0;
+  }
+}
+
+bool same_response(const Outcome& a, const Outcome& b) {
+  return a.fault == b.fault && a.cause == b.cause && a.pa == b.pa && a.gpa == b.gpa &&
+         a.implicit == b.implicit;
+}
+
+std::vector<Outcome> translate_all(const Request& request, const MemoryView& memory,
+                                   const ModelConfig& config) {
+  std::vector<Outcome> outcomes;
+  if (request.priv != kPrivM && request.domain >= config.ndomains) {
+    Outcome out;
+    out.kind = kind_of(request);
+    out.request_error = true;
+    out.fault = true;
+    out.status = kAccessFault;
+    out.cause = cause_for(request.access, kAccessFault);
+    outcomes.push_back(out);
+    return outcomes;
+  }
+  Chooser chooser(memory);
+  size_t paths = 0;
+  do {
+    chooser.start();
+    Outcome out;
+    Walker walker(request, chooser, out);
+    walker.run();
+    bool seen = false;
+    for (const Outcome& known : outcomes) seen = seen || same_response(known, out);
+    if (!seen) outcomes.push_back(out);
+    paths++;
+  } while (paths < config.max_paths && chooser.next());
+  return outcomes;
+}
+
+Outcome translate(const Request& request, const MemoryView& memory, const ModelConfig& config) {
+  std::vector<Outcome> all = translate_all(request, memory, config);
+  return all.front();
+}
+
+std::string Request::describe() const {
+  static const char* access_names[4] = {"fetch", "load", "store", "hlvx"};
+  static const char* priv_names[4] = {"U", "S", "?", "M"};
+  char text[320];
+  std::snprintf(text, sizeof(text),
+                "va=%016llx %s priv=%s V=%d sum=%d mxr=%d gmxr=%d asid=%x vmid=%x dom=%u "
+                "satp=%d:%llx hgatp=%d:%llx",
+                (unsigned long long)va, access_names[access & 3], priv_names[priv & 3], virt, sum,
+                mxr, gmxr, asid, vmid, domain, s1mode, (unsigned long long)s1ppn, gmode,
+                (unsigned long long)gppn);
+  return text;
+}
+
+std::string Outcome::describe() const {
+  char text[160];
+  if (!fault) {
+    std::snprintf(text, sizeof(text), "pa=%014llx", (unsigned long long)pa);
+  } else {
+    std::snprintf(text, sizeof(text), "fault cause=%u gpa=%013llx implicit=%d", cause,
+                  (unsigned long long)gpa, implicit);
+  }
+  return text;
+}
+
+}  // namespace gcr

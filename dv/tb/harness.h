@@ -1,0 +1,297 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vgcr_top.h"
+#include "keyed_index.h"
+#include "memory.h"
+#include "page_tables.h"
+#include "params.h"
+#include "translate.h"
+#include "verilated.h"
+
+namespace gcr {
+
+using Point = BuildPoint;
+
+// one translate request from issue to response
+struct Completion {
+  int id = 0;
+  int core = 0;
+  uint32_t tag = 0;
+  Request request;
+  uint64_t accept = 0;
+  uint64_t respond = 0;
+  bool accepted = false;
+  bool done = false;
+  bool matched = false;
+  Outcome seen;
+  std::vector<Outcome> expected;
+  uint64_t latency() const { return respond - accept; }
+};
+
+enum class Readiness { Always, Random, Hold };
+
+struct Planned {
+  int id = 0;
+  Request request;
+  uint64_t not_before = 0;
+};
+
+// traffic generator and response sink of one core
+struct CorePort {
+  int core = 0;
+  std::deque<Planned> queue;
+  bool presenting = false;
+  Planned current;
+  uint32_t current_tag = 0;
+  std::map<uint32_t, int> outstanding;  // tag -> completion id
+  uint32_t next_tag = 0;
+  Readiness readiness = Readiness::Always;
+  double ready_probability = 0.7;
+  bool rsp_ready = true;
+  // open-loop source, asked for a request whenever the queue is empty; it is
+  // given the access types whose TLB is ready (bit per access type) when
+  // `pick_by_ready` is set, and may decline
+  std::function<bool(int core, unsigned ready_types, Request& request)> source;
+  bool pick_by_ready = false;
+  bool valid_in_reset = false;
+  // response stability check state
+  bool rsp_pending = false;
+  uint64_t rsp_last[6] = {0, 0, 0, 0, 0, 0};
+  uint64_t present_since = 0;
+  uint64_t accepted_count = 0;
+  uint64_t completed_count = 0;
+};
+
+struct AxiRead {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint64_t accept = 0;
+  uint64_t due = 0;
+  ReadValue value;
+};
+
+struct AxiSlave {
+  int latency_min = 40;
+  int latency_max = 200;
+  double arready_probability = 0.8;
+  double rvalid_stall = 0.2;
+  bool arready = false;
+  std::vector<bool> busy;
+  std::vector<AxiRead> pending;
+  bool presenting = false;
+  AxiRead current;
+  bool ar_waiting = false;
+  uint64_t ar_last[4] = {0, 0, 0, 0};
+  std::map<uint64_t, uint64_t> reads_at;  // address -> reads accepted
+  std::vector<AxiRead> log;
+  bool keep_log = false;
+  uint64_t total_reads = 0;
+  uint64_t max_in_flight = 0;
+  uint64_t reads_of(uint64_t address) const {
+    auto it = reads_at.find(address);
+    return it == reads_at.end() ? 0 : it->second;
+  }
+};
+
+enum class Supply { Held, Always, Random };
+
+struct EntropySource {
+  Supply supply = Supply::Random;
+  double probability = 0.5;
+  bool valid = false;
+  uint64_t data = 0;
+  std::vector<uint64_t> words;  // accepted since the last reset
+  std::vector<uint64_t> word_cycle;
+};
+
+struct ApbPort {
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint32_t paddr = 0;
+  uint32_t pwdata = 0;
+  uint32_t pstrb = 0xf;
+  // completion seen in the access phase
+  bool done = false;
+  uint32_t prdata = 0;
+  bool pslverr = false;
+};
+
+struct FenceRequest {
+  int type = 0;
+  uint64_t address = 0;
+  bool address_valid = false;
+  uint32_t asid = 0;
+  bool asid_valid = false;
+  uint32_t vmid = 0;
+  bool vmid_valid = false;
+  uint32_t domain = 0;
+  bool domain_only = false;
+};
+
+struct FenceRecord {
+  FenceRequest request;
+  int core = 0;
+  uint64_t accept = 0;
+  uint64_t done = ~0ull;
+};
+
+struct FencePort {
+  bool presenting = false;
+  FenceRequest current;
+  bool done_ready = true;
+  int outstanding = -1;  // fence log index
+};
+
+// which translations a table write can change, for the old-or-new rule
+struct WriteScope {
+  int kind = kKindS;  // kKindG: a G-stage table write
+  uint32_t domain = 0;
+  uint32_t asid = 0;
+  bool global = false;
+  uint32_t vmid = 0;
+  uint64_t first = 0;  // address range of the translations (VA, or GPA for kind G)
+  uint64_t last = ~0ull;
+  bool leaf = true;
+};
+
+class Harness {
+ public:
+  Harness(VerilatedContext* context, uint64_t seed);
+  ~Harness();
+
+  // clock and reset
+  void step();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  bool drain(uint64_t limit = 200000);
+  void reset(int cycles = 4);
+  void hold_reset(bool on) { reset_held_ = on; }
+
+  // traffic
+  int submit(int core, const Request& request, uint64_t not_before = 0);
+  const Completion& completion(int id) const { return completions_[id]; }
+  std::vector<Completion>& completions() { return completions_; }
+  bool idle() const;
+  uint64_t outstanding() const;
+
+  // keys as drawn from the entropy port since reset
+  bool key_valid(uint32_t domain) const {
+    return entropy.words.size() >= 3 * (size_t)(domain + 1);
+  }
+  DomainKey key(uint32_t domain) const;
+  BankSet index_of(const Request& request) const;
+  bool wait_for_key(uint32_t domain, uint64_t limit = 5000);
+
+  // table changes under the old-or-new rule
+  int new_scope(const WriteScope& scope) {
+    scopes_.push_back(scope);
+    return (int)scopes_.size() - 1;
+  }
+
+  // reporting
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  bool failed() const { return failure_count_ != 0; }
+  int failure_count() const { return failure_count_; }
+  uint64_t assertion_failures() const { return assertion_failures_; }
+
+  // admissible values of a word for a request accepted at `accept` and
+  // answered at `respond`
+  void admissible_values(uint64_t address, uint64_t accept, uint64_t respond,
+                         std::vector<ReadValue>& values) const;
+
+  Vgcr_top* top = nullptr;
+  VerilatedContext* context = nullptr;
+  std::mt19937_64 random;
+  uint64_t now = 0;
+  uint64_t watchdog = 20000;
+  bool verbose = false;
+  int print_limit = 40;
+  int trace_core = -1;
+  bool check_rsp_stable = true;
+  bool in_reset = false;
+  uint64_t reset_cycles_seen = 0;
+
+  SparseMemory memory;
+  TableBuilder tables;
+  ModelConfig model;
+
+  std::vector<CorePort> cores;
+  AxiSlave axi;
+  EntropySource entropy;
+  ApbPort apb;
+  std::vector<FencePort> fence_ports;
+  std::vector<FenceRecord> fence_log;
+
+  // per-cycle hook run after sampling, before the clock edge
+  std::function<void()> on_cycle;
+  // per-response hook
+  std::function<void(const Completion&)> on_response;
+
+ private:
+  void drive();
+  void sample();
+  void commit();
+  void drive_core(CorePort& port);
+  void sample_core(CorePort& port);
+  void drive_axi();
+  void sample_axi();
+  void drive_entropy();
+  void check_reset_outputs();
+  void check_watchdog();
+  void respond(CorePort& port, uint32_t tag, const Outcome& seen);
+  bool covered(int scope, uint64_t written, uint64_t respond) const;
+  bool fence_covers(const FenceRecord& fence, const WriteScope& scope) const;
+
+  std::vector<Completion> completions_;
+  std::vector<WriteScope> scopes_;
+  bool reset_held_ = false;
+  int failure_count_ = 0;
+  uint64_t assertion_failures_ = 0;
+  int assertion_cycles_ = 0;
+  int printed_ = 0;
+  // handshakes seen before the edge, applied after it
+  std::vector<bool> xlat_fire_;
+  std::vector<bool> rsp_fire_;
+  bool ar_fire_ = false;
+  bool r_fire_ = false;
+  bool entropy_fire_ = false;
+};
+
+// a test: returns after running; the harness records failures
+using TestFunction = std::function<void(Harness&)>;
+
+struct TestEntry {
+  const char* name;
+  TestFunction function;
+  const char* about;
+};
+
+std::vector<TestEntry>& test_registry();
+
+// command-line arguments, for tests that take +name=value options
+std::vector<std::string>& command_arguments();
+uint64_t plusarg_number(const char* name, uint64_t fallback);
+
+struct TestRegistrar {
+  TestRegistrar(const char* name, TestFunction function, const char* about) {
+    test_registry().push_back(TestEntry{name, function, about});
+  }
+};
+
+#define GCR_TEST(name, about)                                                  \
+  static void test_##name(gcr::Harness& h);                                    \
+  static gcr::TestRegistrar registrar_##name(#name, test_##name, about);       \
+  static void test_##name(gcr::Harness& h)
+
+}  // namespace gcr

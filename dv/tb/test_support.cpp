@@ -1,0 +1,224 @@
+#include "test_support.h"
+
+#include <cstdio>
+
+namespace gcr {
+
+Request make_request(const Context& context, uint64_t va, const RequestBits& bits) {
+  Request request;
+  request.va = va;
+  request.access = bits.access;
+  request.priv = bits.priv;
+  request.sum = bits.sum;
+  request.mxr = bits.mxr;
+  request.gmxr = bits.gmxr;
+  request.virt = context.virt;
+  request.asid = context.asid;
+  request.vmid = context.vmid;
+  request.domain = context.domain;
+  request.s1mode = context.s1mode;
+  request.s1ppn = context.s1mode == kModeBare ? 0 : context.s1.root;
+  request.gmode = context.gmode;
+  request.gppn = context.gmode == kModeBare ? 0 : context.g.root;
+  return request;
+}
+
+Context World::single(uint32_t domain, int mode) {
+  Context context;
+  context.domain = domain;
+  context.s1 = h.tables.new_space(mode, false);
+  context.s1mode = mode;
+  uint32_t& asid = next_asid_[{domain, 0}];
+  asid++;
+  context.asid = (asid * 0x1f3) & 0xffff;
+  return context;
+}
+
+Context World::guest(uint32_t domain, int vs_mode, int g_mode) {
+  Context context;
+  context.domain = domain;
+  context.virt = true;
+  context.vmid = (next_vmid_++ * 0x2d) & 0x3fff;
+  context.gmode = g_mode;
+  if (g_mode == kModeBare) {
+    // guest physical is host physical: the VS tables sit in host memory
+    context.s1mode = vs_mode;
+    context.s1 = h.tables.new_space(vs_mode, false);
+    context.asid = 0x135;
+    return context;
+  }
+  context.g = h.tables.new_space(g_mode, true);
+  context.guest = (int)guests_.size();
+  guests_.emplace_back(new GuestBuilder(h.tables, context.g, 0x800));
+  guest_next_gppn_.push_back(0x40000);
+  if (vs_mode != kModeBare) {
+    context.s1mode = vs_mode;
+    context.s1 = guests_.back()->new_vs_space(vs_mode);
+    uint32_t& asid = next_asid_[{domain, (int)context.vmid + 1}];
+    asid++;
+    context.asid = (asid * 0x135) & 0xffff;
+  }
+  return context;
+}
+
+Context World::guest_space(const Context& sibling, int vs_mode) {
+  Context context = sibling;
+  context.s1mode = vs_mode;
+  context.s1 = guests_[sibling.guest]->new_vs_space(vs_mode);
+  uint32_t& asid = next_asid_[{sibling.domain, (int)sibling.vmid + 1}];
+  asid++;
+  context.asid = (asid * 0x135) & 0xffff;
+  return context;
+}
+
+static uint64_t range_bytes(int level) { return 1ull << (12 + 9 * level); }
+
+void World::reserve(Context& context, uint64_t va, int level) {
+  bool g_tree = context.s1mode == kModeBare;
+  uint64_t root = g_tree ? context.g.root : context.s1.root;
+  uint64_t first = va & ~(range_bytes(level) - 1);
+  used_[{root, g_tree}].push_back(Used{first, first + range_bytes(level) - 1});
+}
+
+uint64_t World::fresh_va(Context& context, int level, bool upper_half) {
+  bool g_tree = context.s1mode == kModeBare;
+  const Space& space = g_tree ? context.g : context.s1;
+  uint64_t root = space.root;
+  int bits;
+  if (g_tree) {
+    bits = space.mode == kModeSv39 ? 41 : 50;
+  } else {
+    bits = space.mode == kModeSv39 ? 39 : 48;
+  }
+  auto& used = used_[{root, g_tree}];
+  for (int tries = 0; tries < 100000; tries++) {
+    uint64_t span = g_tree ? (1ull << bits) : (1ull << (bits - 1));
+    uint64_t va = (h.random() % span) & ~(range_bytes(level) - 1);
+    // keep clear of the guest table pages at the bottom of guest memory
+    if (g_tree && va < (1ull << 32)) continue;
+    uint64_t first = va;
+    uint64_t last = va + range_bytes(level) - 1;
+    bool clash = false;
+    for (const Used& u : used) clash = clash || (first <= u.last && u.first <= last);
+    if (clash) continue;
+    used.push_back(Used{first, last});
+    if (!g_tree && upper_half) va |= ~((1ull << (bits - 1)) - 1);
+    return va;
+  }
+  h.fail("no free VA of level %d", level);
+  return 0;
+}
+
+uint64_t World::fresh_ppn(int level) {
+  uint64_t align = 1ull << (9 * level);
+  uint64_t ppn = ((next_ppn_ + (h.random() % 0x40000)) + align - 1) & ~(align - 1);
+  next_ppn_ = ppn + align;
+  return ppn;
+}
+
+uint64_t World::fresh_gppn(const Context& context, int level) {
+  if (context.guest < 0) return fresh_ppn(level);
+  uint64_t align = 1ull << (9 * level);
+  uint64_t& next = guest_next_gppn_[context.guest];
+  uint64_t gppn = ((next + (h.random() % 0x400)) + align - 1) & ~(align - 1);
+  next = gppn + align;
+  return gppn;
+}
+
+uint64_t World::map(Context& context, uint64_t va, int level, uint64_t ppn, uint64_t flags) {
+  if (context.s1mode == kModeBare) return map_g(context, va, level, ppn, flags);
+  if (context.virt && context.guest >= 0) {
+    return guests_[context.guest]->map(context.s1, va, level, ppn, flags);
+  }
+  return h.tables.map(context.s1, va, level, ppn, flags);
+}
+
+uint64_t World::map_g(Context& context, uint64_t gpa, int level, uint64_t ppn, uint64_t flags) {
+  return h.tables.map(context.g, gpa, level, ppn, flags);
+}
+
+uint64_t World::pte_address(Context& context, uint64_t va, int level) {
+  if (context.s1mode == kModeBare) return h.tables.pte_address(context.g, va, level, true);
+  if (context.virt && context.guest >= 0) {
+    return guests_[context.guest]->pte_host_address(context.s1, va, level, true);
+  }
+  return h.tables.pte_address(context.s1, va, level, true);
+}
+
+uint64_t World::write_pte(Context& context, uint64_t va, int level, uint64_t value) {
+  uint64_t address = pte_address(context, va, level);
+  if (!address) {
+    h.fail("write_pte: no slot at level %d for %s", level, hex(va).c_str());
+    return 0;
+  }
+  h.memory.write(address, value);
+  return address;
+}
+
+uint64_t World::map_two_stage(Context& context, uint64_t vs_flags, uint64_t g_flags,
+                              int vs_level, int g_level) {
+  int level = vs_level > g_level ? vs_level : g_level;
+  uint64_t va = fresh_va(context, vs_level);
+  uint64_t gppn = fresh_gppn(context, level);
+  map(context, va, vs_level, gppn, vs_flags);
+  uint64_t ppn = fresh_ppn(g_level);
+  // the G leaf covering the guest page(s)
+  map_g(context, gppn << 12, g_level, ppn, g_flags);
+  return va;
+}
+
+void start(Harness& h, Supply supply, int reset_cycles) {
+  h.entropy.supply = supply;
+  h.reset(reset_cycles);
+  if (supply != Supply::Held) h.wait_for_key(Point::ndomains - 1, 20000);
+}
+
+void expect_done(Harness& h, int id, const char* what) {
+  const Completion& c = h.completion(id);
+  if (!c.done) h.fail("%s: no response (id %d, core %d)", what, id, c.core);
+}
+
+void expect_latency(Harness& h, int id, uint64_t low, uint64_t high, const char* what) {
+  const Completion& c = h.completion(id);
+  if (!c.done) {
+    h.fail("%s: no response", what);
+    return;
+  }
+  if (c.latency() < low || c.latency() > high) {
+    h.fail("%s: latency %llu, expected %llu to %llu (core %d, %s)", what,
+           (unsigned long long)c.latency(), (unsigned long long)low, (unsigned long long)high,
+           c.core, c.request.describe().c_str());
+  }
+}
+
+int issue(Harness& h, int core, const Request& request, uint64_t limit) {
+  int id = h.submit(core, request, h.now);
+  h.run_until([&] { return h.completion(id).done; }, limit, "response");
+  return id;
+}
+
+bool issue_together(Harness& h, const std::vector<std::pair<int, Request>>& requests,
+                    std::vector<int>& ids, uint64_t limit) {
+  uint64_t when = h.now + 2;
+  ids.clear();
+  for (const auto& entry : requests) ids.push_back(h.submit(entry.first, entry.second, when));
+  h.run_until(
+      [&] {
+        for (int id : ids) {
+          if (!h.completion(id).done) return false;
+        }
+        return true;
+      },
+      limit, "responses");
+  bool together = true;
+  for (int id : ids) together = together && h.completion(id).accept == h.completion(ids[0]).accept;
+  return together;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "%llx", (unsigned long long)value);
+  return text;
+}
+
+}  // namespace gcr

@@ -1,0 +1,144 @@
+#include "harness.h"
+#include "port_bits.h"
+#include "test_support.h"
+
+using namespace gcr;
+
+namespace {
+
+struct ApbResult {
+  bool completed = false;
+  uint32_t prdata = 0;
+  bool pslverr = false;
+  int access_cycles = 0;
+};
+
+ApbResult apb_transfer(Harness& h, bool write, uint32_t address, uint32_t data) {
+  ApbResult result;
+  h.apb.psel = true;
+  h.apb.penable = false;
+  h.apb.pwrite = write;
+  h.apb.paddr = address;
+  h.apb.pwdata = data;
+  h.apb.done = false;
+  h.step();
+  h.apb.penable = true;
+  for (int n = 0; n < 16 && !h.apb.done; n++) {
+    h.step();
+    result.access_cycles++;
+  }
+  result.completed = h.apb.done;
+  result.prdata = h.apb.prdata;
+  result.pslverr = h.apb.pslverr;
+  h.apb.psel = false;
+  h.apb.penable = false;
+  h.step();
+  return result;
+}
+
+}  // namespace
+
+GCR_TEST(smoke, "reset, then one M-mode and one Sv39 translation") {
+  start(h);
+  World world(h);
+  Request bare;
+  bare.priv = kPrivM;
+  bare.va = 0x123456789abcull;
+  int id = issue(h, 0, bare);
+  expect_latency(h, id, 1, 1, "M-mode request");
+  Context context = world.single(0, kModeSv39);
+  uint64_t va = world.fresh_va(context, 0);
+  world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
+  id = issue(h, 0, make_request(context, va | 0x18, kLoad));
+  expect_done(h, id, "Sv39 load");
+  id = issue(h, 0, make_request(context, va | 0x20, kLoad));
+  expect_latency(h, id, 1, 1, "Sv39 load L1 hit");
+}
+
+GCR_TEST(idle_ports, "entropy draw count, fence and APB ports in their idle answer, irq low") {
+  h.entropy.supply = Supply::Always;
+  h.reset();
+  // ready from the first cycle after reset, three words per domain, then low
+  bool ready_first = false;
+  h.on_cycle = [&] { ready_first = h.top->s_entropy_ready; };
+  h.step();
+  h.on_cycle = nullptr;
+  if (!ready_first) h.fail("s_entropy_ready low in the first cycle after reset");
+  h.run_until([&] { return h.entropy.words.size() >= 3u * Point::ndomains; }, 2000,
+              "all keys drawn");
+  bool ready_late = false;
+  h.on_cycle = [&] { ready_late = ready_late || h.top->s_entropy_ready; };
+  h.run(200);
+  h.on_cycle = nullptr;
+  if (ready_late) h.fail("s_entropy_ready high after every key was drawn");
+  if (h.entropy.words.size() != 3u * Point::ndomains) {
+    h.fail("%zu entropy words taken, expected %d", h.entropy.words.size(), 3 * Point::ndomains);
+  }
+
+  // fence ports: never ready, never done
+  for (int c = 0; c < Point::ncores; c++) {
+    h.fence_ports[c].presenting = true;
+    h.fence_ports[c].current.type = c % 3;
+    h.fence_ports[c].current.address_valid = c & 1;
+    h.fence_ports[c].current.address = 0x1000ull * c;
+    h.fence_ports[c].current.domain = c % Point::ndomains;
+  }
+  h.on_cycle = [&] {
+    for (int c = 0; c < Point::ncores; c++) {
+      if (get_bits(h.top->s_fence_ready, c, 1)) h.fail("core %d: s_fence_ready high", c);
+      if (get_bits(h.top->s_fence_done_valid, c, 1)) h.fail("core %d: fence done", c);
+    }
+    if (h.top->irq) h.fail("irq high");
+  };
+  h.run(200);
+  h.on_cycle = nullptr;
+  if (!h.fence_log.empty()) h.fail("a fence was accepted");
+  for (int c = 0; c < Point::ncores; c++) h.fence_ports[c].presenting = false;
+
+  // APB: every access completes at once with PSLVERR and zero data
+  const uint32_t addresses[] = {0x000, 0x004, 0x010, 0x040, 0x100, 0x104, 0x200, 0xffc};
+  for (uint32_t address : addresses) {
+    for (int write = 0; write < 2; write++) {
+      ApbResult result = apb_transfer(h, write, address, 0xffffffff);
+      if (!result.completed) {
+        h.fail("APB %s %03x did not complete", write ? "write" : "read", address);
+      } else {
+        if (result.access_cycles != 1) {
+          h.fail("APB %s %03x took %d access cycles, expected 1", write ? "write" : "read",
+                 address, result.access_cycles);
+        }
+        if (!result.pslverr) h.fail("APB %s %03x without PSLVERR", write ? "write" : "read", address);
+        if (result.prdata != 0) h.fail("APB read %03x data %08x, expected 0", address, result.prdata);
+      }
+    }
+  }
+  if (h.top->irq) h.fail("irq high");
+}
+
+GCR_TEST(entropy_stall, "keys drawn under a stalling TRNG; ready high while keys are missing") {
+  h.entropy.supply = Supply::Held;
+  h.reset();
+  bool ready_low = false;
+  h.on_cycle = [&] { ready_low = ready_low || !h.top->s_entropy_ready; };
+  h.run(50);
+  h.on_cycle = nullptr;
+  if (ready_low) h.fail("s_entropy_ready low while no key is drawn");
+  h.entropy.supply = Supply::Random;
+  h.entropy.probability = 0.15;
+  h.run_until([&] { return h.entropy.words.size() >= 3u * Point::ndomains; }, 20000,
+              "all keys drawn");
+  h.run(100);
+  if (h.entropy.words.size() != 3u * Point::ndomains) {
+    h.fail("%zu entropy words taken, expected %d", h.entropy.words.size(), 3 * Point::ndomains);
+  }
+  // a translation in every domain still works
+  World world(h);
+  for (int d = 0; d < Point::ndomains; d++) {
+    Context context = world.single(d, kModeSv39);
+    uint64_t va = world.fresh_va(context, 0);
+    world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
+    issue(h, d % Point::ncores, make_request(context, va, kFetch));
+    int id = issue(h, d % Point::ncores, make_request(context, va, kLoad));
+    expect_latency(h, id, 7, 7, "L2 hit after the key is drawn");
+  }
+}

@@ -1,0 +1,229 @@
+#include <cstdio>
+
+#include "harness.h"
+#include "test_support.h"
+
+using namespace gcr;
+
+namespace {
+
+constexpr uint64_t kGuestData = kGood | kRwx | kPteU;
+
+int access_for(int n) { return n % 4; }
+
+}  // namespace
+
+GCR_TEST(vs_sizes, "two-stage VS translations at every pair of leaf sizes, kind G, and G stage Bare") {
+  start(h);
+  World world(h);
+  const int modes[][2] = {{kModeSv39, kModeSv39}, {kModeSv48, kModeSv48},
+                          {kModeSv39, kModeSv48}, {kModeSv48, kModeSv39}};
+  std::vector<int> ids;
+  int core = 0;
+  for (const auto& pair : modes) {
+    Context context = world.guest(1 % Point::ndomains, pair[0], pair[1]);
+    for (int vs_level = 0; vs_level < 3; vs_level++) {
+      for (int g_level = 0; g_level < 3; g_level++) {
+        uint64_t va = world.fresh_va(context, vs_level);
+        int level = vs_level > g_level ? vs_level : g_level;
+        uint64_t gppn = world.fresh_gppn(context, level);
+        world.map(context, va, vs_level, gppn, kGood | kRwx);
+        // G leaves for the first two G pages under the VS page
+        int g_pages = g_level >= vs_level ? 1 : 2;
+        for (int k = 0; k < g_pages; k++) {
+          world.map_g(context, (gppn << 12) + ((uint64_t)k << (12 + 9 * g_level)), g_level,
+                      world.fresh_ppn(g_level), kGuestData);
+        }
+        uint64_t reach = g_level >= vs_level ? (1ull << (12 + 9 * vs_level))
+                                             : (2ull << (12 + 9 * g_level));
+        for (int n = 0; n < 6; n++) {
+          uint64_t offset = h.random() % reach;
+          ids.push_back(h.submit(core++ % Point::ncores,
+                                 make_request(context, va + offset, access_for(n), n & 1 ? kPrivU : kPrivS,
+                                              true)));
+        }
+      }
+    }
+    // kind G: the request carries the GPA
+    Context g_only = world.guest(2 % Point::ndomains, kModeBare, pair[1]);
+    int g_levels = pair[1] == kModeSv39 ? 3 : 4;
+    for (int level = 0; level < g_levels; level++) {
+      uint64_t gpa = world.fresh_va(g_only, level);
+      world.map(g_only, gpa, level, world.fresh_ppn(level), kGuestData);
+      for (int n = 0; n < 4; n++) {
+        uint64_t offset = h.random() % (1ull << (12 + 9 * level));
+        ids.push_back(h.submit(core++ % Point::ncores,
+                               make_request(g_only, gpa + offset, access_for(n), n & 1 ? kPrivU : kPrivS)));
+      }
+    }
+  }
+  // G stage Bare: the guest physical address is the physical address
+  Context bare = world.guest(3 % Point::ndomains, kModeSv39, kModeBare);
+  for (int n = 0; n < 8; n++) {
+    uint64_t va = world.fresh_va(bare, 0);
+    world.map(bare, va, 0, world.fresh_ppn(0), kGood | kRwx);
+    ids.push_back(h.submit(core++ % Point::ncores, make_request(bare, va + 8 * n, access_for(n))));
+  }
+  h.drain();
+  for (int id : ids) expect_done(h, id, "two-stage request");
+}
+
+GCR_TEST(vs_faults, "two-stage faults: G-stage permissions with GPA, implicit faults, order of PF and GPF, GPA range, bus errors") {
+  start(h);
+  World world(h);
+  Context context = world.guest(1 % Point::ndomains, kModeSv39, kModeSv39);
+  std::vector<int> ids;
+  auto all_accesses = [&](uint64_t va, bool gmxr = false) {
+    for (int access = 0; access < 4; access++) {
+      for (int priv : {kPrivS, kPrivU}) {
+        ids.push_back(h.submit(h.random() % Point::ncores,
+                               make_request(context, va + 16 * access, access, priv, true, false, gmxr)));
+      }
+    }
+  };
+  // final G-stage leaf permissions
+  const uint64_t g_variants[] = {kGuestData,
+                                 kGood | kPteR | kPteU,
+                                 kGood | kPteX | kPteU,
+                                 kGood | kPteR | kPteW | kPteU,
+                                 kGood | kRwx,  // U clear
+                                 (kGood | kRwx | kPteU) & ~kPteA,
+                                 (kGood | kRwx | kPteU) & ~kPteD};
+  for (uint64_t g_flags : g_variants) {
+    for (int gmxr = 0; gmxr < 2; gmxr++) {
+      uint64_t va = world.map_two_stage(context, kGood | kRwx | kPteU, g_flags);
+      all_accesses(va, gmxr);
+    }
+  }
+  // first-stage failure wins over a G-stage failure
+  for (uint64_t vs_flags : {kGood | kPteR, kGood | kPteX, kPteV | kPteA | kRwx}) {
+    uint64_t va = world.map_two_stage(context, vs_flags | kPteU, kGood | kPteU);  // G leaf denies all
+    all_accesses(va);
+  }
+  // implicit: the G-stage mapping of a VS table page denies the read
+  const uint64_t table_variants[] = {kGood | kPteR | kPteW,  // U clear
+                                     kGood | kPteX | kPteU,  // execute-only
+                                     (kGood | kPteR | kPteU) & ~kPteA,
+                                     kGood | kPteW | kPteU};  // W without R
+  for (uint64_t table_flags : table_variants) {
+    for (int level = 0; level < 3; level++) {
+      for (int gmxr = 0; gmxr < 2; gmxr++) {
+        uint64_t va = world.map_two_stage(context, kGood | kRwx | kPteU, kGuestData);
+        uint64_t pte_gpa = world.guest_builder(context).pte_gpa(context.s1, va, level, false);
+        if (level == 2) {
+          // the root is shared; use a fresh space so other cases keep working
+          Context fresh = world.guest_space(context, kModeSv39);
+          uint64_t fresh_va = world.map_two_stage(fresh, kGood | kRwx | kPteU, kGuestData);
+          pte_gpa = world.guest_builder(fresh).pte_gpa(fresh.s1, fresh_va, level, false);
+          uint64_t host = world.guest_builder(fresh).host_of_gppn(pte_gpa >> 12);
+          h.tables.write_pte(fresh.g, pte_gpa, 0, make_pte(host, table_flags));
+          for (int access = 0; access < 4; access++) {
+            ids.push_back(h.submit(h.random() % Point::ncores,
+                                   make_request(fresh, fresh_va, access, kPrivS, false, false, gmxr)));
+          }
+          continue;
+        }
+        uint64_t host = world.guest_builder(context).host_of_gppn(pte_gpa >> 12);
+        h.tables.write_pte(context.g, pte_gpa, 0, make_pte(host, table_flags));
+        all_accesses(va, gmxr);
+      }
+    }
+  }
+  // a VS leaf pointing beyond the Sv39x4 range
+  {
+    uint64_t va = world.fresh_va(context, 0);
+    world.map(context, va, 0, (1ull << 30) | 5, kGood | kRwx | kPteU);
+    all_accesses(va);
+  }
+  // bus errors on G-stage reads, each guest with its own G tree: in the
+  // implicit translation of the VS leaf table, and in the final translation
+  for (int level = 0; level < 3; level++) {
+    for (int final_stage = 0; final_stage < 2; final_stage++) {
+      Context guest = world.guest(1 % Point::ndomains, kModeSv39, kModeSv39);
+      uint64_t va = world.map_two_stage(guest, kGood | kRwx | kPteU, kGuestData);
+      uint64_t gpa;
+      if (final_stage) {
+        gpa = pte_ppn(h.memory.read(world.pte_address(guest, va, 0))) << 12;
+      } else {
+        gpa = world.guest_builder(guest).pte_gpa(guest.s1, va, 0, false);
+      }
+      uint64_t g_pte = h.tables.pte_address(guest.g, gpa, level, false);
+      if (!g_pte) {
+        h.fail("no G-stage PTE at level %d", level);
+        continue;
+      }
+      h.memory.set_error(g_pte, final_stage ? kRespDecerr : kRespSlverr);
+      for (int access = 0; access < 4; access++) {
+        ids.push_back(h.submit(h.random() % Point::ncores, make_request(guest, va, access)));
+        // a first-stage failure is reported before the final translation
+        ids.push_back(h.submit(h.random() % Point::ncores, make_request(guest, va, access, kPrivU)));
+      }
+    }
+  }
+  h.drain();
+  // kind G beyond the Sv39x4 range, and a non-canonical guest VA: no walk
+  Context g_only = world.guest(2 % Point::ndomains, kModeBare, kModeSv39);
+  for (int access = 0; access < 4; access++) {
+    int id = issue(h, 0, make_request(g_only, (1ull << 41) | (h.random() & ((1ull << 41) - 1)), access));
+    expect_latency(h, id, 1, 1, "kind G GPA out of range");
+    id = issue(h, 0, make_request(g_only, (1ull << 49) | 0x123, access));
+    expect_latency(h, id, 1, 1, "kind G GPA out of range");
+    id = issue(h, 0, make_request(context, 1ull << 45, access));
+    expect_latency(h, id, 1, 1, "non-canonical guest VA");
+  }
+  h.drain();
+  for (int id : ids) expect_done(h, id, "two-stage fault case");
+}
+
+GCR_TEST(vs_random, "random two-stage traffic with backpressure and random memory latency") {
+  // up to 24 reads a walk and 32 misses queued on six walkers
+  h.watchdog = 200000;
+  h.entropy.supply = Supply::Random;
+  h.reset();
+  World world(h);
+  std::vector<Context> contexts;
+  std::vector<std::vector<uint64_t>> pages;
+  for (int g = 0; g < 4; g++) {
+    Context guest = world.guest((uint32_t)(g * Point::ndomains / 4), g & 1 ? kModeSv48 : kModeSv39,
+                                g & 2 ? kModeSv48 : kModeSv39);
+    for (int s = 0; s < 2; s++) {
+      Context context = s == 0 ? guest : world.guest_space(guest, (g + s) & 1 ? kModeSv48 : kModeSv39);
+      std::vector<uint64_t> list;
+      for (int n = 0; n < 24; n++) {
+        uint64_t vs_flags = kGood | (h.random() % 3 ? kRwx : kPteR) | (h.random() & 1 ? kPteU : 0);
+        uint64_t g_flags = (h.random() % 4 ? kGuestData : kGood | kPteR | kPteU);
+        if (h.random() % 10 == 0) vs_flags &= ~kPteD;
+        list.push_back(world.map_two_stage(context, vs_flags, g_flags, 0, 0));
+      }
+      contexts.push_back(context);
+      pages.push_back(list);
+    }
+  }
+  std::vector<uint64_t> issued(Point::ncores, 0);
+  for (CorePort& port : h.cores) {
+    port.readiness = Readiness::Random;
+    port.pick_by_ready = true;
+    port.source = [&](int core, unsigned ready, Request& request) {
+      if (!ready || issued[core] >= 150) return false;
+      size_t which = h.random() % contexts.size();
+      RequestBits bits;
+      bits.access = h.random() % 4;
+      bits.priv = h.random() & 1 ? kPrivS : kPrivU;
+      bits.sum = h.random() & 1;
+      bits.mxr = h.random() & 1;
+      bits.gmxr = h.random() & 1;
+      request = make_request(contexts[which], pages[which][h.random() % pages[which].size()] +
+                                                  (h.random() & 0xfff), bits);
+      issued[core]++;
+      return true;
+    };
+  }
+  h.run_until([&] {
+    for (uint64_t n : issued) {
+      if (n < 150) return false;
+    }
+    return true;
+  }, 5000000, "two-stage traffic issued");
+  for (CorePort& port : h.cores) port.source = nullptr;
+  h.drain(500000);
+}
