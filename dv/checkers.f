@@ -1,0 +1,9 @@
+checkers/gcr_arb_chk.sv
+checkers/gcr_axi_chk.sv
+checkers/gcr_idx_chk.sv
+checkers/gcr_l1tlb_chk.sv
+checkers/gcr_l2bank_chk.sv
+checkers/gcr_l2sp_chk.sv
+checkers/gcr_l2tlb_chk.sv
+checkers/gcr_pwc_chk.sv
+checkers/gcr_walk_chk.sv

@@ -1,0 +1,99 @@
+`include "gcr_defs.vh"
+
+module gcr_axi_chk #(
+  parameter int NWALKERS = 6
+) (
+  input wire                         clk,
+  input wire                         rst,
+  input wire                         m_axi_arvalid,
+  input wire                         m_axi_arready,
+  input wire [`GCR_AXI_ID_W-1:0]     m_axi_arid,
+  input wire [`GCR_PA_W-1:0]         m_axi_araddr,
+  input wire [7:0]                   m_axi_arlen,
+  input wire [2:0]                   m_axi_arsize,
+  input wire [1:0]                   m_axi_arburst,
+  input wire [2:0]                   m_axi_arprot,
+  input wire                         m_axi_rvalid,
+  input wire                         m_axi_rready,
+  input wire [`GCR_AXI_ID_W-1:0]     m_axi_rid,
+  input wire [NWALKERS-1:0]          s_ar_valid,
+  input wire [NWALKERS-1:0]          s_ar_ready,
+  input wire [NWALKERS-1:0]          s_r_valid
+);
+
+  localparam int IDS = 1 << `GCR_AXI_ID_W;
+
+  // reads outstanding per id, from the ar handshake to the r handshake
+  logic [IDS-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= '0;
+    end else begin
+      for (int i = 0; i < IDS; i++) begin
+        if (m_axi_arvalid && m_axi_arready && m_axi_arid == i) outstanding[i] <= 1'b1;
+        else if (m_axi_rvalid && m_axi_rready && m_axi_rid == i) outstanding[i] <= 1'b0;
+      end
+    end
+  end
+
+  // nothing is accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !m_axi_rready);
+
+  a_reset_no_request :
+  assert property (@(posedge clk) rst |=> !m_axi_arvalid);
+
+  // ar held with a stable payload until accepted
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (rst)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arprot}));
+
+  a_ar_fields :
+  assert property (@(posedge clk) disable iff (rst)
+    m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'd1 &&
+                      m_axi_arprot == 3'b001 && m_axi_araddr[2:0] == 3'b000 && m_axi_arid < NWALKERS);
+
+  // one read outstanding per id, and every response answers one
+  a_one_per_id :
+  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |-> !outstanding[m_axi_arid]);
+
+  a_rid_outstanding :
+  assert property (@(posedge clk) disable iff (rst) m_axi_rvalid |-> outstanding[m_axi_rid]);
+
+  // written without disable iff, which would see the reset edge late
+  a_rready_high :
+  assert property (@(posedge clk) !rst |-> m_axi_rready);
+
+  // the r buffer of an id is empty when its beat lands
+  a_rbuf_free :
+  assert property (@(posedge clk) disable iff (rst)
+    m_axi_rvalid && m_axi_rid < NWALKERS |-> !s_r_valid[m_axi_rid]);
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (rst)
+    $onehot0(s_ar_ready) && (s_ar_ready & ~s_ar_valid) == '0);
+
+endmodule
+
+bind gcr_axi gcr_axi_chk #(
+  .NWALKERS(NWALKERS)
+) u_axi_chk (
+  .clk          (clk),
+  .rst          (rst),
+  .m_axi_arvalid(m_axi_arvalid),
+  .m_axi_arready(m_axi_arready),
+  .m_axi_arid   (m_axi_arid),
+  .m_axi_araddr (m_axi_araddr),
+  .m_axi_arlen  (m_axi_arlen),
+  .m_axi_arsize (m_axi_arsize),
+  .m_axi_arburst(m_axi_arburst),
+  .m_axi_arprot (m_axi_arprot),
+  .m_axi_rvalid (m_axi_rvalid),
+  .m_axi_rready (m_axi_rready),
+  .m_axi_rid    (m_axi_rid),
+  .s_ar_valid   (s_ar_valid),
+  .s_ar_ready   (s_ar_ready),
+  .s_r_valid    (s_r_valid)
+);

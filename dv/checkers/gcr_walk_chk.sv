@@ -1,0 +1,162 @@
+`include "gcr_defs.vh"
+
+module gcr_walk_chk #(
+  // cycles allowed per read, ar queueing and memory latency included
+  parameter int READ_BOUND = 512
+) (
+  input wire                    clk,
+  input wire                    rst,
+  input wire                    s_walk_valid,
+  input wire                    s_walk_ready,
+  input wire                    m_wres_valid,
+  input wire                    m_wres_ready,
+  input wire [`GCR_WRES_W-1:0]  m_wres,
+  input wire                    m_ar_valid,
+  input wire                    m_ar_ready,
+  input wire                    m_r_valid,
+  input wire                    m_r_ready,
+  input wire                    m_slook_valid,
+  input wire                    m_slook_ready,
+  input wire                    m_slook_rsp_valid,
+  input wire                    m_glook_valid,
+  input wire                    m_glook_ready,
+  input wire                    m_glook_rsp_valid,
+  input wire                    m_sins_valid,
+  input wire                    m_gins_valid,
+  input wire [`GCR_KIND_W-1:0]  kind,
+  input wire                    idle,
+  input wire                    done,
+  input wire                    restart,
+  input wire                    stale,
+  input wire                    fence_hit
+);
+
+  // 24 reads for the longest walk, plus walk-cache lookups and checks
+  localparam int WALK_BOUND = 24 * READ_BOUND + 256;
+
+  wire [`GCR_STATUS_W-1:0] status = m_wres[`GCR_XRES_STATUS];
+  wire [`GCR_SIZE_W-1:0] size = m_wres[`GCR_XRES_SIZE];
+  wire [`GCR_SIZE_W-1:0] s1size = m_wres[`GCR_XRES_S1SIZE];
+  wire [`GCR_S1PERM_W-1:0] s1perm = m_wres[`GCR_XRES_S1PERM];
+  wire [`GCR_GPERM_W-1:0] gperm = m_wres[`GCR_XRES_GPERM];
+  wire implicit = m_wres[`GCR_XRES_IMPL];
+  wire s1valid = m_wres[`GCR_XRES_S1VALID];
+
+  // outstanding read and lookups
+  logic read_out;
+  logic slook_out;
+  logic glook_out;
+  int   attempt_cycles;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_out       <= 1'b0;
+      slook_out      <= 1'b0;
+      glook_out      <= 1'b0;
+      attempt_cycles <= 0;
+    end else begin
+      if (m_ar_valid && m_ar_ready) read_out <= 1'b1;
+      else if (m_r_valid && m_r_ready) read_out <= 1'b0;
+      if (m_slook_valid && m_slook_ready) slook_out <= 1'b1;
+      else if (m_slook_rsp_valid) slook_out <= 1'b0;
+      if (m_glook_valid && m_glook_ready) glook_out <= 1'b1;
+      else if (m_glook_rsp_valid) glook_out <= 1'b0;
+      attempt_cycles <= (idle || done || restart) ? 0 : attempt_cycles + 1;
+    end
+  end
+
+  // nothing is accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |-> !s_walk_ready && !m_wres_valid);
+
+  a_ready_when_idle :
+  assert property (@(posedge clk) disable iff (rst) s_walk_ready |-> idle);
+
+  // the result is held until taken, unless a fence makes the walk stale
+  a_result_held :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && !m_wres_ready && !fence_hit |=> m_wres_valid && $stable(m_wres));
+
+  a_result_only_done :
+  assert property (@(posedge clk) disable iff (rst) m_wres_valid |-> done);
+
+  // one read and one lookup per cache at a time
+  a_one_read :
+  assert property (@(posedge clk) disable iff (rst) m_ar_valid |-> !read_out);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (rst) m_r_valid |-> read_out);
+
+  a_one_slookup :
+  assert property (@(posedge clk) disable iff (rst) m_slook_valid |-> !slook_out);
+
+  a_one_glookup :
+  assert property (@(posedge clk) disable iff (rst) m_glook_valid |-> !glook_out);
+
+  a_slookup_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) m_slook_rsp_valid |-> slook_out);
+
+  a_glookup_answer_expected :
+  assert property (@(posedge clk) disable iff (rst) m_glook_rsp_valid |-> glook_out);
+
+  // a stale walk issues and writes nothing
+  a_stale_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+    stale |-> !m_wres_valid && !m_sins_valid && !m_gins_valid && !m_ar_valid &&
+              !m_slook_valid && !m_glook_valid);
+
+  // every attempt ends within the bound
+  a_walk_bound :
+  assert property (@(posedge clk) disable iff (rst) attempt_cycles < WALK_BOUND);
+
+  // result fields that follow from the kind
+  a_result_kind_s :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && kind == `GCR_KIND_S |-> gperm == '0 && status != `GCR_ST_GPF && !implicit);
+
+  a_result_kind_g :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && kind == `GCR_KIND_G |-> !s1valid && s1perm == '0 && !implicit);
+
+  a_result_sizes :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK |-> s1valid == (kind != `GCR_KIND_G) && size <= s1size);
+
+  a_result_leaf_accessed :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK |->
+      (kind == `GCR_KIND_G || s1perm[`GCR_S1_A]) && (kind == `GCR_KIND_S || gperm[`GCR_GS_A] && gperm[`GCR_GS_U]));
+
+  a_result_implicit :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && implicit |-> status == `GCR_ST_GPF && !s1valid);
+
+endmodule
+
+bind gcr_walk gcr_walk_chk u_walk_chk (
+  .clk              (clk),
+  .rst              (rst),
+  .s_walk_valid     (s_walk_valid),
+  .s_walk_ready     (s_walk_ready),
+  .m_wres_valid     (m_wres_valid),
+  .m_wres_ready     (m_wres_ready),
+  .m_wres           (m_wres),
+  .m_ar_valid       (m_ar_valid),
+  .m_ar_ready       (m_ar_ready),
+  .m_r_valid        (m_r_valid),
+  .m_r_ready        (m_r_ready),
+  .m_slook_valid    (m_slook_valid),
+  .m_slook_ready    (m_slook_ready),
+  .m_slook_rsp_valid(m_slook_rsp_valid),
+  .m_glook_valid    (m_glook_valid),
+  .m_glook_ready    (m_glook_ready),
+  .m_glook_rsp_valid(m_glook_rsp_valid),
+  .m_sins_valid     (m_sins_valid),
+  .m_gins_valid     (m_gins_valid),
+  .kind             (kind_reg),
+  .idle             (state_reg == ST_IDLE),
+  .done             (state_reg == ST_DONE),
+  .restart          (state_reg == ST_START),
+  .stale            (stale_reg),
+  .fence_hit        (fence_hit)
+);

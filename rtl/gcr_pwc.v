@@ -1,0 +1,463 @@
+`include "gcr_defs.vh"
+
+module gcr_pwc #(
+    parameter NWALKERS = 6,
+    parameter NDOMAINS = 16,
+    parameter ENTRIES  = 64
+) (
+    input wire clk,
+    input wire rst,
+
+    // requester context, shared by lookups and inserts
+    input wire [NWALKERS*`GCR_KIND_W-1:0] s_kind,
+    input wire [            NWALKERS-1:0] s_wide,
+    input wire [NWALKERS*`GCR_ASID_W-1:0] s_asid,
+    input wire [NWALKERS*`GCR_VMID_W-1:0] s_vmid,
+    input wire [ NWALKERS*`GCR_DOM_W-1:0] s_domain,
+    input wire [            NWALKERS-1:0] s_gmxr,
+
+    // lookups, answered two cycles after the grant
+    input  wire [               NWALKERS-1:0] s_lookup_valid,
+    output wire [               NWALKERS-1:0] s_lookup_ready,
+    input  wire [NWALKERS*(`GCR_VPN_W-9)-1:0] s_lookup_prefix,
+    output wire [               NWALKERS-1:0] s_lookup_rsp_valid,
+    output wire                               s_lookup_hit,
+    output wire [            `GCR_SIZE_W-1:0] s_lookup_level,
+    output wire                               s_lookup_global,
+    output wire                               s_lookup_gmxr,
+    output wire [             `GCR_PPN_W-1:0] s_lookup_ppn,
+
+    // inserts
+    input  wire [               NWALKERS-1:0] s_insert_valid,
+    output wire [               NWALKERS-1:0] s_insert_ready,
+    input  wire [NWALKERS*(`GCR_VPN_W-9)-1:0] s_insert_prefix,
+    input  wire [   NWALKERS*`GCR_SIZE_W-1:0] s_insert_level,
+    input  wire [               NWALKERS-1:0] s_insert_global,
+    input  wire [               NWALKERS-1:0] s_insert_gmxr,
+    input  wire [    NWALKERS*`GCR_PPN_W-1:0] s_insert_ppn,
+
+    // flushes
+    input wire                    flush_fence_valid,
+    // the fence address is not compared, which over-invalidates
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_FENCE_W-1:0] flush_fence,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                    flush_domain_valid,
+    input wire [    NDOMAINS-1:0] flush_domains
+);
+
+  localparam PREFIX_W = `GCR_VPN_W - 9;
+  localparam IDX_W = $clog2(ENTRIES);
+  localparam COUNT_W = $clog2(ENTRIES + 1);
+  localparam QUOTA_SHARE = ENTRIES / NDOMAINS;
+  localparam QUOTA = (QUOTA_SHARE < 1) ? 1 : QUOTA_SHARE;
+  localparam [COUNT_W-1:0] QUOTA_COUNT = QUOTA[COUNT_W-1:0];
+  localparam DOM_SLOTS = 1 << `GCR_DOM_W;
+  localparam [ENTRIES-1:0] ONE = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+
+  // entries
+  reg  [            ENTRIES-1:0] valid_reg;
+  reg  [ENTRIES*`GCR_SIZE_W-1:0] level_reg;
+  reg  [            ENTRIES-1:0] wide_reg;
+  reg  [ENTRIES*`GCR_KIND_W-1:0] kind_reg;
+  reg  [ENTRIES*`GCR_ASID_W-1:0] asid_reg;
+  reg  [ENTRIES*`GCR_VMID_W-1:0] vmid_reg;
+  reg  [ ENTRIES*`GCR_DOM_W-1:0] domain_reg;
+  reg  [            ENTRIES-1:0] global_reg;
+  reg  [            ENTRIES-1:0] gmxr_reg;
+  reg  [   ENTRIES*PREFIX_W-1:0] prefix_reg;
+  reg  [ ENTRIES*`GCR_PPN_W-1:0] ppn_reg;
+
+  // flushed domains, widened to every tag value
+  wire [          DOM_SLOTS-1:0] flush_slots;
+
+  genvar d;
+  generate
+    for (d = 0; d < DOM_SLOTS; d = d + 1) begin : g_slot
+      if (d < NDOMAINS) begin : g_used
+        assign flush_slots[d] = flush_domain_valid && flush_domains[d];
+      end else begin : g_unused
+        assign flush_slots[d] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // lookup grant
+  wire [NWALKERS-1:0] look_grant;
+
+  gcr_walk_rr #(
+      .N(NWALKERS)
+  ) u_look_rr (
+      .clk   (clk),
+      .rst   (rst),
+      .req   (s_lookup_valid),
+      .enable(1'b1),
+      .grant (look_grant)
+  );
+
+  // insert grant
+  wire [NWALKERS-1:0] ins_grant;
+
+  gcr_walk_rr #(
+      .N(NWALKERS)
+  ) u_ins_rr (
+      .clk   (clk),
+      .rst   (rst),
+      .req   (s_insert_valid),
+      .enable(1'b1),
+      .grant (ins_grant)
+  );
+
+  // granted requests
+  reg     [`GCR_KIND_W-1:0] look_kind;
+  reg                       look_wide;
+  reg     [`GCR_ASID_W-1:0] look_asid;
+  reg     [`GCR_VMID_W-1:0] look_vmid;
+  reg     [ `GCR_DOM_W-1:0] look_domain;
+  reg     [   PREFIX_W-1:0] look_prefix;
+  reg                       look_gmxr;
+  reg     [`GCR_KIND_W-1:0] ins_kind;
+  reg                       ins_wide;
+  reg     [`GCR_ASID_W-1:0] ins_asid;
+  reg     [`GCR_VMID_W-1:0] ins_vmid;
+  reg     [ `GCR_DOM_W-1:0] ins_domain;
+  reg     [   PREFIX_W-1:0] ins_prefix;
+  reg     [`GCR_SIZE_W-1:0] ins_level;
+  reg                       ins_global;
+  reg                       ins_gmxr;
+  reg     [ `GCR_PPN_W-1:0] ins_ppn;
+  integer                   r;
+
+  always @* begin
+    look_kind   = {`GCR_KIND_W{1'b0}};
+    look_wide   = 1'b0;
+    look_asid   = {`GCR_ASID_W{1'b0}};
+    look_vmid   = {`GCR_VMID_W{1'b0}};
+    look_domain = {`GCR_DOM_W{1'b0}};
+    look_prefix = {PREFIX_W{1'b0}};
+    look_gmxr   = 1'b0;
+    ins_kind    = {`GCR_KIND_W{1'b0}};
+    ins_wide    = 1'b0;
+    ins_asid    = {`GCR_ASID_W{1'b0}};
+    ins_vmid    = {`GCR_VMID_W{1'b0}};
+    ins_domain  = {`GCR_DOM_W{1'b0}};
+    ins_prefix  = {PREFIX_W{1'b0}};
+    ins_level   = {`GCR_SIZE_W{1'b0}};
+    ins_global  = 1'b0;
+    ins_gmxr    = 1'b0;
+    ins_ppn     = {`GCR_PPN_W{1'b0}};
+    for (r = 0; r < NWALKERS; r = r + 1) begin
+      look_kind = look_kind | ({`GCR_KIND_W{look_grant[r]}} & s_kind[r*`GCR_KIND_W+:`GCR_KIND_W]);
+      look_wide = look_wide | (look_grant[r] & s_wide[r]);
+      look_asid = look_asid | ({`GCR_ASID_W{look_grant[r]}} & s_asid[r*`GCR_ASID_W+:`GCR_ASID_W]);
+      look_vmid = look_vmid | ({`GCR_VMID_W{look_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
+      look_domain = look_domain | ({`GCR_DOM_W{look_grant[r]}} & s_domain[r*`GCR_DOM_W+:`GCR_DOM_W]);
+      look_prefix = look_prefix | ({PREFIX_W{look_grant[r]}} & s_lookup_prefix[r*PREFIX_W+:PREFIX_W]);
+      look_gmxr = look_gmxr | (look_grant[r] & s_gmxr[r]);
+      ins_kind = ins_kind | ({`GCR_KIND_W{ins_grant[r]}} & s_kind[r*`GCR_KIND_W+:`GCR_KIND_W]);
+      ins_wide = ins_wide | (ins_grant[r] & s_wide[r]);
+      ins_asid = ins_asid | ({`GCR_ASID_W{ins_grant[r]}} & s_asid[r*`GCR_ASID_W+:`GCR_ASID_W]);
+      ins_vmid = ins_vmid | ({`GCR_VMID_W{ins_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
+      ins_domain = ins_domain | ({`GCR_DOM_W{ins_grant[r]}} & s_domain[r*`GCR_DOM_W+:`GCR_DOM_W]);
+      ins_prefix = ins_prefix | ({PREFIX_W{ins_grant[r]}} & s_insert_prefix[r*PREFIX_W+:PREFIX_W]);
+      ins_level   = ins_level | ({`GCR_SIZE_W{ins_grant[r]}} & s_insert_level[r*`GCR_SIZE_W+:`GCR_SIZE_W]);
+      ins_global = ins_global | (ins_grant[r] & s_insert_global[r]);
+      ins_gmxr = ins_gmxr | (ins_grant[r] & s_insert_gmxr[r]);
+      ins_ppn = ins_ppn | ({`GCR_PPN_W{ins_grant[r]}} & s_insert_ppn[r*`GCR_PPN_W+:`GCR_PPN_W]);
+    end
+  end
+
+  // lookup key register
+  reg                   look_valid_reg;
+  reg [   NWALKERS-1:0] look_walker_reg;
+  reg [`GCR_KIND_W-1:0] look_kind_reg;
+  reg                   look_wide_reg;
+  reg [`GCR_ASID_W-1:0] look_asid_reg;
+  reg [`GCR_VMID_W-1:0] look_vmid_reg;
+  reg [ `GCR_DOM_W-1:0] look_domain_reg;
+  reg [   PREFIX_W-1:0] look_prefix_reg;
+  reg                   look_gmxr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      look_valid_reg <= 1'b0;
+    end else begin
+      look_valid_reg <= |look_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|look_grant) begin
+      look_walker_reg <= look_grant;
+      look_kind_reg   <= look_kind;
+      look_wide_reg   <= look_wide;
+      look_asid_reg   <= look_asid;
+      look_vmid_reg   <= look_vmid;
+      look_domain_reg <= look_domain;
+      look_prefix_reg <= look_prefix;
+      look_gmxr_reg   <= look_gmxr;
+    end
+  end
+
+  // insert register, dropped when a flush lands in the grant cycle
+  reg                    ins_valid_reg;
+  reg  [`GCR_KIND_W-1:0] ins_kind_reg;
+  reg                    ins_wide_reg;
+  reg  [`GCR_ASID_W-1:0] ins_asid_reg;
+  reg  [`GCR_VMID_W-1:0] ins_vmid_reg;
+  reg  [ `GCR_DOM_W-1:0] ins_domain_reg;
+  reg  [   PREFIX_W-1:0] ins_prefix_reg;
+  reg  [`GCR_SIZE_W-1:0] ins_level_reg;
+  reg                    ins_global_reg;
+  reg                    ins_gmxr_reg;
+  reg  [ `GCR_PPN_W-1:0] ins_ppn_reg;
+
+  wire                   ins_flushed_at_grant = flush_fence_valid || flush_slots[ins_domain];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ins_valid_reg <= 1'b0;
+    end else begin
+      ins_valid_reg <= |ins_grant && !ins_flushed_at_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|ins_grant) begin
+      ins_kind_reg   <= ins_kind;
+      ins_wide_reg   <= ins_wide;
+      ins_asid_reg   <= ins_asid;
+      ins_vmid_reg   <= ins_vmid;
+      ins_domain_reg <= ins_domain;
+      ins_prefix_reg <= ins_prefix;
+      ins_level_reg  <= ins_level;
+      ins_global_reg <= ins_global;
+      ins_gmxr_reg   <= ins_gmxr;
+      ins_ppn_reg    <= ins_ppn;
+    end
+  end
+
+  // per-entry compares
+  wire [ENTRIES-1:0] inval;
+  wire [ENTRIES-1:0] look_hit;
+  wire [ENTRIES-1:0] ins_dup;
+  wire [ENTRIES-1:0] own;
+  wire [ENTRIES-1:0] level1;
+  wire [ENTRIES-1:0] level2;
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      wire [`GCR_SIZE_W-1:0] level = level_reg[e*`GCR_SIZE_W+:`GCR_SIZE_W];
+      wire [`GCR_KIND_W-1:0] kind = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
+      wire [`GCR_ASID_W-1:0] asid = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
+      wire [`GCR_VMID_W-1:0] vmid = vmid_reg[e*`GCR_VMID_W+:`GCR_VMID_W];
+      wire [ `GCR_DOM_W-1:0] domain = domain_reg[e*`GCR_DOM_W+:`GCR_DOM_W];
+      wire [   PREFIX_W-1:0] prefix = prefix_reg[e*PREFIX_W+:PREFIX_W];
+      wire                   fence_match;
+
+      gcr_walk_fctx u_fctx (
+          .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
+          .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
+          .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
+          .fence_vmid_valid (flush_fence[`GCR_FENCE_VMV]),
+          .fence_vmid       (flush_fence[`GCR_FENCE_VMID]),
+          .fence_domain     (flush_fence[`GCR_FENCE_DOM]),
+          .fence_domain_only(flush_fence[`GCR_FENCE_DONLY]),
+          .kind             (kind),
+          .asid             (asid),
+          .vmid             (vmid),
+          .domain           (domain),
+          .is_global        (global_reg[e]),
+          .match            (fence_match)
+      );
+
+      assign inval[e] = valid_reg[e] && ((flush_fence_valid && fence_match) || flush_slots[domain]);
+
+      assign level1[e] = (level == 2'd1);
+      assign level2[e] = (level == 2'd2);
+
+      // lookup: prefix above the entry level
+      wire look_top = (prefix[PREFIX_W-1:18] == look_prefix_reg[PREFIX_W-1:18]);
+      wire look_mid = (prefix[17:9] == look_prefix_reg[17:9]);
+      wire look_low = (prefix[8:0] == look_prefix_reg[8:0]);
+      wire look_prefix_eq = look_top && (level == 2'd3 || look_mid) && (level2[e] || level == 2'd3 || look_low);
+      // an entry whose path was readable only through gmxr serves only gmxr walks
+      wire look_ctx_eq = (kind == look_kind_reg) && (wide_reg[e] == look_wide_reg) &&
+          (domain == look_domain_reg) && (kind == `GCR_KIND_S || vmid == look_vmid_reg) &&
+          (global_reg[e] || asid == look_asid_reg) && (!gmxr_reg[e] || look_gmxr_reg);
+
+      assign look_hit[e] = valid_reg[e] && !inval[e] && look_ctx_eq && look_prefix_eq;
+
+      // insert: an entry that some lookup would match along with the new one
+      wire ins_top = (prefix[PREFIX_W-1:18] == ins_prefix_reg[PREFIX_W-1:18]);
+      wire ins_mid = (prefix[17:9] == ins_prefix_reg[17:9]);
+      wire ins_low = (prefix[8:0] == ins_prefix_reg[8:0]);
+      wire ins_prefix_eq = ins_top && (level == 2'd3 || ins_mid) && (level2[e] || level == 2'd3 || ins_low);
+      wire ins_ctx_eq = (kind == ins_kind_reg) && (wide_reg[e] == ins_wide_reg) &&
+          (domain == ins_domain_reg) && (kind == `GCR_KIND_S || vmid == ins_vmid_reg) &&
+          (global_reg[e] || ins_global_reg || asid == ins_asid_reg);
+
+      assign ins_dup[e] = valid_reg[e] && (level == ins_level_reg) && ins_ctx_eq && ins_prefix_eq;
+      assign own[e] = valid_reg[e] && (domain == ins_domain_reg);
+    end
+  endgenerate
+
+  // deepest level that hits
+  wire    [    ENTRIES-1:0] hit1 = look_hit & level1;
+  wire    [    ENTRIES-1:0] hit2 = look_hit & level2;
+  wire    [    ENTRIES-1:0] hit3 = look_hit & ~level1 & ~level2;
+  wire    [    ENTRIES-1:0] hit_sel = (|hit1) ? hit1 : ((|hit2) ? hit2 : hit3);
+  wire    [`GCR_SIZE_W-1:0] hit_level = (|hit1) ? 2'd1 : ((|hit2) ? 2'd2 : 2'd3);
+
+  reg     [ `GCR_PPN_W-1:0] hit_ppn;
+  reg                       hit_global;
+  reg                       hit_gmxr;
+  integer                   h;
+
+  always @* begin
+    hit_ppn    = {`GCR_PPN_W{1'b0}};
+    hit_global = 1'b0;
+    hit_gmxr   = 1'b0;
+    for (h = 0; h < ENTRIES; h = h + 1) begin
+      hit_ppn    = hit_ppn | ({`GCR_PPN_W{hit_sel[h]}} & ppn_reg[h*`GCR_PPN_W+:`GCR_PPN_W]);
+      hit_global = hit_global | (hit_sel[h] & global_reg[h]);
+      hit_gmxr   = hit_gmxr | (hit_sel[h] & gmxr_reg[h]);
+    end
+  end
+
+  // lookup response register
+  reg [   NWALKERS-1:0] rsp_valid_reg;
+  reg                   rsp_hit_reg;
+  reg [`GCR_SIZE_W-1:0] rsp_level_reg;
+  reg                   rsp_global_reg;
+  reg                   rsp_gmxr_reg;
+  reg [ `GCR_PPN_W-1:0] rsp_ppn_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg <= {NWALKERS{1'b0}};
+    end else begin
+      rsp_valid_reg <= look_valid_reg ? look_walker_reg : {NWALKERS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (look_valid_reg) begin
+      rsp_hit_reg    <= |look_hit;
+      rsp_level_reg  <= hit_level;
+      rsp_global_reg <= hit_global;
+      rsp_gmxr_reg   <= hit_gmxr;
+      rsp_ppn_reg    <= hit_ppn;
+    end
+  end
+
+  assign s_lookup_ready     = look_grant;
+  assign s_lookup_rsp_valid = rsp_valid_reg;
+  assign s_lookup_hit       = rsp_hit_reg;
+  assign s_lookup_level     = rsp_level_reg;
+  assign s_lookup_global    = rsp_global_reg;
+  assign s_lookup_gmxr      = rsp_gmxr_reg;
+  assign s_lookup_ppn       = rsp_ppn_reg;
+  assign s_insert_ready     = ins_grant;
+
+  // insert victim: a free entry under quota, else own entry from the domain pointer
+  reg     [COUNT_W-1:0] own_count;
+  reg     [  IDX_W-1:0] own_ptr;
+  integer               c;
+
+  always @* begin
+    own_count = {COUNT_W{1'b0}};
+    for (c = 0; c < ENTRIES; c = c + 1) begin
+      own_count = own_count + {{(COUNT_W - 1) {1'b0}}, own[c]};
+    end
+  end
+
+  reg     [NDOMAINS*IDX_W-1:0] ptr_reg;
+  integer                      p;
+
+  always @* begin
+    own_ptr = {IDX_W{1'b0}};
+    for (p = 0; p < NDOMAINS; p = p + 1) begin
+      if (ins_domain_reg == p[`GCR_DOM_W-1:0]) begin
+        own_ptr = ptr_reg[p*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  reg     [ENTRIES-1:0] from_ptr;
+  integer               f;
+
+  always @* begin
+    for (f = 0; f < ENTRIES; f = f + 1) begin
+      from_ptr[f] = (f[IDX_W-1:0] >= own_ptr);
+    end
+  end
+
+  wire [ENTRIES-1:0] free = ~valid_reg;
+  wire [ENTRIES-1:0] free_pick = free & ~(free - ONE);
+  wire [ENTRIES-1:0] own_late = own & from_ptr;
+  wire [ENTRIES-1:0] own_pool = (|own_late) ? own_late : own;
+  wire [ENTRIES-1:0] own_pick = own_pool & ~(own_pool - ONE);
+  wire take_free = (own_count < QUOTA_COUNT) && |free;
+  wire ins_flushed = flush_fence_valid || flush_slots[ins_domain_reg];
+  wire ins_write = ins_valid_reg && !ins_flushed && !(|ins_dup) && (take_free || |own);
+  wire [ENTRIES-1:0] victim = take_free ? free_pick : own_pick;
+
+  reg [IDX_W-1:0] victim_index;
+  integer v;
+
+  always @* begin
+    victim_index = {IDX_W{1'b0}};
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      victim_index = victim_index | ({IDX_W{victim[v]}} & v[IDX_W-1:0]);
+    end
+  end
+
+  localparam LAST_ENTRY = ENTRIES - 1;
+  localparam [IDX_W-1:0] LAST = LAST_ENTRY[IDX_W-1:0];
+  wire [IDX_W-1:0] victim_after = (victim_index == LAST) ? {IDX_W{1'b0}} : victim_index + 1'b1;
+
+  // entry update
+  integer u;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      valid_reg <= (valid_reg & ~inval) | ({ENTRIES{ins_write}} & victim);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (u = 0; u < ENTRIES; u = u + 1) begin
+      if (ins_write && victim[u]) begin
+        level_reg[u*`GCR_SIZE_W+:`GCR_SIZE_W] <= ins_level_reg;
+        wide_reg[u]                           <= ins_wide_reg;
+        kind_reg[u*`GCR_KIND_W+:`GCR_KIND_W]  <= ins_kind_reg;
+        asid_reg[u*`GCR_ASID_W+:`GCR_ASID_W]  <= ins_asid_reg;
+        vmid_reg[u*`GCR_VMID_W+:`GCR_VMID_W]  <= ins_vmid_reg;
+        domain_reg[u*`GCR_DOM_W+:`GCR_DOM_W]  <= ins_domain_reg;
+        global_reg[u]                         <= ins_global_reg;
+        gmxr_reg[u]                           <= ins_gmxr_reg;
+        prefix_reg[u*PREFIX_W+:PREFIX_W]      <= ins_prefix_reg;
+        ppn_reg[u*`GCR_PPN_W+:`GCR_PPN_W]     <= ins_ppn_reg;
+      end
+    end
+  end
+
+  integer q;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ptr_reg <= {NDOMAINS * IDX_W{1'b0}};
+    end else if (ins_write && !take_free) begin
+      for (q = 0; q < NDOMAINS; q = q + 1) begin
+        if (ins_domain_reg == q[`GCR_DOM_W-1:0]) begin
+          ptr_reg[q*IDX_W+:IDX_W] <= victim_after;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,686 @@
+`include "gcr_defs.vh"
+
+module gcr_walk (
+    input wire clk,
+    input wire rst,
+
+    // walk request and result
+    input  wire                   s_walk_valid,
+    output wire                   s_walk_ready,
+    input  wire [`GCR_WREQ_W-1:0] s_walk_req,
+    output wire                   m_wres_valid,
+    input  wire                   m_wres_ready,
+    output wire [`GCR_WRES_W-1:0] m_wres,
+
+    // walk context for both walk caches
+    output wire [`GCR_KIND_W-1:0] m_ctx_kind,
+    output wire [`GCR_ASID_W-1:0] m_ctx_asid,
+    output wire [`GCR_VMID_W-1:0] m_ctx_vmid,
+    output wire [ `GCR_DOM_W-1:0] m_ctx_domain,
+    output wire                   m_ctx_s1wide,
+    output wire                   m_ctx_gwide,
+    output wire                   m_ctx_gmxr,
+
+    // first-stage walk cache
+    output wire                   m_slook_valid,
+    input  wire                   m_slook_ready,
+    output wire [`GCR_VPN_W-10:0] m_slook_prefix,
+    input  wire                   m_slook_rsp_valid,
+    input  wire                   m_slook_hit,
+    input  wire [`GCR_SIZE_W-1:0] m_slook_level,
+    input  wire                   m_slook_global,
+    input  wire                   m_slook_gmxr,
+    input  wire [ `GCR_PPN_W-1:0] m_slook_ppn,
+    output wire                   m_sins_valid,
+    input  wire                   m_sins_ready,
+    output wire [`GCR_VPN_W-10:0] m_sins_prefix,
+    output wire [`GCR_SIZE_W-1:0] m_sins_level,
+    output wire                   m_sins_global,
+    output wire                   m_sins_gmxr,
+    output wire [ `GCR_PPN_W-1:0] m_sins_ppn,
+
+    // g-stage walk cache
+    output wire                   m_glook_valid,
+    input  wire                   m_glook_ready,
+    output wire [`GCR_VPN_W-10:0] m_glook_prefix,
+    input  wire                   m_glook_rsp_valid,
+    input  wire                   m_glook_hit,
+    input  wire [`GCR_SIZE_W-1:0] m_glook_level,
+    input  wire [ `GCR_PPN_W-1:0] m_glook_ppn,
+    output wire                   m_gins_valid,
+    input  wire                   m_gins_ready,
+    output wire [`GCR_VPN_W-10:0] m_gins_prefix,
+    output wire [`GCR_SIZE_W-1:0] m_gins_level,
+    output wire                   m_gins_global,
+    output wire [ `GCR_PPN_W-1:0] m_gins_ppn,
+
+    // memory reads
+    output wire                      m_ar_valid,
+    input  wire                      m_ar_ready,
+    output wire [     `GCR_PA_W-1:0] m_ar_addr,
+    input  wire                      m_r_valid,
+    output wire                      m_r_ready,
+    // bits 9:8 of a pte are left to software
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`GCR_PTE_WIDTH-1:0] m_r_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      m_r_error,
+
+    // fence broadcast
+    input wire                    flush_fence_valid,
+    // a stale mark ignores the fence address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_FENCE_W-1:0] flush_fence
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_START = 4'd1;
+  localparam [STATE_W-1:0] ST_S1_LOOKUP = 4'd2;
+  localparam [STATE_W-1:0] ST_S1_LOOKUP_WAIT = 4'd3;
+  localparam [STATE_W-1:0] ST_S1_ADDR = 4'd4;
+  localparam [STATE_W-1:0] ST_G_START = 4'd5;
+  localparam [STATE_W-1:0] ST_G_LOOKUP = 4'd6;
+  localparam [STATE_W-1:0] ST_G_LOOKUP_WAIT = 4'd7;
+  localparam [STATE_W-1:0] ST_G_ADDR = 4'd8;
+  localparam [STATE_W-1:0] ST_READ = 4'd9;
+  localparam [STATE_W-1:0] ST_READ_WAIT = 4'd10;
+  localparam [STATE_W-1:0] ST_FINISH = 4'd11;
+  localparam [STATE_W-1:0] ST_DONE = 4'd12;
+
+  // what the outstanding read fetches
+  localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PH_S1 = 2'd0;
+  localparam [PHASE_W-1:0] PH_G = 2'd1;
+  localparam [PHASE_W-1:0] PH_PAD = 2'd2;
+
+  localparam COUNT_W = 5;
+  localparam PREFIX_W = `GCR_VPN_W - 9;
+  localparam GPA_W = `GCR_PA_W;
+
+  // request
+  reg [   `GCR_VPN_W-1:0] vpn_reg;
+  reg [  `GCR_KIND_W-1:0] kind_reg;
+  reg [  `GCR_ASID_W-1:0] asid_reg;
+  reg [  `GCR_VMID_W-1:0] vmid_reg;
+  reg [   `GCR_DOM_W-1:0] domain_reg;
+  reg                     gmxr_reg;
+  reg                     s1wide_reg;
+  reg [   `GCR_PPN_W-1:0] s1root_reg;
+  reg                     gwide_reg;
+  reg [   `GCR_PPN_W-1:0] groot_reg;
+  reg                     ct_reg;
+  reg [  `GCR_BANK_W-1:0] bank_reg;
+  reg [`GCR_MENTRY_W-1:0] entry_reg;
+
+  // walk state
+  reg [      STATE_W-1:0] state_reg;
+  reg [      STATE_W-1:0] state_next;
+  reg                     stale_reg;
+  reg [      PHASE_W-1:0] phase_reg;
+  reg [      PHASE_W-1:0] phase_next;
+  reg [  `GCR_SIZE_W-1:0] s1_level_reg;
+  reg [  `GCR_SIZE_W-1:0] s1_level_next;
+  reg [   `GCR_PPN_W-1:0] s1_base_reg;
+  reg [   `GCR_PPN_W-1:0] s1_base_next;
+  reg                     s1_global_reg;
+  reg                     s1_global_next;
+  reg                     s1_gmxr_reg;
+  reg                     s1_gmxr_next;
+  reg [        GPA_W-1:0] gpa_reg;
+  reg [        GPA_W-1:0] gpa_next;
+  reg                     gpa_final_reg;
+  reg                     gpa_final_next;
+  reg [  `GCR_SIZE_W-1:0] g_level_reg;
+  reg [  `GCR_SIZE_W-1:0] g_level_next;
+  reg [   `GCR_PPN_W-1:0] g_base_reg;
+  reg [   `GCR_PPN_W-1:0] g_base_next;
+  reg [    `GCR_PA_W-1:0] rd_addr_reg;
+  reg [    `GCR_PA_W-1:0] rd_addr_next;
+  reg [      COUNT_W-1:0] rd_count_reg;
+  reg [      COUNT_W-1:0] rd_count_next;
+
+  // result
+  reg [`GCR_STATUS_W-1:0] res_status_reg;
+  reg [`GCR_STATUS_W-1:0] res_status_next;
+  reg [   `GCR_PPN_W-1:0] res_ppn_reg;
+  reg [   `GCR_PPN_W-1:0] res_ppn_next;
+  reg [  `GCR_SIZE_W-1:0] res_size_reg;
+  reg [  `GCR_SIZE_W-1:0] res_size_next;
+  reg [  `GCR_SIZE_W-1:0] res_s1size_reg;
+  reg [  `GCR_SIZE_W-1:0] res_s1size_next;
+  reg [`GCR_S1PERM_W-1:0] res_s1perm_reg;
+  reg [`GCR_S1PERM_W-1:0] res_s1perm_next;
+  reg [ `GCR_GPERM_W-1:0] res_gperm_reg;
+  reg [ `GCR_GPERM_W-1:0] res_gperm_next;
+  reg [   `GCR_VPN_W-1:0] res_gpage_reg;
+  reg [   `GCR_VPN_W-1:0] res_gpage_next;
+  reg                     res_implicit_reg;
+  reg                     res_implicit_next;
+  reg                     res_s1valid_reg;
+  reg                     res_s1valid_next;
+
+  // pending walk-cache inserts
+  reg                     sins_pending_reg;
+  reg                     sins_pending_next;
+  reg [  `GCR_SIZE_W-1:0] sins_level_reg;
+  reg [  `GCR_SIZE_W-1:0] sins_level_next;
+  reg                     sins_global_reg;
+  reg                     sins_global_next;
+  reg                     sins_gmxr_reg;
+  reg                     sins_gmxr_next;
+  reg [   `GCR_PPN_W-1:0] sins_ppn_reg;
+  reg [   `GCR_PPN_W-1:0] sins_ppn_next;
+  reg                     gins_pending_reg;
+  reg                     gins_pending_next;
+  reg [     PREFIX_W-1:0] gins_prefix_reg;
+  reg [     PREFIX_W-1:0] gins_prefix_next;
+  reg [  `GCR_SIZE_W-1:0] gins_level_reg;
+  reg [  `GCR_SIZE_W-1:0] gins_level_next;
+  reg [   `GCR_PPN_W-1:0] gins_ppn_reg;
+  reg [   `GCR_PPN_W-1:0] gins_ppn_next;
+
+  // leaf page number: ppn with the low bits of a superpage taken from the page
+  function [`GCR_PPN_W-1:0] leaf_page;
+    input [`GCR_PPN_W-1:0] ppn;
+    input [26:0] page;
+    input [`GCR_SIZE_W-1:0] level;
+    begin
+      case (level)
+        2'd0: leaf_page = ppn;
+        2'd1: leaf_page = {ppn[`GCR_PPN_W-1:9], page[8:0]};
+        2'd2: leaf_page = {ppn[`GCR_PPN_W-1:18], page[17:0]};
+        default: leaf_page = {ppn[`GCR_PPN_W-1:27], page[26:0]};
+      endcase
+    end
+  endfunction
+
+  // nine-bit table index of a level
+  function [8:0] level_index;
+    input [35:0] page;
+    input [`GCR_SIZE_W-1:0] level;
+    begin
+      case (level)
+        2'd0: level_index = page[8:0];
+        2'd1: level_index = page[17:9];
+        2'd2: level_index = page[26:18];
+        default: level_index = page[35:27];
+      endcase
+    end
+  endfunction
+
+  // mode decode
+  wire                   kind_s = (kind_reg == `GCR_KIND_S);
+  wire                   kind_vs = (kind_reg == `GCR_KIND_VS);
+  wire                   kind_g = (kind_reg == `GCR_KIND_G);
+  wire [`GCR_SIZE_W-1:0] s1_top = s1wide_reg ? 2'd3 : 2'd2;
+  wire [`GCR_SIZE_W-1:0] g_top = gwide_reg ? 2'd3 : 2'd2;
+
+  // full read count of a constant-time walk
+  reg  [    COUNT_W-1:0] full_count;
+
+  always @* begin
+    if (kind_vs) begin
+      case ({
+        s1wide_reg, gwide_reg
+      })
+        2'b00:   full_count = 5'd15;
+        2'b01:   full_count = 5'd19;
+        2'b10:   full_count = 5'd19;
+        default: full_count = 5'd24;
+      endcase
+    end else if (kind_g) begin
+      full_count = gwide_reg ? 5'd4 : 5'd3;
+    end else begin
+      full_count = s1wide_reg ? 5'd4 : 5'd3;
+    end
+  end
+
+  // fence against the walk context
+  wire fence_match;
+
+  gcr_walk_fctx u_fctx (
+      .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
+      .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
+      .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
+      .fence_vmid_valid (flush_fence[`GCR_FENCE_VMV]),
+      .fence_vmid       (flush_fence[`GCR_FENCE_VMID]),
+      .fence_domain     (flush_fence[`GCR_FENCE_DOM]),
+      .fence_domain_only(flush_fence[`GCR_FENCE_DONLY]),
+      .kind             (kind_reg),
+      .asid             (asid_reg),
+      .vmid             (vmid_reg),
+      .domain           (domain_reg),
+      .is_global        (1'b0),
+      .match            (fence_match)
+  );
+
+  // A result taken in the fence cycle has left; its fill is checked in the bank.
+  wire handoff = m_wres_valid && m_wres_ready;
+  wire fence_hit = flush_fence_valid && fence_match && (state_reg != ST_IDLE) && !handoff;
+
+  // pte fields
+  wire [`GCR_PPN_W-1:0] pte_ppn = m_r_data[`GCR_PTE_PPN];
+  wire pte_v = m_r_data[`GCR_PTE_V];
+  wire pte_r = m_r_data[`GCR_PTE_R];
+  wire pte_w = m_r_data[`GCR_PTE_W];
+  wire pte_x = m_r_data[`GCR_PTE_X];
+  wire pte_u = m_r_data[`GCR_PTE_U];
+  wire pte_g = m_r_data[`GCR_PTE_G];
+  wire pte_a = m_r_data[`GCR_PTE_A];
+  wire pte_d = m_r_data[`GCR_PTE_D];
+  wire [`GCR_SIZE_W-1:0] pte_level = (phase_reg == PH_G) ? g_level_reg : s1_level_reg;
+
+  // pte checks common to both stages
+  wire pte_malformed = !pte_v || (pte_w && !pte_r) || (|m_r_data[`GCR_PTE_RSVD]) ||
+      (|m_r_data[`GCR_PTE_PBMT]) || m_r_data[`GCR_PTE_N];
+  wire pte_leaf = pte_r || pte_x;
+  wire pte_misaligned = ((pte_level == 2'd1) && (|pte_ppn[8:0])) ||
+      ((pte_level == 2'd2) && (|pte_ppn[17:0])) || ((pte_level == 2'd3) && (|pte_ppn[26:0]));
+  wire pte_pointer_bad = pte_a || pte_d || pte_u || (pte_level == 2'd0);
+  wire pte_leaf_bad = pte_misaligned || !pte_a;
+
+  // g-stage extras: user page, and read permission for an implicit pte read
+  wire g_read_ok = pte_r || (pte_x && gmxr_reg);
+  wire g_leaf_bad = pte_leaf_bad || !pte_u || (!gpa_final_reg && !g_read_ok);
+  wire s1_fault = pte_malformed || (pte_leaf ? pte_leaf_bad : pte_pointer_bad);
+  wire g_fault = pte_malformed || (pte_leaf ? g_leaf_bad : pte_pointer_bad);
+
+  // page numbers
+  wire [`GCR_VPN_W-1:0] gpa_page = gpa_reg[49:12];
+  wire [`GCR_PPN_W-1:0] s1_leaf_page = leaf_page(pte_ppn, vpn_reg[26:0], s1_level_reg);
+  wire [`GCR_PPN_W-1:0] g_leaf_page = leaf_page(pte_ppn, gpa_page[26:0], g_level_reg);
+  wire [`GCR_PA_W-1:0] s1_pte_addr = {
+    s1_base_reg, level_index(vpn_reg[35:0], s1_level_reg), 3'b000
+  };
+  wire [10:0] g_top_index = gwide_reg ? gpa_page[37:27] : gpa_page[28:18];
+  wire [`GCR_PA_W-1:0] g_root_addr = {g_base_reg[`GCR_PPN_W-1:2], g_top_index, 3'b000};
+  wire [`GCR_PA_W-1:0] g_next_addr = {g_base_reg, level_index(gpa_page[35:0], g_level_reg), 3'b000};
+  wire gpa_in_range = gwide_reg ? ~|gpa_reg[GPA_W-1:50] : ~|gpa_reg[GPA_W-1:41];
+  wire [`GCR_SIZE_W-1:0] g_size = (res_s1size_reg < g_level_reg && kind_vs) ? res_s1size_reg : g_level_reg;
+
+  always @* begin
+    state_next        = state_reg;
+    phase_next        = phase_reg;
+    s1_level_next     = s1_level_reg;
+    s1_base_next      = s1_base_reg;
+    s1_global_next    = s1_global_reg;
+    s1_gmxr_next      = s1_gmxr_reg;
+    gpa_next          = gpa_reg;
+    gpa_final_next    = gpa_final_reg;
+    g_level_next      = g_level_reg;
+    g_base_next       = g_base_reg;
+    rd_addr_next      = rd_addr_reg;
+    rd_count_next     = rd_count_reg;
+    res_status_next   = res_status_reg;
+    res_ppn_next      = res_ppn_reg;
+    res_size_next     = res_size_reg;
+    res_s1size_next   = res_s1size_reg;
+    res_s1perm_next   = res_s1perm_reg;
+    res_gperm_next    = res_gperm_reg;
+    res_gpage_next    = res_gpage_reg;
+    res_implicit_next = res_implicit_reg;
+    res_s1valid_next  = res_s1valid_reg;
+    sins_pending_next = sins_pending_reg && !m_sins_ready;
+    sins_level_next   = sins_level_reg;
+    sins_global_next  = sins_global_reg;
+    sins_gmxr_next    = sins_gmxr_reg;
+    sins_ppn_next     = sins_ppn_reg;
+    gins_pending_next = gins_pending_reg && !m_gins_ready;
+    gins_prefix_next  = gins_prefix_reg;
+    gins_level_next   = gins_level_reg;
+    gins_ppn_next     = gins_ppn_reg;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (s_walk_valid) begin
+          state_next = ST_START;
+        end
+      end
+
+      // first attempt and every restart
+      ST_START: begin
+        rd_count_next     = {COUNT_W{1'b0}};
+        s1_global_next    = 1'b0;
+        s1_gmxr_next      = 1'b0;
+        res_status_next   = `GCR_ST_OK;
+        res_ppn_next      = {`GCR_PPN_W{1'b0}};
+        res_size_next     = `GCR_SIZE_4K;
+        res_s1size_next   = `GCR_SIZE_4K;
+        res_s1perm_next   = {`GCR_S1PERM_W{1'b0}};
+        res_gperm_next    = {`GCR_GPERM_W{1'b0}};
+        res_gpage_next    = {`GCR_VPN_W{1'b0}};
+        res_implicit_next = 1'b0;
+        res_s1valid_next  = 1'b0;
+        // padding target of a walk that ends before its first read
+        rd_addr_next      = kind_s ? {s1root_reg, 12'h000} : {groot_reg[`GCR_PPN_W-1:2], 14'h0000};
+        if (kind_g) begin
+          gpa_next       = {{(GPA_W - `GCR_VPN_W - 12) {1'b0}}, vpn_reg, 12'h000};
+          gpa_final_next = 1'b1;
+          state_next     = ST_G_START;
+        end else if (ct_reg) begin
+          s1_level_next = s1_top;
+          s1_base_next  = s1root_reg;
+          state_next    = ST_S1_ADDR;
+        end else begin
+          state_next = ST_S1_LOOKUP;
+        end
+      end
+
+      ST_S1_LOOKUP: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (m_slook_ready) begin
+          state_next = ST_S1_LOOKUP_WAIT;
+        end
+      end
+
+      ST_S1_LOOKUP_WAIT: begin
+        if (m_slook_rsp_valid) begin
+          if (m_slook_hit) begin
+            s1_level_next  = m_slook_level - 2'd1;
+            s1_base_next   = m_slook_ppn;
+            s1_global_next = m_slook_global;
+            s1_gmxr_next   = m_slook_gmxr;
+          end else begin
+            s1_level_next = s1_top;
+            s1_base_next  = s1root_reg;
+          end
+          state_next = stale_reg ? ST_START : ST_S1_ADDR;
+        end
+      end
+
+      // first-stage pte address, through the g stage for kind vs
+      ST_S1_ADDR: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (kind_vs) begin
+          gpa_next       = s1_pte_addr;
+          gpa_final_next = 1'b0;
+          state_next     = ST_G_START;
+        end else begin
+          rd_addr_next = s1_pte_addr;
+          phase_next   = PH_S1;
+          state_next   = ST_READ;
+        end
+      end
+
+      // g-stage translation of gpa_reg
+      ST_G_START: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (!gpa_in_range) begin
+          res_status_next   = `GCR_ST_GPF;
+          res_gpage_next    = gpa_reg[49:12];
+          res_implicit_next = !gpa_final_reg;
+          res_s1valid_next  = gpa_final_reg && kind_vs;
+          state_next        = ST_FINISH;
+        end else if (ct_reg) begin
+          g_level_next = g_top;
+          g_base_next  = groot_reg;
+          state_next   = ST_G_ADDR;
+        end else begin
+          state_next = ST_G_LOOKUP;
+        end
+      end
+
+      ST_G_LOOKUP: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (m_glook_ready) begin
+          state_next = ST_G_LOOKUP_WAIT;
+        end
+      end
+
+      ST_G_LOOKUP_WAIT: begin
+        if (m_glook_rsp_valid) begin
+          if (m_glook_hit) begin
+            g_level_next = m_glook_level - 2'd1;
+            g_base_next  = m_glook_ppn;
+          end else begin
+            g_level_next = g_top;
+            g_base_next  = groot_reg;
+          end
+          state_next = stale_reg ? ST_START : ST_G_ADDR;
+        end
+      end
+
+      ST_G_ADDR: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else begin
+          rd_addr_next = (g_level_reg == g_top) ? g_root_addr : g_next_addr;
+          phase_next   = PH_G;
+          state_next   = ST_READ;
+        end
+      end
+
+      ST_READ: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (m_ar_ready) begin
+          rd_count_next = rd_count_reg + 1'b1;
+          state_next    = ST_READ_WAIT;
+        end
+      end
+
+      // pte checks straight from the r buffer register
+      ST_READ_WAIT: begin
+        if (m_r_valid) begin
+          if (stale_reg) begin
+            state_next = ST_START;
+          end else if (phase_reg == PH_PAD) begin
+            state_next = ST_FINISH;
+          end else if (m_r_error) begin
+            res_status_next  = `GCR_ST_AF;
+            res_s1valid_next = (phase_reg == PH_G) && gpa_final_reg && kind_vs;
+            state_next       = ST_FINISH;
+          end else if (phase_reg == PH_S1) begin
+            if (s1_fault) begin
+              res_status_next = `GCR_ST_PF;
+              state_next      = ST_FINISH;
+            end else if (!pte_leaf) begin
+              sins_pending_next = !fence_hit;
+              sins_level_next   = s1_level_reg;
+              sins_global_next  = s1_global_reg || pte_g;
+              sins_gmxr_next    = s1_gmxr_reg;
+              sins_ppn_next     = pte_ppn;
+              s1_global_next    = s1_global_reg || pte_g;
+              s1_level_next     = s1_level_reg - 2'd1;
+              s1_base_next      = pte_ppn;
+              state_next        = ST_S1_ADDR;
+            end else begin
+              res_s1perm_next  = {pte_d, pte_a, s1_global_reg || pte_g, pte_u, pte_x, pte_w, pte_r};
+              res_s1size_next  = s1_level_reg;
+              res_s1valid_next = 1'b1;
+              if (kind_vs) begin
+                gpa_next       = {s1_leaf_page, 12'h000};
+                gpa_final_next = 1'b1;
+                state_next     = ST_G_START;
+              end else begin
+                res_ppn_next  = s1_leaf_page;
+                res_size_next = s1_level_reg;
+                state_next    = ST_FINISH;
+              end
+            end
+          end else begin
+            if (g_fault) begin
+              res_status_next   = `GCR_ST_GPF;
+              res_gpage_next    = gpa_reg[49:12];
+              res_implicit_next = !gpa_final_reg;
+              res_s1valid_next  = gpa_final_reg && kind_vs;
+              state_next        = ST_FINISH;
+            end else if (!pte_leaf) begin
+              gins_pending_next = !fence_hit;
+              gins_prefix_next  = gpa_reg[49:21];
+              gins_level_next   = g_level_reg;
+              gins_ppn_next     = pte_ppn;
+              g_level_next      = g_level_reg - 2'd1;
+              g_base_next       = pte_ppn;
+              state_next        = ST_G_ADDR;
+            end else if (!gpa_final_reg) begin
+              // a table page readable only through gmxr marks what is cached below it
+              s1_gmxr_next = s1_gmxr_reg || !pte_r;
+              rd_addr_next = {g_leaf_page, gpa_reg[11:0]};
+              phase_next   = PH_S1;
+              state_next   = ST_READ;
+            end else begin
+              res_ppn_next    = g_leaf_page;
+              res_size_next   = g_size;
+              res_s1size_next = kind_vs ? res_s1size_reg : g_level_reg;
+              res_gperm_next  = {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
+              res_gpage_next  = gpa_reg[49:12];
+              state_next      = ST_FINISH;
+            end
+          end
+        end
+      end
+
+      // a constant-time walk pads with reads of its last pte address
+      ST_FINISH: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (ct_reg && rd_count_reg < full_count) begin
+          phase_next = PH_PAD;
+          state_next = ST_READ;
+        end else begin
+          state_next = ST_DONE;
+        end
+      end
+
+      ST_DONE: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (m_wres_ready) begin
+          state_next = ST_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = ST_IDLE;
+      end
+    endcase
+
+    // a stale walk inserts nothing, and a new walk drops the old one's inserts
+    if (stale_reg || fence_hit || state_reg == ST_IDLE) begin
+      sins_pending_next = 1'b0;
+      gins_pending_next = 1'b0;
+    end
+  end
+
+  // control state
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg        <= ST_IDLE;
+      stale_reg        <= 1'b0;
+      sins_pending_reg <= 1'b0;
+      gins_pending_reg <= 1'b0;
+      rd_count_reg     <= {COUNT_W{1'b0}};
+    end else begin
+      state_reg        <= state_next;
+      // a restart begins after the fence, so a fence in the restart cycle needs no mark
+      stale_reg        <= (fence_hit || stale_reg) && (state_next != ST_START);
+      sins_pending_reg <= sins_pending_next;
+      gins_pending_reg <= gins_pending_next;
+      rd_count_reg     <= rd_count_next;
+    end
+  end
+
+  // request copy
+  always @(posedge clk) begin
+    if (s_walk_valid && s_walk_ready) begin
+      vpn_reg    <= s_walk_req[`GCR_CTX_VPN];
+      kind_reg   <= s_walk_req[`GCR_CTX_KIND];
+      asid_reg   <= s_walk_req[`GCR_CTX_ASID];
+      vmid_reg   <= s_walk_req[`GCR_CTX_VMID];
+      domain_reg <= s_walk_req[`GCR_CTX_DOM];
+      gmxr_reg   <= s_walk_req[`GCR_CTX_GMXR];
+      s1wide_reg <= (s_walk_req[`GCR_CTX_S1MODE] == `GCR_MODE_SV48);
+      s1root_reg <= s_walk_req[`GCR_CTX_S1PPN];
+      gwide_reg  <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_SV48);
+      groot_reg  <= s_walk_req[`GCR_CTX_GPPN];
+      ct_reg     <= s_walk_req[`GCR_WREQ_CT];
+      bank_reg   <= s_walk_req[`GCR_WREQ_BANK];
+      entry_reg  <= s_walk_req[`GCR_WREQ_ENTRY];
+    end
+  end
+
+  // walk data
+  always @(posedge clk) begin
+    phase_reg        <= phase_next;
+    s1_level_reg     <= s1_level_next;
+    s1_base_reg      <= s1_base_next;
+    s1_global_reg    <= s1_global_next;
+    s1_gmxr_reg      <= s1_gmxr_next;
+    gpa_reg          <= gpa_next;
+    gpa_final_reg    <= gpa_final_next;
+    g_level_reg      <= g_level_next;
+    g_base_reg       <= g_base_next;
+    rd_addr_reg      <= rd_addr_next;
+    res_status_reg   <= res_status_next;
+    res_ppn_reg      <= res_ppn_next;
+    res_size_reg     <= res_size_next;
+    res_s1size_reg   <= res_s1size_next;
+    res_s1perm_reg   <= res_s1perm_next;
+    res_gperm_reg    <= res_gperm_next;
+    res_gpage_reg    <= res_gpage_next;
+    res_implicit_reg <= res_implicit_next;
+    res_s1valid_reg  <= res_s1valid_next;
+    sins_level_reg   <= sins_level_next;
+    sins_global_reg  <= sins_global_next;
+    sins_gmxr_reg    <= sins_gmxr_next;
+    sins_ppn_reg     <= sins_ppn_next;
+    gins_prefix_reg  <= gins_prefix_next;
+    gins_level_reg   <= gins_level_next;
+    gins_ppn_reg     <= gins_ppn_next;
+  end
+
+  // outputs
+  assign s_walk_ready = !rst && (state_reg == ST_IDLE);
+  assign m_wres_valid = !rst && (state_reg == ST_DONE) && !stale_reg;
+
+  assign m_wres[`GCR_WRES_XRES] = {
+    res_s1valid_reg,
+    res_implicit_reg,
+    res_gpage_reg,
+    res_gperm_reg,
+    res_s1perm_reg,
+    res_s1size_reg,
+    res_size_reg,
+    res_ppn_reg,
+    res_status_reg
+  };
+  assign m_wres[`GCR_WRES_BANK] = bank_reg;
+  assign m_wres[`GCR_WRES_ENTRY] = entry_reg;
+
+  assign m_ctx_kind = kind_reg;
+  assign m_ctx_asid = asid_reg;
+  assign m_ctx_vmid = vmid_reg;
+  assign m_ctx_domain = domain_reg;
+  assign m_ctx_s1wide = s1wide_reg;
+  assign m_ctx_gwide = gwide_reg;
+  assign m_ctx_gmxr = gmxr_reg;
+
+  assign m_slook_valid = (state_reg == ST_S1_LOOKUP) && !stale_reg;
+  assign m_slook_prefix = vpn_reg[`GCR_VPN_W-1:9];
+  assign m_sins_valid = sins_pending_reg && !stale_reg;
+  assign m_sins_prefix = vpn_reg[`GCR_VPN_W-1:9];
+  assign m_sins_level = sins_level_reg;
+  assign m_sins_global = sins_global_reg;
+  assign m_sins_gmxr = sins_gmxr_reg;
+  assign m_sins_ppn = sins_ppn_reg;
+
+  assign m_glook_valid = (state_reg == ST_G_LOOKUP) && !stale_reg;
+  assign m_glook_prefix = gpa_reg[49:21];
+  assign m_gins_valid = gins_pending_reg && !stale_reg;
+  assign m_gins_prefix = gins_prefix_reg;
+  assign m_gins_level = gins_level_reg;
+  assign m_gins_global = 1'b1;
+  assign m_gins_ppn = gins_ppn_reg;
+
+  assign m_ar_valid = (state_reg == ST_READ) && !stale_reg;
+  assign m_ar_addr = rd_addr_reg;
+  assign m_r_ready = (state_reg == ST_READ_WAIT);
+
+endmodule
