@@ -73,8 +73,12 @@ UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(foreach s,$(UNIT_SEEDS),$(TEST_DIR)/
 # top-level harness in Verilator, one build for each point and one run for each test
 HARNESS_SRCS  ?= $(wildcard dv/tb/*.cpp) $(filter-out %/selftest.cpp,$(wildcard dv/refmodel/*.cpp))
 HARNESS_DEPS  ?= $(wildcard dv/tb/*.h dv/refmodel/*.h)
-HARNESS_FLAGS ?= -CFLAGS -I$(CURDIR)/dv/refmodel
-HARNESS_TESTS ?=
+HARNESS_FLAGS ?= -CFLAGS -I$(CURDIR)/dv/refmodel --x-initial unique --x-assign unique
+HARNESS_TESTS ?= smoke idle_ports entropy_stall sv39_sizes sv48_sizes permissions malformed_ptes \
+  bus_errors canonical bare_requests request_errors l1_hit hit_under_miss two_misses l1_quota \
+  key_late perf_l2_latency perf_l2_throughput index_collision random_traffic random_init \
+  reset_midtraffic same_page_mixed many_waiters rsp_hold walker_saturation fill_race \
+  vs_sizes vs_faults vs_random
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
@@ -89,7 +93,7 @@ else
 TOP_RESULTS := $(foreach p,$(POINTS),$(foreach t,$(HARNESS_TESTS),$(TEST_DIR)/top/$(p)/$(t).result))
 endif
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spike.result
+test: $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spike.result
 	@cat $^ | awk -v known="$(KNOWN_ISSUES)" ' \
 	  BEGIN { \
 	    while ((getline line < known) > 0) { \
@@ -141,11 +145,19 @@ $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	fi
 
 $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_FILES) $(CHECKER_FILES)
-	$(VERILATOR) --cc --exe --build -j 2 --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage) \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user) \
 	  -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal +1364-2005ext+v \
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
 	  $(HARNESS_FLAGS) -F $(SIM_LIST) -F $(CHECKER_LIST) $(abspath $(HARNESS_SRCS))
+
+# self-test of the reference model
+$(TEST_DIR)/refmodel.result: FORCE
+	@mkdir -p $(@D)
+	@if $(CXX) -std=c++17 -O2 -Wall -Wextra -o $(@D)/refmodel_selftest $(wildcard dv/refmodel/*.cpp) \
+	    > $(@D)/refmodel.log 2>&1 && $(@D)/refmodel_selftest >> $(@D)/refmodel.log 2>&1; \
+	  then echo "refmodel/selftest pass $$SECONDS $(@D)/refmodel.log"; \
+	  else echo "refmodel/selftest fail $$SECONDS $(@D)/refmodel.log"; fi > $@
 
 # single-stage cross-check of the reference model on the Spike simulator
 $(TEST_DIR)/spike.result: FORCE

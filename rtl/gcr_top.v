@@ -394,9 +394,37 @@ module gcr_top #(
   // fence port and register file answer idle until their units exist
   assign s_fence_ready      = {NCORES{1'b0}};
   assign s_fence_done_valid = {NCORES{1'b0}};
-  assign s_apb_pready       = 1'b1;
+  assign s_apb_pready       = !rst;
   assign s_apb_prdata       = 32'd0;
-  assign s_apb_pslverr      = 1'b1;
+  assign s_apb_pslverr      = !rst && s_apb_psel && s_apb_penable;
   assign irq                = 1'b0;
+
+  // inputs of the units not yet built, and lane outputs they will use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_idle = &{
+    1'b0,
+    s_fence_valid,
+    s_fence_type,
+    s_fence_addr,
+    s_fence_addr_valid,
+    s_fence_asid,
+    s_fence_asid_valid,
+    s_fence_vmid,
+    s_fence_vmid_valid,
+    s_fence_domain,
+    s_fence_domain_only,
+    s_fence_done_ready,
+    s_apb_pwrite,
+    s_apb_paddr,
+    s_apb_pwdata,
+    s_apb_pstrb,
+    s_apb_pprot,
+    rekey_ready,
+    switch_valid,
+    switch_domain,
+    fence_bank,
+    fence_set
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -13,9 +13,6 @@ module gcr_l1tlb_chk #(
   input logic                                s_req_valid,
   input logic                                s_req_ready,
   input logic [`GCR_XREQ_W-1:0]              s_req,
-  input logic [`GCR_BANK_W-1:0]              s_req_bank,
-  input logic [`GCR_SET_W_MAX-1:0]           s_req_set,
-  input logic [`GCR_KEYGEN_W-1:0]            s_req_keygen,
   input logic                                m_rsp_valid,
   input logic                                m_rsp_ready,
   input logic [`GCR_XRSP_W-1:0]              m_rsp,
@@ -53,9 +50,10 @@ module gcr_l1tlb_chk #(
   // request handshake, driven by the core side
   req_valid_held: assert property (@(posedge clk) disable iff (rst)
     s_req_valid && !s_req_ready |=> s_req_valid);
+  // the index lane is left out because it follows the key table, which can change while a
+  // request waits at the port
   req_payload_stable: assert property (@(posedge clk) disable iff (rst)
-    s_req_valid && !s_req_ready |=>
-      $stable(s_req) && $stable(s_req_bank) && $stable(s_req_set) && $stable(s_req_keygen));
+    s_req_valid && !s_req_ready |=> $stable(s_req));
 
   // no transfer while in reset
   req_ready_in_reset: assert property (@(posedge clk) rst |-> !s_req_ready);
@@ -207,9 +205,6 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .s_req_valid   (s_req_valid),
   .s_req_ready   (s_req_ready),
   .s_req         (s_req),
-  .s_req_bank    (s_req_bank),
-  .s_req_set     (s_req_set),
-  .s_req_keygen  (s_req_keygen),
   .m_rsp_valid   (m_rsp_valid),
   .m_rsp_ready   (m_rsp_ready),
   .m_rsp         (m_rsp),

@@ -400,7 +400,13 @@ void test_request_errors() {
   request.priv = kPrivM;
   request.va = 0x1234;
   o = translate(request, memory, config);
-  expect(!o.fault && o.pa == 0x1234, "M mode is never a request error");
+  expect(o.fault && o.cause == 7 && o.pa == 0, "domain out of range is a request error in M mode too");
+  request.domain = 0;
+  o = translate(request, memory, config);
+  expect(!o.fault && o.pa == 0x1234, "M mode with a legal domain translates bare");
+  request.priv = 2;
+  o = translate(request, memory, config);
+  expect(o.fault && o.cause == 7, "reserved privilege 2 is a request error");
   request.priv = kPrivS;
   request.domain = 0;
   request.s1mode = 3;

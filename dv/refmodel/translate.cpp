@@ -307,7 +307,9 @@ bool same_response(const Outcome& a, const Outcome& b) {
 std::vector<Outcome> translate_all(const Request& request, const MemoryView& memory,
                                    const ModelConfig& config) {
   std::vector<Outcome> outcomes;
-  if (request.priv != kPrivM && request.domain >= config.ndomains) {
+  // a domain tag out of range (in every mode) and the reserved privilege 2 are request errors
+  const int kPrivReserved = 2;
+  if (request.domain >= config.ndomains || request.priv == kPrivReserved) {
     Outcome out;
     out.kind = kind_of(request);
     out.request_error = true;
