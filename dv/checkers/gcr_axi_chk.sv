@@ -31,8 +31,8 @@ module gcr_axi_chk #(
       outstanding <= '0;
     end else begin
       for (int i = 0; i < IDS; i++) begin
-        if (m_axi_arvalid && m_axi_arready && m_axi_arid == i) outstanding[i] <= 1'b1;
-        else if (m_axi_rvalid && m_axi_rready && m_axi_rid == i) outstanding[i] <= 1'b0;
+        if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == i) outstanding[i] <= 1'b1;
+        else if (m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == i) outstanding[i] <= 1'b0;
       end
     end
   end
@@ -53,7 +53,7 @@ module gcr_axi_chk #(
   a_ar_fields :
   assert property (@(posedge clk) disable iff (rst)
     m_axi_arvalid |-> m_axi_arlen == 8'd0 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'd1 &&
-                      m_axi_arprot == 3'b001 && m_axi_araddr[2:0] == 3'b000 && m_axi_arid < NWALKERS);
+                      m_axi_arprot == 3'b001 && m_axi_araddr[2:0] == 3'b000 && int'(m_axi_arid) < NWALKERS);
 
   // one read outstanding per id, and every response answers one
   a_one_per_id :
@@ -67,9 +67,12 @@ module gcr_axi_chk #(
   assert property (@(posedge clk) !rst |-> m_axi_rready);
 
   // the r buffer of an id is empty when its beat lands
+  // the id is range-checked before it indexes the buffers
+  /* verilator lint_off WIDTHTRUNC */
   a_rbuf_free :
   assert property (@(posedge clk) disable iff (rst)
-    m_axi_rvalid && m_axi_rid < NWALKERS |-> !s_r_valid[m_axi_rid]);
+    m_axi_rvalid && int'(m_axi_rid) < NWALKERS |-> !s_r_valid[m_axi_rid]);
+  /* verilator lint_on WIDTHTRUNC */
 
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (rst)

@@ -167,7 +167,7 @@ module gcr_l1tlb_chk #(
   fill_quota_zero: assert property (@(posedge clk) disable iff (rst)
     fill_target != '0 |-> fill_domain_quota != '0);
   fill_under_quota: assert property (@(posedge clk) disable iff (rst)
-    fill_target != '0 && fill_free |-> fill_domain_count < 7'(fill_domain_quota));
+    fill_target != '0 && fill_free |-> fill_domain_count < fill_domain_quota);
   fill_replace_own: assert property (@(posedge clk) disable iff (rst)
     fill_target != '0 && !fill_free |-> (fill_target & entry_valid) != '0);
 

@@ -49,6 +49,7 @@ module gcr_pwc_chk #(
 
   localparam int PREFIX_W = `GCR_VPN_W - 9;
   localparam int QUOTA = (ENTRIES / NDOMAINS < 1) ? 1 : ENTRIES / NDOMAINS;
+  localparam int DOMAIN_INDEX_W = (NDOMAINS > 1) ? $clog2(NDOMAINS) : 1;
 
   typedef struct packed {
     logic [`GCR_SIZE_W-1:0] level;
@@ -85,6 +86,8 @@ module gcr_pwc_chk #(
   endfunction
 
   // fence filter on the entry context, the address ignored
+  // the filter reads only the context fields of the tag and the fence
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic fenced(tag_t t, logic [`GCR_FENCE_W-1:0] f);
     logic asid_ok;
     logic hit;
@@ -99,6 +102,7 @@ module gcr_pwc_chk #(
     endcase
     return hit && (!f[`GCR_FENCE_DONLY] || t.domain == f[`GCR_FENCE_DOM]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the lookup key matches entry e
   function automatic logic looked_up(int e);
@@ -142,7 +146,7 @@ module gcr_pwc_chk #(
     for (int e = 0; e < ENTRIES; e++) begin
       t = tag(e);
       if (valid_reg[e] && looked_up(e) && !(flush_fence_valid && fenced(t, flush_fence)) &&
-          !(flush_domain_valid && t.domain < NDOMAINS && flush_domains[t.domain]) &&
+          !(flush_domain_valid && int'(t.domain) < NDOMAINS && flush_domains[t.domain[DOMAIN_INDEX_W-1:0]]) &&
           (!expect_hit || t.level < expect_level)) begin
         expect_hit   = 1'b1;
         expect_level = t.level;

@@ -6,7 +6,10 @@ module gcr_walk_chk #(
 ) (
   input wire                    clk,
   input wire                    rst,
+  // bound by name with the other walk ports; the properties only need ready
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire                    s_walk_valid,
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire                    s_walk_ready,
   input wire                    m_wres_valid,
   input wire                    m_wres_ready,
