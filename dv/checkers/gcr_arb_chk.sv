@@ -49,6 +49,21 @@ module gcr_arb_chk #(
   // at most two bits each, so every bit is taken within eight cycles.
   localparam RETURN_BOUND = 2 * NBANKS - 1;
 
+  // The top-level model samples generate-local nets a cycle late in multi-cycle properties,
+  // so those properties read the ports directly and decode fields with functions.
+  function automatic [`GCR_BANK_W-1:0] bank_of(input [REQ_W-1:0] req);
+    bank_of = req[`GCR_L2REQ_BANK];
+  endfunction
+
+  function automatic granted_to(input [NREQ-1:0] ready, input [NREQ*REQ_W-1:0] reqs,
+                                input integer bank);
+    integer index;
+    granted_to = 1'b0;
+    for (index = 0; index < NREQ; index++) begin
+      granted_to = granted_to | (ready[index] && int'(bank_of(reqs[index*REQ_W+:REQ_W])) == bank);
+    end
+  endfunction
+
   // nothing is accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -98,7 +113,7 @@ module gcr_arb_chk #(
     a_xrsp_hold :
     assert property (@(posedge clk) disable iff (rst)
       m_xlat_rsp_valid[core] && !m_xlat_rsp_ready[core] |=> m_xlat_rsp_valid[core] && $stable(
-        rsp_out
+        m_xlat_rsp[core*XRSP_W+:XRSP_W]
     ));
   end
 
@@ -114,7 +129,7 @@ module gcr_arb_chk #(
     a_req_hold :
     assert property (@(posedge clk) disable iff (rst)
       s_l2req_valid[requester] && !s_l2req_ready[requester] |=> s_l2req_valid[requester] && $stable(
-        req
+        s_l2req[requester*REQ_W+:REQ_W]
     ));
 
     a_grant_valid :
@@ -127,12 +142,12 @@ module gcr_arb_chk #(
 
     a_grant_load :
     assert property (@(posedge clk) disable iff (rst)
-      s_l2req_ready[requester] |=> m_bank_valid[$past(
-        req_bank
-    )] && m_bank_req[$past(
-        req_bank
+      s_l2req_ready[requester] |=> m_bank_valid[bank_of(
+        $past(s_l2req[requester*REQ_W+:REQ_W])
+    )] && m_bank_req[bank_of(
+        $past(s_l2req[requester*REQ_W+:REQ_W])
     )*REQ_W+:REQ_W] == $past(
-        req
+        s_l2req[requester*REQ_W+:REQ_W]
     ));
   end
 
@@ -157,12 +172,14 @@ module gcr_arb_chk #(
     a_bank_hold :
     assert property (@(posedge clk) disable iff (rst)
       m_bank_valid[bank] && !m_bank_ready[bank] |=> m_bank_valid[bank] && $stable(
-        held
+        m_bank_req[bank*REQ_W+:REQ_W]
     ));
 
     a_bank_empty :
     assert property (@(posedge clk) disable iff (rst)
-      m_bank_valid[bank] && m_bank_ready[bank] && !(|granted) |=> !m_bank_valid[bank]);
+      m_bank_valid[bank] && m_bank_ready[bank] && !granted_to(
+        s_l2req_ready, s_l2req, bank
+    ) |=> !m_bank_valid[bank]);
 
     // response heads: take only bits that are there, each bit once
     a_taken_present :
@@ -172,7 +189,7 @@ module gcr_arb_chk #(
     for (genvar waiter = 0; waiter < NREQ; waiter++) begin : g_waiter
       a_taken_once :
       assert property (@(posedge clk) disable iff (rst)
-        taken[waiter] |=> !(s_bout_valid[bank] && waiters[waiter]));
+        s_bout_taken[bank*NREQ+waiter] |=> !(s_bout_valid[bank] && s_bout_waiters[bank*NREQ+waiter]));
 
       a_taken_soon :
       assert property (@(posedge clk) disable iff (rst)
@@ -180,7 +197,7 @@ module gcr_arb_chk #(
 
       a_taken_delivered :
       assert property (@(posedge clk) disable iff (rst)
-        taken[waiter] |=> m_l2rsp_valid[waiter/2] && m_l2rsp_mshr[waiter/2] == 1'(waiter % 2) &&
+        s_bout_taken[bank*NREQ+waiter] |=> m_l2rsp_valid[waiter/2] && m_l2rsp_mshr[waiter/2] == 1'(waiter % 2) &&
           m_l2rsp[(waiter/2)*RSP_W+:RSP_W] == $past(
           s_bout_rsp[bank*RSP_W+:RSP_W]
       ));
@@ -201,6 +218,7 @@ module gcr_arb_chk #(
 
   // at most one response per l1 and cycle, and only for a taken bit
   for (genvar l1 = 0; l1 < NL1; l1++) begin : g_l1
+    localparam [NREQ-1:0] L1_BITS = {{(NREQ - 2) {1'b0}}, 2'b11} << (2 * l1);
     wire [2*NBANKS-1:0] l1_taken;
 
     for (genvar bank = 0; bank < NBANKS; bank++) begin : g_from_bank
@@ -211,7 +229,9 @@ module gcr_arb_chk #(
     assert property (@(posedge clk) disable iff (rst) $onehot0(l1_taken));
 
     a_no_spurious :
-    assert property (@(posedge clk) disable iff (rst) !(|l1_taken) |=> !m_l2rsp_valid[l1]);
+    assert property (@(posedge clk) disable iff (rst)
+      !(|(s_bout_taken & {NBANKS{L1_BITS}})) |=>
+        !m_l2rsp_valid[l1]);
   end
 
 endmodule

@@ -1,0 +1,114 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had
+no part in the plan and worked only from the requirements and the plan. Each
+finding below came with a failing case and was fixed in the plan. A second
+review of the plan added R14 to R19. The last column names the test or run
+that covers each finding; where it is not yet written, the column says so, and
+the known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two cores miss on one page in the same cycle with different access types. A walk that checked only the first requester's access gave the second a wrong fault or a wrong translation. Same with privilege, SUM, MXR, HLVX and a shared bus error.
+     - high
+     - The walk result does not depend on the requester. The walker faults only for causes common to every access, and each L1 checks its own request on every L2 response.
+     - top-level test same_page_mixed
+   * - R2
+     - A walk result handed to a bank before a fence was written after the bank's probe had passed its set, and the superpage array served new lookups from an old entry. A translation from before the fence survived ``done``.
+     - high
+     - A walker keeps its result under its stale mark until the fill enters S1. The superpage array is cleared in A+1, and fills in flight are checked against the fence when they write.
+     - ``make model`` runs bank_pipe and cex_r2_fill; directed test with the fence unit, not yet written
+   * - R3
+     - A stale walker's walk-cache insert was granted after the invalidation, and the restarted walk used the old non-leaf PTE.
+     - high
+     - A stale mark cancels pending inserts, and an insert granted in the invalidation cycle is checked against the filter.
+     - ``make model`` runs fence_msg and cex_r3_insert; walker unit testbench (insert granted in the fence cycle); top-level test not yet written
+   * - R4
+     - An L2 response that reached an L1 in the invalidation cycle was filled after the compare, and its MSHR was marked only a cycle later.
+     - high
+     - A response arriving in the invalidation cycle counts as stale: it is discarded and the request re-sent.
+     - ``make model`` runs cex_r4_response; L1 unit testbench (response one cycle before, in and after the flush)
+   * - R5
+     - A fill with many waiters needed output room for all of them and never issued, and one core holding its response channel stalled a bank for every domain.
+     - high
+     - One output entry per op with a waiter vector, delivered one response per L1 per cycle. Every L2 response has a reserved place in its L1.
+     - top-level tests many_waiters and rsp_hold
+   * - R6
+     - Fences every 23 cycles marked every walk stale before its first read returned, so no walk ever finished.
+     - high
+     - Only walks whose context matches are marked, and a walk restarted too often holds the fence ports until it completes (see R19).
+     - ``make model`` progress runs; RTL test not yet written (fence unit)
+   * - R7
+     - Constant-time responses released at the walker collided on the fill path and were delayed by other domains' scans and fills.
+     - high
+     - The release is anchored at the core port with the deadline counted from acceptance; the walker only issues the full read count.
+     - not yet written (constant-time pacing)
+   * - R8
+     - The L2 fell to about 3.0 lookups per cycle because the MSHR loop took eight cycles.
+     - high
+     - Index computed in cycle 0, one L2 request per MSHR, MSHR reusable when its response arrives; a six-cycle loop.
+     - top-level tests perf_l2_throughput and perf_l2_latency
+   * - R9
+     - A guest superpage mapped through 4 KiB G-stage pages left up to 512 entries in keyed-random sets, and an address fence probed only one of them.
+     - high
+     - Fractured, kind and domain flops per entry; HFENCE.VVMA by address clears fractured VS entries, HFENCE.GVMA by address clears kind VS. Entries keep the first-stage leaf size.
+     - not yet written (fence unit)
+   * - R10
+     - Fences from several cores ran one after another and missed their latency targets.
+     - medium
+     - Wide fences join a running scan, address probes go ahead of scan reads, and domain flushes take one cycle.
+     - not yet written (fence unit)
+   * - R11
+     - With the miss table full, one domain's retries starved another domain.
+     - high
+     - Refused domains are recorded, a freed entry is reserved for the next one in round-robin order, and only that domain is woken.
+     - top-level test walker_saturation at the maximum point; L2 unit testbench (full table, retry, wake-up, lapse)
+   * - R12
+     - Lowering an L1 quota freed nothing, so a domain that had filled an L1 kept another out of it.
+     - medium
+     - A quota write that lowers a domain's quota flushes that domain from every L1.
+     - L1 unit testbench (domain flush and lowered quota); the register write is not yet built
+   * - R13
+     - The searched arrays exceed 4,096 bits but cannot be macros, and the layout point at default sizes was several times the cell budget.
+     - medium
+     - Searched arrays stay in flops, ``SP_ENTRIES`` and ``PWC_ENTRIES`` are parameters, and the layout point uses minimum sizes.
+     - ``make synth`` cell counts in the README
+   * - R14
+     - HFENCE.GVMA with an address and no VMID could not compute the set of a kind G entry, whose index includes the VMID, and a V=0 request indexed with whatever VMID hgatp held, so an SFENCE.VMA probe looked in another set.
+     - high
+     - V=0 requests and SFENCE.VMA probes index with VMID 0. HFENCE.GVMA with an address but no VMID clears kinds VS and G through their flops.
+     - index unit testbench (VMID 0 for V=0 lanes); the set-array clears are not yet built (fence unit)
+   * - R15
+     - A constant-time response waiting in the return buffer for its deadline had no MSHR left to mark stale, so a fence accepted meanwhile did not stop it.
+     - high
+     - A fence marks held responses that have not been presented; they are re-sent with their original release cycle.
+     - not yet written (constant-time pacing)
+   * - R16
+     - A final G-stage fault hid a first-stage permission fault, so guest user code could reach a device that the guest kernel had mapped supervisor-only.
+     - high
+     - When the final G-stage translation faults, the walk returns the first-stage leaf bits and the L1 checks them first.
+     - L1 unit testbench (guest-page fault with first-stage bits); top-level test vs_faults
+   * - R17
+     - A miss-table wake-up could pass the retry response on its way to the L1, and the request then waited for a wake-up that had already gone.
+     - high
+     - An MSHR latches a wake-up for its bank and domain while its request is in flight and re-sends at once on the retry. A lapsed reservation counts as a new free.
+     - L1 unit testbench (retry and wake-up in both orders); L2 unit testbench (lapsed reservation)
+   * - R18
+     - The walk caches had no per-domain partition, so one domain could evict another's entries and time its walks.
+     - high
+     - Each domain has a quota in each walk cache, and an insert replaces only the domain's own entries.
+     - walker unit testbench with the walk-cache checker (quota, no foreign eviction)
+   * - R19
+     - Holding every fence behind restarted walks missed the fence latency targets and still allowed one core's fences to starve another core's walk.
+     - high
+     - Fences start at once; a marked request accepts a response from a walk that began after the latest matching fence; a walk restarted twice, or a request whose response was discarded twice, holds the fence ports until it is answered.
+     - ``make model`` runs fence_msg_b, bank_pipe_b and the latency runs; RTL not yet built (fence unit)
