@@ -51,9 +51,12 @@ module gcr_arb_chk #(
 
   // The top-level model samples generate-local nets a cycle late in multi-cycle properties,
   // so those properties read the ports directly and decode fields with functions.
+  // only the bank field is decoded
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic [`GCR_BANK_W-1:0] bank_of(input [REQ_W-1:0] req);
     bank_of = req[`GCR_L2REQ_BANK];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic granted_to(input [NREQ-1:0] ready, input [NREQ*REQ_W-1:0] reqs,
                                 input integer bank);
@@ -119,7 +122,10 @@ module gcr_arb_chk #(
 
   // mshr requests
   for (genvar requester = 0; requester < NREQ; requester++) begin : g_requester
+    // only the domain and bank fields are read from the request
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [REQ_W-1:0] req = s_l2req[requester*REQ_W+:REQ_W];
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [`GCR_BANK_W-1:0] req_bank = req[`GCR_L2REQ_BANK];
 
     a_req_domain :
@@ -154,7 +160,10 @@ module gcr_arb_chk #(
   // one grant per bank, bank registers
   for (genvar bank = 0; bank < NBANKS; bank++) begin : g_bank
     wire [ NREQ-1:0] granted;
+    // only the bank field is read from the held request
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [REQ_W-1:0] held = m_bank_req[bank*REQ_W+:REQ_W];
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [ NREQ-1:0] waiters = s_bout_waiters[bank*NREQ+:NREQ];
     wire [ NREQ-1:0] taken = s_bout_taken[bank*NREQ+:NREQ];
 

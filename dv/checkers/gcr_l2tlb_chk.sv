@@ -30,29 +30,27 @@ module gcr_l2tlb_chk #(
   // those before the entry pointer reaches it.
   localparam int PROGRESS_BOUND = NDOMAINS * SLOTS + 4;
 
-  // handshakes
+  // handshakes, written on the port slices because the top-level model samples
+  // generate-local nets a cycle late in multi-cycle properties
   for (genvar w = 0; w < NWALKERS; w++) begin : g_walker
-    logic [`GCR_WREQ_W-1:0] walk_req;
-    logic [`GCR_WRES_W-1:0] walk_result;
-
-    assign walk_req = m_walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W];
-    assign walk_result = s_wres[w*`GCR_WRES_W+:`GCR_WRES_W];
-
     assert property (@(posedge clk) disable iff (rst)
       m_walk_valid[w] && !m_walk_ready[w] |=> m_walk_valid[w] && $stable(
-        walk_req
+        m_walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W]
     ))
     else $error("l2tlb: walk request %0d dropped or changed before it was taken", w);
 
     assert property (@(posedge clk) disable iff (rst)
       s_wres_valid[w] && !s_wres_ready[w] |=> s_wres_valid[w] && $stable(
-        walk_result
+        s_wres[w*`GCR_WRES_W+:`GCR_WRES_W]
     ))
     else $error("l2tlb: walk result %0d dropped or changed before it was taken", w);
   end
 
   // registered outputs are known from the second reset cycle on
-  logic rst_seen;
+  // a checker flop, so it may start from a known value even in runs from a random state
+  /* verilator lint_off PROCASSINIT */
+  logic rst_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) rst_seen <= rst;
 
