@@ -93,7 +93,8 @@ else
 TOP_RESULTS := $(foreach p,$(POINTS),$(foreach t,$(HARNESS_TESTS),$(TEST_DIR)/top/$(p)/$(t).result))
 endif
 
-test: $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spike.result
+test: $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spike.result $(TEST_DIR)/coverage.result
+	@cat $(TEST_DIR)/coverage.txt 2>/dev/null || true
 	@cat $^ | awk -v known="$(KNOWN_ISSUES)" ' \
 	  BEGIN { \
 	    while ((getline line < known) > 0) { \
@@ -150,6 +151,19 @@ $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_F
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
 	  $(HARNESS_FLAGS) -F $(SIM_LIST) -F $(CHECKER_LIST) $(abspath $(HARNESS_SRCS))
+
+# line and branch coverage of the top-level tests, merged over the coverage points; measured,
+# not yet gated
+COVERAGE_RESULTS = $(filter $(addprefix $(TEST_DIR)/top/,$(addsuffix /%,$(COVERAGE_POINTS))),$(TOP_RESULTS))
+
+$(TEST_DIR)/coverage.result: $(COVERAGE_RESULTS)
+	@if verilator_coverage --write $(TEST_DIR)/coverage.dat \
+	    $(foreach p,$(COVERAGE_POINTS),$(TEST_DIR)/top/$(p)/*/coverage_*.dat) \
+	    > $(TEST_DIR)/coverage.log 2>&1 && \
+	  verilator_coverage --report summary $(TEST_DIR)/coverage.dat > $(TEST_DIR)/coverage.txt 2>&1 && \
+	  grep -q "line *:" $(TEST_DIR)/coverage.txt; \
+	  then echo "coverage/report pass $$SECONDS $(TEST_DIR)/coverage.txt"; \
+	  else echo "coverage/report fail $$SECONDS $(TEST_DIR)/coverage.log"; fi > $@
 
 # self-test of the reference model
 $(TEST_DIR)/refmodel.result: FORCE

@@ -84,16 +84,20 @@ reports those tests as known rather than failed.
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
 | L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default), 3.73 (maximum) | `make test` (top/default/perf_l2_throughput) |
 | Line and branch coverage, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage of the top-level harness) |
-| Cells at the default size | none | 825,991 cells, 155,033 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -167 ps | `make synth` |
-| Cells at the layout point | 40,000 for a whole-block layout | 144,410 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | +16 ps | `make synth` |
+| Cells at the default size | none | 826,211 cells, 155,033 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | -142 ps before buffering, +30 ps by the layout estimate | `make synth` |
+| Cells at the layout point | 40,000 for a whole-block layout | 144,778 cells | `make synth` |
+| Worst slack at the layout point | 0 ps | +52 ps before buffering, +21 ps by the layout estimate | `make synth` |
 
-The throughput, latency and coverage figures were measured by the top-level
-harness before the last round of fixes to the checkers, and the synthesis figures
-on the RTL as it stood before the walkers were final; the worst default-size path
-then ran through the walk-cache insert stage. Synthesis slack rests on estimated
-wires and an ideal clock.
+The throughput, latency and coverage figures come from the top-level harness
+(`make test`, logs in `build/test/top/`). Synthesis slack rests on an ideal clock
+and estimated wires. At the default size the worst path runs from the insert
+register of the G-stage walk cache through a net of high fan-out into every
+entry's tag registers; it misses by 142 ps before buffering, and the synthesis
+tool's estimate of the layout, which buffers such nets, meets the clock with
+30 ps to spare. That path is not yet pipelined in the RTL. At the layout point
+the worst path is the index lane from the domain tag into the MSHR's set
+register.
 
 The layout flow runs the layout point (2 cores, 512-entry L2, every other
 parameter at its minimum) from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
