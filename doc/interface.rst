@@ -1,0 +1,772 @@
+Goldcrest-TLB interface specification
+=====================================
+
+Goldcrest-TLB translates RV64 virtual addresses for 2 to 16 cores. Each core
+has a translate port and a fence port. Page-table reads leave through one AXI4
+read master, policy is set through an APB4 slave, and keys for the L2 index
+arrive on an entropy port. This document defines everything that is visible at
+these ports: the port signals, the handshakes, the translation results, the
+timing that the tests measure, the keyed index function, fences, the registers,
+and the outcome wherever two requests meet on one address or resource.
+Unless stated otherwise, a value named here is exact and a test may check it.
+
+The block has one clock (``clk``) and one synchronous, active-high reset
+(``rst``). There are no clock domain crossings.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Range
+     - Meaning
+   * - ``NCORES``
+     - 8
+     - 2 to 16
+     - cores, each with a translate port and a fence port
+   * - ``L1_ENTRIES``
+     - 32
+     - 8 to 64
+     - entries of each L1 TLB (two per core)
+   * - ``L2_ENTRIES``
+     - 2048
+     - 512 to 8192
+     - 4 KiB entries of the shared L2 set array
+   * - ``L2_WAYS``
+     - 8
+     - 4 to 16
+     - L2 ways; sets per bank ``L2_ENTRIES / L2_WAYS / 4`` must be a power of two from 8 to 512
+   * - ``NWALKERS``
+     - 6
+     - 2 to 8
+     - page-table walkers, one AXI ID each
+   * - ``NDOMAINS``
+     - 16
+     - 2 to 16
+     - domains; a request tag at or above ``NDOMAINS`` is a request error
+   * - ``SP_ENTRIES``
+     - 128
+     - 16 to 128
+     - superpage array entries, a multiple of ``L2_WAYS``
+   * - ``PWC_ENTRIES``
+     - 64
+     - 8 to 64
+     - entries of each of the two walk caches
+
+A value out of range stops elaboration.
+
+Ports
+-----
+
+Per-core signals are packed into vectors: the field of core ``c`` with width
+``W`` is at bits ``[c*W +: W]``.
+
+Translate request
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per core
+     - Direction
+     - Meaning
+   * - ``s_xlat_valid``
+     - 1
+     - in
+     - request valid
+   * - ``s_xlat_ready``
+     - 1
+     - out
+     - request accepted when valid and ready are both high
+   * - ``s_xlat_tag``
+     - 8
+     - in
+     - returned with the response; a tag must not be reused while outstanding
+   * - ``s_xlat_va``
+     - 64
+     - in
+     - virtual address (for V=1 with vsatp Bare, the guest physical address)
+   * - ``s_xlat_access``
+     - 2
+     - in
+     - 0 fetch, 1 load, 2 store, 3 load needing execute permission (HLVX)
+   * - ``s_xlat_priv``
+     - 2
+     - in
+     - 0 U, 1 S, 3 M (2 is reserved and is a request error); for V=1 the virtual privilege
+   * - ``s_xlat_virt``
+     - 1
+     - in
+     - virtualization mode V (two-stage translation)
+   * - ``s_xlat_sum``
+     - 1
+     - in
+     - SUM for the first stage (sstatus.SUM, or vsstatus.SUM when V=1)
+   * - ``s_xlat_mxr``
+     - 1
+     - in
+     - MXR for the first stage (for V=1, vsstatus.MXR or sstatus.MXR)
+   * - ``s_xlat_gmxr``
+     - 1
+     - in
+     - MXR for the G stage (sstatus.MXR of HS mode)
+   * - ``s_xlat_asid``
+     - 16
+     - in
+     - ASID of satp (V=0) or vsatp (V=1)
+   * - ``s_xlat_vmid``
+     - 14
+     - in
+     - VMID of hgatp; ignored when V=0
+   * - ``s_xlat_domain``
+     - 4
+     - in
+     - domain tag
+   * - ``s_xlat_satp_mode``
+     - 4
+     - in
+     - first-stage mode: satp.MODE (V=0) or vsatp.MODE (V=1); 0 Bare, 8 Sv39, 9 Sv48
+   * - ``s_xlat_satp_ppn``
+     - 44
+     - in
+     - first-stage root PPN (a guest physical page number when V=1)
+   * - ``s_xlat_hgatp_mode``
+     - 4
+     - in
+     - G-stage mode: 0 Bare, 8 Sv39x4, 9 Sv48x4; ignored when V=0
+   * - ``s_xlat_hgatp_ppn``
+     - 44
+     - in
+     - G-stage root PPN (the root table is 16 KiB and aligned to 16 KiB; bits 1:0 are ignored)
+
+Translate response
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per core
+     - Direction
+     - Meaning
+   * - ``s_xlat_rsp_valid``
+     - 1
+     - out
+     - response valid
+   * - ``s_xlat_rsp_ready``
+     - 1
+     - in
+     - response taken when valid and ready are both high
+   * - ``s_xlat_rsp_tag``
+     - 8
+     - out
+     - tag of the request
+   * - ``s_xlat_rsp_pa``
+     - 56
+     - out
+     - physical address; zero when ``fault`` is set
+   * - ``s_xlat_rsp_fault``
+     - 1
+     - out
+     - the request raises an exception
+   * - ``s_xlat_rsp_cause``
+     - 5
+     - out
+     - RISC-V exception code when ``fault`` is set (1, 5, 7, 12, 13, 15, 20, 21, 23), zero otherwise
+   * - ``s_xlat_rsp_gpa``
+     - 50
+     - out
+     - guest physical address of the access for a guest-page fault (causes 20, 21, 23), zero otherwise
+   * - ``s_xlat_rsp_implicit``
+     - 1
+     - out
+     - the guest-page fault happened on an implicit access (a first-stage PTE read)
+
+Fence
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per core
+     - Direction
+     - Meaning
+   * - ``s_fence_valid``, ``s_fence_ready``
+     - 1, 1
+     - in, out
+     - fence request handshake; one fence outstanding per core
+   * - ``s_fence_type``
+     - 2
+     - in
+     - 0 SFENCE.VMA, 1 HFENCE.VVMA, 2 HFENCE.GVMA (3 is reserved and treated as 2)
+   * - ``s_fence_addr``, ``s_fence_addr_valid``
+     - 64, 1
+     - in
+     - virtual address (SFENCE.VMA, HFENCE.VVMA) or guest physical address (HFENCE.GVMA, unshifted); only bits 49:12 are used
+   * - ``s_fence_asid``, ``s_fence_asid_valid``
+     - 16, 1
+     - in
+     - ASID filter (ignored for HFENCE.GVMA)
+   * - ``s_fence_vmid``, ``s_fence_vmid_valid``
+     - 14, 1
+     - in
+     - VMID filter; HFENCE.VVMA always applies to the given VMID, whatever ``vmid_valid`` says
+   * - ``s_fence_domain``
+     - 4
+     - in
+     - issuing domain
+   * - ``s_fence_domain_only``
+     - 1
+     - in
+     - apply the fence to entries of the issuing domain only
+   * - ``s_fence_done_valid``, ``s_fence_done_ready``
+     - 1, 1
+     - out, in
+     - completion handshake of the core's outstanding fence
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - 1, 1
+     - address handshake
+   * - ``m_axi_arid``
+     - 3
+     - walker index, below ``NWALKERS``
+   * - ``m_axi_araddr``
+     - 56
+     - PTE address, 8-byte aligned
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - 8, 3, 2
+     - always 0 (one beat), 3 (8 bytes), 1 (INCR)
+   * - ``m_axi_arprot``
+     - 3
+     - always 3'b001 (privileged, secure, data)
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - 1, 1
+     - read data handshake; ``m_axi_rready`` is high whenever the block is out of reset
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - 3, 64, 2, 1
+     - read data; RRESP SLVERR (2) or DECERR (3) is a bus error; ``rlast`` is ignored
+
+Each walker has at most one read outstanding, so at most ``NWALKERS`` reads are
+outstanding and the slave may return them in any order across IDs.
+
+APB4, entropy and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - 12
+     - byte address; registers are 32-bit and word aligned
+   * - ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``
+     - 32, 4, 3
+     - write data; strobes other than 4'b1111 on a write return PSLVERR; ``pprot`` is ignored
+   * - ``s_apb_pready``, ``s_apb_prdata``, ``s_apb_pslverr``
+     - 1, 32, 1
+     - response
+   * - ``s_entropy_valid``, ``s_entropy_ready``, ``s_entropy_data``
+     - 1, 1, 64
+     - key material from the TRNG
+   * - ``irq``
+     - 1
+     - fault queue not empty and interrupt enabled (level)
+
+Handshakes and reset
+--------------------
+
+Every channel uses the usual valid/ready rule: a transfer happens in a cycle
+where both are high, a source holds valid and its payload stable until the
+transfer, and valid never depends on ready. ``s_xlat_ready`` may depend on
+``s_xlat_access`` of the same core, because fetches and other accesses go to
+different L1 TLBs, but it never depends on ``s_xlat_valid``.
+
+While ``rst`` is high every ready and valid output of the block is low
+(``s_apb_pready`` included), and no transfer is accepted. Reset clears every
+L1 and L2 entry, MSHR, miss table, walker, walk cache, fence and key. The
+contents of the L2 set RAM are not reset, so the first cycle after reset must
+work from arbitrary RAM contents. Outstanding AXI reads are abandoned, so the
+AXI slave must be reset together with the block.
+
+Translate responses return out of order and are matched by tag. Each accepted
+request gets exactly one response. A core may hold ``s_xlat_rsp_ready`` low for
+any time, and this stalls only its own L1 TLBs.
+
+Translation
+-----------
+
+Request decoding
+~~~~~~~~~~~~~~~~
+
+The effective translation of a request is chosen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Kind
+     - Result
+   * - ``priv`` = M
+     - none
+     - PA = VA[55:0], no lookup, no checks
+   * - V=0 and satp mode Bare
+     - none
+     - PA = VA[55:0], no lookup
+   * - V=0, satp mode Sv39 or Sv48
+     - S
+     - single-stage translation
+   * - V=1, vsatp Bare, hgatp Bare
+     - none
+     - PA = VA[55:0], no lookup
+   * - V=1, vsatp Sv39 or Sv48, hgatp any
+     - VS
+     - two-stage translation (G stage Bare passes the GPA through)
+   * - V=1, vsatp Bare, hgatp Sv39x4 or Sv48x4
+     - G
+     - G-stage translation of the GPA in ``s_xlat_va``
+
+The following are request errors, answered with an access fault (cause 1, 5 or
+7 by access type) without any lookup: a domain tag at or above ``NDOMAINS``
+(in every privilege mode, M included), the reserved privilege encoding 2, and
+a mode encoding other than 0, 8 or 9 in a stage that the request uses.
+
+Before any lookup, a VA of kind S or VS must be canonical (Sv39: bits 63:39
+equal bit 38; Sv48: bits 63:48 equal bit 47), or the request gets a page fault.
+The GPA of a kind G request must fit the G-stage mode (Sv39x4: bits 63:41 zero;
+Sv48x4: bits 63:50 zero), or the request gets a guest-page fault with ``gpa``
+set to bits 49:0 of the request's address and ``implicit`` clear.
+
+Causes
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault class
+     - Fetch
+     - Load or HLVX
+     - Store
+   * - access fault (request error, bus error during the walk)
+     - 1
+     - 5
+     - 7
+   * - page fault (first stage, or non-canonical VA)
+     - 12
+     - 13
+     - 15
+   * - guest-page fault (G stage)
+     - 20
+     - 21
+     - 23
+
+Walk faults
+~~~~~~~~~~~
+
+A walk follows the RISC-V privileged specification for Sv39, Sv48, Sv39x4 and
+Sv48x4 without hardware A/D update. The whole translation faults, whatever the
+access, when the walk meets any of these: a PTE with V=0 or with W=1 and R=0;
+nonzero bits 60:54; nonzero PBMT (bits 62:61); N set (bit 63, Svnapot is not
+implemented); a non-leaf PTE with A, D or U set; a leaf at level 0 that is not
+found (a non-leaf at level 0); a misaligned superpage; a leaf with A=0; a
+G-stage leaf with U=0; a G-stage leaf that denies the implicit read of a
+first-stage PTE (R=0, unless X=1 and ``gmxr``); and a bus error on any read.
+A fault in the first stage is a page fault. A fault in the G stage is a
+guest-page fault; its GPA is the guest physical address being translated (the
+final GPA of the access, or the address of the first-stage PTE for an implicit
+access, which also sets ``implicit``). A bus error is an access fault.
+
+When the final G-stage translation faults, the first-stage leaf has already
+been read. The block then checks the first-stage permissions and D bit of the
+request first, and reports a page fault if they fail. Only if they pass is the
+guest-page fault (or access fault, for a bus error) reported.
+
+Permission checks
+~~~~~~~~~~~~~~~~~
+
+Permissions are checked for every request against the leaf bits, whether the
+translation came from an L1 hit, an L2 hit or a walk, and a shared walk never
+changes another request's result. The first stage uses ``priv``, ``sum`` and
+``mxr``:
+
+* a fetch needs X, and in S mode the page must not have U set;
+* a load needs R, or X when ``mxr`` is set; HLVX needs X;
+* a store needs W, and D set (a store to a page with D=0 gets a page fault);
+* in U mode the page must have U set; in S mode a U page is allowed for loads
+  and stores only when ``sum`` is set.
+
+The G stage treats every access as a U-mode access: a fetch needs X, a load
+needs R or X with ``gmxr``, HLVX needs X, and a store needs W and D.
+A first-stage failure is a page fault with ``gpa`` zero. A G-stage failure is
+a guest-page fault with the GPA of the access.
+
+Physical address
+~~~~~~~~~~~~~~~~
+
+For a page of size 4 KiB, 2 MiB, 1 GiB or 512 GiB, PA is the leaf PPN with the
+low 0, 9, 18 or 27 bits replaced by the VA's (or GPA's) page number bits, and
+the 12-bit offset appended. The effective page size of a two-stage translation
+is the smaller of the two leaf sizes. PA is 56 bits.
+
+Timing
+------
+
+Cycle 0 is the cycle in which a request is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - First cycle the response can be valid
+   * - L1 hit, Bare, M mode, request error, canonical or range fault
+     - 1
+   * - L2 hit (set array or superpage array)
+     - 7, that is six cycles after the L1 miss in cycle 1
+   * - walk
+     - after the walk's reads, plus about 8 cycles
+
+These figures hold when the core's response channel is ready and nothing else
+competes for the same L1 response path. Back-to-back L1 hits are accepted one
+per cycle. An L1 TLB has two misses outstanding and holds at most three misses
+and undelivered miss responses together, so a third miss to the same L1 waits
+at the port. With every core interleaving fetch and data requests to random
+pages that are resident in the L2 and no walks pending, the L2 sustains at
+least 3.2 lookups per cycle at the default size.
+
+Keyed index
+-----------
+
+The L2 set array is indexed by a keyed function of the page number and the
+VMID, with one 192-bit key per domain. The function is exact, so a testbench
+can compute which bank and set a page uses.
+
+Inputs are the page number ``vpn = addr[49:12]`` (38 bits, for every kind), the
+VMID used for indexing ``vmid_idx`` (the request's VMID when V=1, and 0 when
+V=0 or for an SFENCE.VMA probe) and the domain's key ``{P, W1, W0}``, three
+64-bit words where ``W0`` is the first entropy word drawn for the domain.
+
+1. ``x = {12'b0, vmid_idx[13:0], vpn[37:0]}`` (64 bits).
+2. For round ``r`` = 0 then 1:
+
+   a. ``x = x ^ Wr``.
+   b. Each nibble ``x[4i+3:4i]`` is replaced by ``S[nibble]`` with
+      S = C, 5, 6, B, 9, 0, A, D, 3, E, F, 8, 4, 7, 1, 2 (S[0] = C).
+   c. Six butterfly stages ``g`` = 0 to 5 run in that order. Stage ``g``
+      pairs bit ``j`` with bit ``j + 2^g`` for every ``j`` whose bit ``g`` is
+      clear; these 32 pairs are numbered ``p`` = 0 to 31 in increasing ``j``.
+      Pair ``p`` swaps its two bits when key bit
+      ``P[(11*(6*r + g) + p) mod 64]`` is 1.
+
+3. Fold: ``f[i]`` is the XOR of every ``x[j]`` with ``j mod 11 == i``, for
+   ``i`` = 0 to 10.
+4. Bank is ``f[1:0]``; set is ``f[2 +: SET_W]`` with
+   ``SET_W = log2(L2_ENTRIES / L2_WAYS / 4)``.
+
+The ASID is not an index input, so that a global page is cached once and an
+address fence for all ASIDs probes one set. The ASID is part of the tag.
+
+After reset every key is invalid. The block draws three entropy words per
+domain, domain 0 first, and a domain's key becomes valid when its third word
+is taken. ``s_entropy_ready`` is high while any key is still to be drawn. A
+domain without a valid key translates normally, but it never hits in the L2
+and nothing is filled into the L2 for it. L1 TLBs cache it as usual.
+
+Each domain has a two-bit key generation, incremented when a new key is
+switched in by a rekey. A translation that was looked up with an older
+generation is delivered but is not filled into the L2.
+
+Domains and partitioning
+------------------------
+
+Every L1 and L2 entry, walk-cache entry and miss is tagged with its domain.
+A lookup only matches entries of its own domain.
+
+L1 quota
+  Each domain has a quota of entries in every L1 TLB (reset value
+  ``L1_ENTRIES``). A fill by domain d takes a free entry while d holds fewer
+  entries than its quota, otherwise it replaces one of d's own entries, and if
+  d has none it is not cached. Replacement state for d changes only with d's
+  own accesses. A quota of zero means the domain never fills, even while it
+  still holds entries. Writing a lower quota flushes that domain's entries
+  from every L1 TLB in one cycle.
+L2 way mask
+  Each domain has a way mask of ``L2_WAYS`` bits (reset value all ones). A fill
+  may use a way in its domain's mask that is invalid or holds an entry of the
+  same domain, preferring invalid ways. With no such way the fill is dropped
+  and counted. The superpage array is split into ``L2_WAYS`` groups of
+  ``SP_ENTRIES / L2_WAYS`` entries under the same mask. Writing a way mask
+  flushes that domain from the L2. Replacement uses a tree PLRU over the
+  domain's own ways whose state is kept in bits of those ways, so domains with
+  disjoint masks never change each other's victims. Domains with overlapping
+  masks share that state.
+Walk caches
+  Each domain may hold at most ``max(1, PWC_ENTRIES / NDOMAINS)`` entries in
+  each walk cache (rounded down). An insert takes a free entry within that
+  quota, otherwise replaces one of the domain's own entries, otherwise is
+  dropped.
+
+No fill of any structure ever evicts another domain's entry.
+
+Fences
+------
+
+A core sends at most one fence at a time and receives ``done`` for it. Fences
+from different cores are applied in the order they are accepted (cores in
+increasing index order within one cycle). When ``done`` is raised, every
+translation that a core receives afterwards reflects the page tables as they
+were when the fence was accepted or later: no translation returned after
+``done`` uses a PTE matching the fence that was read before the fence was
+accepted.
+
+Matching
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fence
+     - Entries it removes
+   * - SFENCE.VMA
+     - kind S; with an address, entries whose page covers it; with an ASID, entries of that ASID that are not global
+   * - HFENCE.VVMA
+     - kind VS of the given VMID; with an address, entries whose first-stage leaf page covers it; with an ASID, entries of that ASID that are not global; without an ASID, global entries too
+   * - HFENCE.GVMA
+     - kinds VS and G, of the given VMID when ``vmid_valid``; with an address, kind G entries whose page covers the GPA and every VS entry of the VMID filter
+
+With ``domain_only`` set, only entries of the issuing domain are removed.
+Entries may be removed beyond these rules (walk caches, and VS entries under
+HFENCE.GVMA with an address), never fewer.
+
+The L2 set array applies a fence as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fence
+     - Set array action
+   * - SFENCE.VMA with address
+     - probe the indexed set (VMID 0) in every keyed domain, or in the issuing domain only
+   * - SFENCE.VMA with ASID only
+     - scan every set
+   * - SFENCE.VMA without filters
+     - clear kind S in one cycle
+   * - HFENCE.VVMA with address
+     - probe as above with the fence's VMID, and clear fractured VS entries in one cycle
+   * - HFENCE.VVMA with ASID only, or VMID only
+     - scan
+   * - HFENCE.GVMA with address and VMID
+     - clear kind VS in one cycle, probe kind G at the GPA with that VMID
+   * - HFENCE.GVMA with address, no VMID
+     - clear kinds VS and G in one cycle, because the set of a kind G entry depends on its VMID
+   * - HFENCE.GVMA with VMID only
+     - scan
+   * - HFENCE.GVMA without filters
+     - clear kinds VS and G in one cycle
+
+Latency and progress
+~~~~~~~~~~~~~~~~~~~~
+
+At the default size an address fence completes within 32 cycles and an ASID-
+or VMID-wide fence within 80 cycles of acceptance, with six walks in flight.
+Accepted fences start at once and walks in flight are not waited for. A walk
+whose context (kind, ASID, VMID, domain) matches a fence restarts, and nothing
+it read before the fence is filled or returned.
+
+For a fence accepted in cycle A, the following hold. They were settled by the
+model checks described in the model-checking document.
+
+* A PTE read whose data returns in cycle A or earlier counts as read before
+  the fence. Every stale mark acts in cycle A+1 on the state at the start of
+  that cycle.
+* MSHRs busy at the start of A+1 whose context matches are marked stale. An
+  MSHR allocated in A+1 is not marked. A marked MSHR discards a response that
+  came from an L2 hit or from a walk that began before the fence, and accepts
+  a response from a fill that entered the bank pipeline after A+1.
+* A response held in an L1 (hit slot or return buffer) that matches the fence
+  leaves the core port before ``done``, including a hit taken in A+1. A core
+  that holds its response channel therefore delays ``done``.
+* Walk-cache lookups in A+1 miss, and the fence cancels the pending walk-cache
+  inserts of every matching walker, busy or idle. A restarted walk looks up
+  the walk cache again as a new walk.
+* Bank probes take S1 from A+1 ahead of fills and lookups. A set hit is
+  checked against the entry valid flops as they stand in S3. A fill that
+  writes between A+1 and ``done`` is checked against the fence.
+* ``done`` is raised one cycle after the last probe or scan read has left S3
+  and the held responses above have drained.
+
+Two holds bound the work lost to a stream of fences. The fence ports stop
+accepting while any walk has been restarted twice for its current request, or
+any MSHR has discarded two responses for its current request, until that
+request has been answered. A walk then takes at most ``NCORES + 3`` attempts
+and a request at most ``NCORES + 2`` discarded responses.
+
+Constant-time mode
+------------------
+
+A domain in constant-time mode has a deadline ``D`` in cycles. A request of
+that domain whose translation came from a walk (its own or a shared one) gets
+its response at the core port exactly ``D`` cycles after acceptance, whatever
+the walk-cache contents, provided the walk finished in time. A response that
+is late goes out as soon as it is ready and counts as an overrun. L1 and L2
+hits are not paced. A walk of a constant-time domain issues the full number of
+reads for its mode (3 or 4 single-stage; 15, 19 or 24 two-stage), re-reading
+PTEs that hit in the walk cache and padding a walk that ends early with reads
+of its last PTE address. The request channel is not ready in the cycle before
+a release, and a request whose release would fall in the same cycle as another
+pending release of the same core waits one cycle at the port. A fence that
+matches a response held for its release marks it stale: the request is
+re-sent with its original release cycle.
+
+Registers
+---------
+
+All registers are 32 bits. An access to an unmapped address, a write to a
+read-only register, a per-domain register of a domain at or above
+``NDOMAINS``, or a write with partial strobes returns PSLVERR and changes
+nothing. Every access completes with ``s_apb_pready`` high in its access
+phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x47435442
+   * - 0x004
+     - ``PARAM0``
+     - RO
+     - [4:0] NCORES, [12:8] NDOMAINS, [19:16] NWALKERS, [30:24] L1_ENTRIES
+   * - 0x008
+     - ``PARAM1``
+     - RO
+     - [13:0] L2_ENTRIES, [20:16] L2_WAYS
+   * - 0x00C
+     - ``PARAM2``
+     - RO
+     - [7:0] SP_ENTRIES, [22:16] PWC_ENTRIES
+   * - 0x010
+     - ``IRQ_EN``
+     - RW
+     - [0] fault queue interrupt enable
+   * - 0x014
+     - ``FQ_STATUS``
+     - RO
+     - [4:0] records in the fault queue, [31:16] records dropped while full (saturating)
+   * - 0x018
+     - ``FQ_POP``
+     - WO
+     - writing 1 to [0] removes the head record
+   * - 0x01C
+     - ``FQ_INFO``
+     - RO
+     - head record: [3:0] core, [7:4] domain, [12:8] cause, [13] implicit
+   * - 0x020, 0x024
+     - ``FQ_VA_LO``, ``FQ_VA_HI``
+     - RO
+     - head record VA
+   * - 0x028, 0x02C
+     - ``FQ_GPA_LO``, ``FQ_GPA_HI``
+     - RO
+     - head record GPA
+   * - 0x040
+     - ``KEY_STATUS``
+     - RO
+     - [15:0] key valid per domain, [31:16] rekey pending per domain
+   * - 0x044
+     - ``REKEY``
+     - WO
+     - [3:0] domain to rekey
+   * - 0x100 + 16d
+     - ``WAY_MASK[d]``
+     - RW
+     - [L2_WAYS-1:0] way mask, reset all ones
+   * - 0x104 + 16d
+     - ``L1_QUOTA[d]``
+     - RW
+     - [6:0] quota, reset ``L1_ENTRIES``; values above ``L1_ENTRIES`` act as ``L1_ENTRIES``
+   * - 0x108 + 16d
+     - ``CT_CTRL[d]``
+     - RW
+     - [0] constant-time enable, [31:16] deadline in cycles
+   * - 0x200 + 32d + 4k
+     - ``COUNT[d][k]``
+     - RO
+     - wrapping 32-bit counters, k = 0 lookups, 1 L2 hits, 2 walks, 3 PTE reads, 4 fills dropped, 5 walk faults, 6 constant-time overruns
+
+The fault queue holds 16 records of walk faults (those reported with cause
+1, 5, 7, 12, 13, 15, 20, 21 or 23 from a walk). A record that arrives while it
+is full is dropped and counted.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two cores miss on one page in the same cycle (any mix of access types, privileges, SUM, MXR)
+     - One walk serves both. Each core's result is checked against its own request, so each gets the fault or translation it would get alone. A bus error gives each an access fault with its own cause.
+   * - Fetch and load of one core to one page in one cycle
+     - Impossible: one request per core per cycle.
+   * - Many cores and both L1s of a core waiting on one walk
+     - Every waiter gets one response; delivery order across waiters is free.
+   * - A lookup in the same cycles as the fill of the same page
+     - The lookup hits the new entry or joins the pending walk; it never starts a second walk for a page whose walk is filling. Which of the two happens is free.
+   * - A lookup and a fill of another page in the same set
+     - Free order; the lookup's result is unaffected.
+   * - Two fills of one page
+     - The second is dropped; the set never holds two matching entries.
+   * - The L2 miss table of a bank is full
+     - The miss is retried inside the block and is never lost. A domain waits at most ``NDOMAINS - 1`` entry frees of that bank before it gets an entry.
+   * - A core holds its response channel
+     - Only that core's L1 TLBs stall; other cores' latency and throughput are unaffected.
+   * - Translation racing a fence
+     - A translation returned before ``done`` may use the old or the new page tables. After ``done``, only the new.
+   * - A fence accepted between a walk's last PTE read and its fill
+     - The walk restarts; its old result is neither filled nor returned.
+   * - Fences from several cores in one cycle
+     - Applied in core index order; wide fences may share one scan. Each gets its own ``done``.
+   * - A rekey with the domain's own lookups in flight
+     - Lookups indexed with the old key complete with a correct translation, which is not filled into the L2.
+   * - A way mask written during traffic (zero included)
+     - Fills after the write use the new mask; the domain is flushed from the L2. A zero mask means the domain's translations are never cached in the L2.
+   * - A quota written during traffic
+     - Fills after the write use the new quota; a lowered quota flushes the domain from every L1.
+   * - A domain used before its key is drawn
+     - Correct translations, never cached in the L2.
+   * - A request in the first cycle after reset
+     - Accepted as any other when ready is high.
+
+Current build
+-------------
+
+The shootdown unit, the register file and constant-time pacing are not yet
+built, so the fence and APB ports answer in a fixed idle way: ``s_fence_ready``
+and ``s_fence_done_valid`` stay low, every APB access completes at once with
+PSLVERR and read data zero, and ``irq`` stays low. The per-domain policy keeps
+its reset values. Two-stage walks (kinds VS and G) are listed in the known
+issues until the nested walker lands.
