@@ -82,8 +82,8 @@ reports those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default), 3.73 (maximum) | `make test` (top/default/perf_l2_throughput) |
-| Line and branch coverage, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage of the top-level harness) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default) | `make test` (top/default/perf_l2_throughput) |
+| Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
 | Cells at the default size | none | 826,211 cells, 155,033 registers | `make synth` |
 | Worst slack at the default size, 320 MHz | 0 ps | -142 ps before buffering, +30 ps by the layout estimate | `make synth` |
 | Cells at the layout point | 40,000 for a whole-block layout | 144,778 cells | `make synth` |
