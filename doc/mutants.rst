@@ -21,9 +21,11 @@ which is wiring only. A line is eligible when it holds logic: an assignment, a
 condition, a loop bound, a case item or a term of a longer expression. Comments,
 declarations without an assignment, port lists, instance connections without an
 expression, ``begin``/``end`` lines and signals marked unused for lint are not
-eligible. Every eligible line is classed as control (conditions, case labels,
-and the logic of valid, ready, state, enable, pointer, count and arbitration
-signals) or as datapath (everything else).
+eligible. A line is datapath when the signal it drives carries an address, a
+page-table entry or one of its fields, a tag, a key, an index, a permission or
+fault result, a response field or a size. Every other line is control, and so
+are all conditions, loop bounds and bare case labels. The rule works on the
+driven signal's name (``DATA_WORDS`` in the script).
 
 All eligible lines are shuffled once by ``shuf``, whose random bytes are an
 AES-256-CTR stream keyed by the draw's seed, so that a draw can be repeated. The
@@ -51,7 +53,8 @@ number. The first draw used the seed ``goldcrest-1``.
        becomes ``>=``), and the reverse.
    * - ``drop_term``
      - One operand of ``&&``, ``||``, ``&``, ``|``, ``^`` or ``+`` is removed
-       with its operator.
+       with its operator. A line that holds only one term of a longer
+       expression may become empty.
    * - ``stick_reset``
      - The constant that a register is loaded with (its reset value) is
        inverted.
@@ -104,10 +107,90 @@ testbench top that prints one line at time zero, so that a build failure is told
 apart from a failed run.
 
 A mutant that survives gets a new test, or is shown to be equivalent to the
-design with eqy or mcy. At most two survivors may be waived, each with its
-reason in the table's ``waiver`` column. ``make mutants`` fails when a row
-survives without a waiver, times out, does not build or no longer finds its
-line.
+design with eqy or mcy. Its row then states the proof in the ``waiver`` column,
+beginning with ``proved equivalent``. At most two other survivors may be waived,
+each with its reason in that column. ``make mutants`` fails when a row survives
+without either, times out, does not build or no longer finds its line, and when
+more than two rows are waived.
 
 Results
 -------
+
+The first draw (seed ``goldcrest-1``) was run with the unit seeds 1 and 2,
+four mutants at a time, and took about four minutes on a shared machine. Every
+unit testbench passed on the unchanged copy. Of the 30 mutants, 24 were killed,
+all by their first seed. No line of ``gcr_arb``, ``gcr_rr`` or ``gcr_repl`` was
+drawn, so the arbiter and replacement testbenches are not yet measured.
+
+.. list-table:: Mutants of the first draw by unit
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Not killed
+   * - ``l1tlb``
+     - 6
+     - 6
+     - none
+   * - ``idx``
+     - 2
+     - 2
+     - none
+   * - ``l2tlb``
+     - 9
+     - 7
+     - m03, m20
+   * - ``l2sp``
+     - 2
+     - 1
+     - m27
+   * - ``ram``
+     - 1
+     - 1
+     - none
+   * - ``walk``
+     - 10
+     - 7
+     - m14, m19, m25
+
+.. list-table:: Mutants that were not killed
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Finding
+     - Disposition
+   * - m03
+     - ``gcr_l2mt`` resets the reservation ages to all ones.
+     - Equivalent. An age is read only while its entry is reserved, and every
+       reservation loads it with zero, so its reset value is never observed.
+     - Waived.
+   * - m14
+     - ``gcr_walk`` keeps the old MXR mark on a first-stage walk-cache hit.
+     - A real fault. Walk-cache entries inserted below the hit lose the mark,
+       and a later walk without MXR can reuse them and miss a guest-page fault.
+     - Needs a directed walk test.
+   * - m19
+     - ``gcr_pwc`` stores every inserted VMID as all ones.
+     - A real fault. VS and G entries never hit, and a guest whose VMID is all
+       ones can reuse the entries of other guests.
+     - Needs a walk test with repeated guest walks and a VMID of all ones.
+   * - m20
+     - ``gcr_l2bank`` swaps the masks of the PLRU touch.
+     - A real fault in the cycle after a way-mask write. A hit is then touched
+       under the old mask and changes PLRU bits that may belong to another
+       domain.
+     - Needs an L2 test that writes a way mask during hits and checks the
+       other domain's victims.
+   * - m25
+     - ``gcr_pwc`` runs the victim encoder one step past the last entry.
+     - Equivalent by eqy at ``PWC_ENTRIES`` 8, 16 and 64, and not at 12. The
+       extra step reads an undefined bit and masks it with the entry count,
+       whose low bits are zero only for a power of two.
+     - Needs a walk test at a ``PWC_ENTRIES`` that is not a power of two.
+   * - m27
+     - ``gcr_l2sp`` sets the flush bits of tags at or above ``NDOMAINS``.
+     - Equivalent. Writes are accepted only for domains below ``NDOMAINS``, so
+       no valid entry carries such a tag.
+     - Waived.

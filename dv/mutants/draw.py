@@ -537,7 +537,7 @@ def patch(path, number, new):
 def draw(args):
     root = args.root
     table = read_table(args.table)
-    taken = {(r["file"], r["old"].strip()) for r in table}
+    taken = {(r["file"], " ".join(r["old"].split())) for r in table}
     candidates, lines_of, regs = [], {}, {}
     for rel in rtl_files(root):
         unit_of(rel)
@@ -562,7 +562,7 @@ def draw(args):
         number = int(number)
         line = lines_of[rel][number]
         kind = classify(line)
-        if want[kind] == 0 or (rel, line.text.strip()) in taken:
+        if want[kind] == 0 or (rel, " ".join(line.text.split())) in taken:
             continue
         rng = random.Random("%s:%s:%d" % (args.seed, rel, number))
         choices = [(op, s) for op in OPERATORS for s in [sites(line, op, regs[rel])] if s]
@@ -579,7 +579,7 @@ def draw(args):
                      "new": new.strip(), "test": "unit/" + unit, "waiver": ""})
         next_id += 1
         want[kind] -= 1
-        taken.add((rel, line.text.strip()))
+        taken.add((rel, " ".join(line.text.split())))
     shutil.rmtree(scratch, ignore_errors=True)
     if any(want.values()):
         raise SystemExit("not enough lines of logic for the draw")

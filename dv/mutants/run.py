@@ -146,7 +146,8 @@ def run(args):
         else:
             result, detail, seconds = results[r["id"]]
             if result in ("survived", "timeout") and r["waiver"]:
-                result, detail = "waived", r["waiver"]
+                proved = r["waiver"].startswith("proved equivalent")
+                result, detail = "equivalent" if proved else "waived", r["waiver"]
             elif result != "killed":
                 failed += 1
         lines.append("\t".join([r["id"], r["unit"], r["class"], r["operator"], result, detail,
@@ -155,6 +156,10 @@ def run(args):
     with open(os.path.join(args.work, "results.tsv"), "w") as f:
         f.write("\n".join(lines) + "\n")
     killed = sum(1 for line in lines[1:] if line.split("\t")[4] == "killed")
+    waived = sum(1 for r in rows if r["waiver"] and not r["waiver"].startswith("proved equivalent"))
+    if waived > 2:
+        print("%d rows are waived, and at most two may be" % waived)
+        failed += 1
     print("%d killed, %d not killed and not waived, of %d run" % (killed, failed, len(results)))
     if any(line.split("\t")[4] in ("gone", "build-error") for line in lines[1:]):
         print("a row whose line is gone or that does not build leaves the table, and a new draw adds one")
