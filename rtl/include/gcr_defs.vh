@@ -183,6 +183,9 @@
 `define GCR_XRES_S1VALID 102
 `define GCR_XRES_W       103
 
+// on a guest-page fault from a walk the ppn field carries the gpa page offset
+`define GCR_XRES_GOFF    13:2
+
 // l2 response, bank to l1
 `define GCR_L2RSP_XRES   102:0
 `define GCR_L2RSP_RETRY  103
@@ -222,6 +225,28 @@
 `define GCR_L2E_S1SIZE   113:112
 `define GCR_L2E_S1PERM   120:114
 `define GCR_L2E_GPERM    126:121
-`define GCR_L2E_W        127
+`define GCR_L2E_GMXR     127
+`define GCR_L2E_W        128
+
+// walk fault record, l1 to the fault queue
+`define GCR_FREC_CORE    3:0
+`define GCR_FREC_DOM     7:4
+`define GCR_FREC_CAUSE   12:8
+`define GCR_FREC_IMPL    13
+`define GCR_FREC_VA      77:14
+`define GCR_FREC_GPA     127:78
+`define GCR_FREC_W       128
+
+// per-domain counters
+`define GCR_CNT_LOOKUP   4'd0
+`define GCR_CNT_HIT      4'd1
+`define GCR_CNT_WALK     4'd2
+`define GCR_CNT_PTE      4'd3
+`define GCR_CNT_RETRY    4'd4
+`define GCR_CNT_DROP     4'd5
+`define GCR_CNT_WFAULT   4'd6
+`define GCR_CNT_OVERRUN  4'd7
+`define GCR_CNT_FENCE    4'd8
+`define GCR_NCOUNTERS    9
 
 `endif
