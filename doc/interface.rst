@@ -638,11 +638,36 @@ re-sent with its original release cycle.
 Registers
 ---------
 
-All registers are 32 bits. An access to an unmapped address, a write to a
-read-only register, a per-domain register of a domain at or above
-``NDOMAINS``, or a write with partial strobes returns PSLVERR and changes
-nothing. Every access completes with ``s_apb_pready`` high in its access
-phase.
+All registers are 32 bits wide and word aligned. The C header ``gcr_regs.h``
+in the software directory gives every offset and field under the names used
+here.
+
+Access
+~~~~~~
+
+The register file decodes an access in its setup phase and answers in the
+access phase with ``s_apb_pready`` high, so a transfer takes two cycles and
+has no wait state. Read data is the register's value in the setup cycle, and
+a write takes effect at the end of the access phase. An access phase that was
+not preceded by a setup phase outside reset (``s_apb_psel`` first seen with
+``s_apb_penable`` already high) gets one wait state. ``s_apb_pready`` is low
+while ``rst`` is high. ``s_apb_pprot`` is ignored, and so is ``s_apb_pstrb``
+on a read.
+
+The following accesses return PSLVERR and change nothing:
+
+* an access to an unmapped address;
+* a write to a read-only register;
+* an access to a per-domain register or counter of a domain at or above
+  ``NDOMAINS``, and a ``REKEY`` write naming such a domain;
+* a write whose strobes are not 4'b1111.
+
+A read of a write-only register returns zero without PSLVERR. Read data is
+zero whenever PSLVERR is set. Bits not listed in the table are ignored on a
+write and read as zero.
+
+Map
+~~~
 
 .. list-table::
    :header-rows: 1
@@ -650,75 +675,211 @@ phase.
    * - Offset
      - Name
      - Access
+     - Reset
      - Fields
    * - 0x000
      - ``ID``
      - RO
      - 0x47435442
+     - identification
    * - 0x004
      - ``PARAM0``
      - RO
-     - [4:0] NCORES, [12:8] NDOMAINS, [19:16] NWALKERS, [30:24] L1_ENTRIES
+     - build
+     - [4:0] ``NCORES``, [12:8] ``NDOMAINS``, [19:16] ``NWALKERS``, [30:24] ``L1_ENTRIES``
    * - 0x008
      - ``PARAM1``
      - RO
-     - [13:0] L2_ENTRIES, [20:16] L2_WAYS
+     - build
+     - [13:0] ``L2_ENTRIES``, [20:16] ``L2_WAYS``
    * - 0x00C
      - ``PARAM2``
      - RO
-     - [7:0] SP_ENTRIES, [22:16] PWC_ENTRIES
+     - build
+     - [7:0] ``SP_ENTRIES``, [22:16] ``PWC_ENTRIES``
    * - 0x010
      - ``IRQ_EN``
      - RW
-     - [0] fault queue interrupt enable
+     - 0
+     - [0] ``FQ``: fault queue interrupt enable
    * - 0x014
      - ``FQ_STATUS``
      - RO
-     - [4:0] records in the fault queue, [31:16] records dropped while full (saturating)
+     - 0
+     - [4:0] ``COUNT``: records in the queue (0 to 16), [31:16] ``OVERFLOW``: records dropped (saturating)
    * - 0x018
      - ``FQ_POP``
      - WO
-     - writing 1 to [0] removes the head record
+     - 
+     - [0] ``POP``: writing 1 removes the head record
    * - 0x01C
      - ``FQ_INFO``
      - RO
-     - head record: [3:0] core, [7:4] domain, [12:8] cause, [13] implicit
+     - 0
+     - head record: [3:0] ``CORE``, [7:4] ``DOMAIN``, [12:8] ``CAUSE``, [13] ``IMPLICIT``
    * - 0x020, 0x024
      - ``FQ_VA_LO``, ``FQ_VA_HI``
      - RO
-     - head record VA
+     - 0
+     - head record VA, bits 31:0 and 63:32
    * - 0x028, 0x02C
      - ``FQ_GPA_LO``, ``FQ_GPA_HI``
      - RO
-     - head record GPA
+     - 0
+     - head record GPA, bits 31:0 and (in [17:0]) 49:32
    * - 0x040
      - ``KEY_STATUS``
      - RO
-     - [15:0] key valid per domain, [31:16] rekey pending per domain
+     - 0
+     - [15:0] ``VALID``: key valid per domain, [31:16] ``PENDING``: rekey pending per domain
    * - 0x044
      - ``REKEY``
      - WO
-     - [3:0] domain to rekey
+     - 
+     - [3:0] ``DOMAIN``: domain to rekey
    * - 0x100 + 16d
      - ``WAY_MASK[d]``
      - RW
-     - [L2_WAYS-1:0] way mask, reset all ones
+     - all ones
+     - [``L2_WAYS``-1:0] ``WAYS``: L2 ways the domain may fill
    * - 0x104 + 16d
      - ``L1_QUOTA[d]``
      - RW
-     - [6:0] quota, reset ``L1_ENTRIES``; values above ``L1_ENTRIES`` act as ``L1_ENTRIES``
+     - ``L1_ENTRIES``
+     - [6:0] ``QUOTA``: entries per L1 TLB; a value above ``L1_ENTRIES`` acts as ``L1_ENTRIES``
    * - 0x108 + 16d
      - ``CT_CTRL[d]``
      - RW
-     - [0] constant-time enable, [31:16] deadline in cycles
-   * - 0x200 + 32d + 4k
+     - 0
+     - [0] ``ENABLE``: constant-time mode, [31:16] ``DEADLINE``: deadline in cycles
+   * - 0x400 + 64d + 4k
      - ``COUNT[d][k]``
      - RO
-     - wrapping 32-bit counters, k = 0 lookups, 1 L2 hits, 2 walks, 3 PTE reads, 4 fills dropped, 5 walk faults, 6 constant-time overruns
+     - 0
+     - event counter ``k`` (0 to 8) of domain ``d``, 32 bits, wrapping
 
-The fault queue holds 16 records of walk faults (those reported with cause
-1, 5, 7, 12, 13, 15, 20, 21 or 23 from a walk). A record that arrives while it
-is full is dropped and counted.
+Every other offset is unmapped, including 0x10C + 16d, 0x200 to 0x3FC, and
+counters ``k`` = 9 to 15. The per-domain and counter blocks exist for
+``d`` below ``NDOMAINS``; ``KEY_STATUS`` bits of higher domains read as zero.
+
+Policy
+~~~~~~
+
+The way mask, quota and constant-time fields drive the L1 TLBs and the L2 from
+the cycle after the write, so later fills use the new values. Two writes
+request a domain flush, which removes every entry of the domain from every
+L1 TLB, the L2 set array, the superpage array and both walk caches:
+
+* every write of ``WAY_MASK[d]``, whatever the value;
+* a write of ``L1_QUOTA[d]`` whose effective quota (the value, or
+  ``L1_ENTRIES`` if that is smaller) is below the effective quota it replaces.
+
+A requested flush is presented to the shootdown unit in the cycle after the
+write and is applied in a later cycle, never together with a fence
+broadcast. Flush requests that arrive while one is waiting are merged into one
+flush of all their domains. APB never waits for a flush.
+
+Rekey
+~~~~~
+
+A write of ``REKEY`` sets the domain's ``PENDING`` bit. Pending rekeys are
+started one at a time, the lowest-numbered pending domain first, once every
+initial key has been drawn. A rekey draws three entropy words into a shadow
+key, then switches the shadow key in together with a flush of the domain,
+and the domain's ``PENDING`` bit clears in the cycle of that switch. A
+``REKEY`` write for a domain whose rekey is already pending is accepted and
+has no further effect: the key switched in is drawn after the first write,
+and it also serves the later one. Keys are never readable.
+
+Fault queue
+~~~~~~~~~~~
+
+The fault queue holds up to 16 walk-fault records, oldest first. A record is
+made when an L2 response that came from a walk (not a retry, and not
+discarded as stale) gives an L1 TLB's request a fault; a walk shared by
+several L1 TLBs makes one record for each. The record carries the core, the
+domain, the cause, ``implicit``, the request's VA and the GPA as the core port
+reports them for that request. ``FQ_INFO``, ``FQ_VA_*`` and ``FQ_GPA_*`` read
+the head record, and read zero when the queue is empty.
+
+Records are collected as follows.
+
+* Each L1 TLB (index 2*core + tlb, tlb 0 for fetches) has one holding
+  register. A record is dropped if it arrives while its holding register is
+  occupied and is not being moved out in the same cycle.
+* Each cycle the occupied holding register that comes first in round-robin
+  order over the L1 TLBs, starting after the one moved last, is moved into the
+  queue. It is dropped if the queue holds 16 records at the start of the cycle
+  and no ``FQ_POP`` write completes in that cycle.
+* A record moved in cycle ``t`` is counted in ``COUNT`` and seen at the head
+  from cycle ``t+1``.
+
+Every dropped record adds one to ``OVERFLOW``, which stops at 0xFFFF. The
+records of one L1 TLB enter the queue in the order of its faults. With at
+most one walk fault in any ``2*NCORES`` consecutive cycles and fewer than 16
+records queued, nothing is dropped. Which record is dropped in a burst, and
+the order of records from different L1 TLBs, depend on cycle timing inside
+the block and are free. Once no walk fault has occurred for four cycles,
+and as long as ``OVERFLOW`` has not saturated, the records popped, queued and
+dropped add up to the sum of the ``WFAULT`` counters.
+
+A write of 1 to ``FQ_POP`` removes the head record; it has no effect on an
+empty queue. ``irq`` is high in every cycle in which ``IRQ_EN.FQ`` is set and
+the queue is not empty.
+
+Counters
+~~~~~~~~
+
+Each domain has nine counters. They count events of that domain, several in
+one cycle where the table says so, and wrap at 2^32. Reset clears them and
+nothing else does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+     - Events per cycle
+   * - 0
+     - ``LOOKUP``
+     - L2 lookups that reached the end of a bank pipeline (a lookup retried later counts again)
+     - 4
+   * - 1
+     - ``HIT``
+     - of those, hits in the set array or the superpage array
+     - 4
+   * - 2
+     - ``WALK``
+     - walks started by a walker (restarts after a fence do not count)
+     - ``NWALKERS``
+   * - 3
+     - ``PTE``
+     - page-table reads issued on the AXI read master
+     - 1
+   * - 4
+     - ``RETRY``
+     - L2 lookups answered with a retry because the bank's miss table was full
+     - 4
+   * - 5
+     - ``DROP``
+     - L2 fills dropped because the domain had no usable way
+     - 4
+   * - 6
+     - ``WFAULT``
+     - walk-fault records made for the fault queue, dropped ones included
+     - ``2*NCORES``
+   * - 7
+     - ``OVERRUN``
+     - constant-time responses that left the core port after their release cycle
+     - ``2*NCORES``
+   * - 8
+     - ``FENCE``
+     - fences accepted on the fence ports, by ``s_fence_domain``
+     - ``NCORES``
+
+An event in cycle ``t`` is included in every read whose setup phase is in
+cycle ``t+3`` or later, and in no earlier read.
 
 Where requests meet
 -------------------

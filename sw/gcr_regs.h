@@ -1,0 +1,137 @@
+#ifndef GCR_REGS_H
+#define GCR_REGS_H
+
+/* offsets are byte addresses on the APB port; masks are in place (already shifted) */
+
+/* global registers */
+#define GCR_REG_ID         0x000u
+#define GCR_REG_PARAM0     0x004u
+#define GCR_REG_PARAM1     0x008u
+#define GCR_REG_PARAM2     0x00Cu
+#define GCR_REG_IRQ_EN     0x010u
+#define GCR_REG_FQ_STATUS  0x014u
+#define GCR_REG_FQ_POP     0x018u
+#define GCR_REG_FQ_INFO    0x01Cu
+#define GCR_REG_FQ_VA_LO   0x020u
+#define GCR_REG_FQ_VA_HI   0x024u
+#define GCR_REG_FQ_GPA_LO  0x028u
+#define GCR_REG_FQ_GPA_HI  0x02Cu
+#define GCR_REG_KEY_STATUS 0x040u
+#define GCR_REG_REKEY      0x044u
+
+/* per-domain registers */
+#define GCR_DOMAIN_BASE    0x100u
+#define GCR_DOMAIN_STRIDE  0x010u
+#define GCR_REG_WAY_MASK(d) (GCR_DOMAIN_BASE + GCR_DOMAIN_STRIDE * (unsigned)(d) + 0x0u)
+#define GCR_REG_L1_QUOTA(d) (GCR_DOMAIN_BASE + GCR_DOMAIN_STRIDE * (unsigned)(d) + 0x4u)
+#define GCR_REG_CT_CTRL(d)  (GCR_DOMAIN_BASE + GCR_DOMAIN_STRIDE * (unsigned)(d) + 0x8u)
+
+/* per-domain counters */
+#define GCR_COUNT_BASE     0x400u
+#define GCR_COUNT_STRIDE   0x040u
+#define GCR_REG_COUNT(d, k) \
+  (GCR_COUNT_BASE + GCR_COUNT_STRIDE * (unsigned)(d) + 4u * (unsigned)(k))
+
+/* counter codes */
+#define GCR_CNT_LOOKUP  0u
+#define GCR_CNT_HIT     1u
+#define GCR_CNT_WALK    2u
+#define GCR_CNT_PTE     3u
+#define GCR_CNT_RETRY   4u
+#define GCR_CNT_DROP    5u
+#define GCR_CNT_WFAULT  6u
+#define GCR_CNT_OVERRUN 7u
+#define GCR_CNT_FENCE   8u
+#define GCR_NCOUNTERS   9u
+
+/* ID */
+#define GCR_ID_VALUE 0x47435442u
+
+/* PARAM0 */
+#define GCR_PARAM0_NCORES_SHIFT     0
+#define GCR_PARAM0_NCORES_MASK      0x0000001Fu
+#define GCR_PARAM0_NDOMAINS_SHIFT   8
+#define GCR_PARAM0_NDOMAINS_MASK    0x00001F00u
+#define GCR_PARAM0_NWALKERS_SHIFT   16
+#define GCR_PARAM0_NWALKERS_MASK    0x000F0000u
+#define GCR_PARAM0_L1_ENTRIES_SHIFT 24
+#define GCR_PARAM0_L1_ENTRIES_MASK  0x7F000000u
+
+/* PARAM1 */
+#define GCR_PARAM1_L2_ENTRIES_SHIFT 0
+#define GCR_PARAM1_L2_ENTRIES_MASK  0x00003FFFu
+#define GCR_PARAM1_L2_WAYS_SHIFT    16
+#define GCR_PARAM1_L2_WAYS_MASK     0x001F0000u
+
+/* PARAM2 */
+#define GCR_PARAM2_SP_ENTRIES_SHIFT  0
+#define GCR_PARAM2_SP_ENTRIES_MASK   0x000000FFu
+#define GCR_PARAM2_PWC_ENTRIES_SHIFT 16
+#define GCR_PARAM2_PWC_ENTRIES_MASK  0x007F0000u
+
+/* IRQ_EN */
+#define GCR_IRQ_EN_FQ_SHIFT 0
+#define GCR_IRQ_EN_FQ_MASK  0x00000001u
+
+/* FQ_STATUS */
+#define GCR_FQ_STATUS_COUNT_SHIFT    0
+#define GCR_FQ_STATUS_COUNT_MASK     0x0000001Fu
+#define GCR_FQ_STATUS_OVERFLOW_SHIFT 16
+#define GCR_FQ_STATUS_OVERFLOW_MASK  0xFFFF0000u
+#define GCR_FQ_DEPTH                 16u
+
+/* FQ_POP */
+#define GCR_FQ_POP_POP_SHIFT 0
+#define GCR_FQ_POP_POP_MASK  0x00000001u
+
+/* FQ_INFO */
+#define GCR_FQ_INFO_CORE_SHIFT     0
+#define GCR_FQ_INFO_CORE_MASK      0x0000000Fu
+#define GCR_FQ_INFO_DOMAIN_SHIFT   4
+#define GCR_FQ_INFO_DOMAIN_MASK    0x000000F0u
+#define GCR_FQ_INFO_CAUSE_SHIFT    8
+#define GCR_FQ_INFO_CAUSE_MASK     0x00001F00u
+#define GCR_FQ_INFO_IMPLICIT_SHIFT 13
+#define GCR_FQ_INFO_IMPLICIT_MASK  0x00002000u
+
+/* FQ_VA_LO, FQ_VA_HI, FQ_GPA_LO: whole register */
+#define GCR_FQ_VA_LO_VA_SHIFT   0
+#define GCR_FQ_VA_LO_VA_MASK    0xFFFFFFFFu
+#define GCR_FQ_VA_HI_VA_SHIFT   0
+#define GCR_FQ_VA_HI_VA_MASK    0xFFFFFFFFu
+#define GCR_FQ_GPA_LO_GPA_SHIFT 0
+#define GCR_FQ_GPA_LO_GPA_MASK  0xFFFFFFFFu
+
+/* FQ_GPA_HI: bits 49:32 of the GPA */
+#define GCR_FQ_GPA_HI_GPA_SHIFT 0
+#define GCR_FQ_GPA_HI_GPA_MASK  0x0003FFFFu
+
+/* KEY_STATUS, one bit per domain */
+#define GCR_KEY_STATUS_VALID_SHIFT   0
+#define GCR_KEY_STATUS_VALID_MASK    0x0000FFFFu
+#define GCR_KEY_STATUS_PENDING_SHIFT 16
+#define GCR_KEY_STATUS_PENDING_MASK  0xFFFF0000u
+
+/* REKEY */
+#define GCR_REKEY_DOMAIN_SHIFT 0
+#define GCR_REKEY_DOMAIN_MASK  0x0000000Fu
+
+/* WAY_MASK: bits above L2_WAYS - 1 are ignored and read as zero */
+#define GCR_WAY_MASK_WAYS_SHIFT 0
+#define GCR_WAY_MASK_WAYS_MASK  0x0000FFFFu
+
+/* L1_QUOTA */
+#define GCR_L1_QUOTA_QUOTA_SHIFT 0
+#define GCR_L1_QUOTA_QUOTA_MASK  0x0000007Fu
+
+/* CT_CTRL */
+#define GCR_CT_CTRL_ENABLE_SHIFT   0
+#define GCR_CT_CTRL_ENABLE_MASK    0x00000001u
+#define GCR_CT_CTRL_DEADLINE_SHIFT 16
+#define GCR_CT_CTRL_DEADLINE_MASK  0xFFFF0000u
+
+/* COUNT: whole register */
+#define GCR_COUNT_VALUE_SHIFT 0
+#define GCR_COUNT_VALUE_MASK  0xFFFFFFFFu
+
+#endif
