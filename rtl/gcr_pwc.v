@@ -237,6 +237,23 @@ module gcr_pwc #(
     end
   end
 
+  // write stage: one-hot entry enable and the entry it writes
+  reg  [    ENTRIES-1:0] wr_hot_reg;
+  reg  [`GCR_KIND_W-1:0] wr_kind_reg;
+  reg                    wr_wide_reg;
+  reg  [`GCR_ASID_W-1:0] wr_asid_reg;
+  reg  [`GCR_VMID_W-1:0] wr_vmid_reg;
+  reg  [ `GCR_DOM_W-1:0] wr_domain_reg;
+  reg  [   PREFIX_W-1:0] wr_prefix_reg;
+  reg  [`GCR_SIZE_W-1:0] wr_level_reg;
+  reg                    wr_global_reg;
+  reg                    wr_gmxr_reg;
+  reg  [ `GCR_PPN_W-1:0] wr_ppn_reg;
+  reg                    wr_advance_reg;
+  reg  [      IDX_W-1:0] wr_ptr_reg;
+
+  wire                   wr_own = (wr_domain_reg == ins_domain_reg);
+
   // per-entry compares
   wire [ENTRIES-1:0] inval;
   wire [ENTRIES-1:0] look_hit;
@@ -299,9 +316,21 @@ module gcr_pwc #(
           (global_reg[e] || ins_global_reg || asid == ins_asid_reg);
 
       assign ins_dup[e] = valid_reg[e] && (level == ins_level_reg) && ins_ctx_eq && ins_prefix_eq;
-      assign own[e] = valid_reg[e] && (domain == ins_domain_reg);
+      // an entry in the write stage counts with its new domain
+      assign own[e] = wr_hot_reg[e] ? wr_own : (valid_reg[e] && (domain == ins_domain_reg));
     end
   endgenerate
+
+  // the entry in the write stage, compared like a stored one
+  wire wr_top = (wr_prefix_reg[PREFIX_W-1:18] == ins_prefix_reg[PREFIX_W-1:18]);
+  wire wr_mid = (wr_prefix_reg[17:9] == ins_prefix_reg[17:9]);
+  wire wr_low = (wr_prefix_reg[8:0] == ins_prefix_reg[8:0]);
+  wire wr_prefix_eq = wr_top && (wr_level_reg == 2'd3 || wr_mid) &&
+      (wr_level_reg == 2'd2 || wr_level_reg == 2'd3 || wr_low);
+  wire wr_ctx_eq = (wr_kind_reg == ins_kind_reg) && (wr_wide_reg == ins_wide_reg) &&
+      (wr_domain_reg == ins_domain_reg) && (wr_kind_reg == `GCR_KIND_S || wr_vmid_reg == ins_vmid_reg) &&
+      (wr_global_reg || ins_global_reg || wr_asid_reg == ins_asid_reg);
+  wire wr_dup = (|wr_hot_reg) && (wr_level_reg == ins_level_reg) && wr_ctx_eq && wr_prefix_eq;
 
   // deepest level that hits
   wire    [    ENTRIES-1:0] hit1 = look_hit & level1;
@@ -383,6 +412,9 @@ module gcr_pwc #(
         own_ptr = ptr_reg[p*IDX_W+:IDX_W];
       end
     end
+    if (wr_advance_reg && wr_own) begin
+      own_ptr = wr_ptr_reg;
+    end
   end
 
   reg     [ENTRIES-1:0] from_ptr;
@@ -394,14 +426,14 @@ module gcr_pwc #(
     end
   end
 
-  wire [ENTRIES-1:0] free = ~valid_reg;
+  wire [ENTRIES-1:0] free = ~(valid_reg | wr_hot_reg);
   wire [ENTRIES-1:0] free_pick = free & ~(free - ONE);
   wire [ENTRIES-1:0] own_late = own & from_ptr;
   wire [ENTRIES-1:0] own_pool = (|own_late) ? own_late : own;
   wire [ENTRIES-1:0] own_pick = own_pool & ~(own_pool - ONE);
   wire take_free = (own_count < QUOTA_COUNT) && |free;
   wire ins_flushed = flush_fence_valid || flush_slots[ins_domain_reg];
-  wire ins_write = ins_valid_reg && !ins_flushed && !(|ins_dup) && (take_free || |own);
+  wire ins_write = ins_valid_reg && !ins_flushed && !(|ins_dup) && !wr_dup && (take_free || |own);
   wire [ENTRIES-1:0] victim = take_free ? free_pick : own_pick;
 
   reg [IDX_W-1:0] victim_index;
@@ -418,6 +450,38 @@ module gcr_pwc #(
   localparam [IDX_W-1:0] LAST = LAST_ENTRY[IDX_W-1:0];
   wire [IDX_W-1:0] victim_after = (victim_index == LAST) ? {IDX_W{1'b0}} : victim_index + 1'b1;
 
+  // The insert is written one cycle after its checks, so that the enable of
+  // every entry comes straight from a register. The next insert counts the
+  // entry in flight as taken. A flush in the write cycle leaves the entry
+  // invalid, whatever it held before.
+  wire wr_drop = flush_fence_valid || flush_slots[wr_domain_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_hot_reg     <= {ENTRIES{1'b0}};
+      wr_advance_reg <= 1'b0;
+    end else begin
+      wr_hot_reg     <= {ENTRIES{ins_write}} & victim;
+      wr_advance_reg <= ins_write && !take_free;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ins_valid_reg) begin
+      wr_kind_reg   <= ins_kind_reg;
+      wr_wide_reg   <= ins_wide_reg;
+      wr_asid_reg   <= ins_asid_reg;
+      wr_vmid_reg   <= ins_vmid_reg;
+      wr_domain_reg <= ins_domain_reg;
+      wr_prefix_reg <= ins_prefix_reg;
+      wr_level_reg  <= ins_level_reg;
+      wr_global_reg <= ins_global_reg;
+      wr_gmxr_reg   <= ins_gmxr_reg;
+      wr_ppn_reg    <= ins_ppn_reg;
+      wr_ptr_reg    <= victim_after;
+    end
+  end
+
   // entry update
   integer u;
 
@@ -425,23 +489,23 @@ module gcr_pwc #(
     if (rst) begin
       valid_reg <= {ENTRIES{1'b0}};
     end else begin
-      valid_reg <= (valid_reg & ~inval) | ({ENTRIES{ins_write}} & victim);
+      valid_reg <= (valid_reg & ~inval & ~wr_hot_reg) | (wr_hot_reg & {ENTRIES{!wr_drop}});
     end
   end
 
   always @(posedge clk) begin
     for (u = 0; u < ENTRIES; u = u + 1) begin
-      if (ins_write && victim[u]) begin
-        level_reg[u*`GCR_SIZE_W+:`GCR_SIZE_W] <= ins_level_reg;
-        wide_reg[u]                           <= ins_wide_reg;
-        kind_reg[u*`GCR_KIND_W+:`GCR_KIND_W]  <= ins_kind_reg;
-        asid_reg[u*`GCR_ASID_W+:`GCR_ASID_W]  <= ins_asid_reg;
-        vmid_reg[u*`GCR_VMID_W+:`GCR_VMID_W]  <= ins_vmid_reg;
-        domain_reg[u*`GCR_DOM_W+:`GCR_DOM_W]  <= ins_domain_reg;
-        global_reg[u]                         <= ins_global_reg;
-        gmxr_reg[u]                           <= ins_gmxr_reg;
-        prefix_reg[u*PREFIX_W+:PREFIX_W]      <= ins_prefix_reg;
-        ppn_reg[u*`GCR_PPN_W+:`GCR_PPN_W]     <= ins_ppn_reg;
+      if (wr_hot_reg[u]) begin
+        level_reg[u*`GCR_SIZE_W+:`GCR_SIZE_W] <= wr_level_reg;
+        wide_reg[u]                           <= wr_wide_reg;
+        kind_reg[u*`GCR_KIND_W+:`GCR_KIND_W]  <= wr_kind_reg;
+        asid_reg[u*`GCR_ASID_W+:`GCR_ASID_W]  <= wr_asid_reg;
+        vmid_reg[u*`GCR_VMID_W+:`GCR_VMID_W]  <= wr_vmid_reg;
+        domain_reg[u*`GCR_DOM_W+:`GCR_DOM_W]  <= wr_domain_reg;
+        global_reg[u]                         <= wr_global_reg;
+        gmxr_reg[u]                           <= wr_gmxr_reg;
+        prefix_reg[u*PREFIX_W+:PREFIX_W]      <= wr_prefix_reg;
+        ppn_reg[u*`GCR_PPN_W+:`GCR_PPN_W]     <= wr_ppn_reg;
       end
     end
   end
@@ -451,10 +515,10 @@ module gcr_pwc #(
   always @(posedge clk) begin
     if (rst) begin
       ptr_reg <= {NDOMAINS * IDX_W{1'b0}};
-    end else if (ins_write && !take_free) begin
+    end else if (wr_advance_reg) begin
       for (q = 0; q < NDOMAINS; q = q + 1) begin
-        if (ins_domain_reg == q[`GCR_DOM_W-1:0]) begin
-          ptr_reg[q*IDX_W+:IDX_W] <= victim_after;
+        if (wr_domain_reg == q[`GCR_DOM_W-1:0]) begin
+          ptr_reg[q*IDX_W+:IDX_W] <= wr_ptr_reg;
         end
       end
     end

@@ -29,6 +29,10 @@ module gcr_pwc_chk #(
   input wire [ENTRIES*(`GCR_VPN_W-9)-1:0] prefix_reg,
   input wire                             ins_write,
   input wire [ENTRIES-1:0]               victim,
+  input wire [ENTRIES-1:0]               wr_hot_reg,
+  input wire                             wr_drop,
+  input wire [`GCR_DOM_W-1:0]            wr_domain_reg,
+  input wire [NDOMAINS*$clog2(ENTRIES)-1:0] ptr_reg,
   input wire [`GCR_DOM_W-1:0]            ins_domain_reg,
   input wire [`GCR_KIND_W-1:0]           ins_kind_reg,
   input wire [`GCR_ASID_W-1:0]           ins_asid_reg,
@@ -122,7 +126,7 @@ module gcr_pwc_chk #(
   logic [15:0]             flush_prev;
 
   always_ff @(posedge clk) begin
-    written_prev     <= ins_write ? victim : '0;
+    written_prev     <= wr_drop ? '0 : wr_hot_reg;
     fence_prev       <= flush_fence_valid;
     fence_value_prev <= flush_fence;
     flush_prev       <= '0;
@@ -230,6 +234,25 @@ module gcr_pwc_chk #(
   assert property (@(posedge clk) disable iff (rst)
     ins_write && granted_prev && fence_prev |-> !fenced(ins_tag, fence_value_prev));
 
+  // an entry in the write stage during a fence or a flush of its domain stays invalid
+  a_write_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+    wr_hot_reg != '0 && (flush_fence_valid ||
+      (flush_domain_valid && int'(wr_domain_reg) < NDOMAINS && flush_domains[wr_domain_reg[DOMAIN_INDEX_W-1:0]]))
+      |=> (valid_reg & $past(wr_hot_reg)) == '0);
+
+  // an insert is written exactly two cycles after its checks
+  a_write_follows :
+  assert property (@(posedge clk) disable iff (rst)
+    ins_write |=> wr_hot_reg == $past(victim));
+
+  a_write_one_hot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(wr_hot_reg));
+
+  // control state is known out of reset
+  a_state_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown({valid_reg, wr_hot_reg, ptr_reg}));
+
   a_one_victim :
   assert property (@(posedge clk) disable iff (rst) ins_write |-> $onehot(victim));
 
@@ -291,6 +314,10 @@ bind gcr_pwc gcr_pwc_chk #(
   .prefix_reg        (prefix_reg),
   .ins_write         (ins_write),
   .victim            (victim),
+  .wr_hot_reg        (wr_hot_reg),
+  .wr_drop           (wr_drop),
+  .wr_domain_reg     (wr_domain_reg),
+  .ptr_reg           (ptr_reg),
   .ins_domain_reg    (ins_domain_reg),
   .ins_kind_reg      (ins_kind_reg),
   .ins_asid_reg      (ins_asid_reg),
