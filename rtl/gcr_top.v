@@ -324,6 +324,11 @@ module gcr_top #(
   wire [NWALKERS-1:0]              wres_valid;
   wire [NWALKERS-1:0]              wres_ready;
   wire [NWALKERS*`GCR_WRES_W-1:0]  wres;
+  wire                             walk_hold;
+  wire [NWALKERS-1:0]              stat_walk;
+  wire [NWALKERS*`GCR_DOM_W-1:0]   stat_walk_domain;
+  wire                             stat_pte;
+  wire [`GCR_DOM_W-1:0]            stat_pte_domain;
 
   gcr_l2tlb #(
     .NCORES    (NCORES),
@@ -388,8 +393,25 @@ module gcr_top #(
     .flush_fence_valid (flush_fence_valid),
     .flush_fence       (flush_fence),
     .flush_domain_valid(flush_domain_valid),
-    .flush_domains     (flush_domains)
+    .flush_domains     (flush_domains),
+    .walk_hold         (walk_hold),
+    .stat_walk         (stat_walk),
+    .stat_walk_domain  (stat_walk_domain),
+    .stat_pte          (stat_pte),
+    .stat_pte_domain   (stat_pte_domain)
   );
+
+  // walker hold and events, for the fence unit and the counters
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_walker_events = &{
+    1'b0,
+    walk_hold,
+    stat_walk,
+    stat_walk_domain,
+    stat_pte,
+    stat_pte_domain
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // fence port and register file answer idle until their units exist
   assign s_fence_ready      = {NCORES{1'b0}};

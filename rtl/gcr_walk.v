@@ -21,6 +21,10 @@ module gcr_walk (
     output wire                   m_ctx_gwide,
     output wire                   m_ctx_gmxr,
 
+    // progress and events
+    output wire                   m_hold,
+    output wire                   m_accepted,
+
     // first-stage walk cache
     output wire                   m_slook_valid,
     input  wire                   m_slook_ready,
@@ -109,10 +113,16 @@ module gcr_walk (
   reg                     s1wide_reg;
   reg [   `GCR_PPN_W-1:0] s1root_reg;
   reg                     gwide_reg;
+  reg                     gbare_reg;
   reg [   `GCR_PPN_W-1:0] groot_reg;
   reg                     ct_reg;
   reg [  `GCR_BANK_W-1:0] bank_reg;
   reg [`GCR_MENTRY_W-1:0] entry_reg;
+
+  // restarts of the current walk, and the event pulse
+  reg [              1:0] restarts_reg;
+  reg                     hold_reg;
+  reg                     accepted_reg;
 
   // walk state
   reg [      STATE_W-1:0] state_reg;
@@ -211,9 +221,10 @@ module gcr_walk (
   endfunction
 
   // mode decode
-  wire                   kind_s = (kind_reg == `GCR_KIND_S);
   wire                   kind_vs = (kind_reg == `GCR_KIND_VS);
   wire                   kind_g = (kind_reg == `GCR_KIND_G);
+  // a bare g stage passes every gpa through unchanged
+  wire                   two_stage = kind_vs && !gbare_reg;
   wire [`GCR_SIZE_W-1:0] s1_top = s1wide_reg ? 2'd3 : 2'd2;
   wire [`GCR_SIZE_W-1:0] g_top = gwide_reg ? 2'd3 : 2'd2;
 
@@ -221,7 +232,7 @@ module gcr_walk (
   reg  [    COUNT_W-1:0] full_count;
 
   always @* begin
-    if (kind_vs) begin
+    if (two_stage) begin
       case ({
         s1wide_reg, gwide_reg
       })
@@ -299,6 +310,8 @@ module gcr_walk (
   wire [`GCR_PA_W-1:0] g_next_addr = {g_base_reg, level_index(gpa_page[35:0], g_level_reg), 3'b000};
   wire gpa_in_range = gwide_reg ? ~|gpa_reg[GPA_W-1:50] : ~|gpa_reg[GPA_W-1:41];
   wire [`GCR_SIZE_W-1:0] g_size = (res_s1size_reg < g_level_reg && kind_vs) ? res_s1size_reg : g_level_reg;
+  // a guest-page fault carries the offset of its gpa in the ppn field
+  wire [`GCR_PPN_W-1:0] gpf_offset = {{(`GCR_PPN_W - 12) {1'b0}}, gpa_reg[11:0]};
 
   always @* begin
     state_next        = state_reg;
@@ -354,7 +367,7 @@ module gcr_walk (
         res_implicit_next = 1'b0;
         res_s1valid_next  = 1'b0;
         // padding target of a walk that ends before its first read
-        rd_addr_next      = kind_s ? {s1root_reg, 12'h000} : {groot_reg[`GCR_PPN_W-1:2], 14'h0000};
+        rd_addr_next      = two_stage || kind_g ? {groot_reg[`GCR_PPN_W-1:2], 14'h0000} : {s1root_reg, 12'h000};
         if (kind_g) begin
           gpa_next       = {{(GPA_W - `GCR_VPN_W - 12) {1'b0}}, vpn_reg, 12'h000};
           gpa_final_next = 1'b1;
@@ -395,7 +408,7 @@ module gcr_walk (
       ST_S1_ADDR: begin
         if (stale_reg) begin
           state_next = ST_START;
-        end else if (kind_vs) begin
+        end else if (two_stage) begin
           gpa_next       = s1_pte_addr;
           gpa_final_next = 1'b0;
           state_next     = ST_G_START;
@@ -412,6 +425,7 @@ module gcr_walk (
           state_next = ST_START;
         end else if (!gpa_in_range) begin
           res_status_next   = `GCR_ST_GPF;
+          res_ppn_next      = gpf_offset;
           res_gpage_next    = gpa_reg[49:12];
           res_implicit_next = !gpa_final_reg;
           res_s1valid_next  = gpa_final_reg && kind_vs;
@@ -494,10 +508,16 @@ module gcr_walk (
               res_s1perm_next  = {pte_d, pte_a, s1_global_reg || pte_g, pte_u, pte_x, pte_w, pte_r};
               res_s1size_next  = s1_level_reg;
               res_s1valid_next = 1'b1;
-              if (kind_vs) begin
+              if (two_stage) begin
                 gpa_next       = {s1_leaf_page, 12'h000};
                 gpa_final_next = 1'b1;
                 state_next     = ST_G_START;
+              end else if (kind_vs) begin
+                res_ppn_next   = s1_leaf_page;
+                res_size_next  = s1_level_reg;
+                res_gperm_next = {`GCR_GPERM_W{1'b1}};
+                res_gpage_next = s1_leaf_page[`GCR_VPN_W-1:0];
+                state_next     = ST_FINISH;
               end else begin
                 res_ppn_next  = s1_leaf_page;
                 res_size_next = s1_level_reg;
@@ -507,6 +527,7 @@ module gcr_walk (
           end else begin
             if (g_fault) begin
               res_status_next   = `GCR_ST_GPF;
+              res_ppn_next      = gpf_offset;
               res_gpage_next    = gpa_reg[49:12];
               res_implicit_next = !gpa_final_reg;
               res_s1valid_next  = gpa_final_reg && kind_vs;
@@ -587,9 +608,28 @@ module gcr_walk (
     end
   end
 
+  // A restart is counted when a fence marks the walk; a fence that finds the
+  // walk already marked adds no restart.
+  wire       accept = s_walk_valid && s_walk_ready;
+  wire       restart_mark = fence_hit && !stale_reg;
+  wire [1:0] restarts_next = accept ? 2'd0 :
+      ((restart_mark && restarts_reg != 2'd2) ? restarts_reg + 2'd1 : restarts_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      restarts_reg <= 2'd0;
+      hold_reg     <= 1'b0;
+      accepted_reg <= 1'b0;
+    end else begin
+      restarts_reg <= restarts_next;
+      hold_reg     <= (restarts_next == 2'd2) && (state_next != ST_IDLE);
+      accepted_reg <= accept;
+    end
+  end
+
   // request copy
   always @(posedge clk) begin
-    if (s_walk_valid && s_walk_ready) begin
+    if (accept) begin
       vpn_reg    <= s_walk_req[`GCR_CTX_VPN];
       kind_reg   <= s_walk_req[`GCR_CTX_KIND];
       asid_reg   <= s_walk_req[`GCR_CTX_ASID];
@@ -599,6 +639,7 @@ module gcr_walk (
       s1wide_reg <= (s_walk_req[`GCR_CTX_S1MODE] == `GCR_MODE_SV48);
       s1root_reg <= s_walk_req[`GCR_CTX_S1PPN];
       gwide_reg  <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_SV48);
+      gbare_reg  <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_BARE);
       groot_reg  <= s_walk_req[`GCR_CTX_GPPN];
       ct_reg     <= s_walk_req[`GCR_WREQ_CT];
       bank_reg   <= s_walk_req[`GCR_WREQ_BANK];
@@ -661,6 +702,8 @@ module gcr_walk (
   assign m_ctx_s1wide = s1wide_reg;
   assign m_ctx_gwide = gwide_reg;
   assign m_ctx_gmxr = gmxr_reg;
+  assign m_hold = hold_reg;
+  assign m_accepted = accepted_reg;
 
   assign m_slook_valid = (state_reg == ST_S1_LOOKUP) && !stale_reg;
   assign m_slook_prefix = vpn_reg[`GCR_VPN_W-1:9];

@@ -36,7 +36,14 @@ module gcr_walkers #(
     input wire                    flush_fence_valid,
     input wire [`GCR_FENCE_W-1:0] flush_fence,
     input wire                    flush_domain_valid,
-    input wire [    NDOMAINS-1:0] flush_domains
+    input wire [    NDOMAINS-1:0] flush_domains,
+
+    // progress and events
+    output wire                             walk_hold,
+    output wire [                 NWALKERS-1:0] stat_walk,
+    output wire [      NWALKERS*`GCR_DOM_W-1:0] stat_walk_domain,
+    output wire                             stat_pte,
+    output wire [               `GCR_DOM_W-1:0] stat_pte_domain
 );
 
   localparam PREFIX_W = `GCR_VPN_W - 9;
@@ -49,6 +56,8 @@ module gcr_walkers #(
   wire [               NWALKERS-1:0] ctx_s1wide;
   wire [               NWALKERS-1:0] ctx_gwide;
   wire [               NWALKERS-1:0] ctx_gmxr;
+  wire [               NWALKERS-1:0] hold;
+  wire [               NWALKERS-1:0] accepted;
 
   // first-stage walk cache ports
   wire [               NWALKERS-1:0] slook_valid;
@@ -123,6 +132,8 @@ module gcr_walkers #(
           .m_ctx_s1wide     (ctx_s1wide[w]),
           .m_ctx_gwide      (ctx_gwide[w]),
           .m_ctx_gmxr       (ctx_gmxr[w]),
+          .m_hold           (hold[w]),
+          .m_accepted       (accepted[w]),
           .m_slook_valid    (slook_valid[w]),
           .m_slook_ready    (slook_ready[w]),
           .m_slook_prefix   (slook_prefix[w*PREFIX_W+:PREFIX_W]),
@@ -265,5 +276,40 @@ module gcr_walkers #(
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast)
   );
+
+  // A read's walker keeps its domain until the data returns, so the domain
+  // is taken from the walker at the address handshake.
+  reg                  pte_reg;
+  reg [`GCR_DOM_W-1:0] pte_domain_reg;
+  reg [`GCR_DOM_W-1:0] ar_domain;
+  integer              a;
+
+  always @* begin
+    ar_domain = {`GCR_DOM_W{1'b0}};
+    for (a = 0; a < NWALKERS; a = a + 1) begin
+      if (m_axi_arid == a[`GCR_AXI_ID_W-1:0]) begin
+        ar_domain = ctx_domain[a*`GCR_DOM_W+:`GCR_DOM_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pte_reg <= 1'b0;
+    end else begin
+      pte_reg <= m_axi_arvalid && m_axi_arready;
+    end
+  end
+
+  always @(posedge clk) begin
+    pte_domain_reg <= ar_domain;
+  end
+
+  // events
+  assign walk_hold        = |hold;
+  assign stat_walk        = accepted;
+  assign stat_walk_domain = ctx_domain;
+  assign stat_pte         = pte_reg;
+  assign stat_pte_domain  = pte_domain_reg;
 
 endmodule

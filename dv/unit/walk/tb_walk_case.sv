@@ -537,7 +537,9 @@ module tb_walk_case #(
         if (st != ST_OK) begin
           res.status = 2'(st);
           if (st == ST_GPF) begin
+            // the gpa of an implicit fault is the pte's own address
             res.gpage = pte_addr[49:12];
+            res.ppn = 44'(pte_addr[11:0]);
             res.implicit = 1;
           end
           return res;
