@@ -9,4 +9,5 @@
 ../../checkers/gcr_pwc_chk.sv
 ../../checkers/gcr_axi_chk.sv
 tb_walk_case.sv
+tb_walk_dir.sv
 tb_walk.sv

@@ -1,6 +1,7 @@
 module tb_walk;
 
-  localparam int CASES = 8;
+  localparam int CASES = 9;
+  localparam int DIRECTED = 4;
   localparam int WATCHDOG_CYCLES = 4000000;
 
   logic clk = 1'b0;
@@ -10,6 +11,8 @@ module tb_walk;
   logic start = 1'b0;
   logic [CASES-1:0] done;
   int errors[CASES];
+  logic [DIRECTED-1:0] dir_done;
+  int dir_errors[DIRECTED];
 
   always #5 clk = ~clk;
 
@@ -23,6 +26,14 @@ module tb_walk;
   tb_walk_case #(.NWALKERS(8), .NDOMAINS(16), .PWC_ENTRIES(64), .CASE_ID(5)) u_w8_p64 (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(done[5]), .errors(errors[5]));
   tb_walk_case #(.NWALKERS(2), .NDOMAINS(2),  .PWC_ENTRIES(8),  .CASE_ID(6)) u_min    (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(done[6]), .errors(errors[6]));
   tb_walk_case #(.NWALKERS(3), .NDOMAINS(5),  .PWC_ENTRIES(16), .CASE_ID(7)) u_mixed  (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(done[7]), .errors(errors[7]));
+  // a walk-cache size that is not a power of two
+  tb_walk_case #(.NWALKERS(3), .NDOMAINS(2),  .PWC_ENTRIES(12), .CASE_ID(8)) u_w3_p12 (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(done[8]), .errors(errors[8]));
+
+  // directed cases on hand-built tables
+  tb_walk_dir #(.NWALKERS(2), .NDOMAINS(16), .PWC_ENTRIES(12), .CASE_ID(20)) u_dir_w2_p12 (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[0]), .errors(dir_errors[0]));
+  tb_walk_dir #(.NWALKERS(3), .NDOMAINS(2),  .PWC_ENTRIES(12), .CASE_ID(21)) u_dir_w3_p12 (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[1]), .errors(dir_errors[1]));
+  tb_walk_dir #(.NWALKERS(6), .NDOMAINS(16), .PWC_ENTRIES(64), .CASE_ID(22)) u_dir_w6_p64 (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[2]), .errors(dir_errors[2]));
+  tb_walk_dir #(.NWALKERS(2), .NDOMAINS(2),  .PWC_ENTRIES(8),  .CASE_ID(23)) u_dir_w2_p8  (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[3]), .errors(dir_errors[3]));
 
   initial begin
     int total_errors;
@@ -33,8 +44,9 @@ module tb_walk;
     $display("tb_walk seed %0d scale %0d", seed, scale);
     repeat (2) @(posedge clk);
     start = 1'b1;
-    wait (&done);
+    wait (&done && &dir_done);
     for (int i = 0; i < CASES; i++) total_errors += errors[i];
+    for (int i = 0; i < DIRECTED; i++) total_errors += dir_errors[i];
     if (total_errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", total_errors);
     $finish;

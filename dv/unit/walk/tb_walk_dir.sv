@@ -1,0 +1,1049 @@
+`include "gcr_defs.vh"
+
+// Directed walker cases on hand-built page tables. Every expected result and
+// read sequence comes from the reference walk below, written from the
+// privileged specification and the interface specification.
+module tb_walk_dir #(
+  parameter int NWALKERS    = 2,
+  parameter int NDOMAINS    = 16,
+  parameter int PWC_ENTRIES = 12,
+  parameter int CASE_ID     = 0
+) (
+  input  logic clk,
+  input  int   only_case,
+  input  logic start,
+  output logic done,
+  output int   errors
+);
+
+  localparam int NW = NWALKERS;
+  localparam int QUOTA = (PWC_ENTRIES / NDOMAINS < 1) ? 1 : PWC_ENTRIES / NDOMAINS;
+
+  localparam int ST_OK = 0;
+  localparam int ST_PF = 1;
+  localparam int ST_GPF = 2;
+  localparam int ST_AF = 3;
+  localparam int KIND_S = 0;
+  localparam int KIND_VS = 1;
+  localparam int KIND_G = 2;
+  localparam int V = 0, R = 1, W = 2, X = 3, U = 4, G = 5, A = 6, D = 7;
+
+  // leaf flags
+  localparam logic [7:0] F_PTR = 8'h01;
+  localparam logic [7:0] F_DATA = 8'hcf;  // V R W X A D
+  localparam logic [7:0] F_GDATA = 8'hdf;  // V R W X U A D
+  localparam logic [7:0] F_GXONLY = 8'h59;  // V X U A
+
+  // same bit order as a walk result
+  typedef struct packed {
+    logic        s1valid;
+    logic        implicit;
+    logic [37:0] gpage;
+    logic [5:0]  gperm;
+    logic [6:0]  s1perm;
+    logic [1:0]  s1size;
+    logic [1:0]  size;
+    logic [43:0] ppn;
+    logic [1:0]  status;
+  } res_t;
+
+  // a walk context: mode 0 is Bare, 1 is Sv39 (x4), 2 is Sv48 (x4)
+  typedef struct {
+    int          kind;
+    int          dom;
+    logic [15:0] asid;
+    logic [13:0] vmid;
+    int          s1mode;
+    int          gmode;
+    logic [43:0] s1root;
+    logic [43:0] groot;
+  } ctx_t;
+
+  typedef logic [55:0] addr_q[$];
+
+  // ---------------------------------------------------------------------
+  // dut
+  logic                      rst;
+  logic [NW-1:0]             s_walk_valid;
+  logic [NW-1:0]             s_walk_ready;
+  logic [NW*`GCR_WREQ_W-1:0] s_walk_req;
+  logic [NW-1:0]             m_wres_valid;
+  logic [NW-1:0]             m_wres_ready;
+  logic [NW*`GCR_WRES_W-1:0] m_wres;
+  logic                      arvalid;
+  logic                      arready;
+  logic [2:0]                arid;
+  logic [55:0]               araddr;
+  logic [7:0]                arlen;
+  logic [2:0]                arsize;
+  logic [1:0]                arburst;
+  logic [2:0]                arprot;
+  logic                      rvalid;
+  logic                      rready;
+  logic [2:0]                rid;
+  logic [63:0]               rdata;
+  logic [1:0]                rresp;
+  logic                      fence_valid;
+  logic [`GCR_FENCE_W-1:0]   fence;
+  logic                      dflush_valid;
+  logic [NDOMAINS-1:0]       dflush;
+  logic                      walk_hold;
+  logic [NW-1:0]             stat_walk;
+  logic [NW*`GCR_DOM_W-1:0]  stat_walk_domain;
+  logic                      stat_pte;
+  logic [`GCR_DOM_W-1:0]     stat_pte_domain;
+
+  gcr_walkers #(
+    .NWALKERS   (NWALKERS),
+    .NDOMAINS   (NDOMAINS),
+    .PWC_ENTRIES(PWC_ENTRIES)
+  ) u_dut (
+    .clk               (clk),
+    .rst               (rst),
+    .s_walk_valid      (s_walk_valid),
+    .s_walk_ready      (s_walk_ready),
+    .s_walk_req        (s_walk_req),
+    .m_wres_valid      (m_wres_valid),
+    .m_wres_ready      (m_wres_ready),
+    .m_wres            (m_wres),
+    .m_axi_arvalid     (arvalid),
+    .m_axi_arready     (arready),
+    .m_axi_arid        (arid),
+    .m_axi_araddr      (araddr),
+    .m_axi_arlen       (arlen),
+    .m_axi_arsize      (arsize),
+    .m_axi_arburst     (arburst),
+    .m_axi_arprot      (arprot),
+    .m_axi_rvalid      (rvalid),
+    .m_axi_rready      (rready),
+    .m_axi_rid         (rid),
+    .m_axi_rdata       (rdata),
+    .m_axi_rresp       (rresp),
+    .m_axi_rlast       (1'b1),
+    .flush_fence_valid (fence_valid),
+    .flush_fence       (fence),
+    .flush_domain_valid(dflush_valid),
+    .flush_domains     (dflush),
+    .walk_hold         (walk_hold),
+    .stat_walk         (stat_walk),
+    .stat_walk_domain  (stat_walk_domain),
+    .stat_pte          (stat_pte),
+    .stat_pte_domain   (stat_pte_domain)
+  );
+
+  string test_name;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("directed case %0d (NWALKERS=%0d PWC_ENTRIES=%0d NDOMAINS=%0d) %s: %s", CASE_ID, NWALKERS,
+           PWC_ENTRIES, NDOMAINS, test_name, what);
+  endfunction
+
+  function automatic string res_text(res_t r);
+    return $sformatf("st=%0d ppn=%011h size=%0d s1size=%0d s1perm=%07b gperm=%06b gpage=%010h impl=%0d s1v=%0d",
+                     r.status, r.ppn, r.size, r.s1size, r.s1perm, r.gperm, r.gpage, r.implicit, r.s1valid);
+  endfunction
+
+  function automatic string reads_text(addr_q q);
+    string s = "";
+    foreach (q[k]) s = {s, $sformatf(" %014h", q[k])};
+    return s;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // memory and bus errors, by 8-byte word
+  logic [63:0] mem[longint unsigned];
+  bit          bad[longint unsigned];
+  logic [43:0] next_page;
+  logic [43:0] next_gpage;
+  // system page of a guest page, by g-stage root and guest page
+  logic [43:0] g2s[logic [87:0]];
+
+  function automatic logic [63:0] rd(logic [55:0] a);
+    return mem.exists(a >> 3) ? mem[a>>3] : 64'h0;
+  endfunction
+
+  function automatic logic [63:0] pte(logic [43:0] ppn, logic [7:0] flags);
+    return {10'b0, ppn, 2'b0, flags};
+  endfunction
+
+  function automatic logic [43:0] alloc(int pages);
+    logic [43:0] p = next_page;
+    next_page += 44'(pages);
+    return p;
+  endfunction
+
+  // index of a level, the top one 11 bits wide for a g stage
+  function automatic longint unsigned index_of(logic [55:0] page, int level, bit top, bit gstage);
+    longint unsigned mask = (top && gstage) ? 64'h7ff : 64'h1ff;
+    return (page >> (9 * level)) & mask;
+  endfunction
+
+  // g-stage map of one guest page to a system page, leaf at the given level
+  function automatic void g_map(ctx_t c, logic [43:0] gpage, logic [43:0] spage, int level, logic [7:0] flags);
+    int levels = c.gmode == 2 ? 4 : 3;
+    logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
+    logic [55:0] slot;
+    logic [63:0] e;
+    for (int l = levels - 1; l > level; l--) begin
+      slot = tbl + 56'(index_of(gpage, l, l == levels - 1, 1) * 8);
+      e = rd(slot);
+      if (!e[V]) begin
+        e = pte(alloc(1), F_PTR);
+        mem[slot>>3] = e;
+      end
+      tbl = {e[53:10], 12'h000};
+    end
+    slot = tbl + 56'(index_of(gpage, level, level == levels - 1, 1) * 8);
+    mem[slot>>3] = pte(spage, flags);
+  endfunction
+
+  // address of the g-stage leaf slot of a guest page (4 KiB g leaves)
+  function automatic logic [55:0] g_leaf_slot(ctx_t c, logic [43:0] gpage);
+    int levels = c.gmode == 2 ? 4 : 3;
+    logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
+    logic [63:0] e;
+    for (int l = levels - 1; l > 0; l--) begin
+      e = rd(tbl + 56'(index_of(gpage, l, l == levels - 1, 1) * 8));
+      tbl = {e[53:10], 12'h000};
+    end
+    return tbl + 56'(index_of(gpage, 0, levels == 1, 1) * 8);
+  endfunction
+
+  // a fresh first-stage table page: system page for kind S and a bare g stage,
+  // else a guest page in one 2 MiB region, mapped by a 4 KiB g leaf
+  function automatic logic [43:0] new_table(ctx_t c);
+    logic [43:0] gp;
+    if (c.kind == KIND_S || c.gmode == 0) return alloc(1);
+    gp = next_gpage;
+    next_gpage += 1;
+    g2s[{c.groot, gp}] = alloc(1);
+    g_map(c, gp, g2s[{c.groot, gp}], 0, F_GDATA);
+    return gp;
+  endfunction
+
+  function automatic logic [55:0] s1_sys(ctx_t c, logic [55:0] a);
+    if (c.kind == KIND_S || c.gmode == 0) return a;
+    return {g2s[{c.groot, a[55:12]}], a[11:0]};
+  endfunction
+
+  // guest page of the first-stage table that holds the pte of a level
+  function automatic logic [43:0] s1_table(ctx_t c, logic [37:0] vpn, int level);
+    int levels = c.s1mode == 2 ? 4 : 3;
+    logic [55:0] tbl = {c.s1root, 12'h000};
+    for (int l = levels - 1; l > level; l--) tbl = {rd(s1_sys(c, tbl + 56'(vpn[9*l+:9]) * 8)) >> 10, 12'h000};
+    return tbl[55:12];
+  endfunction
+
+  // leaf page of a 4 KiB first-stage mapping
+  function automatic logic [43:0] s1_leaf(ctx_t c, logic [37:0] vpn);
+    logic [63:0] e = rd(s1_sys(c, {s1_table(c, vpn, 0), 12'h000} + 56'(vpn[8:0]) * 8));
+    return e[53:10];
+  endfunction
+
+  // first-stage map of a vpn, leaf at the given level; returns the leaf slot (guest address)
+  function automatic logic [55:0] s1_map(ctx_t c, logic [37:0] vpn, int level, logic [63:0] leaf);
+    int levels = c.s1mode == 2 ? 4 : 3;
+    logic [55:0] tbl = {c.s1root, 12'h000};
+    logic [55:0] slot;
+    logic [63:0] e;
+    for (int l = levels - 1; l > level; l--) begin
+      slot = tbl + 56'(vpn[9*l+:9]) * 8;
+      e = rd(s1_sys(c, slot));
+      if (!e[V]) begin
+        e = pte(new_table(c), F_PTR);
+        mem[s1_sys(c, slot)>>3] = e;
+      end
+      tbl = {e[53:10], 12'h000};
+    end
+    slot = tbl + 56'(vpn[9*level+:9]) * 8;
+    mem[s1_sys(c, slot)>>3] = leaf;
+    return slot;
+  endfunction
+
+  // a data page of kind VS: a guest page in the table region, mapped to a fresh system page
+  function automatic logic [43:0] guest_data(ctx_t c, logic [7:0] gflags);
+    logic [43:0] gp = next_gpage;
+    next_gpage += 1;
+    g2s[{c.groot, gp}] = alloc(1);
+    g_map(c, gp, g2s[{c.groot, gp}], 0, gflags);
+    return gp;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // reference walk; reads are listed in order
+  addr_q m_reads;
+  longint unsigned m_err[$];
+
+  function automatic bit m_read(logic [55:0] a, output logic [63:0] data);
+    m_reads.push_back(a);
+    data = rd(a);
+    return !bad.exists(a >> 3);
+  endfunction
+
+  function automatic bit malformed(logic [63:0] e);
+    return !e[V] || (e[W] && !e[R]) || e[60:54] != 0 || e[62:61] != 0 || e[63];
+  endfunction
+
+  // g stage of one gpa, as a U-mode access; implicit: a first-stage pte read
+  function automatic int m_g(ctx_t c, bit gmxr, logic [55:0] gpa, bit implicit, output logic [55:0] spa,
+                             output int level, output logic [63:0] leaf);
+    int levels = c.gmode == 2 ? 4 : 3;
+    int width = c.gmode == 2 ? 50 : 41;
+    logic [55:0] tbl;
+    logic [63:0] e;
+    logic [43:0] mask;
+    spa = gpa;
+    level = 4;
+    leaf = '0;
+    if (c.gmode == 0) return ST_OK;
+    if ((gpa >> width) != 0) return ST_GPF;
+    tbl = {c.groot[43:2], 2'b00, 12'h000};
+    for (int l = levels - 1; l >= 0; l--) begin
+      if (!m_read(tbl + 56'(index_of(gpa[55:12], l, l == levels - 1, 1) * 8), e)) return ST_AF;
+      if (malformed(e)) return ST_GPF;
+      if (!e[R] && !e[X]) begin
+        if (e[A] || e[D] || e[U] || l == 0) return ST_GPF;
+        tbl = {e[53:10], 12'h000};
+        continue;
+      end
+      mask = (44'(1) << (9 * l)) - 1;
+      if ((e[53:10] & mask) != 0 || !e[U] || !e[A]) return ST_GPF;
+      if (implicit && !(e[R] || (e[X] && gmxr))) return ST_GPF;
+      spa = {(e[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
+      level = l;
+      leaf = e;
+      return ST_OK;
+    end
+    return ST_GPF;
+  endfunction
+
+  function automatic res_t m_walk(ctx_t c, logic [37:0] vpn, bit gmxr);
+    res_t r = '0;
+    int levels = c.s1mode == 2 ? 4 : 3;
+    logic [55:0] tbl;
+    logic [55:0] slot;
+    logic [55:0] spa;
+    logic [63:0] e;
+    logic [63:0] gleaf;
+    logic [43:0] mask;
+    logic [43:0] page;
+    int glevel;
+    int st;
+    bit global_path = 0;
+    m_reads.delete();
+    if (c.kind == KIND_G) begin
+      st = m_g(c, gmxr, {6'b0, vpn, 12'h000}, 0, spa, glevel, gleaf);
+      r.status = 2'(st);
+      // the walk knows no access offset; the l1 adds its own to a final fault
+      if (st == ST_GPF) r.gpage = vpn;
+      if (st == ST_OK) begin
+        r.ppn = spa[55:12];
+        r.size = 2'(glevel);
+        r.s1size = 2'(glevel);
+        r.gperm = {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
+        r.gpage = vpn;
+      end
+      return r;
+    end
+    tbl = {c.s1root, 12'h000};
+    for (int l = levels - 1; l >= 0; l--) begin
+      slot = tbl + 56'(vpn[9*l+:9]) * 8;
+      if (c.kind == KIND_VS) begin
+        st = m_g(c, gmxr, slot, 1, spa, glevel, gleaf);
+        if (st != ST_OK) begin
+          r.status = 2'(st);
+          if (st == ST_GPF) begin
+            // the gpa of an implicit fault is the address of the pte
+            r.gpage = slot[49:12];
+            r.ppn = 44'(slot[11:0]);
+            r.implicit = 1;
+          end
+          return r;
+        end
+        slot = spa;
+      end
+      if (!m_read(slot, e)) begin
+        r.status = ST_AF;
+        return r;
+      end
+      if (malformed(e)) begin
+        r.status = ST_PF;
+        return r;
+      end
+      if (!e[R] && !e[X]) begin
+        if (e[A] || e[D] || e[U] || l == 0) begin
+          r.status = ST_PF;
+          return r;
+        end
+        global_path |= e[G];
+        tbl = {e[53:10], 12'h000};
+        continue;
+      end
+      mask = (44'(1) << (9 * l)) - 1;
+      if ((e[53:10] & mask) != 0 || !e[A]) begin
+        r.status = ST_PF;
+        return r;
+      end
+      page = (e[53:10] & ~mask) | (44'(vpn) & mask);
+      r.s1perm = {e[D], e[A], e[G] | global_path, e[U], e[X], e[W], e[R]};
+      r.s1size = 2'(l);
+      r.s1valid = 1;
+      if (c.kind == KIND_S) begin
+        r.ppn = page;
+        r.size = 2'(l);
+        return r;
+      end
+      st = m_g(c, gmxr, {page, 12'h000}, 0, spa, glevel, gleaf);
+      r.status = 2'(st);
+      if (st == ST_GPF) r.gpage = page[37:0];
+      if (st == ST_OK) begin
+        r.ppn = spa[55:12];
+        r.size = 2'(glevel < l ? glevel : l);
+        // a bare g stage grants every permission
+        r.gperm = c.gmode == 0 ? 6'b111111 : {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
+        r.gpage = page[37:0];
+      end
+      return r;
+    end
+    r.status = ST_PF;
+    return r;
+  endfunction
+
+  // reads of a constant-time walk: 3 or 4 for one stage, s1 * (g + 1) + g for two
+  function automatic int full_count(ctx_t c);
+    int s1 = c.s1mode == 2 ? 4 : 3;
+    int g = c.gmode == 2 ? 4 : 3;
+    if (c.kind == KIND_G) return g;
+    if (c.kind == KIND_S || c.gmode == 0) return s1;
+    return s1 * (g + 1) + g;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // axi slave with a fixed latency, and the read log of each walker
+  typedef struct {
+    int          id;
+    logic [55:0] addr;
+    longint      due;
+  } pend_t;
+
+  pend_t  pend[$];
+  addr_q  seen[NW];
+  longint cycle;
+  int     latency;
+
+  // event bookkeeping: expected stat pulses and the walker domains
+  int     cur_dom[NW];
+  logic [NW-1:0] exp_walk;
+  logic [NW*`GCR_DOM_W-1:0] exp_walk_dom;
+  logic   exp_pte;
+  logic [`GCR_DOM_W-1:0] exp_pte_dom;
+  int     pte_events;
+
+  always @(posedge clk) begin
+    if (start && !done) begin
+      cycle++;
+      // events of the previous edge
+      if (!rst) begin
+        for (int i = 0; i < NW; i++) begin
+          if (stat_walk[i] !== exp_walk[i] ||
+              (exp_walk[i] && stat_walk_domain[i*`GCR_DOM_W+:`GCR_DOM_W] !== exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W]))
+            fail($sformatf("walker %0d: stat_walk %0b domain %0d, expected %0b domain %0d", i, stat_walk[i],
+                           stat_walk_domain[i*`GCR_DOM_W+:`GCR_DOM_W], exp_walk[i],
+                           exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W]));
+        end
+        if (stat_pte !== exp_pte || (exp_pte && stat_pte_domain !== exp_pte_dom))
+          fail($sformatf("stat_pte %0b domain %0d, expected %0b domain %0d", stat_pte, stat_pte_domain, exp_pte,
+                         exp_pte_dom));
+      end
+      exp_walk = '0;
+      exp_pte = 0;
+      for (int i = 0; i < NW; i++) begin
+        if (!rst && s_walk_valid[i] && s_walk_ready[i]) begin
+          logic [`GCR_WREQ_W-1:0] q = s_walk_req[i*`GCR_WREQ_W+:`GCR_WREQ_W];
+          cur_dom[i] = int'(q[`GCR_CTX_DOM]);
+          exp_walk[i] = 1;
+          exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W] = 4'(cur_dom[i]);
+        end
+      end
+      if (!rst && arvalid && arready) begin
+        pend_t p;
+        if (arlen != 0 || arsize != 3 || arburst != 1 || arprot != 3'b001) fail("ar attributes");
+        if (arid >= NW) fail($sformatf("arid %0d", arid));
+        p.id = arid;
+        p.addr = araddr;
+        p.due = cycle + latency;
+        pend.push_back(p);
+        seen[arid].push_back(araddr);
+        exp_pte = 1;
+        exp_pte_dom = 4'(cur_dom[arid]);
+        pte_events++;
+      end
+      rvalid <= 0;
+      if (!rst && pend.size() > 0 && pend[0].due <= cycle) begin
+        rvalid <= 1;
+        rid <= 3'(pend[0].id);
+        rdata <= rd(pend[0].addr);
+        rresp <= bad.exists(pend[0].addr >> 3) ? 2'b10 : 2'b00;
+        void'(pend.pop_front());
+      end
+      if (!rst && !rready) fail("rready low out of reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // drivers
+  function automatic logic [`GCR_WREQ_W-1:0] pack(ctx_t c, logic [37:0] vpn, bit gmxr, bit ct);
+    logic [`GCR_WREQ_W-1:0] q = '0;
+    logic [3:0] mode_code[3] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48};
+    q[`GCR_CTX_VPN] = vpn;
+    q[`GCR_CTX_KIND] = 2'(c.kind);
+    q[`GCR_CTX_ASID] = c.asid;
+    q[`GCR_CTX_VMID] = c.vmid;
+    q[`GCR_CTX_DOM] = 4'(c.dom);
+    q[`GCR_CTX_GMXR] = gmxr;
+    q[`GCR_CTX_S1MODE] = mode_code[c.s1mode];
+    q[`GCR_CTX_S1PPN] = c.s1root;
+    q[`GCR_CTX_GMODE] = mode_code[c.gmode];
+    q[`GCR_CTX_GPPN] = c.groot;
+    q[`GCR_WREQ_CT] = ct;
+    q[`GCR_WREQ_BANK] = 2'(CASE_ID);
+    q[`GCR_WREQ_ENTRY] = 3'(vpn);
+    return q;
+  endfunction
+
+  task automatic reset_dut();
+    @(posedge clk);
+    rst <= 1;
+    s_walk_valid <= '0;
+    fence_valid <= 0;
+    dflush_valid <= 0;
+    m_wres_ready <= '1;
+    repeat (3) @(posedge clk);
+    pend.delete();
+    foreach (seen[i]) seen[i].delete();
+    rst <= 0;
+    @(posedge clk);
+  endtask
+
+  // fresh memory for a test
+  task automatic new_test(string name);
+    test_name = name;
+    reset_dut();
+    mem.delete();
+    bad.delete();
+    g2s.delete();
+    next_page = 44'h80000;
+    next_gpage = 44'h23400;
+  endtask
+
+  task automatic send(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct);
+    seen[w].delete();
+    s_walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W] <= pack(c, vpn, gmxr, ct);
+    s_walk_valid[w] <= 1;
+    do @(posedge clk); while (!s_walk_ready[w]);
+    s_walk_valid[w] <= 0;
+  endtask
+
+  task automatic receive(int w, output res_t r);
+    int waited = 0;
+    while (!m_wres_valid[w] || !m_wres_ready[w]) begin
+      @(posedge clk);
+      if (++waited > 20000) begin
+        fail($sformatf("walker %0d gave no result", w));
+        r = '0;
+        return;
+      end
+    end
+    r = m_wres[w*`GCR_WRES_W+:`GCR_WRES_W];
+    @(posedge clk);
+  endtask
+
+  task automatic walk(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct, output res_t r, output addr_q reads);
+    send(w, c, vpn, gmxr, ct);
+    receive(w, r);
+    reads = seen[w];
+  endtask
+
+  // a walk checked against the reference; exact: the reads are the full path
+  // (after reset, and only where no g-stage walk-cache hit can shorten one
+  // walk), ct: the full path padded with its last address
+  task automatic check_walk(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct, bit exact, string what,
+                            output res_t got);
+    res_t expected;
+    addr_q reads;
+    addr_q plan;
+    int n;
+    walk(w, c, vpn, gmxr, ct, got, reads);
+    expected = m_walk(c, vpn, gmxr);
+    plan = m_reads;
+    if (got !== expected)
+      fail($sformatf("%s vpn %010h\n  got      %s\n  expected %s", what, vpn, res_text(got), res_text(expected)));
+    if (ct) begin
+      n = full_count(c);
+      if (reads.size() != n) fail($sformatf("%s: constant-time walk read %0d times, expected %0d\n  reads%s\n  path %s",
+                                            what, reads.size(), n, reads_text(reads), reads_text(plan)));
+      for (int k = 0; k < reads.size() && k < n; k++) begin
+        if (plan.size() > 0 && reads[k] !== plan[k < plan.size() ? k : plan.size() - 1])
+          fail($sformatf("%s: constant-time read %0d at %014h\n  reads%s\n  path %s", what, k, reads[k],
+                         reads_text(reads), reads_text(plan)));
+        if (plan.size() == 0 && reads[k] !== reads[0])
+          fail($sformatf("%s: padding reads differ%s", what, reads_text(reads)));
+      end
+    end else if (exact && (c.kind != KIND_VS || c.gmode == 0) ? reads != plan : !subsequence(reads, plan)) begin
+      fail($sformatf("%s: reads%s\n  expected%s", what, reads_text(reads), reads_text(plan)));
+    end
+  endtask
+
+  // every read lies on the walk path, in order; a walk-cache hit skips reads
+  function automatic bit subsequence(addr_q a, addr_q b);
+    int j = 0;
+    foreach (a[i]) begin
+      while (j < b.size() && b[j] !== a[i]) j++;
+      if (j == b.size()) return 0;
+      j++;
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // contexts
+  function automatic ctx_t make_ctx(int kind, int dom, int s1mode, int gmode, logic [13:0] vmid);
+    ctx_t c;
+    c.kind = kind;
+    c.dom = dom % NDOMAINS;
+    c.asid = 16'h0100 + 16'(dom);
+    c.vmid = vmid;
+    c.s1mode = s1mode;
+    c.gmode = gmode;
+    c.groot = (alloc(8) + 44'd3) & ~44'd3;
+    c.s1root = '0;
+    return c;
+  endfunction
+
+  function automatic ctx_t make_space(int kind, int dom, int s1mode, int gmode, logic [13:0] vmid);
+    ctx_t c = make_ctx(kind, dom, s1mode, gmode, vmid);
+    if (kind != KIND_G) c.s1root = new_table(c);
+    return c;
+  endfunction
+
+  // a vpn whose indices are small and distinct, in the lower half
+  function automatic logic [37:0] vpn_of(ctx_t c, int i3, int i2, int i1, int i0);
+    logic [37:0] v = {2'b0, 9'(i3), 9'(i2), 9'(i1), 9'(i0)};
+    if (c.kind == KIND_G) return c.gmode == 2 ? v : {9'b0, v[28:0]};
+    if (c.s1mode == 1) return {11'b0, v[26:0]};
+    return v;
+  endfunction
+
+  // map a vpn with a leaf at the given level; for kind G a g leaf
+  function automatic void map_page(ctx_t c, logic [37:0] vpn, int level, logic [7:0] gflags);
+    logic [43:0] mask = (44'(1) << (9 * level)) - 1;
+    if (c.kind == KIND_G) begin
+      g_map(c, 44'(vpn) & ~mask, (alloc(1 << (9 * level)) + mask) & ~mask, level, gflags);
+    end else if (c.kind == KIND_S || c.gmode == 0) begin
+      void'(s1_map(c, vpn, level, pte((alloc(1 << (9 * level)) + mask) & ~mask, F_DATA)));
+    end else begin
+      // guest leaf at any level over a guest page mapped by a 4 KiB g leaf
+      logic [43:0] gp = guest_data(c, gflags);
+      void'(s1_map(c, vpn, level, pte(gp & ~mask, F_DATA)));
+      if (level > 0) g_map(c, (gp & ~mask) | (44'(vpn) & mask), alloc(1), 0, gflags);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // tests
+  res_t r;
+
+  // 1: v=1 with a bare g stage translates, every gpa passed through
+  task automatic t_bare();
+    ctx_t c;
+    logic [37:0] vpn;
+    for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+      for (int level = 0; level < (s1mode == 2 ? 4 : 3); level++) begin
+        for (int ct = 0; ct < 2; ct++) begin
+          new_test($sformatf("bare g stage, s1mode %0d, leaf level %0d, ct %0d", s1mode, level, ct));
+          c = make_space(KIND_VS, 3, s1mode, 0, 14'h0022);
+          vpn = vpn_of(c, 1, 2, 3, 4);
+          map_page(c, vpn, level, F_GDATA);
+          check_walk(0, c, vpn, 0, ct, 1, "first walk", r);
+          if (r.status != ST_OK) fail("a bare g stage did not translate");
+          // again, from the walk cache, and on another walker
+          check_walk(NW - 1, c, vpn, 1, ct, 0, "second walk", r);
+          // a first-stage fault under a bare g stage
+          vpn = vpn_of(c, 2, 5, 3, 9);
+          void'(s1_map(c, vpn, 0, pte(alloc(1), 8'h41)));
+          check_walk(0, c, vpn, 0, ct, 0, "first-stage fault", r);
+          if (r.status != ST_PF) fail("a first-stage fault under a bare g stage was not a page fault");
+        end
+      end
+    end
+  endtask
+
+  // 2: guest-page fault offsets and the final bus error
+  task automatic t_gpf();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [43:0] gp;
+    for (int gmode = 1; gmode <= 2; gmode++) begin
+      // implicit fault at each first-stage level: the table page read is denied
+      for (int level = 0; level < 3; level++) begin
+        new_test($sformatf("implicit fault at level %0d, gmode %0d", level, gmode));
+        c = make_space(KIND_VS, 5, 1, gmode, 14'h0005);
+        vpn = vpn_of(c, 0, 7 + level, 300 + level, 511 - level);
+        map_page(c, vpn, 0, F_GDATA);
+        // the table page holding the pte of this level becomes execute-only in the g stage
+        gp = s1_table(c, vpn, level);
+        mem[g_leaf_slot(c, gp)>>3] = pte(g2s[{c.groot, gp}], F_GXONLY);
+        check_walk(0, c, vpn, 0, 0, 1, "implicit fault", r);
+        if (r.status != ST_GPF || !r.implicit || r.ppn[11:0] != 12'(vpn[9*level+:9] * 8))
+          fail($sformatf("implicit fault offset %03h, expected %03h", r.ppn[11:0], vpn[9*level+:9] * 8));
+        // gmxr lets the read through
+        check_walk(NW - 1, c, vpn, 1, 0, 0, "implicit read with gmxr", r);
+        if (r.status != ST_OK) fail("gmxr did not allow the implicit read");
+        // constant time, every level
+        check_walk(0, c, vpn, 0, 1, 0, "implicit fault, constant time", r);
+      end
+      // final g-stage fault: first-stage bits and the page, no offset
+      new_test($sformatf("final fault, gmode %0d", gmode));
+      c = make_space(KIND_VS, 6, 2, gmode, 14'h0006);
+      vpn = vpn_of(c, 3, 4, 5, 6);
+      map_page(c, vpn, 0, 8'hcf);  // u clear
+      check_walk(0, c, vpn, 0, 0, 1, "final fault", r);
+      if (r.status != ST_GPF || !r.s1valid || r.implicit || r.ppn != 0) fail("final fault fields");
+      // final bus error: first-stage bits with s1valid
+      vpn = vpn_of(c, 3, 4, 5, 7);
+      map_page(c, vpn, 0, F_GDATA);
+      bad[g_leaf_slot(c, s1_leaf(c, vpn))>>3] = 1;
+      check_walk(0, c, vpn, 0, 0, 0, "final bus error", r);
+      if (r.status != ST_AF || !r.s1valid) fail("final bus error fields");
+      check_walk(0, c, vpn, 0, 1, 0, "final bus error, constant time", r);
+      // implicit bus error on the leaf table page: no first-stage bits
+      vpn = vpn_of(c, 3, 9, 5, 8);
+      map_page(c, vpn, 0, F_GDATA);
+      bad[g_leaf_slot(c, s1_table(c, vpn, 0))>>3] = 1;
+      check_walk(0, c, vpn, 0, 0, 0, "implicit bus error", r);
+      if (r.status != ST_AF || r.s1valid) fail("implicit bus error fields");
+      // kind G fault: the page, no offset
+      c = make_ctx(KIND_G, 7, 0, gmode, 14'h0007);
+      vpn = vpn_of(c, 1, 1, 1, 1);
+      map_page(c, vpn, 0, 8'hcf);
+      check_walk(0, c, vpn, 0, 0, 0, "kind G fault", r);
+      if (r.status != ST_GPF || r.ppn != 0 || r.gpage != vpn) fail("kind G fault fields");
+    end
+  endtask
+
+  // 3: a fence at every cycle of a walk that inserts from a stale pointer, and
+  // a domain flush at every cycle of a walk (the walk-cache checker sees the flush)
+  task automatic t_fence_sweep();
+    ctx_t c;
+    logic [37:0] va;
+    logic [37:0] vb;
+    logic [55:0] root_slot;
+    logic [63:0] new_root;
+    res_t old_b;
+    res_t r1;
+    res_t r2;
+    addr_q reads;
+    logic [`GCR_FENCE_W-1:0] f;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int flush = 0; flush < 2; flush++) begin
+        for (int k = 0; k < 40; k++) begin
+          new_test($sformatf("fence sweep, kind %0d, %s at %0d", kind, flush ? "domain flush" : "fence", k));
+          latency = 2;
+          c = kind == KIND_G ? make_ctx(KIND_G, 1, 0, 1, 14'h0011) : make_space(kind, 1, 1, 1, 14'h0011);
+          va = vpn_of(c, 0, 1, 2, 3);
+          vb = vpn_of(c, 0, 1, 9, 3);
+          map_page(c, va, 0, F_GDATA);
+          map_page(c, vb, 0, F_GDATA);
+          // warm the walk cache with the root pointer
+          check_walk(0, c, va, 0, 0, 1, "warm walk", r1);
+          old_b = m_walk(c, vb, 0);
+          // A new table under the root slot, with a new leaf for vb. A domain
+          // flush is no fence, so its walks see no table change.
+          if (flush) begin
+          end else if (kind == KIND_G) begin
+            root_slot = {c.groot[43:2], 2'b00, 12'h000} + 56'(index_of(44'(vb), 2, 1, 1) * 8);
+            new_root = pte(alloc(1), F_PTR);
+            mem[root_slot>>3] = new_root;
+            map_page(c, vb, 0, F_GDATA);
+          end else begin
+            root_slot = s1_sys(c, {c.s1root, 12'h000} + 56'(vb[26:18]) * 8);
+            new_root = pte(new_table(c), F_PTR);
+            mem[root_slot>>3] = new_root;
+            map_page(c, vb, 0, F_GDATA);
+          end
+          f = '0;
+          f[`GCR_FENCE_TYPE] = kind == KIND_S ? `GCR_FENCE_SFENCE : (kind == KIND_VS ? `GCR_FENCE_VVMA : `GCR_FENCE_GVMA);
+          f[`GCR_FENCE_VMV] = 1;
+          f[`GCR_FENCE_VMID] = c.vmid;
+          f[`GCR_FENCE_DOM] = 4'(c.dom);
+          fork
+            begin
+              walk(0, c, vb, 0, 0, r1, reads);
+            end
+            begin
+              repeat (k + 1) @(posedge clk);
+              if (flush) begin
+                dflush_valid <= 1;
+                dflush <= NDOMAINS'(1) << c.dom;
+              end else begin
+                fence_valid <= 1;
+                fence <= f;
+              end
+              @(posedge clk);
+              fence_valid <= 0;
+              dflush_valid <= 0;
+            end
+          join
+          if (r1 !== old_b && r1 !== m_walk(c, vb, 0))
+            fail($sformatf("walk across the fence\n  got %s\n  old %s\n  new %s", res_text(r1), res_text(old_b),
+                           res_text(m_walk(c, vb, 0))));
+          repeat (4) @(posedge clk);
+          // nothing read through the old root pointer serves a walk after the fence
+          check_walk(NW - 1, c, vb, 0, 0, 0, "walk after the fence", r2);
+        end
+      end
+    end
+    latency = 3;
+  endtask
+
+  // 4: walk hold after two restarts, and the event outputs
+  task automatic wait_hold(bit value, int limit, string what);
+    for (int n = 0; n <= limit; n++) begin
+      if (walk_hold === value) return;
+      @(posedge clk);
+    end
+    fail($sformatf("walk_hold not %0b within %0d cycles: %s", value, limit, what));
+  endtask
+
+  task automatic expect_hold(bit value, int cycles, string what);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (walk_hold !== value) begin
+        fail($sformatf("walk_hold %0b, expected %0b: %s", walk_hold, value, what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic pulse_fence(logic [`GCR_FENCE_W-1:0] f);
+    fence_valid <= 1;
+    fence <= f;
+    @(posedge clk);
+    fence_valid <= 0;
+  endtask
+
+  task automatic t_hold();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [`GCR_FENCE_W-1:0] f;
+    logic [`GCR_FENCE_W-1:0] other;
+    int start_events;
+    new_test("walk hold");
+    latency = 30;
+    c = make_space(KIND_S, 2, 1, 0, 14'h0);
+    vpn = vpn_of(c, 0, 5, 6, 7);
+    map_page(c, vpn, 0, F_GDATA);
+    f = '0;
+    f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+    other = f;
+    other[`GCR_FENCE_ASV] = 1;
+    other[`GCR_FENCE_ASID] = c.asid + 16'd1;
+    start_events = pte_events;
+    m_wres_ready[0] <= 0;
+    send(0, c, vpn, 0, 0);
+    repeat (10) @(posedge clk);
+    pulse_fence(other);
+    expect_hold(0, 50, "a fence of another asid restarts nothing");
+    pulse_fence(f);
+    // a second fence before the restart takes place adds none
+    repeat (2) @(posedge clk);
+    pulse_fence(f);
+    expect_hold(0, 80, "one restart");
+    pulse_fence(f);
+    wait_hold(1, 2, "second restart");
+    expect_hold(1, 200, "held until the walk is answered");
+    if (!m_wres_valid[0]) fail("walk did not finish");
+    m_wres_ready[0] <= 1;
+    receive(0, r);
+    if (r !== m_walk(c, vpn, 0)) fail("restarted walk result");
+    wait_hold(0, 2, "walk answered");
+    if (pte_events - start_events < 3) fail("too few reads counted");
+    // a new walk starts with no restarts
+    send(0, c, vpn, 0, 0);
+    repeat (5) @(posedge clk);
+    pulse_fence(f);
+    expect_hold(0, 100, "one restart of a new walk");
+    receive(0, r);
+    expect_hold(0, 5, "idle");
+    // a fence while idle counts for nobody
+    pulse_fence(f);
+    send(0, c, vpn, 0, 0);
+    repeat (3) @(posedge clk);
+    pulse_fence(f);
+    expect_hold(0, 80, "fence before the walk, then one restart");
+    receive(0, r);
+    latency = 3;
+  endtask
+
+  // 5: constant-time read count for every mode and walk-cache hit pattern
+  task automatic t_ct();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [37:0] near;
+    int levels;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+        for (int gmode = kind == KIND_VS ? 0 : 1; gmode <= 2; gmode++) begin
+          if (kind == KIND_S && gmode > 1) continue;
+          if (kind == KIND_G && s1mode > 1) continue;
+          levels = kind == KIND_G ? (gmode == 2 ? 4 : 3) : (s1mode == 2 ? 4 : 3);
+          for (int leaf = 0; leaf < levels; leaf++) begin
+            new_test($sformatf("constant time, kind %0d, modes %0d/%0d, leaf level %0d", kind, s1mode, gmode, leaf));
+            c = kind == KIND_G ? make_ctx(KIND_G, 4, 0, gmode, 14'h0044) : make_space(kind, 4, s1mode, gmode, 14'h0044);
+            vpn = vpn_of(c, 1, 3, 5, 7);
+            near = vpn_of(c, 1, 3, 5, 8);
+            map_page(c, vpn, leaf, F_GDATA);
+            if (leaf == 0) map_page(c, near, 0, F_GDATA);
+            // cold, then with the walk cache warm from the same and a neighbouring page
+            check_walk(0, c, vpn, 0, 1, 0, "cold", r);
+            check_walk(0, c, vpn, 0, 0, 0, "warm-up", r);
+            check_walk(NW - 1, c, vpn, 0, 1, 0, "warm", r);
+            if (leaf == 0) begin
+              check_walk(0, c, near, 0, 0, 0, "neighbour", r);
+              check_walk(0, c, vpn, 0, 1, 0, "warm from a neighbour", r);
+            end
+            // an early end: an unmapped page and a bus error on the root slot
+            vpn = vpn_of(c, 1, 3, 6, 9);
+            check_walk(0, c, vpn, 0, 1, 0, "unmapped", r);
+            if (kind == KIND_S) begin
+              bad[({c.s1root, 12'h000} + 56'(vpn[9*(levels-1)+:9]) * 8) >> 3] = 1;
+              check_walk(0, c, vpn, 0, 1, 0, "root bus error", r);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // 6: the g-stage mxr mark survives a walk-cache hit
+  task automatic t_mxr_mark();
+    ctx_t c;
+    logic [37:0] v1;
+    logic [37:0] v2;
+    logic [43:0] root;
+    for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+      new_test($sformatf("mxr mark, s1mode %0d", s1mode));
+      c = make_space(KIND_VS, 1, s1mode, 1, 14'h0033);
+      root = c.s1root;
+      v1 = vpn_of(c, 2, 3, 4, 5);
+      v2 = vpn_of(c, 2, 3, 40, 5);
+      map_page(c, v1, 0, F_GDATA);
+      map_page(c, v2, 0, F_GDATA);
+      // the root table page is readable only through gmxr
+      mem[g_leaf_slot(c, root)>>3] = pte(g2s[{c.groot, root}], F_GXONLY);
+      check_walk(0, c, v1, 1, 0, 1, "gmxr walk", r);
+      if (r.status != ST_OK) fail("gmxr walk faulted");
+      // hits the marked root entry and caches the next level below it
+      check_walk(0, c, v2, 1, 0, 0, "gmxr walk from the walk cache", r);
+      if (r.status != ST_OK) fail("second gmxr walk faulted");
+      // without gmxr, nothing cached under the root may be used
+      check_walk(NW - 1, c, v2, 0, 0, 0, "walk without gmxr", r);
+      if (r.status != ST_GPF || !r.implicit) fail("walk without gmxr did not fault on the root read");
+      check_walk(0, c, v1, 0, 0, 0, "walk without gmxr", r);
+    end
+  endtask
+
+  // 7: guests told apart by vmid, 0 and all ones included, and repeated walks
+  task automatic t_vmid();
+    ctx_t gs[3];
+    ctx_t vs[3];
+    logic [13:0] ids[3] = '{14'h0000, 14'h0001, 14'h3fff};
+    logic [37:0] gpa_vpn;
+    logic [37:0] vpn;
+    addr_q reads;
+    new_test("vmid");
+    for (int i = 0; i < 3; i++) begin
+      gs[i] = make_ctx(KIND_G, 0, 0, 1, ids[i]);
+      vs[i] = make_space(KIND_VS, 0, 1, 1, ids[i]);
+      next_gpage = 44'h23400;
+    end
+    gpa_vpn = vpn_of(gs[0], 0, 4, 5, 6);
+    vpn = vpn_of(vs[0], 0, 4, 5, 6);
+    for (int i = 0; i < 3; i++) begin
+      map_page(gs[i], gpa_vpn, 0, F_GDATA);
+      map_page(vs[i], vpn, 0, F_GDATA);
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 3; i++) begin
+        check_walk(0, gs[i], gpa_vpn, 0, 0, 0, $sformatf("kind G vmid %04h round %0d", ids[i], round), r);
+        // a repeated walk of one page starts at its last level
+        walk(0, gs[i], gpa_vpn, 0, 0, r, reads);
+        void'(m_walk(gs[i], gpa_vpn, 0));
+        if (reads.size() != 1 || reads[0] !== m_reads[m_reads.size()-1])
+          fail($sformatf("repeated kind G walk, vmid %04h: reads%s", ids[i], reads_text(reads)));
+        check_walk(NW - 1, vs[i], vpn, 0, 0, 0, $sformatf("kind VS vmid %04h round %0d", ids[i], round), r);
+        if (r.status != ST_OK) fail("VS walk faulted");
+      end
+    end
+  endtask
+
+  // 8: many inserts of few domains, so every domain replaces its own entries
+  task automatic t_replace();
+    ctx_t c[3];
+    logic [37:0] vpn;
+    new_test("replacement");
+    for (int i = 0; i < 3; i++) c[i] = make_space(KIND_S, i, 2, 0, 14'h0);
+    for (int round = 0; round < 6; round++) begin
+      for (int i = 0; i < 3; i++) begin
+        for (int p = 0; p < 2 * QUOTA + 2; p++) begin
+          vpn = vpn_of(c[i], p % 4, p, 2 * p + round, 7);
+          if (round == 0) map_page(c[i], vpn, 0, F_GDATA);
+          check_walk(p % NW, c[i], vpn, 0, 0, 0, $sformatf("domain %0d page %0d round %0d", i, p, round), r);
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    done = 0;
+    cycle = 0;
+    latency = 3;
+    rst = 1;
+    s_walk_valid = '0;
+    s_walk_req = '0;
+    m_wres_ready = '1;
+    arready = 1;
+    rvalid = 0;
+    rid = '0;
+    rdata = '0;
+    rresp = '0;
+    fence_valid = 0;
+    fence = '0;
+    dflush_valid = 0;
+    dflush = '0;
+    exp_walk = '0;
+    exp_walk_dom = '0;
+    exp_pte = 0;
+    exp_pte_dom = '0;
+    pte_events = 0;
+    wait (start);
+    if (only_case >= 0 && only_case != CASE_ID) begin
+      done = 1;
+    end else begin
+      t_bare();
+      t_gpf();
+      t_ct();
+      t_mxr_mark();
+      t_vmid();
+      t_replace();
+      t_hold();
+      t_fence_sweep();
+      $display("directed case %0d (NWALKERS=%0d PWC_ENTRIES=%0d NDOMAINS=%0d): %0d cycles, %0d reads, %0d errors",
+               CASE_ID, NWALKERS, PWC_ENTRIES, NDOMAINS, cycle, pte_events, errors);
+      done = 1;
+    end
+  end
+
+endmodule
