@@ -1,7 +1,7 @@
 module tb_walk;
 
   localparam int CASES = 9;
-  localparam int DIRECTED = 4;
+  localparam int DIRECTED = 5;
   localparam int WATCHDOG_CYCLES = 4000000;
 
   logic clk = 1'b0;
@@ -34,6 +34,8 @@ module tb_walk;
   tb_walk_dir #(.NWALKERS(3), .NDOMAINS(2),  .PWC_ENTRIES(12), .CASE_ID(21)) u_dir_w3_p12 (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[1]), .errors(dir_errors[1]));
   tb_walk_dir #(.NWALKERS(6), .NDOMAINS(16), .PWC_ENTRIES(64), .CASE_ID(22)) u_dir_w6_p64 (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[2]), .errors(dir_errors[2]));
   tb_walk_dir #(.NWALKERS(2), .NDOMAINS(2),  .PWC_ENTRIES(8),  .CASE_ID(23)) u_dir_w2_p8  (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[3]), .errors(dir_errors[3]));
+  // g-stage mxr history of the l2 entries filled by walks
+  tb_walk_l2mxr u_l2mxr (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[4]), .errors(dir_errors[4]));
 
   initial begin
     int total_errors;
