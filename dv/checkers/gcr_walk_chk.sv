@@ -31,7 +31,12 @@ module gcr_walk_chk #(
   input wire                    done,
   input wire                    restart,
   input wire                    stale,
-  input wire                    fence_hit
+  input wire                    fence_hit,
+  input wire                    ct,
+  input wire                    s1wide,
+  input wire                    gwide,
+  input wire                    gbare,
+  input wire                    m_hold
 );
 
   // 24 reads for the longest walk, plus walk-cache lookups and checks
@@ -45,7 +50,21 @@ module gcr_walk_chk #(
   wire implicit = m_wres[`GCR_XRES_IMPL];
   wire s1valid = m_wres[`GCR_XRES_S1VALID];
 
+  // reads of a constant-time walk: 3 or 4 for one stage, 15, 19 or 24 for two
+  int s1_levels;
+  int g_levels;
+  int ct_reads;
+
+  always_comb begin
+    s1_levels = s1wide ? 4 : 3;
+    g_levels  = gwide ? 4 : 3;
+    if (kind == `GCR_KIND_G) ct_reads = g_levels;
+    else if (kind == `GCR_KIND_S || gbare) ct_reads = s1_levels;
+    else ct_reads = s1_levels * (g_levels + 1) + g_levels;
+  end
+
   // outstanding read and lookups
+  int   attempt_reads;
   logic read_out;
   logic slook_out;
   logic glook_out;
@@ -57,6 +76,7 @@ module gcr_walk_chk #(
       slook_out      <= 1'b0;
       glook_out      <= 1'b0;
       attempt_cycles <= 0;
+      attempt_reads  <= 0;
     end else begin
       if (m_ar_valid && m_ar_ready) read_out <= 1'b1;
       else if (m_r_valid && m_r_ready) read_out <= 1'b0;
@@ -65,6 +85,8 @@ module gcr_walk_chk #(
       if (m_glook_valid && m_glook_ready) glook_out <= 1'b1;
       else if (m_glook_rsp_valid) glook_out <= 1'b0;
       attempt_cycles <= (idle || done || restart) ? 0 : attempt_cycles + 1;
+      if (idle || restart) attempt_reads <= 0;
+      else if (m_ar_valid && m_ar_ready) attempt_reads <= attempt_reads + 1;
     end
   end
 
@@ -130,6 +152,26 @@ module gcr_walk_chk #(
     m_wres_valid && status == `GCR_ST_OK |->
       (kind == `GCR_KIND_G || s1perm[`GCR_S1_A]) && (kind == `GCR_KIND_S || gperm[`GCR_GS_A] && gperm[`GCR_GS_U]));
 
+  // a constant-time walk issues exactly the full read count of its mode
+  a_ct_reads :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && ct |-> attempt_reads == ct_reads);
+
+  // the ppn field of a guest-page fault holds the 8-byte aligned offset of a
+  // pte for an implicit fault, and nothing for a final one
+  a_gpf_offset :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_GPF |->
+      m_wres[`GCR_XRES_PPN] >> 12 == 0 && m_wres[`GCR_XRES_PPN] % 8 == 0 && (implicit || m_wres[`GCR_XRES_PPN] == 0));
+
+  // a bare g stage grants every g-stage permission
+  a_bare_gperm :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && kind == `GCR_KIND_VS && gbare |-> gperm == '1);
+
+  a_hold_busy :
+  assert property (@(posedge clk) disable iff (rst) m_hold |-> !idle);
+
   a_result_implicit :
   assert property (@(posedge clk) disable iff (rst)
     m_wres_valid && implicit |-> status == `GCR_ST_GPF && !s1valid);
@@ -161,5 +203,10 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .done             (state_reg == ST_DONE),
   .restart          (state_reg == ST_START),
   .stale            (stale_reg),
-  .fence_hit        (fence_hit)
+  .fence_hit        (fence_hit),
+  .ct               (ct_reg),
+  .s1wide           (s1wide_reg),
+  .gwide            (gwide_reg),
+  .gbare            (gbare_reg),
+  .m_hold           (m_hold)
 );
