@@ -204,6 +204,32 @@ domain has a quota in the walk cache, so one domain cannot evict another's
 entries. ``gcr_axi`` issues the walkers' reads round robin with ARID equal to
 the walker index and buffers read data per walker, so RREADY never waits.
 
+With hgatp Bare, a VS walk reads each first-stage PTE at its guest physical
+address and returns the leaf with every G-stage permission set. A guest-page
+fault carries the low 12 bits of its GPA in the PPN field of the result. For
+an implicit fault this is the offset of the PTE. For a final fault it is
+zero, because a shared walk has no single access offset, and the L1 takes the
+offset from its own request.
+
+A walk-cache insert is checked against every entry (duplicate, quota and
+victim) in the cycle after its grant and written in the cycle after that,
+from a registered one-hot entry enable. The enable of every entry's tag flops
+therefore comes straight from a flop, which keeps the high fan-out write off
+the compare path. The check counts the entry that is still being written as
+taken and compares the new insert with it as well. An insert in either cycle
+is dropped by any fence and by a flush of its domain, and an entry whose
+write meets such a flush is left invalid, whatever it held before.
+
+A walker counts the fences that mark it during its current walk, and after
+the second one it holds ``walk_hold`` high until its result is taken. A fence
+that finds the walker already marked adds no restart. ``gcr_walkers`` pulses
+``stat_walk`` for each walk a walker accepts and ``stat_pte`` for each read
+address handshake, with the walk's domain, one cycle after the event.
+
+L2 set-array and superpage entries record the G-stage MXR bit of the walk
+that filled them (always 0 for kind S). Such an entry hits only lookups with
+gmxr set, while a fill still treats it as a duplicate of its own page.
+
 RAMs
 ----
 
