@@ -250,9 +250,25 @@ module gcr_pwc #(
   reg                    wr_gmxr_reg;
   reg  [ `GCR_PPN_W-1:0] wr_ppn_reg;
   reg                    wr_advance_reg;
-  reg  [      IDX_W-1:0] wr_ptr_reg;
 
   wire                   wr_own = (wr_domain_reg == ins_domain_reg);
+
+  // The pointer of a domain moves past the own entry that an insert replaces.
+  // It is encoded in the write stage from the registered enable, which keeps
+  // the encoder off the victim choice of the next insert.
+  reg  [      IDX_W-1:0] wr_index;
+  integer                v;
+
+  always @* begin
+    wr_index = {IDX_W{1'b0}};
+    for (v = 0; v < ENTRIES; v = v + 1) begin
+      wr_index = wr_index | ({IDX_W{wr_hot_reg[v]}} & v[IDX_W-1:0]);
+    end
+  end
+
+  localparam LAST_ENTRY = ENTRIES - 1;
+  localparam [IDX_W-1:0] LAST = LAST_ENTRY[IDX_W-1:0];
+  wire [IDX_W-1:0] wr_after = (wr_index == LAST) ? {IDX_W{1'b0}} : wr_index + 1'b1;
 
   // per-entry compares
   wire [ENTRIES-1:0] inval;
@@ -413,7 +429,7 @@ module gcr_pwc #(
       end
     end
     if (wr_advance_reg && wr_own) begin
-      own_ptr = wr_ptr_reg;
+      own_ptr = wr_after;
     end
   end
 
@@ -436,19 +452,6 @@ module gcr_pwc #(
   wire ins_write = ins_valid_reg && !ins_flushed && !(|ins_dup) && !wr_dup && (take_free || |own);
   wire [ENTRIES-1:0] victim = take_free ? free_pick : own_pick;
 
-  reg [IDX_W-1:0] victim_index;
-  integer v;
-
-  always @* begin
-    victim_index = {IDX_W{1'b0}};
-    for (v = 0; v < ENTRIES; v = v + 1) begin
-      victim_index = victim_index | ({IDX_W{victim[v]}} & v[IDX_W-1:0]);
-    end
-  end
-
-  localparam LAST_ENTRY = ENTRIES - 1;
-  localparam [IDX_W-1:0] LAST = LAST_ENTRY[IDX_W-1:0];
-  wire [IDX_W-1:0] victim_after = (victim_index == LAST) ? {IDX_W{1'b0}} : victim_index + 1'b1;
 
   // The insert is written one cycle after its checks, so that the enable of
   // every entry comes straight from a register. The next insert counts the
@@ -478,7 +481,6 @@ module gcr_pwc #(
       wr_global_reg <= ins_global_reg;
       wr_gmxr_reg   <= ins_gmxr_reg;
       wr_ppn_reg    <= ins_ppn_reg;
-      wr_ptr_reg    <= victim_after;
     end
   end
 
@@ -518,7 +520,7 @@ module gcr_pwc #(
     end else if (wr_advance_reg) begin
       for (q = 0; q < NDOMAINS; q = q + 1) begin
         if (wr_domain_reg == q[`GCR_DOM_W-1:0]) begin
-          ptr_reg[q*IDX_W+:IDX_W] <= wr_ptr_reg;
+          ptr_reg[q*IDX_W+:IDX_W] <= wr_after;
         end
       end
     end
