@@ -418,6 +418,8 @@ module tb_l2tlb #(
     if (int'(w.kind) != KIND_S && w.e[`GCR_L2E_VMID] != c[`GCR_CTX_VMID]) return 1'b0;
     if (int'(w.kind) != KIND_G && !global_of(w.e) && w.e[`GCR_L2E_ASID] != c[`GCR_CTX_ASID])
       return 1'b0;
+    // an entry filled under g-stage mxr serves only gmxr lookups
+    if (w.e[`GCR_L2E_GMXR] && !c[`GCR_CTX_GMXR]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -444,6 +446,7 @@ module tb_l2tlb #(
     if (int'(s.kind) != KIND_S && s.e[`GCR_L2E_VMID] != c[`GCR_CTX_VMID]) return 1'b0;
     if (int'(s.kind) != KIND_G && !global_of(s.e) && s.e[`GCR_L2E_ASID] != c[`GCR_CTX_ASID])
       return 1'b0;
+    if (s.e[`GCR_L2E_GMXR] && !c[`GCR_CTX_GMXR]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -478,6 +481,7 @@ module tb_l2tlb #(
     e[`GCR_L2E_S1SIZE] = x[`GCR_XRES_S1SIZE];
     e[`GCR_L2E_S1PERM] = x[`GCR_XRES_S1PERM];
     e[`GCR_L2E_GPERM] = x[`GCR_XRES_GPERM];
+    e[`GCR_L2E_GMXR] = field_kind(c) != KIND_S && c[`GCR_CTX_GMXR];
     return e;
   endfunction
 
