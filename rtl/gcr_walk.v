@@ -608,8 +608,8 @@ module gcr_walk (
     end
   end
 
-  // A restart is counted when a fence marks the walk; a fence that finds the
-  // walk already marked adds no restart.
+  // A restart is counted when a fence marks the walk. A fence that finds the
+  // walk already marked adds none.
   wire       accept = s_walk_valid && s_walk_ready;
   wire       restart_mark = fence_hit && !stale_reg;
   wire [1:0] restarts_next = accept ? 2'd0 :
