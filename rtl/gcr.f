@@ -6,6 +6,7 @@ gcr_idx_fn.v
 gcr_idx.v
 gcr_l1cam.v
 gcr_l1perm.v
+gcr_ctpace.v
 gcr_l1tlb.v
 gcr_arb.v
 gcr_repl.v

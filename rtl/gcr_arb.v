@@ -18,6 +18,8 @@ module gcr_arb #(
     input  wire [            2*NCORES-1:0] s_l1rsp_valid,
     output wire [            2*NCORES-1:0] s_l1rsp_ready,
     input  wire [2*NCORES*`GCR_XRSP_W-1:0] s_l1rsp,
+    input  wire [            2*NCORES-1:0] s_l1rsp_release,
+    output wire [            2*NCORES-1:0] s_l1rsp_blocked,
     output wire [              NCORES-1:0] m_xlat_rsp_valid,
     input  wire [              NCORES-1:0] m_xlat_rsp_ready,
     output wire [  NCORES*`GCR_XRSP_W-1:0] m_xlat_rsp,
@@ -82,22 +84,31 @@ module gcr_arb #(
   generate
     for (core = 0; core < NCORES; core = core + 1) begin : g_merge
       wire [1:0] valid = s_l1rsp_valid[2*core+:2];
+      wire [1:0] releasing = valid & s_l1rsp_release[2*core+:2];
       wire data_side;
       wire fire;
       reg prefer_data_reg;
-      wire prefer_data_next;
+      reg hold_reg;
+      reg side_reg;
 
-      // The preference also holds a waiting choice, so the core port never changes
-      // its response before it is taken.
-      assign data_side = valid[1] & (~valid[0] | prefer_data_reg);
+      // A response offered and not taken stays on the port. Otherwise a constant-time release
+      // goes first, and the two l1s take turns.
+      assign data_side = hold_reg ? side_reg
+                       : (|releasing) ? releasing[1] & (~releasing[0] | prefer_data_reg)
+                       : valid[1] & (~valid[0] | prefer_data_reg);
       assign fire = m_xlat_rsp_valid[core] & m_xlat_rsp_ready[core];
-      assign prefer_data_next = fire ? ~data_side : (|valid ? data_side : prefer_data_reg);
 
       always @(posedge clk) begin
         if (rst) begin
           prefer_data_reg <= 1'b0;
+          hold_reg        <= 1'b0;
+          side_reg        <= 1'b0;
         end else begin
-          prefer_data_reg <= prefer_data_next;
+          if (fire) begin
+            prefer_data_reg <= ~data_side;
+          end
+          hold_reg <= m_xlat_rsp_valid[core] & ~m_xlat_rsp_ready[core];
+          side_reg <= data_side;
         end
       end
 
@@ -106,6 +117,8 @@ module gcr_arb #(
           data_side ? s_l1rsp[(2*core+1)*XRSP_W+:XRSP_W] : s_l1rsp[2*core*XRSP_W+:XRSP_W];
       assign s_l1rsp_ready[2*core] = ~rst & m_xlat_rsp_ready[core] & ~data_side;
       assign s_l1rsp_ready[2*core+1] = ~rst & m_xlat_rsp_ready[core] & data_side;
+      assign s_l1rsp_blocked[2*core] = hold_reg & side_reg;
+      assign s_l1rsp_blocked[2*core+1] = hold_reg & ~side_reg;
     end
   endgenerate
 

@@ -14,6 +14,7 @@ module gcr_l1cam #(
     input  wire [   `GCR_DOM_W-1:0] lookup_domain,
     input  wire [  `GCR_ASID_W-1:0] lookup_asid,
     input  wire [  `GCR_VMID_W-1:0] lookup_vmid,
+    input  wire                     lookup_gmxr,
     output wire                     lookup_hit,
     output reg  [   `GCR_PPN_W-1:0] lookup_ppn,
     output reg  [  `GCR_SIZE_W-1:0] lookup_size,
@@ -27,6 +28,7 @@ module gcr_l1cam #(
     input wire [   `GCR_DOM_W-1:0] fill_domain,
     input wire [  `GCR_ASID_W-1:0] fill_asid,
     input wire [  `GCR_VMID_W-1:0] fill_vmid,
+    input wire                     fill_gmxr,
     input wire [  `GCR_SIZE_W-1:0] fill_size,
     input wire [  `GCR_SIZE_W-1:0] fill_s1size,
     input wire [   `GCR_PPN_W-1:0] fill_ppn,
@@ -52,6 +54,7 @@ module gcr_l1cam #(
   reg [  `GCR_ASID_W-1:0] asid_reg       [0:L1_ENTRIES-1];
   reg [  `GCR_VMID_W-1:0] vmid_reg       [0:L1_ENTRIES-1];
   reg [   L1_ENTRIES-1:0] global_reg;
+  reg [   L1_ENTRIES-1:0] gmxr_reg;
   reg [  `GCR_SIZE_W-1:0] size_reg       [0:L1_ENTRIES-1];
   reg [  `GCR_SIZE_W-1:0] s1size_reg     [0:L1_ENTRIES-1];
   reg [   `GCR_PPN_W-1:0] ppn_reg        [0:L1_ENTRIES-1];
@@ -88,7 +91,8 @@ module gcr_l1cam #(
       lookup_match[i] = valid_reg[i] & segments_equal(vpn_reg[i], lookup_vpn, size_reg[i]) &
           (kind_reg[i] == lookup_kind) & (domain_reg[i] == lookup_domain) &
           ((lookup_kind == `GCR_KIND_S) | (vmid_reg[i] == lookup_vmid)) &
-          ((lookup_kind == `GCR_KIND_G) | global_reg[i] | (asid_reg[i] == lookup_asid));
+          ((lookup_kind == `GCR_KIND_G) | global_reg[i] | (asid_reg[i] == lookup_asid)) &
+          (~gmxr_reg[i] | lookup_gmxr);
     end
   end
 
@@ -193,7 +197,8 @@ module gcr_l1cam #(
     end
   end
 
-  // duplicate check: an entry that some lookup would match together with the fill
+  // Duplicate check: an entry that some lookup would match together with the fill. The
+  // g-stage mxr mark is left out, so an entry of either mark keeps the page.
   reg [L1_ENTRIES-1:0] duplicate;
   reg [L1_ENTRIES-1:0] own;
 
@@ -307,6 +312,7 @@ module gcr_l1cam #(
         asid_reg[i]   <= fill_asid;
         vmid_reg[i]   <= fill_vmid;
         global_reg[i] <= fill_s1perm[`GCR_S1_G];
+        gmxr_reg[i]   <= fill_gmxr;
         size_reg[i]   <= fill_size;
         s1size_reg[i] <= fill_s1size;
         ppn_reg[i]    <= fill_ppn;

@@ -42,8 +42,28 @@ module gcr_l1tlb #(
     input wire                    flush_domain_valid,
     input wire [    NDOMAINS-1:0] flush_domains,
 
-    // per-domain fill quota
-    input wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota
+    // per-domain fill quota and constant-time policy
+    input wire [   NDOMAINS*`GCR_QUOTA_W-1:0] quota,
+    input wire [                NDOMAINS-1:0] ct_enable,
+    input wire [   NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline,
+
+    // constant-time releases shared with the other l1 of the core
+    input  wire                               m_rsp_blocked,
+    output wire                               m_rsp_release,
+    input  wire [             `GCR_MSHRS-1:0] ct_peer_pending,
+    input  wire [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_peer_remain,
+    output wire [             `GCR_MSHRS-1:0] ct_pending,
+    output wire [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain,
+
+    // progress towards the fence unit
+    output wire fence_drain,
+    output wire fence_hold,
+
+    // events for the register file
+    output wire                    fault_valid,
+    output wire [`GCR_FREC_W-1:0]  fault_rec,
+    output wire                    overrun_valid,
+    output wire [  `GCR_DOM_W-1:0] overrun_domain
 );
 
   localparam [`GCR_DOM_W-1:0] CORE_ID = CORE[`GCR_DOM_W-1:0];
@@ -52,10 +72,17 @@ module gcr_l1tlb #(
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
 
   // mshr states
-  localparam [1:0] MSHR_IDLE = 2'd0;
-  localparam [1:0] MSHR_SEND = 2'd1;
-  localparam [1:0] MSHR_FLIGHT = 2'd2;
-  localparam [1:0] MSHR_WAIT = 2'd3;
+  localparam [2:0] MSHR_IDLE = 3'd0;
+  localparam [2:0] MSHR_SEND = 3'd1;
+  localparam [2:0] MSHR_FLIGHT = 3'd2;
+  localparam [2:0] MSHR_WAIT = 3'd3;
+  localparam [2:0] MSHR_HOLD = 3'd4;
+
+  // response sources at the port
+  localparam [1:0] OUT_HIT = 2'd0;
+  localparam [1:0] OUT_HELD = 2'd1;
+  localparam [1:0] OUT_RELEASE0 = 2'd2;
+  localparam [1:0] OUT_RELEASE1 = 2'd3;
 
   // request fields
   wire [ `GCR_TAG_W-1:0] req_tag;
@@ -148,6 +175,7 @@ module gcr_l1tlb #(
   wire [  `GCR_DOM_W-1:0] fill_domain;
   wire [ `GCR_ASID_W-1:0] fill_asid;
   wire [ `GCR_VMID_W-1:0] fill_vmid;
+  wire                    fill_gmxr;
   wire [`GCR_QUOTA_W-1:0] fill_quota;
   wire [ `GCR_XRES_W-1:0] rsp_result;
 
@@ -165,6 +193,7 @@ module gcr_l1tlb #(
       .lookup_domain     (req_domain),
       .lookup_asid       (req_asid),
       .lookup_vmid       (req_vmid),
+      .lookup_gmxr       (req_gmxr),
       .lookup_hit        (lookup_hit),
       .lookup_ppn        (lookup_ppn),
       .lookup_size       (lookup_size),
@@ -176,6 +205,7 @@ module gcr_l1tlb #(
       .fill_domain       (fill_domain),
       .fill_asid         (fill_asid),
       .fill_vmid         (fill_vmid),
+      .fill_gmxr         (fill_gmxr),
       .fill_size         (rsp_result[`GCR_XRES_SIZE]),
       .fill_s1size       (rsp_result[`GCR_XRES_S1SIZE]),
       .fill_ppn          (rsp_result[`GCR_XRES_PPN]),
@@ -262,11 +292,16 @@ module gcr_l1tlb #(
     end
   end
 
+
   // mshr state
-  reg     [               1:0] mshr_state_reg      [0:`GCR_MSHRS-1];
+  reg     [               2:0] mshr_state_reg      [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_stale_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_wake_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_forced_reg;
+  reg     [               1:0] mshr_discard_reg    [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_shown_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_missed_reg;
+  reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
   reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
   reg     [              49:0] mshr_va_reg         [0:`GCR_MSHRS-1];
   reg     [    `GCR_ACC_W-1:0] mshr_access_reg     [0:`GCR_MSHRS-1];
@@ -290,6 +325,7 @@ module gcr_l1tlb #(
   reg                          hit_valid_reg;
   reg     [   `GCR_XRSP_W-1:0] hit_rsp_reg;
   reg     [   `GCR_XRSP_W-1:0] held_rsp_reg        [0:HELD_LIMIT-1];
+  reg     [    HELD_LIMIT-1:0] held_valid_reg;
   reg     [               1:0] held_read_reg;
   reg     [               1:0] held_write_reg;
   reg     [               1:0] held_count_reg;
@@ -297,6 +333,7 @@ module gcr_l1tlb #(
   // wake-up for each mshr's own bank and domain
   reg     [    `GCR_MSHRS-1:0] wake_match;
   reg     [    `GCR_MSHRS-1:0] mshr_busy;
+  reg     [    `GCR_MSHRS-1:0] mshr_held;
   reg     [    `GCR_MSHRS-1:0] grant;
   reg     [  `GCR_QUOTA_W-1:0] mshr_quota          [0:`GCR_MSHRS-1];
   integer                      m;
@@ -308,6 +345,7 @@ module gcr_l1tlb #(
                     & (s_wake_domain[mshr_bank_reg[m]*`GCR_DOM_W+:`GCR_DOM_W]
                        == mshr_domain_reg[m]);
       mshr_busy[m] = mshr_state_reg[m] != MSHR_IDLE;
+      mshr_held[m] = mshr_state_reg[m] == MSHR_HOLD;
       grant[m] = (mshr_state_reg[m] == MSHR_SEND) & m_l2req_ready[m];
       mshr_quota[m] = {`GCR_QUOTA_W{1'b0}};
       for (d = 0; d < NDOMAINS; d = d + 1) begin
@@ -317,6 +355,61 @@ module gcr_l1tlb #(
       end
     end
   end
+
+  // fence against each mshr's walk context, the address left out
+  wire [`GCR_MSHRS-1:0] mshr_fence_match;
+  wire [`GCR_MSHRS-1:0] fence_mark;
+
+  genvar g;
+  generate
+    for (g = 0; g < `GCR_MSHRS; g = g + 1) begin : g_fctx
+      gcr_walk_fctx u_fctx (
+          .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
+          .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
+          .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
+          .fence_vmid_valid (flush_fence[`GCR_FENCE_VMV]),
+          .fence_vmid       (flush_fence[`GCR_FENCE_VMID]),
+          .fence_domain     (flush_fence[`GCR_FENCE_DOM]),
+          .fence_domain_only(flush_fence[`GCR_FENCE_DONLY]),
+          .kind             (mshr_kind_reg[g]),
+          .asid             (mshr_asid_reg[g]),
+          .vmid             (mshr_vmid_reg[g]),
+          .domain           (mshr_domain_reg[g]),
+          .is_global        (1'b0),
+          .match            (mshr_fence_match[g])
+      );
+    end
+  endgenerate
+
+  assign fence_mark = {`GCR_MSHRS{flush_fence_valid}} & mshr_fence_match;
+
+  // constant-time release cycles
+  wire [`GCR_MSHRS-1:0] mshr_allocate;
+  wire [`GCR_MSHRS-1:0] mshr_open;
+  wire [`GCR_MSHRS-1:0] mshr_paced;
+  wire [`GCR_MSHRS-1:0] mshr_due;
+  wire                  pace_blocked;
+
+  assign mshr_open = mshr_busy & ~mshr_shown_reg;
+
+  gcr_ctpace #(
+      .NDOMAINS(NDOMAINS)
+  ) u_pace (
+      .clk            (clk),
+      .rst            (rst),
+      .ct_enable      (ct_enable),
+      .ct_deadline    (ct_deadline),
+      .request_domain (req_domain),
+      .request_blocked(pace_blocked),
+      .allocate       (mshr_allocate),
+      .mshr_open      (mshr_open),
+      .mshr_paced     (mshr_paced),
+      .mshr_due       (mshr_due),
+      .peer_pending   (ct_peer_pending),
+      .peer_remain    (ct_peer_remain),
+      .pending        (ct_pending),
+      .remain         (ct_remain)
+  );
 
   // l2 response, checked against the request saved in its mshr
   wire                     rsp_index;
@@ -335,7 +428,10 @@ module gcr_l1tlb #(
   wire [ `GCR_CAUSE_W-1:0] rsp_cause_guest;
   wire                     rsp_resend;
   wire                     rsp_force;
-  wire                     rsp_done;
+  wire                     rsp_accept;
+  wire                     rsp_hold;
+  wire                     rsp_push;
+  wire                     rsp_first_checked;
   reg  [  `GCR_XRSP_W-1:0] rsp_word;
 
   assign rsp_index  = s_l2rsp_mshr;
@@ -348,7 +444,7 @@ module gcr_l1tlb #(
   assign rsp_va     = mshr_va_reg[rsp_index];
 
   // a response in the flush cycle itself is treated as stale
-  assign rsp_stale  = mshr_stale_reg[rsp_index] | flush_fence_valid;
+  assign rsp_stale  = mshr_stale_reg[rsp_index] | fence_mark[rsp_index];
 
   gcr_l1perm u_rsp_perm (
       .access(mshr_access_reg[rsp_index]),
@@ -371,15 +467,23 @@ module gcr_l1tlb #(
   // a g-stage failure on an l2 hit has no gpa, so the walk is forced to get one
   assign rsp_force  = rsp_ok & ~rsp_first_fault & rsp_gstage_fault & ~rsp_walk;
   assign rsp_resend = rsp_retry | rsp_stale | rsp_force;
-  assign rsp_done   = rsp_active & ~rsp_resend;
-  assign fill_valid = rsp_done & rsp_ok & ~rsp_first_fault & ~rsp_gstage_fault;
+  assign rsp_accept = rsp_active & ~rsp_resend;
+  assign rsp_hold   = rsp_accept & rsp_walk & mshr_paced[rsp_index];
+  assign rsp_push   = rsp_accept & ~rsp_hold;
+  assign fill_valid = rsp_accept & rsp_ok & ~rsp_first_fault & ~rsp_gstage_fault;
 
   assign fill_vpn    = rsp_va[49:12];
   assign fill_kind   = rsp_kind;
   assign fill_domain = mshr_domain_reg[rsp_index];
   assign fill_asid   = mshr_asid_reg[rsp_index];
   assign fill_vmid   = mshr_vmid_reg[rsp_index];
+  assign fill_gmxr   = (rsp_kind != `GCR_KIND_S)
+                     & (mshr_gstage_mode_reg[rsp_index] != `GCR_MODE_BARE)
+                     & mshr_gmxr_reg[rsp_index];
   assign fill_quota  = mshr_quota[rsp_index];
+
+  // the first-stage leaf of a walk that faulted in its final g stage is checked first
+  assign rsp_first_checked = rsp_result[`GCR_XRES_S1VALID] & rsp_first_fault;
 
   always @(*) begin
     rsp_word                = {`GCR_XRSP_W{1'b0}};
@@ -403,110 +507,231 @@ module gcr_l1tlb #(
         rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
       end
       `GCR_ST_GPF: begin
-        // the first-stage leaf is checked before the final g-stage translation
         rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        if (rsp_result[`GCR_XRES_S1VALID] & rsp_first_fault) begin
+        if (rsp_first_checked) begin
           rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
         end else begin
           rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_va[11:0]};
+          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_result[`GCR_XRES_GOFF]};
           rsp_word[`GCR_XRSP_IMPL]  = rsp_result[`GCR_XRES_IMPL];
         end
       end
       default: begin
         rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_access;
+        rsp_word[`GCR_XRSP_CAUSE] = rsp_first_checked ? rsp_cause_page : rsp_cause_access;
       end
     endcase
   end
 
+  // response at the port: a due release first, then held responses, then the hit slot, and
+  // whatever was offered and not taken stays
+  reg  [             1:0] out_source;
+  reg  [             1:0] out_source_reg;
+  reg                     out_hold_reg;
+  reg  [ `GCR_XRSP_W-1:0] out_rsp;
+  reg  [ `GCR_XRSP_W-1:0] held_head;
+  wire [  `GCR_MSHRS-1:0] release_due;
+  wire [  `GCR_MSHRS-1:0] release_show;
+  wire [  `GCR_MSHRS-1:0] release_take;
+  wire                    held_present;
+  wire                    out_take;
+  wire                    hit_drain;
+  wire                    held_pop;
+
+  assign release_due  = mshr_held & mshr_due;
+  assign held_present = held_count_reg != 2'd0;
+
+  always @(*) begin
+    if (out_hold_reg) begin
+      out_source = out_source_reg;
+    end else if (release_due[0]) begin
+      out_source = OUT_RELEASE0;
+    end else if (release_due[1]) begin
+      out_source = OUT_RELEASE1;
+    end else if (held_present) begin
+      out_source = OUT_HELD;
+    end else begin
+      out_source = OUT_HIT;
+    end
+  end
+
+  always @(*) begin
+    case (held_read_reg)
+      2'd1: held_head = held_rsp_reg[1];
+      2'd2: held_head = held_rsp_reg[2];
+      default: held_head = held_rsp_reg[0];
+    endcase
+    case (out_source)
+      OUT_RELEASE0: out_rsp = mshr_rsp_reg[0];
+      OUT_RELEASE1: out_rsp = mshr_rsp_reg[1];
+      OUT_HELD: out_rsp = held_head;
+      default: out_rsp = hit_rsp_reg;
+    endcase
+  end
+
+  assign m_rsp_valid = ~rst & (out_hold_reg | (|release_due) | held_present | hit_valid_reg);
+  assign m_rsp       = out_rsp;
+
+  assign out_take        = m_rsp_valid & m_rsp_ready;
+  assign hit_drain       = out_take & (out_source == OUT_HIT);
+  assign held_pop        = out_take & (out_source == OUT_HELD);
+  assign release_show[0] = m_rsp_valid & (out_source == OUT_RELEASE0);
+  assign release_show[1] = m_rsp_valid & (out_source == OUT_RELEASE1);
+  assign release_take    = release_show & {`GCR_MSHRS{m_rsp_ready}};
+
+  // a release on time takes the core port ahead of the other l1
+  assign m_rsp_release   = |(release_show & ~mshr_missed_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_hold_reg   <= 1'b0;
+      out_source_reg <= OUT_HIT;
+    end else begin
+      out_hold_reg   <= m_rsp_valid & ~m_rsp_ready;
+      out_source_reg <= out_source;
+    end
+  end
+
   // acceptance
   wire [`GCR_MSHRS-1:0] mshr_free;
-  wire [`GCR_MSHRS-1:0] mshr_allocate;
   wire [           1:0] busy_count;
-  wire                  hit_drain;
-  wire                  held_present;
-  wire                  held_pop;
-  wire                  present_hit;
-  reg                   hit_hold_reg;
 
-  assign mshr_free[0] = ~mshr_busy[0] | (rsp_done & (rsp_index == 1'b0));
-  assign mshr_free[1] = ~mshr_busy[1] | (rsp_done & (rsp_index == 1'b1));
+  assign mshr_free[0] = ~mshr_busy[0] | (rsp_push & (rsp_index == 1'b0));
+  assign mshr_free[1] = ~mshr_busy[1] | (rsp_push & (rsp_index == 1'b1));
   assign busy_count = {1'b0, mshr_busy[0]} + {1'b0, mshr_busy[1]};
-  // held responses go first, but a hit already on the port stays there until taken
-  assign held_present = held_count_reg != 2'd0;
-  assign present_hit = hit_valid_reg & (~held_present | hit_hold_reg);
-  assign hit_drain = present_hit & m_rsp_ready;
-  assign held_pop = held_present & ~present_hit & m_rsp_ready;
 
   assign s_req_ready = ~rst
                      & (|mshr_free)
                      & (({1'b0, busy_count} + {1'b0, held_count_reg}) < HELD_LIMIT)
-                     & (~hit_valid_reg | hit_drain);
+                     & (~hit_valid_reg | hit_drain)
+                     & ~pace_blocked;
 
   assign accept = s_req_valid & s_req_ready;
 
   assign mshr_allocate[0] = accept & need_mshr & mshr_free[0];
   assign mshr_allocate[1] = accept & need_mshr & ~mshr_free[0];
 
+  // a held release that a fence reaches before it is shown is fetched again
+  wire [`GCR_MSHRS-1:0] release_refetch;
+
+  assign release_refetch = fence_mark & mshr_held & ~mshr_shown_reg & ~release_show;
+
   // mshr control
-  always @(posedge clk) begin
+  reg [2:0] state_next  [0:`GCR_MSHRS-1];
+  reg [1:0] discard_next[0:`GCR_MSHRS-1];
+  reg [`GCR_MSHRS-1:0] stale_next;
+  reg [`GCR_MSHRS-1:0] wake_next;
+  reg [`GCR_MSHRS-1:0] forced_next;
+  reg [`GCR_MSHRS-1:0] discarded;
+  reg [`GCR_MSHRS-1:0] hold_next;
+
+  always @(*) begin
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
-      if (rst) begin
-        mshr_state_reg[m]  <= MSHR_IDLE;
-        mshr_stale_reg[m]  <= 1'b0;
-        mshr_wake_reg[m]   <= 1'b0;
-        mshr_forced_reg[m] <= 1'b0;
-      end else if (mshr_allocate[m]) begin
-        mshr_state_reg[m]  <= MSHR_SEND;
-        mshr_stale_reg[m]  <= 1'b0;
-        mshr_wake_reg[m]   <= 1'b0;
-        mshr_forced_reg[m] <= forced_walk;
+      state_next[m]  = mshr_state_reg[m];
+      stale_next[m]  = mshr_stale_reg[m];
+      wake_next[m]   = mshr_wake_reg[m];
+      forced_next[m] = mshr_forced_reg[m];
+      discarded[m]   = 1'b0;
+      if (mshr_allocate[m]) begin
+        state_next[m]  = MSHR_SEND;
+        stale_next[m]  = 1'b0;
+        wake_next[m]   = 1'b0;
+        forced_next[m] = forced_walk;
       end else begin
         // a request sent in the flush cycle can still see the old translation
         if (grant[m]) begin
-          mshr_stale_reg[m] <= flush_fence_valid;
-        end else if (flush_fence_valid & mshr_busy[m]) begin
-          mshr_stale_reg[m] <= 1'b1;
+          stale_next[m] = fence_mark[m];
+        end else if (fence_mark[m] & mshr_busy[m]) begin
+          stale_next[m] = 1'b1;
         end
 
         case (mshr_state_reg[m])
           MSHR_SEND: begin
             if (grant[m]) begin
-              mshr_state_reg[m] <= MSHR_FLIGHT;
-              mshr_wake_reg[m]  <= wake_match[m];
+              state_next[m] = MSHR_FLIGHT;
+              wake_next[m]  = wake_match[m];
             end
           end
           MSHR_FLIGHT: begin
             if (rsp_active & (rsp_index == m[0])) begin
-              mshr_wake_reg[m] <= 1'b0;
+              wake_next[m] = 1'b0;
               if (rsp_retry) begin
-                mshr_state_reg[m] <= (mshr_wake_reg[m] | wake_match[m]) ? MSHR_SEND : MSHR_WAIT;
+                state_next[m] = (mshr_wake_reg[m] | wake_match[m]) ? MSHR_SEND : MSHR_WAIT;
               end else if (rsp_resend) begin
-                mshr_state_reg[m] <= MSHR_SEND;
+                state_next[m] = MSHR_SEND;
+              end else if (rsp_hold) begin
+                state_next[m] = MSHR_HOLD;
               end else begin
-                mshr_state_reg[m] <= MSHR_IDLE;
+                state_next[m] = MSHR_IDLE;
               end
+              discarded[m] = ~rsp_retry & rsp_stale;
               if (~rsp_retry & ~rsp_stale & rsp_force) begin
-                mshr_forced_reg[m] <= 1'b1;
+                forced_next[m] = 1'b1;
               end
             end else if (wake_match[m]) begin
-              mshr_wake_reg[m] <= 1'b1;
+              wake_next[m] = 1'b1;
             end
           end
           MSHR_WAIT: begin
             if (wake_match[m]) begin
-              mshr_state_reg[m] <= MSHR_SEND;
+              state_next[m] = MSHR_SEND;
+            end
+          end
+          MSHR_HOLD: begin
+            if (release_refetch[m]) begin
+              state_next[m] = MSHR_SEND;
+              discarded[m]  = 1'b1;
+            end else if (release_take[m]) begin
+              state_next[m] = MSHR_IDLE;
             end
           end
           default: begin
           end
         endcase
       end
+
+      // discards of the current request, counted to two
+      if (mshr_allocate[m]) begin
+        discard_next[m] = 2'd0;
+      end else if (discarded[m] & (mshr_discard_reg[m] != 2'd2)) begin
+        discard_next[m] = mshr_discard_reg[m] + 2'd1;
+      end else begin
+        discard_next[m] = mshr_discard_reg[m];
+      end
+      hold_next[m] = (state_next[m] != MSHR_IDLE) & (discard_next[m] == 2'd2);
     end
   end
 
-  // mshr request copy
+  always @(posedge clk) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      if (rst) begin
+        mshr_state_reg[m]   <= MSHR_IDLE;
+        mshr_stale_reg[m]   <= 1'b0;
+        mshr_wake_reg[m]    <= 1'b0;
+        mshr_forced_reg[m]  <= 1'b0;
+        mshr_discard_reg[m] <= 2'd0;
+        mshr_shown_reg[m]   <= 1'b0;
+        mshr_missed_reg[m]  <= 1'b0;
+      end else begin
+        mshr_state_reg[m]   <= state_next[m];
+        mshr_stale_reg[m]   <= stale_next[m];
+        mshr_wake_reg[m]    <= wake_next[m];
+        mshr_forced_reg[m]  <= forced_next[m];
+        mshr_discard_reg[m] <= discard_next[m];
+        // a release cycle that passes with the response absent or not offered is missed
+        if (mshr_allocate[m]) begin
+          mshr_shown_reg[m]  <= 1'b0;
+          mshr_missed_reg[m] <= 1'b0;
+        end else begin
+          mshr_shown_reg[m]  <= mshr_shown_reg[m] | release_show[m];
+          mshr_missed_reg[m] <= mshr_missed_reg[m]
+                              | (mshr_paced[m] & mshr_busy[m] & mshr_due[m] & ~release_show[m]);
+        end
+      end
+    end
+  end
+
+  // mshr request copy and held release
   always @(posedge clk) begin
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
       if (mshr_allocate[m]) begin
@@ -528,6 +753,9 @@ module gcr_l1tlb #(
         mshr_bank_reg[m]        <= s_req_bank;
         mshr_set_reg[m]         <= s_req_set;
         mshr_keygen_reg[m]      <= s_req_keygen;
+      end
+      if (rsp_hold & (rsp_index == m[0])) begin
+        mshr_rsp_reg[m] <= rsp_word;
       end
     end
   end
@@ -560,7 +788,7 @@ module gcr_l1tlb #(
       l2req_one[`GCR_L2REQ_BANK] = mshr_bank_reg[m];
       l2req_one[`GCR_L2REQ_KEYGEN] = mshr_keygen_reg[m];
       l2req_one[`GCR_L2REQ_FORCED] = mshr_forced_reg[m];
-      l2req_one[`GCR_L2REQ_CT] = 1'b0;
+      l2req_one[`GCR_L2REQ_CT] = mshr_paced[m];
       l2req_one[`GCR_L2REQ_SRC] = {CORE_ID, TLB_ID[0], m[0]};
       l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] = l2req_one;
     end
@@ -583,63 +811,142 @@ module gcr_l1tlb #(
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      hit_hold_reg <= 1'b0;
-    end else begin
-      hit_hold_reg <= present_hit & ~m_rsp_ready;
-    end
-  end
-
-  always @(posedge clk) begin
     if (accept & immediate) begin
       hit_rsp_reg <= immediate_rsp;
     end
   end
 
   // return buffer, a three-entry ring
-  wire [1:0] held_read_next;
-  wire [1:0] held_write_next;
+  wire [           1:0] held_read_next;
+  wire [           1:0] held_write_next;
+  reg  [HELD_LIMIT-1:0] held_push_at;
+  reg  [HELD_LIMIT-1:0] held_pop_at;
+  integer               h;
 
   assign held_read_next  = (held_read_reg == 2'd2) ? 2'd0 : held_read_reg + 2'd1;
   assign held_write_next = (held_write_reg == 2'd2) ? 2'd0 : held_write_reg + 2'd1;
+
+  always @(*) begin
+    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
+      held_push_at[h] = rsp_push & (held_write_reg == h[1:0]);
+      held_pop_at[h]  = held_pop & (held_read_reg == h[1:0]);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       held_read_reg  <= 2'd0;
       held_write_reg <= 2'd0;
       held_count_reg <= 2'd0;
+      held_valid_reg <= {HELD_LIMIT{1'b0}};
     end else begin
       if (held_pop) begin
         held_read_reg <= held_read_next;
       end
-      if (rsp_done) begin
+      if (rsp_push) begin
         held_write_reg <= held_write_next;
       end
-      held_count_reg <= held_count_reg + {1'b0, rsp_done} - {1'b0, held_pop};
+      held_count_reg <= held_count_reg + {1'b0, rsp_push} - {1'b0, held_pop};
+      held_valid_reg <= (held_valid_reg & ~held_pop_at) | held_push_at;
     end
   end
 
-  integer h;
-
   always @(posedge clk) begin
     for (h = 0; h < HELD_LIMIT; h = h + 1) begin
-      if (rsp_done & (held_write_reg == h[1:0])) begin
+      if (held_push_at[h]) begin
         held_rsp_reg[h] <= rsp_word;
       end
     end
   end
 
-  reg [`GCR_XRSP_W-1:0] held_head;
+  // Responses held at a fence broadcast are marked, and the drain flag stays up until the
+  // last marked one has been taken. Releases still waiting for their cycle are fetched again
+  // instead, and only count once they have been offered.
+  reg                   hit_mark_reg;
+  reg  [HELD_LIMIT-1:0] held_mark_reg;
+  reg  [`GCR_MSHRS-1:0] release_mark_reg;
+  reg                   drain_reg;
+  reg                   hold_reg;
+  wire                  hit_mark_next;
+  wire [HELD_LIMIT-1:0] held_mark_next;
+  wire [`GCR_MSHRS-1:0] release_mark_next;
+  wire                  fence_now;
 
-  always @(*) begin
-    case (held_read_reg)
-      2'd1: held_head = held_rsp_reg[1];
-      2'd2: held_head = held_rsp_reg[2];
-      default: held_head = held_rsp_reg[0];
-    endcase
+  assign fence_now = flush_fence_valid;
+  assign hit_mark_next = (accept & immediate) ? fence_now
+                                              : (hit_valid_reg & ~hit_drain & (hit_mark_reg | fence_now));
+  assign held_mark_next = (held_push_at & {HELD_LIMIT{fence_now}})
+                        | (held_valid_reg & ~held_pop_at & ~held_push_at
+                           & (held_mark_reg | {HELD_LIMIT{fence_now}}));
+  assign release_mark_next = mshr_held & (mshr_shown_reg | release_show) & ~release_take
+                           & (release_mark_reg | {`GCR_MSHRS{fence_now}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_mark_reg     <= 1'b0;
+      held_mark_reg    <= {HELD_LIMIT{1'b0}};
+      release_mark_reg <= {`GCR_MSHRS{1'b0}};
+      drain_reg        <= 1'b0;
+      hold_reg         <= 1'b0;
+    end else begin
+      hit_mark_reg     <= hit_mark_next;
+      held_mark_reg    <= held_mark_next;
+      release_mark_reg <= release_mark_next;
+      drain_reg        <= hit_mark_next | (|held_mark_next) | (|release_mark_next);
+      hold_reg         <= |hold_next;
+    end
   end
 
-  assign m_rsp_valid = ~rst & (held_present | hit_valid_reg);
-  assign m_rsp       = present_hit ? hit_rsp_reg : held_head;
+  assign fence_drain = drain_reg;
+  assign fence_hold  = hold_reg;
+
+  // walk fault records and overruns
+  reg                    fault_valid_reg;
+  reg [ `GCR_FREC_W-1:0] fault_rec_reg;
+  reg [ `GCR_FREC_W-1:0] fault_rec_next;
+  reg                    overrun_valid_reg;
+  reg [  `GCR_DOM_W-1:0] overrun_domain_reg;
+  wire                   fault_now;
+  wire [ `GCR_MSHRS-1:0] release_late;
+
+  assign fault_now = rsp_accept & rsp_walk & rsp_word[`GCR_XRSP_FAULT];
+
+  // the va above bit 49 is the sign of a first-stage address and zero for a gpa
+  always @(*) begin
+    fault_rec_next                   = {`GCR_FREC_W{1'b0}};
+    fault_rec_next[`GCR_FREC_CORE]   = CORE_ID;
+    fault_rec_next[`GCR_FREC_DOM]    = mshr_domain_reg[rsp_index];
+    fault_rec_next[`GCR_FREC_CAUSE]  = rsp_word[`GCR_XRSP_CAUSE];
+    fault_rec_next[`GCR_FREC_IMPL]   = rsp_word[`GCR_XRSP_IMPL];
+    fault_rec_next[`GCR_FREC_VA]     = {{14{rsp_va[49] & (rsp_kind != `GCR_KIND_G)}}, rsp_va};
+    fault_rec_next[`GCR_FREC_GPA]    = rsp_word[`GCR_XRSP_GPA];
+  end
+
+  assign release_late = release_show & ~mshr_shown_reg
+                      & (mshr_missed_reg | {`GCR_MSHRS{m_rsp_blocked}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fault_valid_reg   <= 1'b0;
+      overrun_valid_reg <= 1'b0;
+    end else begin
+      fault_valid_reg   <= fault_now;
+      overrun_valid_reg <= |release_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fault_now) begin
+      fault_rec_reg <= fault_rec_next;
+    end
+    if (|release_late) begin
+      overrun_domain_reg <= release_late[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
+    end
+  end
+
+  assign fault_valid    = fault_valid_reg;
+  assign fault_rec      = fault_rec_reg;
+  assign overrun_valid  = overrun_valid_reg;
+  assign overrun_domain = overrun_domain_reg;
 
 endmodule

@@ -215,6 +215,8 @@ module gcr_top #(
   wire [NL1-1:0]                       l1rsp_valid;
   wire [NL1-1:0]                       l1rsp_ready;
   wire [NL1*`GCR_XRSP_W-1:0]           l1rsp;
+  wire [NL1-1:0]                       l1rsp_release;
+  wire [NL1-1:0]                       l1rsp_blocked;
   wire [NSRC-1:0]                      l2req_valid;
   wire [NSRC-1:0]                      l2req_ready;
   wire [NSRC*`GCR_L2REQ_W-1:0]         l2req;
@@ -247,6 +249,8 @@ module gcr_top #(
     .s_l1rsp_valid   (l1rsp_valid),
     .s_l1rsp_ready   (l1rsp_ready),
     .s_l1rsp         (l1rsp),
+    .s_l1rsp_release (l1rsp_release),
+    .s_l1rsp_blocked (l1rsp_blocked),
     .m_xlat_rsp_valid(s_xlat_rsp_valid),
     .m_xlat_rsp_ready(s_xlat_rsp_ready),
     .m_xlat_rsp      (xrsp),
@@ -278,6 +282,22 @@ module gcr_top #(
   wire [`GCR_FENCE_W-1:0]  flush_fence = {`GCR_FENCE_W{1'b0}};
   wire                     flush_domain_valid = 1'b0;
   wire [NDOMAINS-1:0]      flush_domains = {NDOMAINS{1'b0}};
+
+  // constant-time policy at its reset values until the register file drives it
+  wire [NDOMAINS-1:0]              ct_enable = {NDOMAINS{1'b0}};
+  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline = {NDOMAINS * `GCR_CT_DL_W{1'b0}};
+
+  // l1 progress and events, towards the fence unit and the register file
+  wire [NL1-1:0]                   fence_drain;
+  wire [NL1-1:0]                   fence_hold;
+  wire [NL1-1:0]                   fault_valid;
+  wire [NL1*`GCR_FREC_W-1:0]       fault_rec;
+  wire [NL1-1:0]                   overrun_valid;
+  wire [NL1*`GCR_DOM_W-1:0]        overrun_domain;
+
+  // pending releases of each l1, read by the other l1 of its core
+  wire [NL1*`GCR_MSHRS-1:0]              ct_pending;
+  wire [NL1*`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain;
 
   // l1 tlbs, index 2*core + tlb
   genvar l;
@@ -312,10 +332,37 @@ module gcr_top #(
         .flush_fence       (flush_fence),
         .flush_domain_valid(flush_domain_valid),
         .flush_domains     (flush_domains),
-        .quota             (quota)
+        .quota             (quota),
+        .ct_enable         (ct_enable),
+        .ct_deadline       (ct_deadline),
+        .m_rsp_blocked     (l1rsp_blocked[l]),
+        .m_rsp_release     (l1rsp_release[l]),
+        .ct_peer_pending   (ct_pending[(l^1)*`GCR_MSHRS+:`GCR_MSHRS]),
+        .ct_peer_remain    (ct_remain[(l^1)*`GCR_MSHRS*`GCR_CT_DL_W+:`GCR_MSHRS*`GCR_CT_DL_W]),
+        .ct_pending        (ct_pending[l*`GCR_MSHRS+:`GCR_MSHRS]),
+        .ct_remain         (ct_remain[l*`GCR_MSHRS*`GCR_CT_DL_W+:`GCR_MSHRS*`GCR_CT_DL_W]),
+        .fence_drain       (fence_drain[l]),
+        .fence_hold        (fence_hold[l]),
+        .fault_valid       (fault_valid[l]),
+        .fault_rec         (fault_rec[l*`GCR_FREC_W+:`GCR_FREC_W]),
+        .overrun_valid     (overrun_valid[l]),
+        .overrun_domain    (overrun_domain[l*`GCR_DOM_W+:`GCR_DOM_W])
       );
     end
   endgenerate
+
+  // l1 outputs whose fence unit and register file are not yet instantiated
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_l1_events = &{
+    1'b0,
+    fence_drain,
+    fence_hold,
+    fault_valid,
+    fault_rec,
+    overrun_valid,
+    overrun_domain
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // shared l2
   wire [NWALKERS-1:0]              walk_valid;

@@ -216,7 +216,7 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .s_l2rsp       (s_l2rsp),
   .quota         (quota),
   .held_count    (held_count_reg),
-  .held_push     (rsp_done),
+  .held_push     (rsp_push),
   .held_pop      (held_pop),
   .mshr_busy     (mshr_busy),
   .mshr_forced   (mshr_forced_reg),

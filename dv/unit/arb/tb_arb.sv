@@ -34,6 +34,8 @@ module arb_env #(
   logic [          NL1-1:0] s_l1rsp_valid;
   logic [          NL1-1:0] s_l1rsp_ready;
   logic [   NL1*XRSP_W-1:0] s_l1rsp;
+  logic [          NL1-1:0] s_l1rsp_release;
+  logic [          NL1-1:0] s_l1rsp_blocked;
   logic [       NCORES-1:0] m_xlat_rsp_valid;
   logic [       NCORES-1:0] m_xlat_rsp_ready;
   logic [NCORES*XRSP_W-1:0] m_xlat_rsp;
@@ -69,6 +71,8 @@ module arb_env #(
       .s_l1rsp_valid   (s_l1rsp_valid),
       .s_l1rsp_ready   (s_l1rsp_ready),
       .s_l1rsp         (s_l1rsp),
+      .s_l1rsp_release (s_l1rsp_release),
+      .s_l1rsp_blocked (s_l1rsp_blocked),
       .m_xlat_rsp_valid(m_xlat_rsp_valid),
       .m_xlat_rsp_ready(m_xlat_rsp_ready),
       .m_xlat_rsp      (m_xlat_rsp),
@@ -136,6 +140,14 @@ module arb_env #(
   logic  [      XRSP_W-1:0] l1_q                   [   NL1] [$];
   logic                     l1_hold                [   NL1];
   int                       l1_waited              [   NL1];
+  int                       release_rate;
+  // merge model per core: response held on the port, its side, and the turn
+  logic                     merge_hold             [NCORES];
+  logic                     merge_side             [NCORES];
+  logic                     merge_prefer           [NCORES];
+  int                       stat_release_won;
+  int                       stat_release_blocked;
+  int                       stat_release_both;
   int                       next_xrsp;
 
   // wake-ups seen in the last cycle
@@ -207,6 +219,11 @@ module arb_env #(
       l1_hold[l]   = 1'b0;
       l1_waited[l] = 0;
     end
+    for (int c = 0; c < NCORES; c++) begin
+      merge_hold[c]   = 1'b0;
+      merge_side[c]   = 1'b0;
+      merge_prefer[c] = 1'b0;
+    end
   endtask
 
   // inputs for one cycle
@@ -226,7 +243,10 @@ module arb_env #(
         l1_q[l].push_back({XRSP_W'(rand256()) >> 32, 32'(next_xrsp)});
         next_xrsp++;
       end
-      if (!l1_hold[l]) s_l1rsp_valid[l] = l1_q[l].size() > 0 && chance(l1rsp_rate);
+      if (!l1_hold[l]) begin
+        s_l1rsp_valid[l] = l1_q[l].size() > 0 && chance(l1rsp_rate);
+        s_l1rsp_release[l] = chance(release_rate);
+      end
       s_l1rsp[l*XRSP_W+:XRSP_W] = s_l1rsp_valid[l] ? l1_q[l][0] : XRSP_W'(rand256());
     end
     for (int c = 0; c < NCORES; c++) m_xlat_rsp_ready[c] = chance(core_ready_rate);
@@ -526,6 +546,36 @@ module arb_env #(
     // core response merge
     for (int c = 0; c < NCORES; c++) begin
       logic [1:0] taken_side;
+      logic [1:0] valid;
+      logic [1:0] releasing;
+      logic side;
+      valid = s_l1rsp_valid[2*c+:2];
+      releasing = valid & s_l1rsp_release[2*c+:2];
+      // expected choice: the held side, else a release, else the turn
+      if (merge_hold[c]) side = merge_side[c];
+      else if (releasing == 2'b11) side = merge_prefer[c];
+      else if (releasing != 2'b00) side = releasing[1];
+      else if (valid == 2'b11) side = merge_prefer[c];
+      else side = valid[1];
+      if (!rst && valid != 2'b00) begin
+        if (m_xlat_rsp[c*XRSP_W+:XRSP_W] !== s_l1rsp[(2*c+int'(side))*XRSP_W+:XRSP_W])
+          fail($sformatf("core %0d merge shows l1 %0d's response, expected the other", c, 2 * c + int'(!side)));
+        if (releasing != 2'b00 && !merge_hold[c]) stat_release_won++;
+        if (releasing != 2'b00 && merge_hold[c] && releasing[merge_side[c]] == 1'b0) stat_release_blocked++;
+        if (releasing == 2'b11) stat_release_both++;
+      end
+      if (!rst && (s_l1rsp_blocked[2*c] !== (merge_hold[c] && merge_side[c])
+                   || s_l1rsp_blocked[2*c+1] !== (merge_hold[c] && !merge_side[c])))
+        fail($sformatf("core %0d blocked flags %b", c, s_l1rsp_blocked[2*c+:2]));
+      if (rst) begin
+        merge_hold[c] = 1'b0;
+        merge_side[c] = 1'b0;
+        merge_prefer[c] = 1'b0;
+      end else begin
+        if (m_xlat_rsp_valid[c] && m_xlat_rsp_ready[c]) merge_prefer[c] = !side;
+        merge_hold[c] = m_xlat_rsp_valid[c] && !m_xlat_rsp_ready[c];
+        merge_side[c] = side;
+      end
       taken_side = s_l1rsp_ready[2*c+:2] & s_l1rsp_valid[2*c+:2];
       if (m_xlat_rsp_valid[c] !== |s_l1rsp_valid[2*c+:2])
         fail($sformatf("core %0d response valid", c));
@@ -541,7 +591,7 @@ module arb_env #(
             void'(l1_q[l].pop_front());
             l1_waited[l] = 0;
             stat_xrsp++;
-          end else if (s_l1rsp_valid[l]) begin
+          end else if (s_l1rsp_valid[l] && releasing == 2'b00) begin
             l1_waited[l]++;
             if (l1_waited[l] > 1) fail($sformatf("l1 %0d response passed over twice", l));
           end
@@ -581,6 +631,8 @@ module arb_env #(
     wake_last_valid = '0;
     {stat_grants, stat_taken, stat_xrsp, stat_max_domain_wait, stat_max_mshr_wait} = '0;
     {stat_both_bits, stat_resets, stat_first_after_reset, stat_contended} = '0;
+    {stat_release_won, stat_release_blocked, stat_release_both} = '0;
+    release_rate = 0;
     quiet = 1'b0;
     rst = 1'b1;
     clear_models();
@@ -619,6 +671,12 @@ module arb_env #(
     hot_domain_rate = 10;
     traffic(1000);
 
+    // constant-time releases among ordinary responses
+    release_rate = 15;
+    core_ready_rate = 60;
+    traffic(1000);
+    release_rate = 0;
+
     // drain
     quiet = 1'b1;
     bank_ready_rate = 100;
@@ -635,7 +693,8 @@ module arb_env #(
     if (heads_total() > 0) fail($sformatf("%0d responses never delivered", heads_total()));
     if (l1_q_total() > 0) fail($sformatf("%0d core responses never delivered", l1_q_total()));
     if (stat_contended == 0 || stat_both_bits == 0 || stat_first_after_reset < 3 || stat_max_domain_wait == 0 ||
-        stat_max_mshr_wait == 0)
+        stat_max_mshr_wait == 0 || stat_release_won == 0 || stat_release_blocked == 0 ||
+        stat_release_both == 0)
       fail("a case was not reached");
     $display(
         "arb env %0d NCORES %0d NDOMAINS %0d: %0d grants, %0d waiter bits, %0d core responses, longest domain wait %0d grants, longest mshr wait %0d, %0d double deliveries, %0d errors",

@@ -1,5 +1,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/gcr_l1perm.v
+../../../rtl/gcr_walk_fctx.v
+../../../rtl/gcr_ctpace.v
 ../../../rtl/gcr_l1cam.v
 ../../../rtl/gcr_l1tlb.v
 ../../checkers/gcr_l1tlb_chk.sv

@@ -58,6 +58,20 @@ module tb_l1tlb #(
   logic                               flush_domain_valid;
   logic [NDOMAINS-1:0]                flush_domains;
   logic [NDOMAINS*`GCR_QUOTA_W-1:0]   quota;
+  logic [NDOMAINS-1:0]                ct_enable;
+  logic [NDOMAINS*`GCR_CT_DL_W-1:0]   ct_deadline;
+  logic                               m_rsp_blocked;
+  logic                               m_rsp_release;
+  logic [`GCR_MSHRS-1:0]              ct_peer_pending;
+  logic [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_peer_remain;
+  logic [`GCR_MSHRS-1:0]              ct_pending;
+  logic [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain;
+  logic                               fence_drain;
+  logic                               fence_hold;
+  logic                               fault_valid;
+  logic [`GCR_FREC_W-1:0]             fault_rec;
+  logic                               overrun_valid;
+  logic [`GCR_DOM_W-1:0]              overrun_domain;
 
   gcr_l1tlb #(
     .CORE      (CORE),
@@ -88,7 +102,21 @@ module tb_l1tlb #(
     .flush_fence       (flush_fence),
     .flush_domain_valid(flush_domain_valid),
     .flush_domains     (flush_domains),
-    .quota             (quota)
+    .quota             (quota),
+    .ct_enable         (ct_enable),
+    .ct_deadline       (ct_deadline),
+    .m_rsp_blocked     (m_rsp_blocked),
+    .m_rsp_release     (m_rsp_release),
+    .ct_peer_pending   (ct_peer_pending),
+    .ct_peer_remain    (ct_peer_remain),
+    .ct_pending        (ct_pending),
+    .ct_remain         (ct_remain),
+    .fence_drain       (fence_drain),
+    .fence_hold        (fence_hold),
+    .fault_valid       (fault_valid),
+    .fault_rec         (fault_rec),
+    .overrun_valid     (overrun_valid),
+    .overrun_domain    (overrun_domain)
   );
 
   // random numbers, own generator so every simulator draws the same stream
@@ -174,6 +202,7 @@ module tb_l1tlb #(
     logic [1:0]  size;
     logic [1:0]  s1size;
     xres_t       xres;
+    bit          gmxr;
     bit          maybe;
     int          maybe_cycle;
   } entry_t;
@@ -353,10 +382,15 @@ module tb_l1tlb #(
       end
       `GCR_ST_PF: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
       `GCR_ST_GPF: begin
+        // the walk reports the faulting gpa's offset in the low ppn bits
         if (x.s1valid && !first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
-        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), gpa, x.impl);
+        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), {x.gpage, x.ppn[11:0]}, x.impl);
       end
-      default: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 0), '0, 0);
+      default: begin
+        // a bus error in the final g-stage walk comes after the first-stage check
+        if (x.s1valid && !first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
+        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 0), '0, 0);
+      end
     endcase
   endfunction
 
@@ -398,6 +432,7 @@ module tb_l1tlb #(
     if (e.kind != kind || e.dom != r.dom) return 0;
     if (kind != `GCR_KIND_S && e.vmid != r.vmid) return 0;
     if (kind != `GCR_KIND_G && !e.g && e.asid != r.asid) return 0;
+    if (e.gmxr && !r.gmxr) return 0;
     return covers(e.vpn, e.size, r.va[49:12]);
   endfunction
 
@@ -435,6 +470,21 @@ module tb_l1tlb #(
         if (by_address && e.kind == `GCR_KIND_G && !covers(e.vpn, e.size, f[`GCR_FENCE_VPN])) return 0;
         return 1;
       end
+      default: return 0;
+    endcase
+  endfunction
+
+  // a fence reaches a request in flight when it matches the request's context at any address
+  function automatic bit fence_reaches(req_t r, logic [`GCR_FENCE_W-1:0] f);
+    logic [1:0] kind;
+    bit asid_ok;
+    kind = kind_of(r);
+    if (f[`GCR_FENCE_DONLY] && r.dom != f[`GCR_FENCE_DOM]) return 0;
+    asid_ok = !f[`GCR_FENCE_ASV] || r.asid == f[`GCR_FENCE_ASID];
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
+      `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && r.vmid == f[`GCR_FENCE_VMID] && asid_ok;
+      `GCR_FENCE_GVMA: return kind != `GCR_KIND_S && (!f[`GCR_FENCE_VMV] || r.vmid == f[`GCR_FENCE_VMID]);
       default: return 0;
     endcase
   endfunction
@@ -698,6 +748,7 @@ module tb_l1tlb #(
     fresh.vmid = r.vmid;
     fresh.asid = r.asid;
     fresh.g = x.s1perm[`GCR_S1_G];
+    fresh.gmxr = gstage_checked(r) && r.gmxr;
     fresh.vpn = r.va[49:12];
     fresh.size = x.size;
     fresh.s1size = x.s1size;
@@ -980,7 +1031,8 @@ module tb_l1tlb #(
       if (v_state[m_rsp_target] != ST_FLIGHT) begin
         fail("testbench sent a response to an mshr without a request");
       end else begin
-        action = response_action(m_rsp_target, p_l2rsp, fence_now,
+        action = response_action(m_rsp_target, p_l2rsp,
+                                 fence_now && fence_reaches(tag_req[v_tag[m_rsp_target]], p_fence),
                                  wake_hits(m_rsp_target, p_wake_valid, p_wake_domain));
       end
     end
@@ -1073,7 +1125,7 @@ module tb_l1tlb #(
     for (int m = 0; m < 2; m++) begin
       if (p_l2req_valid[m] && p_l2req_ready[m] && v_state[m] == ST_SEND) begin
         v_state[m] = ST_FLIGHT;
-        v_fence[m] = fence_now;
+        v_fence[m] = fence_now && fence_reaches(tag_req[v_tag[m]], p_fence);
         v_wake[m] = wake_hits(m, p_wake_valid, p_wake_domain);
         rsp_pending[m] = 1;
         rsp_due[m] = cycle + knob_delay_min + rnd(knob_delay_max - knob_delay_min + 1);
@@ -1164,7 +1216,7 @@ module tb_l1tlb #(
         end
       end
       for (int m = 0; m < 2; m++) begin
-        if (v_state[m] == ST_FLIGHT) v_fence[m] = 1;
+        if (v_state[m] == ST_FLIGHT && fence_reaches(tag_req[v_tag[m]], p_fence)) v_fence[m] = 1;
       end
       cov_fence[p_fence[`GCR_FENCE_TYPE]][{p_fence[`GCR_FENCE_AV], p_fence[`GCR_FENCE_ASV] | p_fence[`GCR_FENCE_VMV],
                                            p_fence[`GCR_FENCE_DONLY]}]++;
@@ -2364,6 +2416,11 @@ module tb_l1tlb #(
     flush_domain_valid = 1'b0;
     flush_domains = '0;
     quota = '0;
+    ct_enable = '0;
+    ct_deadline = '0;
+    m_rsp_blocked = 1'b0;
+    ct_peer_pending = '0;
+    ct_peer_remain = '0;
     reset_model();
     build_pool();
 
