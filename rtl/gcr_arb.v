@@ -92,9 +92,9 @@ module gcr_arb #(
       reg side_reg;
 
       // A response offered and not taken stays on the port. Otherwise a constant-time release
-      // goes first, and the two l1s take turns.
+      // goes first, and the two l1s take turns. Two releases of one core never meet.
       assign data_side = hold_reg ? side_reg
-                       : (|releasing) ? releasing[1] & (~releasing[0] | prefer_data_reg)
+                       : (|releasing) ? releasing[1]
                        : valid[1] & (~valid[0] | prefer_data_reg);
       assign fire = m_xlat_rsp_valid[core] & m_xlat_rsp_ready[core];
 

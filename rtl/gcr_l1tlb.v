@@ -579,8 +579,8 @@ module gcr_l1tlb #(
   assign release_show[1] = m_rsp_valid & (out_source == OUT_RELEASE1);
   assign release_take    = release_show & {`GCR_MSHRS{m_rsp_ready}};
 
-  // a release on time takes the core port ahead of the other l1
-  assign m_rsp_release   = |(release_show & ~mshr_missed_reg);
+  // a release offered on time takes the core port ahead of the other l1
+  assign m_rsp_release   = |(release_show & ~mshr_shown_reg & ~mshr_missed_reg);
 
   always @(posedge clk) begin
     if (rst) begin

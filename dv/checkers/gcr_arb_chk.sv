@@ -33,7 +33,9 @@ module gcr_arb_chk #(
     input wire [  `GCR_NBANKS*`GCR_DOM_W-1:0] m_wake_domain,
     input wire [                2*NCORES-1:0] m_l2rsp_valid,
     input wire [                2*NCORES-1:0] m_l2rsp_mshr,
-    input wire [   2*NCORES*`GCR_L2RSP_W-1:0] m_l2rsp
+    input wire [   2*NCORES*`GCR_L2RSP_W-1:0] m_l2rsp,
+    input wire [                2*NCORES-1:0] s_l1rsp_release,
+    input wire [                2*NCORES-1:0] s_l1rsp_blocked
 );
 
   localparam NL1 = 2 * NCORES;
@@ -243,6 +245,34 @@ module gcr_arb_chk #(
         !m_l2rsp_valid[l1]);
   end
 
+  // constant-time releases at the per-core merge
+  for (genvar core = 0; core < NCORES; core++) begin : g_release
+    wire [XRSP_W-1:0] rsp_out = m_xlat_rsp[core*XRSP_W+:XRSP_W];
+
+    a_release_alone :
+    assert property (@(posedge clk) disable iff (rst)
+      !(&(s_l1rsp_valid[2*core+:2] & s_l1rsp_release[2*core+:2])));
+
+    a_blocked_after_hold :
+    assert property (@(posedge clk) disable iff (rst)
+      m_xlat_rsp_valid[core] && !m_xlat_rsp_ready[core] |=> $onehot(s_l1rsp_blocked[2*core+:2]));
+
+    a_blocked_only_after_hold :
+    assert property (@(posedge clk) disable iff (rst)
+      !(m_xlat_rsp_valid[core] && !m_xlat_rsp_ready[core]) |=> s_l1rsp_blocked[2*core+:2] == 2'b00);
+
+    for (genvar tlb = 0; tlb < 2; tlb++) begin : g_tlb
+      a_release_shown :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_valid[2*core+tlb] && s_l1rsp_release[2*core+tlb] && !s_l1rsp_blocked[2*core+tlb] |->
+          rsp_out == s_l1rsp[(2*core+tlb)*XRSP_W+:XRSP_W]);
+
+      a_blocked_not_shown :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_blocked[2*core+tlb] |-> !s_l1rsp_ready[2*core+tlb]);
+    end
+  end
+
 endmodule
 
 bind gcr_arb gcr_arb_chk #(
@@ -278,5 +308,7 @@ bind gcr_arb gcr_arb_chk #(
     .m_wake_domain   (m_wake_domain),
     .m_l2rsp_valid   (m_l2rsp_valid),
     .m_l2rsp_mshr    (m_l2rsp_mshr),
-    .m_l2rsp         (m_l2rsp)
+    .m_l2rsp         (m_l2rsp),
+    .s_l1rsp_release (s_l1rsp_release),
+    .s_l1rsp_blocked (s_l1rsp_blocked)
 );

@@ -145,9 +145,9 @@ module arb_env #(
   logic                     merge_hold             [NCORES];
   logic                     merge_side             [NCORES];
   logic                     merge_prefer           [NCORES];
+  logic                     merge_by_release       [NCORES];
   int                       stat_release_won;
   int                       stat_release_blocked;
-  int                       stat_release_both;
   int                       next_xrsp;
 
   // wake-ups seen in the last cycle
@@ -223,6 +223,7 @@ module arb_env #(
       merge_hold[c]   = 1'b0;
       merge_side[c]   = 1'b0;
       merge_prefer[c] = 1'b0;
+      merge_by_release[c] = 1'b0;
     end
   endtask
 
@@ -243,9 +244,11 @@ module arb_env #(
         l1_q[l].push_back({XRSP_W'(rand256()) >> 32, 32'(next_xrsp)});
         next_xrsp++;
       end
+      // a release flag marks only the first cycle of an offer, and one l1 of a core at a time
+      s_l1rsp_release[l] = 1'b0;
       if (!l1_hold[l]) begin
         s_l1rsp_valid[l] = l1_q[l].size() > 0 && chance(l1rsp_rate);
-        s_l1rsp_release[l] = chance(release_rate);
+        s_l1rsp_release[l] = chance(release_rate) && !(l % 2 == 1 && s_l1rsp_release[l-1]);
       end
       s_l1rsp[l*XRSP_W+:XRSP_W] = s_l1rsp_valid[l] ? l1_q[l][0] : XRSP_W'(rand256());
     end
@@ -549,11 +552,12 @@ module arb_env #(
       logic [1:0] valid;
       logic [1:0] releasing;
       logic side;
+      logic by_release;
       valid = s_l1rsp_valid[2*c+:2];
       releasing = valid & s_l1rsp_release[2*c+:2];
       // expected choice: the held side, else a release, else the turn
+      by_release = merge_hold[c] ? merge_by_release[c] : releasing != 2'b00;
       if (merge_hold[c]) side = merge_side[c];
-      else if (releasing == 2'b11) side = merge_prefer[c];
       else if (releasing != 2'b00) side = releasing[1];
       else if (valid == 2'b11) side = merge_prefer[c];
       else side = valid[1];
@@ -562,7 +566,6 @@ module arb_env #(
           fail($sformatf("core %0d merge shows l1 %0d's response, expected the other", c, 2 * c + int'(!side)));
         if (releasing != 2'b00 && !merge_hold[c]) stat_release_won++;
         if (releasing != 2'b00 && merge_hold[c] && releasing[merge_side[c]] == 1'b0) stat_release_blocked++;
-        if (releasing == 2'b11) stat_release_both++;
       end
       if (!rst && (s_l1rsp_blocked[2*c] !== (merge_hold[c] && merge_side[c])
                    || s_l1rsp_blocked[2*c+1] !== (merge_hold[c] && !merge_side[c])))
@@ -571,7 +574,9 @@ module arb_env #(
         merge_hold[c] = 1'b0;
         merge_side[c] = 1'b0;
         merge_prefer[c] = 1'b0;
+        merge_by_release[c] = 1'b0;
       end else begin
+        merge_by_release[c] = by_release;
         if (m_xlat_rsp_valid[c] && m_xlat_rsp_ready[c]) merge_prefer[c] = !side;
         merge_hold[c] = m_xlat_rsp_valid[c] && !m_xlat_rsp_ready[c];
         merge_side[c] = side;
@@ -591,7 +596,7 @@ module arb_env #(
             void'(l1_q[l].pop_front());
             l1_waited[l] = 0;
             stat_xrsp++;
-          end else if (s_l1rsp_valid[l] && releasing == 2'b00) begin
+          end else if (s_l1rsp_valid[l] && !by_release) begin
             l1_waited[l]++;
             if (l1_waited[l] > 1) fail($sformatf("l1 %0d response passed over twice", l));
           end
@@ -631,7 +636,7 @@ module arb_env #(
     wake_last_valid = '0;
     {stat_grants, stat_taken, stat_xrsp, stat_max_domain_wait, stat_max_mshr_wait} = '0;
     {stat_both_bits, stat_resets, stat_first_after_reset, stat_contended} = '0;
-    {stat_release_won, stat_release_blocked, stat_release_both} = '0;
+    {stat_release_won, stat_release_blocked} = '0;
     release_rate = 0;
     quiet = 1'b0;
     rst = 1'b1;
@@ -693,8 +698,7 @@ module arb_env #(
     if (heads_total() > 0) fail($sformatf("%0d responses never delivered", heads_total()));
     if (l1_q_total() > 0) fail($sformatf("%0d core responses never delivered", l1_q_total()));
     if (stat_contended == 0 || stat_both_bits == 0 || stat_first_after_reset < 3 || stat_max_domain_wait == 0 ||
-        stat_max_mshr_wait == 0 || stat_release_won == 0 || stat_release_blocked == 0 ||
-        stat_release_both == 0)
+        stat_max_mshr_wait == 0 || stat_release_won == 0 || stat_release_blocked == 0)
       fail("a case was not reached");
     $display(
         "arb env %0d NCORES %0d NDOMAINS %0d: %0d grants, %0d waiter bits, %0d core responses, longest domain wait %0d grants, longest mshr wait %0d, %0d double deliveries, %0d errors",
