@@ -523,8 +523,8 @@ module gcr_l1tlb #(
     endcase
   end
 
-  // response at the port: a due release first, then held responses, then the hit slot, and
-  // whatever was offered and not taken stays
+  // response at the port: a due release first (one on time ahead of a late one), then held
+  // responses, then the hit slot, and whatever was offered and not taken stays
   reg  [             1:0] out_source;
   reg  [             1:0] out_source_reg;
   reg                     out_hold_reg;
@@ -544,7 +544,7 @@ module gcr_l1tlb #(
   always @(*) begin
     if (out_hold_reg) begin
       out_source = out_source_reg;
-    end else if (release_due[0]) begin
+    end else if (release_due[0] & ~(release_due[1] & mshr_missed_reg[0] & ~mshr_missed_reg[1])) begin
       out_source = OUT_RELEASE0;
     end else if (release_due[1]) begin
       out_source = OUT_RELEASE1;

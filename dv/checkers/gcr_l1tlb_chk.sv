@@ -44,7 +44,33 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_SIZE_W-1:0]              entry_size   [L1_ENTRIES],
   input logic [L1_ENTRIES-1:0]               fill_target,
   input logic                                fill_free,
-  input logic [`GCR_DOM_W-1:0]               fill_domain
+  input logic [`GCR_DOM_W-1:0]               fill_domain,
+
+  // pacing, progress and events
+  input logic [NDOMAINS-1:0]                 ct_enable,
+  input logic [NDOMAINS*`GCR_CT_DL_W-1:0]    ct_deadline,
+  input logic                                m_rsp_release,
+  input logic                                m_rsp_blocked,
+  input logic                                flush_fence_valid,
+  input logic                                fence_drain,
+  input logic                                fence_hold,
+  input logic                                fault_valid,
+  // only the core and cause of a record are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [`GCR_FREC_W-1:0]              fault_rec,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                                overrun_valid,
+  input logic [`GCR_DOM_W-1:0]               overrun_domain,
+  input logic                                hit_load,
+  input logic                                held_push_valid,
+  input logic [`GCR_TAG_W-1:0]               held_push_tag,
+  input logic [`GCR_MSHRS-1:0]               release_show,
+  input logic [`GCR_MSHRS-1:0]               release_shown,
+  input logic [`GCR_TAG_W-1:0]               mshr_tag     [`GCR_MSHRS],
+  input logic [`GCR_DOM_W-1:0]               mshr_domain  [`GCR_MSHRS],
+  input logic [`GCR_MSHRS-1:0]               mshr_discarded,
+  input logic [`GCR_MSHRS-1:0]               mshr_allocate,
+  input logic [`GCR_MSHRS-1:0]               mshr_busy_next
 );
 
   // request handshake, driven by the core side
@@ -192,6 +218,149 @@ module gcr_l1tlb_chk #(
   tag_answered_once: assert property (@(posedge clk) disable iff (rst)
     m_rsp_valid && m_rsp_ready |-> tag_open[m_rsp[`GCR_XRSP_TAG]]);
 
+  // Constant-time releases. The deadline of every accepted tag is kept here from the policy
+  // at acceptance; multi-cycle checks compare registered copies so every property is one cycle.
+  logic [31:0] now;
+  logic [255:0] tag_paced;
+  logic [31:0] tag_due [256];
+  logic [`GCR_DOM_W-1:0] req_domain;
+  logic [`GCR_MSHRS-1:0] first_show;
+  logic [`GCR_TAG_W-1:0] show_tag;
+  logic [`GCR_DOM_W-1:0] show_domain;
+  logic show_late;
+  logic expect_overrun;
+  logic [`GCR_DOM_W-1:0] expect_overrun_domain;
+  logic ready_before;
+
+  logic req_paced;
+  logic [`GCR_CT_DL_W-1:0] req_deadline;
+
+  assign req_domain = s_req[`GCR_XREQ_DOM];
+
+  always_comb begin
+    req_paced = 1'b0;
+    req_deadline = '0;
+    for (int d = 0; d < NDOMAINS; d++) begin
+      if (req_domain == d[`GCR_DOM_W-1:0]) begin
+        req_paced = ct_enable[d];
+        req_deadline = ct_deadline[d*`GCR_CT_DL_W+:`GCR_CT_DL_W];
+      end
+    end
+  end
+  assign first_show = release_show & ~release_shown;
+  assign show_tag = first_show[1] ? mshr_tag[1] : mshr_tag[0];
+  assign show_domain = first_show[1] ? mshr_domain[1] : mshr_domain[0];
+  assign show_late = (now != tag_due[show_tag]) || m_rsp_blocked;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      now <= '0;
+      expect_overrun <= 1'b0;
+      ready_before <= 1'b0;
+    end else begin
+      now <= now + 32'd1;
+      expect_overrun <= (first_show != '0) && show_late;
+      ready_before <= s_req_ready;
+    end
+    expect_overrun_domain <= show_domain;
+    if (s_req_valid && s_req_ready) begin
+      tag_paced[s_req[`GCR_XREQ_TAG]] <= req_paced;
+      tag_due[s_req[`GCR_XREQ_TAG]] <= now + 32'(req_deadline);
+    end
+  end
+
+  release_one_at_a_time: assert property (@(posedge clk) disable iff (rst)
+    $onehot0(first_show));
+  release_paced: assert property (@(posedge clk) disable iff (rst)
+    first_show != '0 |-> tag_paced[show_tag]);
+  release_not_early: assert property (@(posedge clk) disable iff (rst)
+    first_show != '0 |-> now >= tag_due[show_tag]);
+  release_flag: assert property (@(posedge clk) disable iff (rst)
+    m_rsp_release == (first_show != '0 && now == tag_due[show_tag]));
+  release_slot_kept: assert property (@(posedge clk) disable iff (rst)
+    first_show != '0 && now == tag_due[show_tag] |-> !ready_before);
+  // a release lands exactly on its deadline unless it raises an overrun
+  release_overrun: assert property (@(posedge clk) disable iff (rst)
+    overrun_valid == expect_overrun);
+  release_overrun_domain: assert property (@(posedge clk) disable iff (rst)
+    overrun_valid |-> overrun_domain == expect_overrun_domain);
+
+  // Fence drain: every response produced for the core (hit slot, return buffer, or a release
+  // offered) at a broadcast is marked until the core takes it.
+  logic [255:0] produced;
+  logic [255:0] produced_next;
+  logic [255:0] marked;
+  logic [255:0] marked_next;
+
+  always_comb begin
+    produced_next = produced;
+    if (hit_load) produced_next[s_req[`GCR_XREQ_TAG]] = 1'b1;
+    if (held_push_valid) produced_next[held_push_tag] = 1'b1;
+    if (first_show != '0) produced_next[show_tag] = 1'b1;
+    // a release can be taken in the cycle it is first offered
+    if (m_rsp_valid && m_rsp_ready) produced_next[m_rsp[`GCR_XRSP_TAG]] = 1'b0;
+    marked_next = produced_next & (marked | {256{flush_fence_valid}});
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      produced <= '0;
+      marked   <= '0;
+    end else begin
+      produced <= produced_next;
+      marked   <= marked_next;
+    end
+  end
+
+  drain_marked: assert property (@(posedge clk) disable iff (rst)
+    fence_drain == (marked != '0));
+
+  // discard hold: two discards of the current request of a busy mshr
+  logic [1:0] discards [`GCR_MSHRS];
+  logic [1:0] discards_next [`GCR_MSHRS];
+  logic hold_expected;
+
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      if (mshr_allocate[m]) discards_next[m] = 2'd0;
+      else if (mshr_discarded[m] && discards[m] != 2'd2) discards_next[m] = discards[m] + 2'd1;
+      else discards_next[m] = discards[m];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_expected <= 1'b0;
+      for (int m = 0; m < `GCR_MSHRS; m++) discards[m] <= 2'd0;
+    end else begin
+      hold_expected <= 1'b0;
+      for (int m = 0; m < `GCR_MSHRS; m++) begin
+        discards[m] <= discards_next[m];
+        if (mshr_busy_next[m] && discards_next[m] == 2'd2) hold_expected <= 1'b1;
+      end
+    end
+  end
+
+  hold_counted: assert property (@(posedge clk) disable iff (rst)
+    fence_hold == hold_expected);
+  hold_busy: assert property (@(posedge clk) disable iff (rst)
+    fence_hold |-> mshr_busy != '0);
+
+  // fault records follow a walk response of this l1
+  logic walk_response_before;
+
+  always_ff @(posedge clk) begin
+    if (rst) walk_response_before <= 1'b0;
+    else walk_response_before <= s_l2rsp_valid && s_l2rsp[`GCR_L2RSP_WALK] && !s_l2rsp[`GCR_L2RSP_RETRY];
+  end
+
+  fault_after_walk: assert property (@(posedge clk) disable iff (rst)
+    fault_valid |-> walk_response_before);
+  fault_record_core: assert property (@(posedge clk) disable iff (rst)
+    fault_valid |-> fault_rec[`GCR_FREC_CORE] == CORE[`GCR_DOM_W-1:0]);
+  fault_record_cause: assert property (@(posedge clk) disable iff (rst)
+    fault_valid |-> fault_rec[`GCR_FREC_CAUSE] inside {5'd1, 5'd5, 5'd7, 5'd12, 5'd13, 5'd15, 5'd20, 5'd21, 5'd23});
+
 endmodule
 
 bind gcr_l1tlb gcr_l1tlb_chk #(
@@ -231,5 +400,26 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .entry_size    (u_cam.size_reg),
   .fill_target   (u_cam.fill_target),
   .fill_free     (u_cam.use_free),
-  .fill_domain   (u_cam.fill_domain)
+  .fill_domain   (u_cam.fill_domain),
+  .ct_enable        (ct_enable),
+  .ct_deadline      (ct_deadline),
+  .m_rsp_release    (m_rsp_release),
+  .m_rsp_blocked    (m_rsp_blocked),
+  .flush_fence_valid(flush_fence_valid),
+  .fence_drain      (fence_drain),
+  .fence_hold       (fence_hold),
+  .fault_valid      (fault_valid),
+  .fault_rec        (fault_rec),
+  .overrun_valid    (overrun_valid),
+  .overrun_domain   (overrun_domain),
+  .hit_load         (accept & immediate),
+  .held_push_valid  (rsp_push),
+  .held_push_tag    (mshr_tag_reg[rsp_index]),
+  .release_show     (release_show),
+  .release_shown    (mshr_shown_reg),
+  .mshr_tag         (mshr_tag_reg),
+  .mshr_domain      (mshr_domain_reg),
+  .mshr_discarded   (discarded),
+  .mshr_allocate    (mshr_allocate),
+  .mshr_busy_next   ({state_next[1] != MSHR_IDLE, state_next[0] != MSHR_IDLE})
 );

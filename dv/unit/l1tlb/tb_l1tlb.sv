@@ -18,6 +18,7 @@ module tb_l1tlb #(
   localparam int ST_SEND = 1;
   localparam int ST_FLIGHT = 2;
   localparam int ST_WAIT = 3;
+  localparam int ST_HOLD = 4;
 
   localparam int CL_ERROR = 0;
   localparam int CL_BARE = 1;
@@ -395,7 +396,7 @@ module tb_l1tlb #(
   endfunction
 
   // expected l2 request word for an mshr
-  function automatic logic [L2REQ_W-1:0] expected_l2req(req_t r, bit forced, int mshr);
+  function automatic logic [L2REQ_W-1:0] expected_l2req(req_t r, bit forced, bit paced, int mshr);
     logic [L2REQ_W-1:0] v;
     logic [1:0] kind;
     bit gstage_used;
@@ -416,7 +417,7 @@ module tb_l1tlb #(
     v[`GCR_L2REQ_BANK] = r.bank;
     v[`GCR_L2REQ_KEYGEN] = r.keygen;
     v[`GCR_L2REQ_FORCED] = forced;
-    v[`GCR_L2REQ_CT] = 1'b0;
+    v[`GCR_L2REQ_CT] = paced;
     v[`GCR_L2REQ_SRC] = {4'(CORE), 1'(TLB), 1'(mshr)};
     return v;
   endfunction
@@ -627,6 +628,27 @@ module tb_l1tlb #(
   int held_count;
   bit held_tag[256];
 
+  // constant-time policy and the releases of each mshr, as absolute cycles
+  bit ct_en_value[NDOMAINS];
+  int ct_dl_value[NDOMAINS];
+  bit v_paced[2];
+  int v_release[2];
+  bit v_shown[2];
+  int v_discards[2];
+  logic [XRSP_W-1:0] v_held_word[2];
+  int peer_release[2];
+  int knob_peer = 0;
+  int knob_blocked = 0;
+
+  // responses marked by a fence, expected register outputs for the next cycle
+  bit drain_mark[256];
+  bit pend_fence;
+  bit exp_fault_valid;
+  logic [`GCR_FREC_W-1:0] exp_fault_rec;
+  bit exp_overrun_valid;
+  logic [3:0] exp_overrun_domain;
+  bit exp_hold;
+
   // entry each domain used last, by uid; -1 once unknown or after an invalidation
   int mru[16];
 
@@ -669,6 +691,20 @@ module tb_l1tlb #(
   int cov_global_kept;
   int cov_global_removed;
   int cov_mru_kept;
+  int cov_ct_ontime;
+  int cov_ct_late;
+  int cov_ct_port_blocked;
+  int cov_ct_collision;
+  int cov_ct_release_next;
+  int cov_ct_refetch;
+  int cov_ct_l2_hit;
+  int cov_drain;
+  int cov_drain_hit_at_fence;
+  int cov_drain_release;
+  int cov_hold;
+  int cov_fault_record;
+  int cov_gmxr_kept_apart;
+  int cov_s1_before_bus_error;
 
   // drive state
   bit req_driving;
@@ -685,11 +721,18 @@ module tb_l1tlb #(
       v_fence[m] = 0;
       v_wake[m] = 0;
       rsp_pending[m] = 0;
+      v_paced[m] = 0;
+      v_shown[m] = 0;
+      v_discards[m] = 0;
     end
+    exp_fault_valid = 0;
+    exp_overrun_valid = 0;
+    exp_hold = 0;
     for (int t = 0; t < 256; t++) begin
       if (tag_live[t]) outcome[int'(tag_req[t].id)] = OUT_NONE;
       tag_live[t] = 0;
       held_tag[t] = 0;
+      drain_mark[t] = 0;
       tag_expect[t].delete();
     end
     hit_full = 0;
@@ -877,7 +920,52 @@ module tb_l1tlb #(
   logic                              p_flush_valid;
   logic [NDOMAINS-1:0]               p_flush;
   logic [NDOMAINS*`GCR_QUOTA_W-1:0]  p_quota;
+  logic [NDOMAINS-1:0]               p_ct_enable;
+  logic [NDOMAINS*`GCR_CT_DL_W-1:0]  p_ct_deadline;
+  logic                              p_blocked;
+  logic                              p_release;
+  logic [1:0]                        p_peer_pending;
+  logic [2*`GCR_CT_DL_W-1:0]         p_peer_remain;
+  logic                              p_drain;
+  logic                              p_hold;
+  logic                              p_fault_valid;
+  logic [`GCR_FREC_W-1:0]            p_fault_rec;
+  logic                              p_overrun_valid;
+  logic [3:0]                        p_overrun_domain;
+  bit                                prev_out_hold = 0;
   int                                stale_offset_probe = -100;
+  bit                                paced_domain_at_accept;
+  int                                release_at_accept;
+
+  // policy of a domain as sampled in this cycle
+  function automatic bit paced_domain(logic [3:0] dom);
+    return int'(dom) < NDOMAINS && p_ct_enable[int'(dom)];
+  endfunction
+
+  function automatic int deadline_of(logic [3:0] dom);
+    if (int'(dom) >= NDOMAINS) return 0;
+    return int'(p_ct_deadline[int'(dom)*`GCR_CT_DL_W+:`GCR_CT_DL_W]);
+  endfunction
+
+  // cycles from now to each pending release of the core, own mshrs first, -1 when none
+  function automatic void pending_releases(output int left[4]);
+    for (int m = 0; m < 2; m++) begin
+      left[m] = -1;
+      if (v_paced[m] && v_state[m] != ST_IDLE && !v_shown[m]) begin
+        left[m] = (v_release[m] > cycle) ? v_release[m] - cycle : 0;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      left[2+k] = p_peer_pending[k] ? int'(p_peer_remain[k*`GCR_CT_DL_W+:`GCR_CT_DL_W]) : -1;
+    end
+  endfunction
+
+  function automatic int hold_due_mshr();
+    for (int m = 0; m < 2; m++) begin
+      if (v_state[m] == ST_HOLD && cycle >= v_release[m]) return m;
+    end
+    return -1;
+  endfunction
 
   // one model step per clock edge
   task automatic model_step();
@@ -890,12 +978,30 @@ module tb_l1tlb #(
     bit expect_ready;
     logic [L2REQ_W-1:0] seen_req;
     logic [NDOMAINS-1:0] flushed_now;
+    bit pace_block;
+    int left[4];
 
     if (p_rst) begin
       if (p_req_ready) fail("request ready during reset");
       reset_model();
       return;
     end
+
+    // registered event outputs predicted in the previous step
+    if (p_fault_valid != exp_fault_valid) begin
+      fail($sformatf("fault record valid %0b, expected %0b", p_fault_valid, exp_fault_valid));
+    end else if (exp_fault_valid && p_fault_rec !== exp_fault_rec) begin
+      fail($sformatf("fault record %h, expected %h", p_fault_rec, exp_fault_rec));
+    end
+    if (p_overrun_valid != exp_overrun_valid) begin
+      fail($sformatf("overrun %0b, expected %0b", p_overrun_valid, exp_overrun_valid));
+    end else if (exp_overrun_valid && p_overrun_domain != exp_overrun_domain) begin
+      fail($sformatf("overrun domain %0d, expected %0d", p_overrun_domain, exp_overrun_domain));
+    end
+    if (p_hold != exp_hold) fail($sformatf("fence hold %0b, expected %0b", p_hold, exp_hold));
+    if (p_hold) cov_hold++;
+    exp_fault_valid = 0;
+    exp_overrun_valid = 0;
 
     fence_now = p_fence_valid;
     flushed_now = p_flush_valid ? p_flush : '0;
@@ -923,6 +1029,7 @@ module tb_l1tlb #(
         found = 0;
         hit_full = 1;
         hit_tag = pend_tag;
+        drain_mark[pend_tag] = pend_fence;
         outcome[int'(r.id)] = OUT_IMMEDIATE;
         cover_result(r, none, tag_expect[pend_tag][0], 0);
       end else if (found == 0) begin
@@ -952,6 +1059,8 @@ module tb_l1tlb #(
         end
         hit_full = 1;
         hit_tag = pend_tag;
+        drain_mark[pend_tag] = pend_fence;
+        if (pend_fence) cov_drain_hit_at_fence++;
         outcome[int'(r.id)] = OUT_HIT;
       end else begin
         bit forced;
@@ -999,15 +1108,35 @@ module tb_l1tlb #(
         v_forced[which] = forced;
         v_fence[which] = 0;
         v_wake[which] = 0;
+        v_paced[which] = paced_domain_at_accept;
+        v_release[which] = release_at_accept;
+        v_shown[which] = 0;
+        v_discards[which] = 0;
       end
       // a response that sits alone goes out the cycle after acceptance
-      if (found == 0 && held_count == 0) begin
+      if (found == 0 && held_count == 0 && hold_due_mshr() < 0 && !prev_out_hold) begin
         if (!p_rsp_valid || p_rsp[`GCR_XRSP_TAG] != 8'(pend_tag)) begin
           fail($sformatf("tag %0d not presented the cycle after acceptance", pend_tag));
         end
       end
       pend_valid = 0;
       pend_entries.delete();
+    end
+
+    // fence drain: a marked response is still on its way to the core
+    begin
+      bit marked;
+      marked = 0;
+      if (hit_full && drain_mark[hit_tag]) marked = 1;
+      for (int t = 0; t < 256; t++) if (held_tag[t] && drain_mark[t]) marked = 1;
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_HOLD && v_shown[m] && drain_mark[v_tag[m]]) begin
+          marked = 1;
+          cov_drain_release++;
+        end
+      end
+      if (p_drain != marked) fail($sformatf("fence drain %0b, expected %0b", p_drain, marked));
+      if (p_drain) cov_drain++;
     end
 
     // mshr request outputs
@@ -1017,9 +1146,9 @@ module tb_l1tlb #(
       end
       if (p_l2req_valid[m] && v_state[m] == ST_SEND) begin
         seen_req = p_l2req[m*L2REQ_W+:L2REQ_W];
-        if (seen_req != expected_l2req(tag_req[v_tag[m]], v_forced[m], m)) begin
+        if (seen_req != expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)) begin
           fail($sformatf("mshr %0d request %h, expected %h", m, seen_req,
-                         expected_l2req(tag_req[v_tag[m]], v_forced[m], m)));
+                         expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)));
         end
       end
     end
@@ -1044,17 +1173,62 @@ module tb_l1tlb #(
       if (v_state[m] == ST_IDLE) any_free = 1;
       else busy++;
     end
-    if (action == 0) any_free = 1;
+    if (action == 0 && !(v_paced[m_rsp_target] && p_l2rsp[`GCR_L2RSP_WALK])) any_free = 1;
     draining = hit_full && p_rsp_valid && p_rsp_ready && p_rsp[`GCR_XRSP_TAG] == 8'(hit_tag);
-    expect_ready = any_free && (busy + held_count < 3) && (!hit_full || draining);
+    pending_releases(left);
+    pace_block = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (left[k] == 1) begin
+        pace_block = 1;
+        if (p_req_valid) cov_ct_release_next++;
+      end
+      if (left[k] > 0 && paced_domain(p_req.dom) && left[k] == deadline_of(p_req.dom)) begin
+        pace_block = 1;
+        if (p_req_valid) cov_ct_collision++;
+      end
+    end
+    expect_ready = any_free && (busy + held_count < 3) && (!hit_full || draining) && !pace_block;
     if (p_req_ready != expect_ready) begin
       fail($sformatf("request ready %0b, expected %0b (busy %0d held %0d hit %0b)", p_req_ready,
                      expect_ready, busy, held_count, hit_full));
     end
     if (busy == 2 && p_req_valid && !p_req_ready) cov_third_blocked++;
     if (busy + held_count == 3 && held_count > 0) cov_held_full++;
-    if (p_rsp_valid != (hit_full || held_count > 0)) begin
+    if (p_rsp_valid != (hit_full || held_count > 0 || hold_due_mshr() >= 0)) begin
       fail($sformatf("response valid %0b with hit %0b held %0d", p_rsp_valid, hit_full, held_count));
+    end
+
+    // constant-time releases: never early, exactly in the release cycle unless the port was
+    // held, and an overrun for any release offered late or while the core port was blocked
+    for (int m = 0; m < 2; m++) begin
+      if (v_state[m] == ST_HOLD && !v_shown[m] && cycle == v_release[m] && !prev_out_hold) begin
+        if (!p_rsp_valid || p_rsp[`GCR_XRSP_TAG] != 8'(v_tag[m])) begin
+          fail($sformatf("tag %0d not presented in its release cycle", v_tag[m]));
+        end
+      end
+    end
+    begin
+      bit release_first;
+      release_first = 0;
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_HOLD && p_rsp_valid && p_rsp[`GCR_XRSP_TAG] == 8'(v_tag[m])) begin
+          if (cycle < v_release[m]) fail($sformatf("tag %0d released early", v_tag[m]));
+          if (!v_shown[m]) begin
+            bit late;
+            late = cycle != v_release[m] || p_blocked;
+            release_first = cycle == v_release[m];
+            if (p_rsp !== v_held_word[m]) fail($sformatf("tag %0d released with another word", v_tag[m]));
+            exp_overrun_valid = late;
+            exp_overrun_domain = tag_req[v_tag[m]].dom;
+            if (cycle != v_release[m]) cov_ct_late++;
+            else if (p_blocked) cov_ct_port_blocked++;
+            else cov_ct_ontime++;
+            v_shown[m] = 1;
+            drain_mark[v_tag[m]] = 0;
+          end
+        end
+      end
+      if (p_release != release_first) fail($sformatf("release flag %0b, expected %0b", p_release, release_first));
     end
 
     // response to the core
@@ -1078,9 +1252,14 @@ module tb_l1tlb #(
         end else if (held_tag[t]) begin
           held_tag[t] = 0;
           held_count--;
+        end else if (v_state[0] == ST_HOLD && v_tag[0] == t) begin
+          v_state[0] = ST_IDLE;
+        end else if (v_state[1] == ST_HOLD && v_tag[1] == t) begin
+          v_state[1] = ST_IDLE;
         end else begin
           fail($sformatf("tag %0d answered before its l2 response", t));
         end
+        drain_mark[t] = 0;
         answer_cycle_of[int'(tag_req[t].id)] = cycle;
         answer_of[int'(tag_req[t].id)] = p_rsp;
         tag_live[t] = 0;
@@ -1102,6 +1281,9 @@ module tb_l1tlb #(
       pend_valid = 1;
       pend_tag = t;
       pend_cycle = cycle;
+      pend_fence = fence_now;
+      paced_domain_at_accept = paced_domain(p_req.dom);
+      release_at_accept = cycle + deadline_of(p_req.dom);
       pend_class = class_of(p_req);
       cov_class[pend_class]++;
       if (pend_class == CL_ADDRESS) begin
@@ -1115,6 +1297,12 @@ module tb_l1tlb #(
       if (pend_class == CL_LOOKUP) begin
         foreach (cache[i]) begin
           if (entry_matches(cache[i], p_req)) pend_entries.push_back(cache[i]);
+          else if (cache[i].gmxr && !p_req.gmxr) begin
+            entry_t plain;
+            plain = cache[i];
+            plain.gmxr = 0;
+            if (entry_matches(plain, p_req) && !cache[i].maybe) cov_gmxr_kept_apart++;
+          end
         end
       end else begin
         tag_expect[t].push_back(immediate_result(p_req, pend_class));
@@ -1163,6 +1351,7 @@ module tb_l1tlb #(
       case (action)
         1: begin
           if (p_l2rsp[`GCR_L2RSP_RETRY]) cov_retry_latched++;
+          else v_discards[m]++;
           v_state[m] = ST_SEND;
         end
         2: begin
@@ -1189,9 +1378,31 @@ module tb_l1tlb #(
           value = translated_result(r, x, needs_gpa);
           tag_expect[v_tag[m]].push_back(value);
           cover_result(r, x, value, 1);
-          held_tag[v_tag[m]] = 1;
-          held_count++;
-          v_state[m] = ST_IDLE;
+          if (v_paced[m] && p_l2rsp[`GCR_L2RSP_WALK]) begin
+            v_state[m] = ST_HOLD;
+            v_held_word[m] = value;
+            v_shown[m] = 0;
+          end else begin
+            if (v_paced[m]) cov_ct_l2_hit++;
+            held_tag[v_tag[m]] = 1;
+            drain_mark[v_tag[m]] = 0;
+            held_count++;
+            v_state[m] = ST_IDLE;
+          end
+          if (p_l2rsp[`GCR_L2RSP_WALK] && value[`GCR_XRSP_FAULT]) begin
+            exp_fault_valid = 1;
+            exp_fault_rec = '0;
+            exp_fault_rec[`GCR_FREC_CORE] = 4'(CORE);
+            exp_fault_rec[`GCR_FREC_DOM] = r.dom;
+            exp_fault_rec[`GCR_FREC_CAUSE] = value[`GCR_XRSP_CAUSE];
+            exp_fault_rec[`GCR_FREC_IMPL] = value[`GCR_XRSP_IMPL];
+            exp_fault_rec[`GCR_FREC_VA] = r.va;
+            exp_fault_rec[`GCR_FREC_GPA] = value[`GCR_XRSP_GPA];
+            cov_fault_record++;
+          end
+          if (x.status == `GCR_ST_AF && x.s1valid && first_checked(r) && !first_stage_allows(r, x.s1perm)) begin
+            cov_s1_before_bus_error++;
+          end
           if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT]) begin
             reference_fill(r, x, cycle, flushed_now, p_quota[int'(r.dom)*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
           end
@@ -1217,7 +1428,17 @@ module tb_l1tlb #(
       end
       for (int m = 0; m < 2; m++) begin
         if (v_state[m] == ST_FLIGHT && fence_reaches(tag_req[v_tag[m]], p_fence)) v_fence[m] = 1;
+        if (v_state[m] == ST_HOLD && !v_shown[m] && fence_reaches(tag_req[v_tag[m]], p_fence)) begin
+          v_state[m] = ST_SEND;
+          v_fence[m] = 0;
+          v_discards[m]++;
+          tag_expect[v_tag[m]].delete();
+          cov_ct_refetch++;
+        end
       end
+      if (hit_full) drain_mark[hit_tag] = 1;
+      for (int t = 0; t < 256; t++) if (held_tag[t]) drain_mark[t] = 1;
+      for (int m = 0; m < 2; m++) if (v_state[m] == ST_HOLD && v_shown[m]) drain_mark[v_tag[m]] = 1;
       cov_fence[p_fence[`GCR_FENCE_TYPE]][{p_fence[`GCR_FENCE_AV], p_fence[`GCR_FENCE_ASV] | p_fence[`GCR_FENCE_VMV],
                                            p_fence[`GCR_FENCE_DONLY]}]++;
       world_epoch++;
@@ -1231,6 +1452,9 @@ module tb_l1tlb #(
       end
       cov_domain_flush++;
     end
+
+    exp_hold = 0;
+    for (int m = 0; m < 2; m++) if (v_state[m] != ST_IDLE && v_discards[m] >= 2) exp_hold = 1;
 
     // age watchdog
     if (cycle % 64 == 0) begin
@@ -1487,6 +1711,26 @@ module tb_l1tlb #(
     flush_domain_valid <= sched_flush_cycle == next;
     flush_domains <= (sched_flush_cycle == next) ? sched_flush : NDOMAINS'(rnd64());
     for (int d = 0; d < NDOMAINS; d++) quota[d*`GCR_QUOTA_W+:`GCR_QUOTA_W] <= quota_value[d];
+
+    // constant-time policy, the other l1's pending releases and a blocked core port
+    if (knob_random_events && knob_peer > 0 && rnd(1000) < 4) begin
+      int d;
+      d = rnd(NDOMAINS);
+      ct_en_value[d] = chance(50);
+      ct_dl_value[d] = random_deadline();
+    end
+    for (int d = 0; d < NDOMAINS; d++) begin
+      ct_enable[d] <= ct_en_value[d];
+      ct_deadline[d*`GCR_CT_DL_W+:`GCR_CT_DL_W] <= 16'(ct_dl_value[d]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (peer_release[k] >= 0 && next > peer_release[k] + 2) peer_release[k] = -1;
+      if (peer_release[k] < 0 && chance(knob_peer)) peer_release[k] = next + 2 + rnd(60);
+      ct_peer_pending[k] <= peer_release[k] >= 0;
+      ct_peer_remain[k*`GCR_CT_DL_W+:`GCR_CT_DL_W] <=
+          (peer_release[k] < 0) ? 16'(rnd(65536)) : 16'((peer_release[k] > next) ? peer_release[k] - next : 0);
+    end
+    m_rsp_blocked <= chance(knob_blocked);
     if (knob_random_events && sched_reset_cycle < next && rnd(6000) == 0) begin
       sched_reset_cycle = next + 1;
       sched_reset_length = 1 + rnd(4);
@@ -1514,10 +1758,29 @@ module tb_l1tlb #(
     p_flush_valid = flush_domain_valid;
     p_flush = flush_domains;
     p_quota = quota;
+    p_ct_enable = ct_enable;
+    p_ct_deadline = ct_deadline;
+    p_blocked = m_rsp_blocked;
+    p_release = m_rsp_release;
+    p_peer_pending = ct_peer_pending;
+    p_peer_remain = ct_peer_remain;
+    p_drain = fence_drain;
+    p_hold = fence_hold;
+    p_fault_valid = fault_valid;
+    p_fault_rec = fault_rec;
+    p_overrun_valid = overrun_valid;
+    p_overrun_domain = overrun_domain;
     model_step();
+    prev_out_hold = !p_rst && p_rsp_valid && !p_rsp_ready;
     drive_next();
     if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: run exceeded %0d cycles", CYCLE_LIMIT);
   end
+
+  // deadlines around the walk latency of the l2 model, a few of them degenerate
+  function automatic int random_deadline();
+    if (chance(3)) return rnd(2);
+    return 6 + rnd(50);
+  endfunction
 
   // directed sequences
   function automatic void set_knobs_quiet();
@@ -1536,6 +1799,8 @@ module tb_l1tlb #(
     knob_random_traffic = 0;
     knob_random_events = 0;
     knob_fault_all = 0;
+    knob_peer = 0;
+    knob_blocked = 0;
   endfunction
 
   task automatic wait_cycles(int n);
@@ -2185,6 +2450,223 @@ module tb_l1tlb #(
     knob_walk = 50;
   endtask
 
+  function automatic void set_pacing_off();
+    for (int d = 0; d < NDOMAINS; d++) ct_en_value[d] = 0;
+    knob_peer = 0;
+    knob_blocked = 0;
+  endfunction
+
+  // one paced request, answered by a walk after delay cycles; returns the cycles to its answer
+  task automatic paced_one(req_t r, int delay, bit walk, output int latency);
+    int id;
+    id = int'(r.id);
+    knob_delay_min = delay;
+    knob_delay_max = delay;
+    knob_walk = walk ? 100 : 0;
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    issue(r);
+    wait_idle();
+    latency = answer_cycle_of.exists(id) ? answer_cycle_of[id] - accept_cycle_of[id] : -1;
+  endtask
+
+  // constant-time release at the port
+  task automatic test_constant_time();
+    context_t c;
+    context_t other;
+    req_t r;
+    int latency;
+    int first_id;
+    $display("test: constant-time release");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    other = context_of(`GCR_KIND_VS, 1, 2, 7);
+    ct_en_value[0] = 1;
+    ct_dl_value[0] = 40;
+    wait_cycles(2);
+
+    // a walk that finishes in time lands on the deadline, whatever its own latency
+    for (int delay = 3; delay <= 33; delay += 10) begin
+      r = make_req(c, 38'he100 + 38'(delay), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      paced_one(r, delay, 1, latency);
+      if (latency != 40) fail($sformatf("paced walk of delay %0d answered after %0d cycles", delay, latency));
+    end
+    // late walk, l2 hit, l1 hit, and a domain without pacing
+    r = make_req(c, 38'he200, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    paced_one(r, 45, 1, latency);
+    if (latency <= 40) fail("late walk answered before it returned");
+    r = make_req(c, 38'he201, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    paced_one(r, 5, 0, latency);
+    if (latency >= 40) fail("l2 hit was paced");
+    r = make_req(c, 38'he100 + 38'(3), `GCR_ACC_LOAD, `GCR_PRIV_S);
+    paced_one(r, 5, 1, latency);
+    if (latency != 1) fail("l1 hit was paced");
+    r = make_req(other, 38'he202, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    paced_one(r, 5, 1, latency);
+    if (latency >= 40) fail("a domain without pacing was paced");
+
+    // back-to-back misses land one cycle apart or later, never together
+    knob_delay_min = 4;
+    knob_delay_max = 12;
+    knob_walk = 100;
+    first_id = next_id;
+    for (int i = 0; i < 6; i++) begin
+      r = make_req(c, 38'he300 + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      issue(r);
+    end
+    wait_idle();
+    for (int id = first_id; id < first_id + 6; id++) begin
+      if (answer_cycle_of[id] - accept_cycle_of[id] != 40) fail($sformatf("request %0d not on its deadline", id));
+    end
+
+    // the other l1 holds releases: the port waits rather than share a release cycle
+    knob_peer = 60;
+    first_id = next_id;
+    for (int i = 0; i < 20; i++) begin
+      r = make_req(c, 38'he400 + 38'(i), i % 3 == 0 ? `GCR_ACC_FETCH : `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      issue(r);
+      if (i % 4 == 3) wait_idle();
+    end
+    wait_idle();
+    knob_peer = 0;
+
+    // a fence that reaches a response waiting for its release fetches it again, in time
+    for (int variant = 0; variant < 3; variant++) begin
+      logic [`GCR_FENCE_W-1:0] f;
+      int id;
+      r = make_req(c, 38'he500 + 38'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      id = int'(r.id);
+      knob_delay_min = 5;
+      knob_delay_max = 5;
+      issue(r);
+      while (v_state[0] != ST_HOLD && v_state[1] != ST_HOLD) @(negedge clk);
+      f = '0;
+      f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+      f[`GCR_FENCE_AV] = 1'b1;
+      f[`GCR_FENCE_VPN] = r.va[49:12];
+      // the last variant is another address space: the held response stays
+      f[`GCR_FENCE_ASV] = variant == 2;
+      f[`GCR_FENCE_ASID] = 16'd9;
+      // the second variant fences late, so the fetch again overruns
+      if (variant == 1) wait_cycles(25);
+      fence_now(f);
+      wait_idle();
+      latency = answer_cycle_of[id] - accept_cycle_of[id];
+      if (variant != 1 && latency != 40) fail($sformatf("fenced release variant %0d after %0d cycles", variant, latency));
+      if (variant == 1 && latency <= 40) fail("release fetched again after the deadline was not late");
+    end
+
+    // the core port blocked by the other l1 and a core that does not take the release
+    knob_blocked = 100;
+    r = make_req(c, 38'he600, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    paced_one(r, 5, 1, latency);
+    knob_blocked = 0;
+    knob_rsp_ready = 30;
+    for (int i = 0; i < 8; i++) begin
+      r = make_req(c, 38'he610 + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      issue(r);
+    end
+    wait_idle();
+    knob_rsp_ready = 100;
+
+    // degenerate deadlines
+    for (int dl = 0; dl < 2; dl++) begin
+      ct_dl_value[0] = dl;
+      wait_cycles(2);
+      r = make_req(c, 38'he700 + 38'(dl), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      paced_one(r, 3, 1, latency);
+    end
+    set_pacing_off();
+    knob_walk = 50;
+    wait_cycles(2);
+  endtask
+
+  // fence drain and the discard hold
+  task automatic test_fence_progress();
+    context_t c;
+    req_t r;
+    logic [`GCR_FENCE_W-1:0] f;
+    int result;
+    $display("test: fence drain and discard hold");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 0, 3, 0);
+    f = '0;
+    f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+
+    // a held hit and a held walk response keep the drain up until the core takes them
+    r = make_req(c, 38'hf000, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    run_one(r, result);
+    knob_rsp_ready = 0;
+    issue(make_req(c, 38'hf000, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    r = make_req(c, 38'hf001, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    issue(r);
+    wait_cycles(20);
+    fence_now(f);
+    wait_cycles(30);
+    if (!fence_drain) fail("drain low with responses held at the fence");
+    knob_rsp_ready = 100;
+    wait_idle();
+    wait_cycles(2);
+    if (fence_drain) fail("drain still high after the held responses left");
+
+    // fences that keep reaching a request in flight: the hold rises after two discards
+    knob_delay_min = 12;
+    knob_delay_max = 12;
+    r = make_req(c, 38'hf100, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    issue(r);
+    for (int i = 0; i < 6; i++) begin
+      wait_cycles(6);
+      fence_now(f);
+    end
+    wait_idle();
+    if (cov_hold == 0) fail("discard hold never rose");
+  endtask
+
+  // g-stage mxr history: an entry filled with it serves only requests with it
+  task automatic test_gmxr_history();
+    context_t c;
+    req_t r;
+    xres_t x;
+    int result;
+    $display("test: g-stage mxr history");
+    set_knobs_quiet();
+    flush_all();
+    for (int kind = 1; kind < 3; kind++) begin
+      c = context_of(2'(kind), 0, 1, 7);
+      r = make_req(c, 38'hf200 + 38'(kind), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r.gmxr = 1;
+      x = ok_page(0, 0, 0);
+      x.gperm[`GCR_GS_R] = 1'b0;
+      world_override[page_key(r)] = x;
+      run_one(r, result);
+      r = make_req(c, 38'hf200 + 38'(kind), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r.gmxr = 0;
+      run_one(r, result);
+      if (result == OUT_HIT) fail("entry filled with g-stage mxr served a request without it");
+      r = make_req(c, 38'hf200 + 38'(kind), `GCR_ACC_FETCH, `GCR_PRIV_S);
+      r.gmxr = 1;
+      run_one(r, result);
+      if (result != OUT_HIT) fail("entry filled with g-stage mxr missed a request with it");
+    end
+    // an entry filled without it serves both
+    c = context_of(`GCR_KIND_VS, 0, 1, 7);
+    r = make_req(c, 38'hf210, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    run_one(r, result);
+    r.id = 32'(next_id++);
+    r.gmxr = 1;
+    run_one(r, result);
+    if (result != OUT_HIT) fail("entry filled without g-stage mxr missed a request with it");
+  endtask
+
   // permission and cause sweep over fresh pages
   task automatic test_permissions(int count);
     $display("test: permissions and causes");
@@ -2336,6 +2818,13 @@ module tb_l1tlb #(
       knob_delay_max = knob_delay_min + rnd(30);
       knob_walk = rnd(101);
       knob_fence_rate = chance(30) ? 20 : rnd(6);
+      // pacing in about half of the phases, with the other l1's releases and a blocked port
+      knob_peer = chance(50) ? 5 + rnd(20) : 0;
+      knob_blocked = chance(30) ? rnd(10) : 0;
+      for (int d = 0; d < NDOMAINS; d++) begin
+        ct_en_value[d] = knob_peer > 0 && chance(60);
+        ct_dl_value[d] = random_deadline();
+      end
       if (phase % 4 == 3) build_pool();
       wait_cycles(2000);
     end
@@ -2343,6 +2832,7 @@ module tb_l1tlb #(
     knob_random_events = 0;
     wait_idle();
     set_quota_all(L1_ENTRIES);
+    set_pacing_off();
   endtask
 
   function automatic void require(bit ok, string what);
@@ -2383,6 +2873,20 @@ module tb_l1tlb #(
     require(cov_global_kept > 0, "global entry kept by an asid fence");
     require(cov_global_removed > 0, "global entry removed by a wide fence");
     require(cov_mru_kept > 0, "entry used last kept through a replacement");
+    require(cov_ct_ontime > 0, "release on time");
+    require(cov_ct_late > 0, "release after a late walk");
+    require(cov_ct_port_blocked > 0, "release while the core port was blocked");
+    require(cov_ct_collision > 0, "request held back by a release in the same cycle");
+    require(cov_ct_release_next > 0, "request held back the cycle before a release");
+    require(cov_ct_refetch > 0, "held release fetched again after a fence");
+    require(cov_ct_l2_hit > 0, "paced request answered by an l2 hit");
+    require(cov_drain > 0, "fence drain");
+    require(cov_drain_hit_at_fence > 0, "hit taken in the fence cycle counted by the drain");
+    require(cov_drain_release > 0, "offered release counted by the drain");
+    require(cov_hold > 0, "discard hold");
+    require(cov_fault_record > 0, "walk fault record");
+    require(cov_gmxr_kept_apart > 0, "entry with g-stage mxr kept from a request without it");
+    require(cov_s1_before_bus_error > 0, "first-stage fault ahead of a bus error");
   endfunction
 
   initial begin
@@ -2418,6 +2922,12 @@ module tb_l1tlb #(
     quota = '0;
     ct_enable = '0;
     ct_deadline = '0;
+    for (int d = 0; d < NDOMAINS; d++) begin
+      ct_en_value[d] = 0;
+      ct_dl_value[d] = 0;
+    end
+    peer_release[0] = -1;
+    peer_release[1] = -1;
     m_rsp_blocked = 1'b0;
     ct_peer_pending = '0;
     ct_peer_remain = '0;
@@ -2443,6 +2953,9 @@ module tb_l1tlb #(
     test_stale_sweep();
     test_retry();
     test_forced_walk();
+    test_gmxr_history();
+    test_constant_time();
+    test_fence_progress();
     test_permissions(1200);
     test_immediate(400);
     test_reset_traffic();
@@ -2458,6 +2971,9 @@ module tb_l1tlb #(
       $display("tb_l1tlb: retries latched %0d waited %0d, forced from l2 %0d, duplicates %0d, replacements %0d",
                cov_retry_latched, cov_retry_waited, cov_forced_l2, cov_dup_dropped, cov_replace);
     end
+    $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, held back %0d/%0d, drain %0d (hit at fence %0d), hold %0d, fault records %0d",
+             cov_ct_ontime, cov_ct_late, cov_ct_port_blocked, cov_ct_refetch, cov_ct_collision,
+             cov_ct_release_next, cov_drain, cov_drain_hit_at_fence, cov_hold, cov_fault_record);
     $display("tb_l1tlb: %0d cycles, %0d errors", cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
