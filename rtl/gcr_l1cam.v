@@ -161,15 +161,12 @@ module gcr_l1cam #(
                          & (~flush_fence[`GCR_FENCE_AV]
                             | segments_equal(vpn_reg[i], fence_vpn, s1size_reg[i])) & fence_asid_ok;
         end
-        `GCR_FENCE_GVMA: begin
-          // address fences drop every vs entry, which are tagged by guest va
+        default: begin
+          // type 3 acts as hfence.gvma; address fences drop every vs entry, tagged by guest va
           fence_match[i] = ((kind_reg[i] == `GCR_KIND_VS) | (kind_reg[i] == `GCR_KIND_G))
                          & (~flush_fence[`GCR_FENCE_VMV] | fence_vmid_equal)
                          & (~flush_fence[`GCR_FENCE_AV] | (kind_reg[i] == `GCR_KIND_VS)
                             | segments_equal(vpn_reg[i], fence_vpn, size_reg[i]));
-        end
-        default: begin
-          fence_match[i] = 1'b0;
         end
       endcase
       fence_match[i] = fence_match[i]

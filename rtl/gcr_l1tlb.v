@@ -356,15 +356,18 @@ module gcr_l1tlb #(
     end
   end
 
-  // fence against each mshr's walk context, the address left out
+  // fence against each mshr's walk context, the address left out; type 3 acts as type 2
   wire [`GCR_MSHRS-1:0] mshr_fence_match;
   wire [`GCR_MSHRS-1:0] fence_mark;
+  wire [`GCR_FENCE_TYPE] fence_type;
+
+  assign fence_type = {flush_fence[1], flush_fence[0] & ~flush_fence[1]};
 
   genvar g;
   generate
     for (g = 0; g < `GCR_MSHRS; g = g + 1) begin : g_fctx
       gcr_walk_fctx u_fctx (
-          .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
+          .fence_type       (fence_type),
           .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
           .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
           .fence_vmid_valid (flush_fence[`GCR_FENCE_VMV]),

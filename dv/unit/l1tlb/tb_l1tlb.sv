@@ -465,13 +465,13 @@ module tb_l1tlb #(
         if (by_asid && (e.g || e.asid != f[`GCR_FENCE_ASID])) return 0;
         return 1;
       end
-      `GCR_FENCE_GVMA: begin
+      default: begin
+        // the reserved type 3 is treated as hfence.gvma
         if (e.kind == `GCR_KIND_S) return 0;
         if (f[`GCR_FENCE_VMV] && e.vmid != f[`GCR_FENCE_VMID]) return 0;
         if (by_address && e.kind == `GCR_KIND_G && !covers(e.vpn, e.size, f[`GCR_FENCE_VPN])) return 0;
         return 1;
       end
-      default: return 0;
     endcase
   endfunction
 
@@ -485,8 +485,7 @@ module tb_l1tlb #(
     case (f[`GCR_FENCE_TYPE])
       `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
       `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && r.vmid == f[`GCR_FENCE_VMID] && asid_ok;
-      `GCR_FENCE_GVMA: return kind != `GCR_KIND_S && (!f[`GCR_FENCE_VMV] || r.vmid == f[`GCR_FENCE_VMID]);
-      default: return 0;
+      default: return kind != `GCR_KIND_S && (!f[`GCR_FENCE_VMV] || r.vmid == f[`GCR_FENCE_VMID]);
     endcase
   endfunction
 
