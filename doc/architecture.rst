@@ -44,6 +44,8 @@ Units
      - steering by access type, per-bank grant over every MSHR, bank input registers, response return with waiter vectors, wake-up broadcast, per-core response merge
    * - ``gcr_l1tlb``
      - one L1 TLB: CAM, two MSHRs, return buffer, quota fill rule, checks, flushes
+   * - ``gcr_ctpace``
+     - constant-time release counters of one L1 and the port hold for releases of its core
    * - ``gcr_idx``
      - key table, entropy draw, key generations, one index lane per core and one for fences
    * - ``gcr_l2tlb``
@@ -137,6 +139,67 @@ An L2 response of type retry (the bank's miss table was full) is re-sent when
 the bank wakes that domain. A wake-up that arrives while the request is still
 on its way is latched, so the retry is re-sent at once instead of waiting for
 a wake-up that has already passed.
+
+Constant-time mode
+------------------
+
+Each L1 has a ``gcr_ctpace`` that keeps, for each MSHR, whether its request
+is paced and how many cycles remain to its release. The count is loaded with
+``D - 1`` when the MSHR is allocated and counts down to zero, where it stops,
+so zero marks the release cycle and every later one. Down-counters keep the
+16-bit adder off the request port: the port compares the requesting domain's
+deadline with the remaining counts, which is one 16-bit equality per pending
+release.
+
+The two L1s of a core exchange their pending releases (paced, busy and not
+yet offered) and remaining counts. The port of either L1 is not ready when
+any of the four has one cycle left, or when the request is of a paced domain
+and its deadline equals a remaining count.
+
+A paced request keeps its MSHR until its response has been taken. A walk
+response for it is checked and written to the CAM as usual, and the response
+word is kept in the MSHR, which moves to a hold state instead of pushing the
+word into the return buffer. The MSHR thus still holds the request when a
+fence reaches it, and re-sends it with its counter running. Keeping the word
+with the MSHR also keeps the three-place limit of the return path exact,
+because a held release occupies its MSHR and no place in the return buffer.
+
+The L1 output takes a due release first (one on time ahead of a late one),
+then the return buffer, then the hit slot, and keeps whatever it offered and
+was not taken. A release offered on time raises ``m_rsp_release``, and the
+per-core merge in ``gcr_arb`` selects that L1 unless it is holding a
+response the core has not taken. The merge tells each L1 when it is holding
+the other L1's response (``m_rsp_blocked``).
+
+.. list-table:: Signals between an L1, its neighbour and the merge
+   :header-rows: 1
+
+   * - Signal
+     - Direction at the L1
+     - Meaning
+   * - ``ct_pending``, ``ct_remain``
+     - out, to the other L1 of the core
+     - per MSHR: a paced request whose response has not been offered, and the cycles to its release
+   * - ``ct_peer_pending``, ``ct_peer_remain``
+     - in
+     - the same from the other L1
+   * - ``m_rsp_release``
+     - out, to the merge
+     - the response offered is a release in its own cycle
+   * - ``m_rsp_blocked``
+     - in, from the merge
+     - the core port holds the other L1's response, which was offered and not taken
+   * - ``overrun_valid``, ``overrun_domain``
+     - out, to the register file
+     - a release was first offered after its cycle, or while the port was blocked
+
+An MSHR records that its release was missed when its count is zero and its
+response is not being offered, which covers a walk result that arrives in or
+after the release cycle and a release kept off the port by an untaken
+response. The overrun pulse is raised, one cycle later, when such a response
+is first offered. A fence that matches a held release before it is offered
+sends the MSHR back to the request state and counts a discard for the fence
+hold; a release already offered stays and is counted by the fence drain.
 
 Keyed index
 -----------

@@ -624,16 +624,49 @@ Constant-time mode
 A domain in constant-time mode has a deadline ``D`` in cycles. A request of
 that domain whose translation came from a walk (its own or a shared one) gets
 its response at the core port exactly ``D`` cycles after acceptance, whatever
-the walk-cache contents, provided the walk finished in time. A response that
-is late goes out as soon as it is ready and counts as an overrun. L1 and L2
-hits are not paced. A walk of a constant-time domain issues the full number of
-reads for its mode (3 or 4 single-stage; 15, 19 or 24 two-stage), re-reading
-PTEs that hit in the walk cache and padding a walk that ends early with reads
-of its last PTE address. The request channel is not ready in the cycle before
-a release, and a request whose release would fall in the same cycle as another
-pending release of the same core waits one cycle at the port. A fence that
-matches a response held for its release marks it stale: the request is
-re-sent with its original release cycle.
+the walk-cache contents, provided the walk finished in time. Cycle ``D`` is
+the request's release cycle, counted as in the Timing section, and the
+response is valid on the core port in that cycle. This holds for faults from
+a walk as well as for translations. L1 hits, L2 hits and the responses that
+need no lookup are not paced. Enable and deadline are taken from ``CT_CTRL``
+of the request's domain when the request is accepted, so a later write
+changes only later requests.
+
+A walk of a constant-time domain issues the full number of reads for its
+mode (3 or 4 single-stage; 15, 19 or 24 two-stage), re-reading PTEs that hit
+in the walk cache and padding a walk that ends early with reads of its last
+PTE address. ``D`` must cover that many reads at the worst memory latency,
+plus queueing for the walker and the bank.
+
+The core port is arranged so that a release always finds it free:
+
+* the request channel of the core is not ready in the cycle before a
+  pending release of either of its L1 TLBs, so no hit response takes the
+  port in the release cycle;
+* a request of a constant-time domain whose release would fall in the same
+  cycle as a pending release of the same core waits at the port (ready is
+  low) until its release falls in a free cycle;
+* a release goes out ahead of every other response of its core, unless the
+  core did not take the response offered in the cycle before.
+
+A core has at most four pending releases, so the first two rules hold a
+request back for at most eight cycles.
+
+A response whose walk result reaches the L1 in or after its release cycle is
+offered in the next cycle, ahead of other responses, and counts as an
+overrun of its domain. A release that cannot be offered in its cycle because
+the core has not taken a response offered earlier also counts as an overrun.
+With ``D`` of 0 or 1 every paced response is an overrun.
+
+A paced request keeps its place among the three misses and undelivered
+responses of its L1 until its response has been taken, so while one waits
+for its release the L1 has at most one further miss outstanding. A fence
+whose context (kind, ASID, VMID, domain, as for requests in flight) matches
+a response still waiting for its release marks it stale: the request is
+re-sent with its original release cycle, and that discard counts towards the
+request hold of the Latency and progress section. A release that has already
+been offered is not marked; it belongs to the responses that leave the core
+port before ``done``.
 
 Registers
 ---------
