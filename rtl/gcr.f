@@ -7,6 +7,8 @@ gcr_idx.v
 gcr_l1cam.v
 gcr_l1perm.v
 gcr_ctpace.v
+gcr_l1ret.v
+gcr_l1rsp.v
 gcr_l1tlb.v
 gcr_arb.v
 gcr_repl.v

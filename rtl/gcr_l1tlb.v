@@ -78,11 +78,6 @@ module gcr_l1tlb #(
   localparam [2:0] MSHR_WAIT = 3'd3;
   localparam [2:0] MSHR_HOLD = 3'd4;
 
-  // response sources at the port
-  localparam [1:0] OUT_HIT = 2'd0;
-  localparam [1:0] OUT_HELD = 2'd1;
-  localparam [1:0] OUT_RELEASE0 = 2'd2;
-  localparam [1:0] OUT_RELEASE1 = 2'd3;
 
   // request fields
   wire [ `GCR_TAG_W-1:0] req_tag;
@@ -321,15 +316,6 @@ module gcr_l1tlb #(
   reg     [`GCR_SET_W_MAX-1:0] mshr_set_reg        [0:`GCR_MSHRS-1];
   reg     [ `GCR_KEYGEN_W-1:0] mshr_keygen_reg     [0:`GCR_MSHRS-1];
 
-  // hit slot and return buffer
-  reg                          hit_valid_reg;
-  reg     [   `GCR_XRSP_W-1:0] hit_rsp_reg;
-  reg     [   `GCR_XRSP_W-1:0] held_rsp_reg        [0:HELD_LIMIT-1];
-  reg     [    HELD_LIMIT-1:0] held_valid_reg;
-  reg     [               1:0] held_read_reg;
-  reg     [               1:0] held_write_reg;
-  reg     [               1:0] held_count_reg;
-
   // wake-up for each mshr's own bank and domain
   reg     [    `GCR_MSHRS-1:0] wake_match;
   reg     [    `GCR_MSHRS-1:0] mshr_busy;
@@ -415,65 +401,53 @@ module gcr_l1tlb #(
   );
 
   // l2 response, checked against the request saved in its mshr
-  wire                     rsp_index;
-  wire                     rsp_active;
-  wire                     rsp_retry;
-  wire                     rsp_walk;
-  wire                     rsp_stale;
-  wire [`GCR_STATUS_W-1:0] rsp_status;
-  wire                     rsp_ok;
-  wire [  `GCR_KIND_W-1:0] rsp_kind;
-  wire [             49:0] rsp_va;
-  wire                     rsp_first_fault;
-  wire                     rsp_gstage_fault;
-  wire [ `GCR_CAUSE_W-1:0] rsp_cause_access;
-  wire [ `GCR_CAUSE_W-1:0] rsp_cause_page;
-  wire [ `GCR_CAUSE_W-1:0] rsp_cause_guest;
-  wire                     rsp_resend;
-  wire                     rsp_force;
-  wire                     rsp_accept;
-  wire                     rsp_hold;
-  wire                     rsp_push;
-  wire                     rsp_first_checked;
-  reg  [  `GCR_XRSP_W-1:0] rsp_word;
+  wire                   rsp_index;
+  wire                   rsp_active;
+  wire                   rsp_retry;
+  wire                   rsp_walk;
+  wire                   rsp_stale;
+  wire                   rsp_resend;
+  wire                   rsp_force;
+  wire                   rsp_fill_ok;
+  wire                   rsp_accept;
+  wire                   rsp_hold;
+  wire                   rsp_push;
+  wire [`GCR_KIND_W-1:0] rsp_kind;
+  wire [           49:0] rsp_va;
+  wire [`GCR_XRSP_W-1:0] rsp_word;
 
   assign rsp_index  = s_l2rsp_mshr;
   assign rsp_active = s_l2rsp_valid & ~rst;
   assign rsp_retry  = s_l2rsp[`GCR_L2RSP_RETRY];
   assign rsp_walk   = s_l2rsp[`GCR_L2RSP_WALK];
-  assign rsp_status = rsp_result[`GCR_XRES_STATUS];
-  assign rsp_ok     = rsp_status == `GCR_ST_OK;
   assign rsp_kind   = mshr_kind_reg[rsp_index];
   assign rsp_va     = mshr_va_reg[rsp_index];
 
   // a response in the flush cycle itself is treated as stale
   assign rsp_stale  = mshr_stale_reg[rsp_index] | fence_mark[rsp_index];
 
-  gcr_l1perm u_rsp_perm (
-      .access(mshr_access_reg[rsp_index]),
-      .priv(mshr_priv_reg[rsp_index]),
-      .sum(mshr_sum_reg[rsp_index]),
-      .mxr(mshr_mxr_reg[rsp_index]),
-      .gmxr(mshr_gmxr_reg[rsp_index]),
-      .check_first(rsp_kind != `GCR_KIND_G),
-      .check_gstage((rsp_kind != `GCR_KIND_S)
-                  & (mshr_gstage_mode_reg[rsp_index] != `GCR_MODE_BARE)),
-      .s1perm(rsp_result[`GCR_XRES_S1PERM]),
-      .gperm(rsp_result[`GCR_XRES_GPERM]),
-      .first_fault(rsp_first_fault),
-      .gstage_fault(rsp_gstage_fault),
-      .cause_access(rsp_cause_access),
-      .cause_page(rsp_cause_page),
-      .cause_guest(rsp_cause_guest)
+  gcr_l1rsp u_rsp (
+      .result     (rsp_result),
+      .walk       (rsp_walk),
+      .tag        (mshr_tag_reg[rsp_index]),
+      .va         (rsp_va[38:0]),
+      .access     (mshr_access_reg[rsp_index]),
+      .priv       (mshr_priv_reg[rsp_index]),
+      .sum        (mshr_sum_reg[rsp_index]),
+      .mxr        (mshr_mxr_reg[rsp_index]),
+      .gmxr       (mshr_gmxr_reg[rsp_index]),
+      .kind       (rsp_kind),
+      .gstage_mode(mshr_gstage_mode_reg[rsp_index]),
+      .force_walk (rsp_force),
+      .fill_ok    (rsp_fill_ok),
+      .rsp_word   (rsp_word)
   );
 
-  // a g-stage failure on an l2 hit has no gpa, so the walk is forced to get one
-  assign rsp_force  = rsp_ok & ~rsp_first_fault & rsp_gstage_fault & ~rsp_walk;
   assign rsp_resend = rsp_retry | rsp_stale | rsp_force;
   assign rsp_accept = rsp_active & ~rsp_resend;
   assign rsp_hold   = rsp_accept & rsp_walk & mshr_paced[rsp_index];
   assign rsp_push   = rsp_accept & ~rsp_hold;
-  assign fill_valid = rsp_accept & rsp_ok & ~rsp_first_fault & ~rsp_gstage_fault;
+  assign fill_valid = rsp_accept & rsp_fill_ok;
 
   assign fill_vpn    = rsp_va[49:12];
   assign fill_kind   = rsp_kind;
@@ -485,115 +459,44 @@ module gcr_l1tlb #(
                      & mshr_gmxr_reg[rsp_index];
   assign fill_quota  = mshr_quota[rsp_index];
 
-  // the first-stage leaf of a walk that faulted in its final g stage is checked first
-  assign rsp_first_checked = rsp_result[`GCR_XRES_S1VALID] & rsp_first_fault;
+  // return path: hit slot, return buffer and held releases towards the core
+  wire                   hit_valid;
+  wire                   hit_drain;
+  wire [            1:0] held_count;
+  wire [ `GCR_MSHRS-1:0] release_due;
+  wire [ `GCR_MSHRS-1:0] release_show;
+  wire [ `GCR_MSHRS-1:0] release_take;
+  wire                   hit_load;
+  wire                   fence_now;
 
-  always @(*) begin
-    rsp_word                = {`GCR_XRSP_W{1'b0}};
-    rsp_word[`GCR_XRSP_TAG] = mshr_tag_reg[rsp_index];
-    case (rsp_status)
-      `GCR_ST_OK: begin
-        if (rsp_first_fault) begin
-          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
-        end else if (rsp_gstage_fault) begin
-          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_va[11:0]};
-        end else begin
-          rsp_word[`GCR_XRSP_PA] =
-              physical_address(rsp_result[`GCR_XRES_PPN], rsp_result[`GCR_XRES_SIZE], rsp_va[38:0]);
-        end
-      end
-      `GCR_ST_PF: begin
-        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
-      end
-      `GCR_ST_GPF: begin
-        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        if (rsp_first_checked) begin
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
-        end else begin
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_result[`GCR_XRES_GOFF]};
-          rsp_word[`GCR_XRSP_IMPL]  = rsp_result[`GCR_XRES_IMPL];
-        end
-      end
-      default: begin
-        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        rsp_word[`GCR_XRSP_CAUSE] = rsp_first_checked ? rsp_cause_page : rsp_cause_access;
-      end
-    endcase
-  end
+  assign release_due = mshr_held & mshr_due;
+  assign hit_load    = accept & immediate;
+  assign fence_now   = flush_fence_valid;
 
-  // response at the port: a due release first (one on time ahead of a late one), then held
-  // responses, then the hit slot, and whatever was offered and not taken stays
-  reg  [             1:0] out_source;
-  reg  [             1:0] out_source_reg;
-  reg                     out_hold_reg;
-  reg  [ `GCR_XRSP_W-1:0] out_rsp;
-  reg  [ `GCR_XRSP_W-1:0] held_head;
-  wire [  `GCR_MSHRS-1:0] release_due;
-  wire [  `GCR_MSHRS-1:0] release_show;
-  wire [  `GCR_MSHRS-1:0] release_take;
-  wire                    held_present;
-  wire                    out_take;
-  wire                    hit_drain;
-  wire                    held_pop;
-
-  assign release_due  = mshr_held & mshr_due;
-  assign held_present = held_count_reg != 2'd0;
-
-  always @(*) begin
-    if (out_hold_reg) begin
-      out_source = out_source_reg;
-    end else if (release_due[0] & ~(release_due[1] & mshr_missed_reg[0] & ~mshr_missed_reg[1])) begin
-      out_source = OUT_RELEASE0;
-    end else if (release_due[1]) begin
-      out_source = OUT_RELEASE1;
-    end else if (held_present) begin
-      out_source = OUT_HELD;
-    end else begin
-      out_source = OUT_HIT;
-    end
-  end
-
-  always @(*) begin
-    case (held_read_reg)
-      2'd1: held_head = held_rsp_reg[1];
-      2'd2: held_head = held_rsp_reg[2];
-      default: held_head = held_rsp_reg[0];
-    endcase
-    case (out_source)
-      OUT_RELEASE0: out_rsp = mshr_rsp_reg[0];
-      OUT_RELEASE1: out_rsp = mshr_rsp_reg[1];
-      OUT_HELD: out_rsp = held_head;
-      default: out_rsp = hit_rsp_reg;
-    endcase
-  end
-
-  assign m_rsp_valid = ~rst & (out_hold_reg | (|release_due) | held_present | hit_valid_reg);
-  assign m_rsp       = out_rsp;
-
-  assign out_take        = m_rsp_valid & m_rsp_ready;
-  assign hit_drain       = out_take & (out_source == OUT_HIT);
-  assign held_pop        = out_take & (out_source == OUT_HELD);
-  assign release_show[0] = m_rsp_valid & (out_source == OUT_RELEASE0);
-  assign release_show[1] = m_rsp_valid & (out_source == OUT_RELEASE1);
-  assign release_take    = release_show & {`GCR_MSHRS{m_rsp_ready}};
-
-  // a release offered on time takes the core port ahead of the other l1
-  assign m_rsp_release   = |(release_show & ~mshr_shown_reg & ~mshr_missed_reg);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      out_hold_reg   <= 1'b0;
-      out_source_reg <= OUT_HIT;
-    end else begin
-      out_hold_reg   <= m_rsp_valid & ~m_rsp_ready;
-      out_source_reg <= out_source;
-    end
-  end
+  gcr_l1ret u_ret (
+      .clk          (clk),
+      .rst          (rst),
+      .hit_load     (hit_load),
+      .hit_word     (immediate_rsp),
+      .push         (rsp_push),
+      .push_word    (rsp_word),
+      .release_due  (release_due),
+      .release_held (mshr_held),
+      .release_shown(mshr_shown_reg),
+      .release_late (mshr_missed_reg),
+      .release_word ({mshr_rsp_reg[1], mshr_rsp_reg[0]}),
+      .release_show (release_show),
+      .release_take (release_take),
+      .m_rsp_valid  (m_rsp_valid),
+      .m_rsp_ready  (m_rsp_ready),
+      .m_rsp        (m_rsp),
+      .m_rsp_release(m_rsp_release),
+      .hit_valid    (hit_valid),
+      .hit_drain    (hit_drain),
+      .held_count   (held_count),
+      .fence_now    (fence_now),
+      .fence_drain  (fence_drain)
+  );
 
   // acceptance
   wire [`GCR_MSHRS-1:0] mshr_free;
@@ -605,8 +508,8 @@ module gcr_l1tlb #(
 
   assign s_req_ready = ~rst
                      & (|mshr_free)
-                     & (({1'b0, busy_count} + {1'b0, held_count_reg}) < HELD_LIMIT)
-                     & (~hit_valid_reg | hit_drain)
+                     & (({1'b0, busy_count} + {1'b0, held_count}) < HELD_LIMIT)
+                     & (~hit_valid | hit_drain)
                      & ~pace_blocked;
 
   assign accept = s_req_valid & s_req_ready;
@@ -802,106 +705,18 @@ module gcr_l1tlb #(
   assign m_l2req_valid[0] = ~rst & (mshr_state_reg[0] == MSHR_SEND);
   assign m_l2req_valid[1] = ~rst & (mshr_state_reg[1] == MSHR_SEND);
 
-  // hit slot
-  always @(posedge clk) begin
-    if (rst) begin
-      hit_valid_reg <= 1'b0;
-    end else if (accept & immediate) begin
-      hit_valid_reg <= 1'b1;
-    end else if (hit_drain) begin
-      hit_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (accept & immediate) begin
-      hit_rsp_reg <= immediate_rsp;
-    end
-  end
-
-  // return buffer, a three-entry ring
-  wire [           1:0] held_read_next;
-  wire [           1:0] held_write_next;
-  reg  [HELD_LIMIT-1:0] held_push_at;
-  reg  [HELD_LIMIT-1:0] held_pop_at;
-  integer               h;
-
-  assign held_read_next  = (held_read_reg == 2'd2) ? 2'd0 : held_read_reg + 2'd1;
-  assign held_write_next = (held_write_reg == 2'd2) ? 2'd0 : held_write_reg + 2'd1;
-
-  always @(*) begin
-    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
-      held_push_at[h] = rsp_push & (held_write_reg == h[1:0]);
-      held_pop_at[h]  = held_pop & (held_read_reg == h[1:0]);
-    end
-  end
+  // fence hold, registered
+  reg hold_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      held_read_reg  <= 2'd0;
-      held_write_reg <= 2'd0;
-      held_count_reg <= 2'd0;
-      held_valid_reg <= {HELD_LIMIT{1'b0}};
+      hold_reg <= 1'b0;
     end else begin
-      if (held_pop) begin
-        held_read_reg <= held_read_next;
-      end
-      if (rsp_push) begin
-        held_write_reg <= held_write_next;
-      end
-      held_count_reg <= held_count_reg + {1'b0, rsp_push} - {1'b0, held_pop};
-      held_valid_reg <= (held_valid_reg & ~held_pop_at) | held_push_at;
+      hold_reg <= |hold_next;
     end
   end
 
-  always @(posedge clk) begin
-    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
-      if (held_push_at[h]) begin
-        held_rsp_reg[h] <= rsp_word;
-      end
-    end
-  end
-
-  // Responses held at a fence broadcast are marked, and the drain flag stays up until the
-  // last marked one has been taken. Releases still waiting for their cycle are fetched again
-  // instead, and only count once they have been offered.
-  reg                   hit_mark_reg;
-  reg  [HELD_LIMIT-1:0] held_mark_reg;
-  reg  [`GCR_MSHRS-1:0] release_mark_reg;
-  reg                   drain_reg;
-  reg                   hold_reg;
-  wire                  hit_mark_next;
-  wire [HELD_LIMIT-1:0] held_mark_next;
-  wire [`GCR_MSHRS-1:0] release_mark_next;
-  wire                  fence_now;
-
-  assign fence_now = flush_fence_valid;
-  assign hit_mark_next = (accept & immediate) ? fence_now
-                                              : (hit_valid_reg & ~hit_drain & (hit_mark_reg | fence_now));
-  assign held_mark_next = (held_push_at & {HELD_LIMIT{fence_now}})
-                        | (held_valid_reg & ~held_pop_at & ~held_push_at
-                           & (held_mark_reg | {HELD_LIMIT{fence_now}}));
-  assign release_mark_next = mshr_held & (mshr_shown_reg | release_show) & ~release_take
-                           & (release_mark_reg | {`GCR_MSHRS{fence_now}});
-
-  always @(posedge clk) begin
-    if (rst) begin
-      hit_mark_reg     <= 1'b0;
-      held_mark_reg    <= {HELD_LIMIT{1'b0}};
-      release_mark_reg <= {`GCR_MSHRS{1'b0}};
-      drain_reg        <= 1'b0;
-      hold_reg         <= 1'b0;
-    end else begin
-      hit_mark_reg     <= hit_mark_next;
-      held_mark_reg    <= held_mark_next;
-      release_mark_reg <= release_mark_next;
-      drain_reg        <= hit_mark_next | (|held_mark_next) | (|release_mark_next);
-      hold_reg         <= |hold_next;
-    end
-  end
-
-  assign fence_drain = drain_reg;
-  assign fence_hold  = hold_reg;
+  assign fence_hold = hold_reg;
 
   // walk fault records and overruns
   reg                    fault_valid_reg;

@@ -2,6 +2,8 @@
 ../../../rtl/gcr_l1perm.v
 ../../../rtl/gcr_walk_fctx.v
 ../../../rtl/gcr_ctpace.v
+../../../rtl/gcr_l1ret.v
+../../../rtl/gcr_l1rsp.v
 ../../../rtl/gcr_l1cam.v
 ../../../rtl/gcr_l1tlb.v
 ../../checkers/gcr_l1tlb_chk.sv

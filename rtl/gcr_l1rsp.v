@@ -1,0 +1,117 @@
+`include "gcr_defs.vh"
+
+module gcr_l1rsp (
+    // translation result of an l2 response; the first-stage size only matters to fills
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_XRES_W-1:0] result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                   walk,
+
+    // request saved in the mshr
+    input wire [ `GCR_TAG_W-1:0] tag,
+    input wire [           38:0] va,
+    input wire [ `GCR_ACC_W-1:0] access,
+    input wire [`GCR_PRIV_W-1:0] priv,
+    input wire                   sum,
+    input wire                   mxr,
+    input wire                   gmxr,
+    input wire [`GCR_KIND_W-1:0] kind,
+    input wire [`GCR_MODE_W-1:0] gstage_mode,
+
+    // outcome
+    output wire                   force_walk,
+    output wire                   fill_ok,
+    output reg  [`GCR_XRSP_W-1:0] rsp_word
+);
+
+  wire [`GCR_STATUS_W-1:0] status;
+  wire                     ok;
+  wire                     first_fault;
+  wire                     gstage_fault;
+  wire [ `GCR_CAUSE_W-1:0] cause_access;
+  wire [ `GCR_CAUSE_W-1:0] cause_page;
+  wire [ `GCR_CAUSE_W-1:0] cause_guest;
+  wire                     first_checked;
+
+  assign status = result[`GCR_XRES_STATUS];
+  assign ok     = status == `GCR_ST_OK;
+
+  gcr_l1perm u_perm (
+      .access      (access),
+      .priv        (priv),
+      .sum         (sum),
+      .mxr         (mxr),
+      .gmxr        (gmxr),
+      .check_first (kind != `GCR_KIND_G),
+      .check_gstage((kind != `GCR_KIND_S) & (gstage_mode != `GCR_MODE_BARE)),
+      .s1perm      (result[`GCR_XRES_S1PERM]),
+      .gperm       (result[`GCR_XRES_GPERM]),
+      .first_fault (first_fault),
+      .gstage_fault(gstage_fault),
+      .cause_access(cause_access),
+      .cause_page  (cause_page),
+      .cause_guest (cause_guest)
+  );
+
+  // a g-stage failure on an l2 hit has no gpa, so the walk is forced to get one
+  assign force_walk = ok & ~first_fault & gstage_fault & ~walk;
+  assign fill_ok    = ok & ~first_fault & ~gstage_fault;
+
+  // the first-stage leaf of a walk that faulted in its final g stage is checked first
+  assign first_checked = result[`GCR_XRES_S1VALID] & first_fault;
+
+  // physical address, page offset bits taken from the va
+  function [`GCR_PA_W-1:0] physical_address;
+    input [`GCR_PPN_W-1:0] ppn;
+    input [`GCR_SIZE_W-1:0] size;
+    input [38:0] page_va;
+    begin
+      physical_address = {
+        ppn[43:27],
+        (size == `GCR_SIZE_512G) ? page_va[38:30] : ppn[26:18],
+        (size >= `GCR_SIZE_1G) ? page_va[29:21] : ppn[17:9],
+        (size >= `GCR_SIZE_2M) ? page_va[20:12] : ppn[8:0],
+        page_va[11:0]
+      };
+    end
+  endfunction
+
+  always @(*) begin
+    rsp_word                = {`GCR_XRSP_W{1'b0}};
+    rsp_word[`GCR_XRSP_TAG] = tag;
+    case (status)
+      `GCR_ST_OK: begin
+        if (first_fault) begin
+          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+          rsp_word[`GCR_XRSP_CAUSE] = cause_page;
+        end else if (gstage_fault) begin
+          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+          rsp_word[`GCR_XRSP_CAUSE] = cause_guest;
+          rsp_word[`GCR_XRSP_GPA]   = {result[`GCR_XRES_GPAGE], va[11:0]};
+        end else begin
+          rsp_word[`GCR_XRSP_PA] =
+              physical_address(result[`GCR_XRES_PPN], result[`GCR_XRES_SIZE], va);
+        end
+      end
+      `GCR_ST_PF: begin
+        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+        rsp_word[`GCR_XRSP_CAUSE] = cause_page;
+      end
+      `GCR_ST_GPF: begin
+        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+        if (first_checked) begin
+          rsp_word[`GCR_XRSP_CAUSE] = cause_page;
+        end else begin
+          rsp_word[`GCR_XRSP_CAUSE] = cause_guest;
+          rsp_word[`GCR_XRSP_GPA]   = {result[`GCR_XRES_GPAGE], result[`GCR_XRES_GOFF]};
+          rsp_word[`GCR_XRSP_IMPL]  = result[`GCR_XRES_IMPL];
+        end
+      end
+      default: begin
+        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
+        rsp_word[`GCR_XRSP_CAUSE] = first_checked ? cause_page : cause_access;
+      end
+    endcase
+  end
+
+endmodule
