@@ -79,6 +79,7 @@ HARNESS_TESTS ?= smoke idle_ports entropy_stall sv39_sizes sv48_sizes permission
   key_late perf_l2_latency perf_l2_throughput index_collision random_traffic random_init \
   reset_midtraffic same_page_mixed many_waiters rsp_hold walker_saturation fill_race \
   vs_sizes vs_faults vs_random
+HARNESS_TESTS += fence_smoke
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 

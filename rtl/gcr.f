@@ -9,6 +9,7 @@ gcr_l1perm.v
 gcr_l1tlb.v
 gcr_arb.v
 gcr_repl.v
+gcr_sdn_match.v
 gcr_l2sp.v
 gcr_l2mt.v
 gcr_l2oq.v
@@ -21,4 +22,6 @@ gcr_walk_rr.v
 gcr_walk.v
 gcr_axi.v
 gcr_walkers.v
+gcr_sdn_ops.v
+gcr_sdn.v
 gcr_top.v

@@ -68,7 +68,25 @@ module gcr_l2bank #(
 
     // domain flush
     input wire                flush_domain_valid,
-    input wire [NDOMAINS-1:0] flush_domains
+    input wire [NDOMAINS-1:0] flush_domains,
+
+    // fence broadcast, for the one-cycle clears by kind, fractured flag and domain
+    input wire                    flush_fence_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_FENCE_W-1:0] flush_fence,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // maintenance ops: probes and scan reads, each testing the filters of its slots
+    input  wire                                   mop_valid,
+    output wire                                   mop_ready,
+    input  wire [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
+    input  wire [                       NCORES-1:0] mop_slots,
+    output wire [                       NCORES-1:0] mop_busy,
+
+    // filters of running fences, which every fill write is checked against
+    input wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
+    input wire [             NCORES-1:0] fence_active,
+    input wire                           lookup_block
 );
 
   localparam SETS = L2_ENTRIES / L2_WAYS / `GCR_NBANKS;
@@ -95,6 +113,8 @@ module gcr_l2bank #(
   localparam OP_W = 2;
   localparam [OP_W-1:0] OP_LOOKUP = 2'd0;
   localparam [OP_W-1:0] OP_FILL = 2'd1;
+  localparam [OP_W-1:0] OP_MAINT = 2'd2;
+  localparam FENCE_W = `GCR_FENCE_W;
 
   // per-domain inputs over every tag value
   wire [         DOM_SLOTS-1:0] key_valid_all;
@@ -122,10 +142,7 @@ module gcr_l2bank #(
   // entry flops beside the set ram
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES*KIND_W-1:0] kind_reg;
-  // read by the fence clears, which come with the maintenance ops
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [ENTRIES-1:0] fractured_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [ENTRIES*DOM_W-1:0] domain_reg;
   reg [ENTRIES-1:0] plru_reg;
 
@@ -172,6 +189,7 @@ module gcr_l2bank #(
   reg [MENTRY_W-1:0] s2_entry_reg;
   reg [XRES_W-1:0] s2_xres_reg;
   reg s2_killed_reg;
+  reg [NCORES-1:0] s2_slots_reg;
 
   reg s3_valid_reg;
   reg [OP_W-1:0] s3_op_reg;
@@ -190,25 +208,32 @@ module gcr_l2bank #(
   reg s3_victim_valid_reg;
   reg [L2_WAYS-1:0] s3_mask_reg;
   reg s3_killed_reg;
+  reg [L2_WAYS-1:0] s3_clear_reg;
 
   wire s2_fill = s2_valid_reg && (s2_op_reg == OP_FILL);
   wire s3_fill = s3_valid_reg && (s3_op_reg == OP_FILL);
   wire s3_lookup = s3_valid_reg && (s3_op_reg == OP_LOOKUP);
+  wire s2_maint = s2_valid_reg && (s2_op_reg == OP_MAINT);
+  wire s3_maint = s3_valid_reg && (s3_op_reg == OP_MAINT);
 
   // s1: issue
   //
   // An op issues only with room for its output entry counted over the queue
   // and the ops ahead of it. A fill keeps the bank to itself until its write.
+  // Maintenance ops go first, and lookups also wait while a fence still has
+  // probes to place, so that none passes the probe of its set.
   wire [2:0] committed = oq_count + {2'b00, s2_valid_reg} + {2'b00, s3_valid_reg};
   wire room = (committed < OQ_DEPTH);
   wire fill_alone = !s2_fill && !s3_fill;
 
-  assign fill_ready  = !rst && room && fill_alone;
-  assign s_req_ready = !rst && room && fill_alone && !fill_valid;
+  assign mop_ready   = !rst && room && fill_alone;
+  assign fill_ready  = !rst && room && fill_alone && !mop_valid;
+  assign s_req_ready = !rst && room && fill_alone && !mop_valid && !lookup_block && !fill_valid;
 
+  wire mop_issue = mop_valid && mop_ready;
   wire lookup_issue = s_req_valid && s_req_ready;
   wire fill_issue = fill_valid && fill_ready;
-  wire s1_valid = lookup_issue || fill_issue;
+  wire s1_valid = lookup_issue || fill_issue || mop_issue;
 
   // op fields, a fill takes its context from its miss entry
   wire [CTX_W-1:0] req_ctx = s_req[`GCR_L2REQ_CTX];
@@ -219,7 +244,7 @@ module gcr_l2bank #(
   wire [CTX_W-1:0] fill_ctx = mt_ctx[fill_entry*CTX_W+:CTX_W];
   wire [SET_W-1:0] fill_set = mt_set[fill_entry*SET_W+:SET_W];
   wire [CTX_W-1:0] s1_ctx = fill_issue ? fill_ctx : req_ctx;
-  wire [SET_W-1:0] s1_set = fill_issue ? fill_set : req_set[SET_W-1:0];
+  wire [SET_W-1:0] s1_set = mop_issue ? mop_set : (fill_issue ? fill_set : req_set[SET_W-1:0]);
   wire [DOM_W-1:0] s1_domain = s1_ctx[`GCR_CTX_DOM];
 
   assign sp_cmp_valid  = lookup_issue;
@@ -239,7 +264,8 @@ module gcr_l2bank #(
 
   always @(posedge clk) begin
     if (s1_valid) begin
-      s2_op_reg     <= fill_issue ? OP_FILL : OP_LOOKUP;
+      s2_op_reg     <= mop_issue ? OP_MAINT : (fill_issue ? OP_FILL : OP_LOOKUP);
+      s2_slots_reg  <= mop_issue ? mop_slots : {NCORES{1'b0}};
       s2_ctx_reg    <= s1_ctx;
       s2_set_reg    <= s1_set;
       s2_keygen_reg <= s_req[`GCR_L2REQ_KEYGEN];
@@ -291,6 +317,45 @@ module gcr_l2bank #(
       assign way_own[w] = s2_valid_ways[w] && (way_domain == s2_domain);
     end
   endgenerate
+
+  // maintenance op: every valid way against the filter of each of its slots
+  wire [L2_WAYS-1:0] way_fenced;
+
+  genvar mwy;
+  genvar msl;
+  generate
+    for (mwy = 0; mwy < L2_WAYS; mwy = mwy + 1) begin : g_maint_way
+      // only the tag fields take part
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENTRY_W-1:0] entry = ram_rdata[mwy*ENTRY_W+:ENTRY_W];
+      wire [`GCR_S1PERM_W-1:0] s1perm = entry[`GCR_L2E_S1PERM];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [NCORES-1:0] slot_match;
+
+      for (msl = 0; msl < NCORES; msl = msl + 1) begin : g_slot
+        wire match;
+
+        gcr_sdn_match u_match (
+            .fence    (fence_filters[msl*FENCE_W+:FENCE_W]),
+            .kind     (s2_kind_ways[mwy*KIND_W+:KIND_W]),
+            .vpn      (entry[`GCR_L2E_VPN]),
+            .size     (`GCR_SIZE_4K),
+            .s1size   (entry[`GCR_L2E_S1SIZE]),
+            .asid     (entry[`GCR_L2E_ASID]),
+            .vmid     (entry[`GCR_L2E_VMID]),
+            .is_global(s1perm[`GCR_S1_G]),
+            .domain   (s2_domain_ways[mwy*DOM_W+:DOM_W]),
+            .match    (match)
+        );
+
+        assign slot_match[msl] = match && s2_slots_reg[msl];
+      end
+
+      assign way_fenced[mwy] = s2_maint && s2_valid_ways[mwy] && (|slot_match);
+    end
+  endgenerate
+
+  assign mop_busy = s2_maint ? s2_slots_reg : {NCORES{1'b0}};
 
   // hit way and its response
   reg [WAY_W-1:0] s2_hit_way;
@@ -373,6 +438,7 @@ module gcr_l2bank #(
       s3_victim_valid_reg <= s2_victim_valid;
       s3_mask_reg         <= s2_mask;
       s3_killed_reg       <= s2_killed_reg || flush_all[s2_domain];
+      s3_clear_reg        <= way_fenced;
     end
   end
 
@@ -384,7 +450,12 @@ module gcr_l2bank #(
   wire [L2_WAYS-1:0] s3_mask_now = way_mask_all[s3_domain*L2_WAYS+:L2_WAYS];
 
   // lookup: hit, else join or allocate a miss entry, else retry
-  wire lookup_hit = s3_lookup && s3_hit_reg && !s3_forced_reg && s3_keyed;
+  // A set hit counts only if its entry is still valid here, because a probe
+  // may have cleared it in s3 after this lookup read the set.
+  wire [INDEX_W-1:0] s3_index = {{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT +
+      {{(INDEX_W - WAY_W) {1'b0}}, s3_way_reg};
+  wire s3_hit_valid = !s3_set_hit_reg || valid_reg[s3_index];
+  wire lookup_hit = s3_lookup && s3_hit_reg && s3_hit_valid && !s3_forced_reg && s3_keyed;
   wire lookup_miss = s3_lookup && !lookup_hit;
 
   assign mt_miss_valid = lookup_miss;
@@ -395,7 +466,8 @@ module gcr_l2bank #(
   wire fill_ok = (s3_xres_reg[`GCR_XRES_STATUS] == `GCR_ST_OK);
   wire fill_super = (s3_xres_reg[`GCR_XRES_SIZE] != `GCR_SIZE_4K);
   wire fill_current = s3_keyed && (fill_keygen == s3_key_gen);
-  wire fill_live = !s3_killed_reg && !flush_all[s3_domain];
+  wire fill_fenced;
+  wire fill_live = !s3_killed_reg && !flush_all[s3_domain] && !fill_fenced;
   wire fill_cacheable = s3_fill && fill_ok && fill_current && fill_live;
   wire set_write = fill_cacheable && !fill_super && !s3_dup_reg && s3_victim_valid_reg;
 
@@ -416,6 +488,36 @@ module gcr_l2bank #(
   end
 
   wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] != `GCR_SIZE_4K);
+
+  // fill write check against every running fence, superpages included
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_S1PERM_W-1:0] s3_new_s1perm = s3_xres_reg[`GCR_XRES_S1PERM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NCORES-1:0] fill_slot_match;
+
+  genvar fs;
+  generate
+    for (fs = 0; fs < NCORES; fs = fs + 1) begin : g_fill_check
+      wire match;
+
+      gcr_sdn_match u_match (
+          .fence    (fence_filters[fs*FENCE_W+:FENCE_W]),
+          .kind     (s3_kind),
+          .vpn      (s3_ctx_reg[`GCR_CTX_VPN]),
+          .size     (s3_xres_reg[`GCR_XRES_SIZE]),
+          .s1size   (s3_xres_reg[`GCR_XRES_S1SIZE]),
+          .asid     (s3_ctx_reg[`GCR_CTX_ASID]),
+          .vmid     (s3_ctx_reg[`GCR_CTX_VMID]),
+          .is_global(s3_new_s1perm[`GCR_S1_G]),
+          .domain   (s3_domain),
+          .match    (match)
+      );
+
+      assign fill_slot_match[fs] = match && fence_active[fs];
+    end
+  endgenerate
+
+  assign fill_fenced = |fill_slot_match;
 
   assign sp_wr_valid  = fill_cacheable && fill_super && (s3_mask_reg != {L2_WAYS{1'b0}});
   assign sp_wr_entry  = new_entry;
@@ -474,30 +576,54 @@ module gcr_l2bank #(
       .plru_next   (s3_plru_next)
   );
 
-  // entry flops: set write, domain flush
-  reg [ENTRIES-1:0] flush_hit;
+  // one-cycle fence clears by kind, fractured flag and domain
+  wire [1:0] clear_type = flush_fence[`GCR_FENCE_TYPE];
+  wire clear_gvma = flush_fence_valid && clear_type[1];
+  wire clear_s = flush_fence_valid && (clear_type == `GCR_FENCE_SFENCE) &&
+      !flush_fence[`GCR_FENCE_AV] && !flush_fence[`GCR_FENCE_ASV];
+  wire clear_vs = clear_gvma && (flush_fence[`GCR_FENCE_AV] || !flush_fence[`GCR_FENCE_VMV]);
+  wire clear_g = clear_gvma && !flush_fence[`GCR_FENCE_VMV];
+  wire clear_fractured = flush_fence_valid && (clear_type == `GCR_FENCE_VVMA) &&
+      flush_fence[`GCR_FENCE_AV];
+  wire [DOM_W-1:0] clear_domain = flush_fence[`GCR_FENCE_DOM];
+  wire clear_own = flush_fence[`GCR_FENCE_DONLY];
+
+  // entry flops: set write, domain flush, fence clears, maintenance clears
+  wire [INDEX_W-1:0] write_index = s3_index;
+  reg [ENTRIES-1:0] valid_next;
+  reg [KIND_W-1:0] entry_kind;
+  reg [DOM_W-1:0] entry_domain;
+  reg entry_cleared;
   integer fe;
 
   always @* begin
     for (fe = 0; fe < ENTRIES; fe = fe + 1) begin
-      flush_hit[fe] = flush_all[domain_reg[fe*DOM_W+:DOM_W]];
+      entry_kind = kind_reg[fe*KIND_W+:KIND_W];
+      entry_domain = domain_reg[fe*DOM_W+:DOM_W];
+      entry_cleared = ((entry_kind == `GCR_KIND_S) && clear_s) ||
+          ((entry_kind == `GCR_KIND_VS) && (clear_vs || (clear_fractured && fractured_reg[fe]))) ||
+          ((entry_kind == `GCR_KIND_G) && clear_g);
+      valid_next[fe] = valid_reg[fe] && !flush_all[entry_domain] &&
+          !(entry_cleared && (!clear_own || entry_domain == clear_domain));
+    end
+    if (s3_maint) begin
+      for (fe = 0; fe < L2_WAYS; fe = fe + 1) begin
+        if (s3_clear_reg[fe]) begin
+          valid_next[{{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT + fe[INDEX_W-1:0]] = 1'b0;
+        end
+      end
+    end
+    if (set_write) begin
+      valid_next[write_index] = 1'b1;
     end
   end
-
-  wire [INDEX_W-1:0] write_index = {{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT +
-      {{(INDEX_W - WAY_W) {1'b0}}, s3_way_reg};
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {ENTRIES{1'b0}};
       plru_reg  <= {ENTRIES{1'b0}};
     end else begin
-      if (flush_domain_valid) begin
-        valid_reg <= valid_reg & ~flush_hit;
-      end
-      if (set_write) begin
-        valid_reg[write_index] <= 1'b1;
-      end
+      valid_reg <= valid_next;
       if (touch) begin
         plru_reg[s3_set_reg*L2_WAYS+:L2_WAYS] <= s3_plru_next;
       end

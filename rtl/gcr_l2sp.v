@@ -31,7 +31,11 @@ module gcr_l2sp #(
 
     // domain flush
     input wire                flush_domain_valid,
-    input wire [NDOMAINS-1:0] flush_domains
+    input wire [NDOMAINS-1:0] flush_domains,
+
+    // fence broadcast, cleared by filter in its cycle
+    input wire                    flush_fence_valid,
+    input wire [`GCR_FENCE_W-1:0] flush_fence
 );
 
   localparam GROUP_SIZE = SP_ENTRIES / L2_WAYS;
@@ -130,7 +134,22 @@ module gcr_l2sp #(
       wire [`GCR_SIZE_W-1:0] size = size_reg[e];
       wire [`GCR_DOM_W-1:0] domain = domain_reg[e];
 
-      assign flushed[e] = flush_hot[domain];
+      wire fenced;
+
+      gcr_sdn_match u_fence (
+          .fence    (flush_fence),
+          .kind     (kind),
+          .vpn      (vpn),
+          .size     (size),
+          .s1size   (stored[`GCR_L2E_S1SIZE]),
+          .asid     (asid),
+          .vmid     (vmid),
+          .is_global(is_global),
+          .domain   (domain),
+          .match    (fenced)
+      );
+
+      assign flushed[e] = flush_hot[domain] || (flush_fence_valid && fenced);
 
       // overlap with the write, VPN under the larger of the two sizes
       wire [`GCR_SIZE_W-1:0] larger = (size > wr_size) ? size : wr_size;

@@ -41,7 +41,21 @@ module gcr_l2tlb #(
 
     // domain flush
     input wire                flush_domain_valid,
-    input wire [NDOMAINS-1:0] flush_domains
+    input wire [NDOMAINS-1:0] flush_domains,
+
+    // fence broadcast
+    input wire                    flush_fence_valid,
+    input wire [`GCR_FENCE_W-1:0] flush_fence,
+
+    // maintenance ops per bank, and the filters of running fences
+    input  wire [            `GCR_NBANKS-1:0] mop_valid,
+    output wire [            `GCR_NBANKS-1:0] mop_ready,
+    input  wire [`GCR_NBANKS*$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
+    input  wire [     `GCR_NBANKS*NCORES-1:0] mop_slots,
+    output wire [     `GCR_NBANKS*NCORES-1:0] mop_busy,
+    input  wire [   NCORES*`GCR_FENCE_W-1:0] fence_filters,
+    input  wire [                 NCORES-1:0] fence_active,
+    input  wire                               lookup_block
 );
 
   localparam BANKS = `GCR_NBANKS;
@@ -54,6 +68,7 @@ module gcr_l2tlb #(
   localparam RSP_W = `GCR_L2RSP_W;
   localparam WAITERS = 4 * NCORES;
   localparam ENTRY_W = `GCR_L2E_W;
+  localparam SET_W = $clog2(L2_ENTRIES / L2_WAYS / BANKS);
 
   // fill arbiter: one walk result enters s1 a cycle, round robin over walkers
   wire [BANKS-1:0] fill_ready;
@@ -192,7 +207,17 @@ module gcr_l2tlb #(
           .key_gen           (key_gen),
           .way_mask          (way_mask),
           .flush_domain_valid(flush_domain_valid),
-          .flush_domains     (flush_domains)
+          .flush_domains     (flush_domains),
+          .flush_fence_valid (flush_fence_valid),
+          .flush_fence       (flush_fence),
+          .mop_valid         (mop_valid[b]),
+          .mop_ready         (mop_ready[b]),
+          .mop_set           (mop_set[b*SET_W+:SET_W]),
+          .mop_slots         (mop_slots[b*NCORES+:NCORES]),
+          .mop_busy          (mop_busy[b*NCORES+:NCORES]),
+          .fence_filters     (fence_filters),
+          .fence_active      (fence_active),
+          .lookup_block      (lookup_block)
       );
     end
   endgenerate
@@ -252,7 +277,9 @@ module gcr_l2tlb #(
       .wr_written        (sp_wr_written),
       .wr_dropped        (sp_wr_dropped),
       .flush_domain_valid(flush_domain_valid),
-      .flush_domains     (flush_domains)
+      .flush_domains     (flush_domains),
+      .flush_fence_valid (flush_fence_valid),
+      .flush_fence       (flush_fence)
   );
 
   // walker allocator

@@ -175,6 +175,11 @@ module gcr_top #(
   wire [`GCR_DOM_W-1:0]              switch_domain;
   wire [`GCR_BANK_W-1:0]             fence_bank;
   wire [`GCR_SET_W_MAX-1:0]          fence_set;
+  wire [`GCR_VPN_W-1:0]              fence_vpn;
+  wire                               fence_virt;
+  wire [`GCR_VMID_W-1:0]             fence_vmid;
+  wire [`GCR_DOM_W-1:0]              fence_domain;
+  wire                               switch_ready;
 
   gcr_idx #(
     .NCORES  (NCORES),
@@ -190,10 +195,10 @@ module gcr_top #(
     .lane_bank      (lane_bank),
     .lane_set       (lane_set),
     .lane_keygen    (lane_keygen),
-    .fence_vpn      ({`GCR_VPN_W{1'b0}}),
-    .fence_virt     (1'b0),
-    .fence_vmid     ({`GCR_VMID_W{1'b0}}),
-    .fence_domain   ({`GCR_DOM_W{1'b0}}),
+    .fence_vpn      (fence_vpn),
+    .fence_virt     (fence_virt),
+    .fence_vmid     (fence_vmid),
+    .fence_domain   (fence_domain),
     .fence_bank     (fence_bank),
     .fence_set      (fence_set),
     .s_entropy_valid(s_entropy_valid),
@@ -203,7 +208,7 @@ module gcr_top #(
     .rekey_ready    (rekey_ready),
     .rekey_domain   ({`GCR_DOM_W{1'b0}}),
     .switch_valid   (switch_valid),
-    .switch_ready   (1'b1),
+    .switch_ready   (switch_ready),
     .switch_domain  (switch_domain),
     .key_valid      (key_valid),
     .key_gen        (key_gen)
@@ -273,11 +278,80 @@ module gcr_top #(
   wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota = {NDOMAINS{L1_ENTRIES[`GCR_QUOTA_W-1:0]}};
   wire [NDOMAINS*L2_WAYS-1:0] way_mask = {NDOMAINS * L2_WAYS{1'b1}};
 
-  // fences and domain flushes are idle until the shootdown unit exists
-  wire                     flush_fence_valid = 1'b0;
-  wire [`GCR_FENCE_W-1:0]  flush_fence = {`GCR_FENCE_W{1'b0}};
-  wire                     flush_domain_valid = 1'b0;
-  wire [NDOMAINS-1:0]      flush_domains = {NDOMAINS{1'b0}};
+  // shootdown: fences, domain flushes and the bank maintenance ops
+  wire                             flush_fence_valid;
+  wire [`GCR_FENCE_W-1:0]          flush_fence;
+  wire                             flush_domain_valid;
+  wire [NDOMAINS-1:0]              flush_domains;
+  wire [`GCR_NBANKS-1:0]           mop_valid;
+  wire [`GCR_NBANKS-1:0]           mop_ready;
+  wire [`GCR_NBANKS*SET_W-1:0]     mop_set;
+  wire [`GCR_NBANKS*NCORES-1:0]    mop_slots;
+  wire [`GCR_NBANKS*NCORES-1:0]    mop_busy;
+  wire [NCORES*`GCR_FENCE_W-1:0]   fence_filters;
+  wire [NCORES-1:0]                fence_active;
+  wire                             lookup_block;
+  wire [NCORES-1:0]                stat_fence;
+  wire                             dflush_ready;
+
+  // progress holds, response drain and domain flush requests come from units
+  // that do not drive them yet; they are connected at integration
+  wire [NL1-1:0]                   fence_hold_pending = {NL1{1'b0}};
+  wire                             walk_hold_pending = 1'b0;
+  wire [NL1-1:0]                   fence_drain_pending = {NL1{1'b0}};
+  wire                             dflush_valid_pending = 1'b0;
+  wire [NDOMAINS-1:0]              dflush_domains_pending = {NDOMAINS{1'b0}};
+
+  gcr_sdn #(
+    .NCORES  (NCORES),
+    .NDOMAINS(NDOMAINS),
+    .SET_W   (SET_W)
+  ) u_sdn (
+    .clk                (clk),
+    .rst                (rst),
+    .s_fence_valid      (s_fence_valid),
+    .s_fence_ready      (s_fence_ready),
+    .s_fence_type       (s_fence_type),
+    .s_fence_addr       (s_fence_addr),
+    .s_fence_addr_valid (s_fence_addr_valid),
+    .s_fence_asid       (s_fence_asid),
+    .s_fence_asid_valid (s_fence_asid_valid),
+    .s_fence_vmid       (s_fence_vmid),
+    .s_fence_vmid_valid (s_fence_vmid_valid),
+    .s_fence_domain     (s_fence_domain),
+    .s_fence_domain_only(s_fence_domain_only),
+    .s_fence_done_valid (s_fence_done_valid),
+    .s_fence_done_ready (s_fence_done_ready),
+    .fence_hold         (fence_hold_pending),
+    .walk_hold          (walk_hold_pending),
+    .fence_drain        (fence_drain_pending),
+    .dflush_valid       (dflush_valid_pending),
+    .dflush_ready       (dflush_ready),
+    .dflush_domains     (dflush_domains_pending),
+    .switch_valid       (switch_valid),
+    .switch_ready       (switch_ready),
+    .switch_domain      (switch_domain),
+    .key_valid          (key_valid),
+    .lane_vpn           (fence_vpn),
+    .lane_virt          (fence_virt),
+    .lane_vmid          (fence_vmid),
+    .lane_domain        (fence_domain),
+    .lane_bank          (fence_bank),
+    .lane_set           (fence_set),
+    .flush_fence_valid  (flush_fence_valid),
+    .flush_fence        (flush_fence),
+    .flush_domain_valid (flush_domain_valid),
+    .flush_domains      (flush_domains),
+    .mop_valid          (mop_valid),
+    .mop_ready          (mop_ready),
+    .mop_set            (mop_set),
+    .mop_slots          (mop_slots),
+    .mop_busy           (mop_busy),
+    .fence_filters      (fence_filters),
+    .fence_active       (fence_active),
+    .lookup_block       (lookup_block),
+    .stat_fence         (stat_fence)
+  );
 
   // l1 tlbs, index 2*core + tlb
   genvar l;
@@ -354,7 +428,17 @@ module gcr_top #(
     .key_gen           (key_gen),
     .way_mask          (way_mask),
     .flush_domain_valid(flush_domain_valid),
-    .flush_domains     (flush_domains)
+    .flush_domains     (flush_domains),
+    .flush_fence_valid (flush_fence_valid),
+    .flush_fence       (flush_fence),
+    .mop_valid         (mop_valid),
+    .mop_ready         (mop_ready),
+    .mop_set           (mop_set),
+    .mop_slots         (mop_slots),
+    .mop_busy          (mop_busy),
+    .fence_filters     (fence_filters),
+    .fence_active      (fence_active),
+    .lookup_block      (lookup_block)
   );
 
   // walkers, walk caches, read master
@@ -391,9 +475,7 @@ module gcr_top #(
     .flush_domains     (flush_domains)
   );
 
-  // fence port and register file answer idle until their units exist
-  assign s_fence_ready      = {NCORES{1'b0}};
-  assign s_fence_done_valid = {NCORES{1'b0}};
+  // register file answers idle until it exists
   assign s_apb_pready       = !rst;
   assign s_apb_prdata       = 32'd0;
   assign s_apb_pslverr      = !rst && s_apb_psel && s_apb_penable;
@@ -403,27 +485,14 @@ module gcr_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_idle = &{
     1'b0,
-    s_fence_valid,
-    s_fence_type,
-    s_fence_addr,
-    s_fence_addr_valid,
-    s_fence_asid,
-    s_fence_asid_valid,
-    s_fence_vmid,
-    s_fence_vmid_valid,
-    s_fence_domain,
-    s_fence_domain_only,
-    s_fence_done_ready,
     s_apb_pwrite,
     s_apb_paddr,
     s_apb_pwdata,
     s_apb_pstrb,
     s_apb_pprot,
     rekey_ready,
-    switch_valid,
-    switch_domain,
-    fence_bank,
-    fence_set
+    stat_fence,
+    dflush_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

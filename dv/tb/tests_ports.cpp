@@ -55,7 +55,7 @@ GCR_TEST(smoke, "reset, then one M-mode and one Sv39 translation") {
   expect_latency(h, id, 1, 1, "Sv39 load L1 hit");
 }
 
-GCR_TEST(idle_ports, "entropy draw count, fence and APB ports in their idle answer, irq low") {
+GCR_TEST(idle_ports, "entropy draw count, APB port in its idle answer, irq low") {
   h.entropy.supply = Supply::Always;
   h.reset();
   // ready from the first cycle after reset, three words per domain, then low
@@ -75,25 +75,11 @@ GCR_TEST(idle_ports, "entropy draw count, fence and APB ports in their idle answ
     h.fail("%zu entropy words taken, expected %d", h.entropy.words.size(), 3 * Point::ndomains);
   }
 
-  // fence ports: never ready, never done
-  for (int c = 0; c < Point::ncores; c++) {
-    h.fence_ports[c].presenting = true;
-    h.fence_ports[c].current.type = c % 3;
-    h.fence_ports[c].current.address_valid = c & 1;
-    h.fence_ports[c].current.address = 0x1000ull * c;
-    h.fence_ports[c].current.domain = c % Point::ndomains;
-  }
   h.on_cycle = [&] {
-    for (int c = 0; c < Point::ncores; c++) {
-      if (get_bits(h.top->s_fence_ready, c, 1)) h.fail("core %d: s_fence_ready high", c);
-      if (get_bits(h.top->s_fence_done_valid, c, 1)) h.fail("core %d: fence done", c);
-    }
     if (h.top->irq) h.fail("irq high");
   };
   h.run(200);
   h.on_cycle = nullptr;
-  if (!h.fence_log.empty()) h.fail("a fence was accepted");
-  for (int c = 0; c < Point::ncores; c++) h.fence_ports[c].presenting = false;
 
   // APB: every access completes at once with PSLVERR and zero data
   const uint32_t addresses[] = {0x000, 0x004, 0x010, 0x040, 0x100, 0x104, 0x200, 0xffc};

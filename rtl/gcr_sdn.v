@@ -1,0 +1,325 @@
+`include "gcr_defs.vh"
+
+module gcr_sdn #(
+    parameter NCORES   = 8,
+    parameter NDOMAINS = 16,
+    parameter SET_W    = 6
+) (
+    input wire clk,
+    input wire rst,
+
+    // fence ports
+    input  wire [             NCORES-1:0] s_fence_valid,
+    output wire [             NCORES-1:0] s_fence_ready,
+    input  wire [           NCORES*2-1:0] s_fence_type,
+    // only the page number bits 49:12 of the address are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  NCORES*`GCR_VA_W-1:0] s_fence_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             NCORES-1:0] s_fence_addr_valid,
+    input  wire [NCORES*`GCR_ASID_W-1:0] s_fence_asid,
+    input  wire [             NCORES-1:0] s_fence_asid_valid,
+    input  wire [NCORES*`GCR_VMID_W-1:0] s_fence_vmid,
+    input  wire [             NCORES-1:0] s_fence_vmid_valid,
+    input  wire [ NCORES*`GCR_DOM_W-1:0] s_fence_domain,
+    input  wire [             NCORES-1:0] s_fence_domain_only,
+    output wire [             NCORES-1:0] s_fence_done_valid,
+    input  wire [             NCORES-1:0] s_fence_done_ready,
+
+    // progress holds and response drain
+    input wire [2*NCORES-1:0] fence_hold,
+    input wire                walk_hold,
+    input wire [2*NCORES-1:0] fence_drain,
+
+    // domain flush requests and the rekey switch
+    input  wire                  dflush_valid,
+    output wire                  dflush_ready,
+    input  wire [  NDOMAINS-1:0] dflush_domains,
+    input  wire                  switch_valid,
+    output wire                  switch_ready,
+    input  wire [`GCR_DOM_W-1:0] switch_domain,
+    input  wire [  NDOMAINS-1:0] key_valid,
+
+    // fence lane of the index unit
+    output wire [    `GCR_VPN_W-1:0] lane_vpn,
+    output wire                      lane_virt,
+    output wire [   `GCR_VMID_W-1:0] lane_vmid,
+    output wire [    `GCR_DOM_W-1:0] lane_domain,
+    input  wire [   `GCR_BANK_W-1:0] lane_bank,
+    input  wire [`GCR_SET_W_MAX-1:0] lane_set,
+
+    // broadcast
+    output wire                    flush_fence_valid,
+    output wire [`GCR_FENCE_W-1:0] flush_fence,
+    output wire                    flush_domain_valid,
+    output wire [    NDOMAINS-1:0] flush_domains,
+
+    // bank maintenance ops and the filters of running fences
+    output wire [       `GCR_NBANKS-1:0] mop_valid,
+    input  wire [       `GCR_NBANKS-1:0] mop_ready,
+    output wire [ `GCR_NBANKS*SET_W-1:0] mop_set,
+    output wire [`GCR_NBANKS*NCORES-1:0] mop_slots,
+    input  wire [`GCR_NBANKS*NCORES-1:0] mop_busy,
+    output wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
+    output wire [             NCORES-1:0] fence_active,
+    output wire                           lookup_block,
+
+    // fence accepted, per core
+    output wire [NCORES-1:0] stat_fence
+);
+
+  localparam FENCE_W = `GCR_FENCE_W;
+  localparam DOM_W = `GCR_DOM_W;
+
+  // slot states, one slot per core
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_QUEUED = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  // broadcast age at which the drain is sampled and fills started before the broadcast have written
+  localparam [1:0] AGE_SETTLED = 2'd2;
+
+  function [NCORES-1:0] lowest_slot;
+    input [NCORES-1:0] bits;
+    integer i;
+    reg found;
+    begin
+      lowest_slot = {NCORES{1'b0}};
+      found = 1'b0;
+      for (i = 0; i < NCORES; i = i + 1) begin
+        if (bits[i] && !found) begin
+          lowest_slot[i] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // port requests as filters: type 3 becomes HFENCE.GVMA, HFENCE.VVMA always
+  // carries its VMID, and fields a type ignores are cleared
+  wire [NCORES*FENCE_W-1:0] port_filters;
+
+  genvar c;
+  generate
+    for (c = 0; c < NCORES; c = c + 1) begin : g_port
+      wire [1:0] raw_type = s_fence_type[c*2+:2];
+      wire [1:0] fence_type = raw_type[1] ? `GCR_FENCE_GVMA : raw_type;
+      wire asid_used = s_fence_asid_valid[c] && (fence_type != `GCR_FENCE_GVMA);
+      wire vmid_used = (fence_type == `GCR_FENCE_VVMA) ||
+          (fence_type == `GCR_FENCE_GVMA && s_fence_vmid_valid[c]);
+      wire [FENCE_W-1:0] filter;
+
+      assign filter[`GCR_FENCE_TYPE] = fence_type;
+      assign filter[`GCR_FENCE_AV] = s_fence_addr_valid[c];
+      assign filter[`GCR_FENCE_VPN] = s_fence_addr_valid[c] ?
+          s_fence_addr[c*`GCR_VA_W+12+:`GCR_VPN_W] : {`GCR_VPN_W{1'b0}};
+      assign filter[`GCR_FENCE_ASV] = asid_used;
+      assign filter[`GCR_FENCE_ASID] = asid_used ?
+          s_fence_asid[c*`GCR_ASID_W+:`GCR_ASID_W] : {`GCR_ASID_W{1'b0}};
+      assign filter[`GCR_FENCE_VMV] = vmid_used;
+      assign filter[`GCR_FENCE_VMID] = vmid_used ?
+          s_fence_vmid[c*`GCR_VMID_W+:`GCR_VMID_W] : {`GCR_VMID_W{1'b0}};
+      assign filter[`GCR_FENCE_DOM] = s_fence_domain[c*DOM_W+:DOM_W];
+      assign filter[`GCR_FENCE_DONLY] = s_fence_domain_only[c];
+      assign port_filters[c*FENCE_W+:FENCE_W] = filter;
+    end
+  endgenerate
+
+  // slot state
+  reg [NCORES*2-1:0] state_reg;
+  reg [NCORES*FENCE_W-1:0] filter_reg;
+  reg [NCORES*2-1:0] age_reg;
+  reg [NCORES-1:0] drained_reg;
+  wire [NCORES-1:0] slot_busy;
+
+  reg [NCORES-1:0] idle;
+  reg [NCORES-1:0] queued;
+  reg [NCORES-1:0] running;
+  reg [NCORES-1:0] finished;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < NCORES; s = s + 1) begin
+      idle[s]     = (state_reg[s*2+:2] == ST_IDLE);
+      queued[s]   = (state_reg[s*2+:2] == ST_QUEUED);
+      running[s]  = (state_reg[s*2+:2] == ST_RUN);
+      finished[s] = (state_reg[s*2+:2] == ST_DONE);
+    end
+  end
+
+  // broadcast order: fences and domain flushes go out one a cycle in the order
+  // they were accepted, so a port takes a request only when nothing older waits
+  reg dq_valid_reg;
+  reg [NDOMAINS-1:0] dq_domains_reg;
+  reg dq_switch_reg;
+  reg bc_switch_reg;
+
+  wire nothing_waits = !(|queued) && !dq_valid_reg;
+  wire hold = (|fence_hold) || walk_hold;
+  wire switch_taken = dq_switch_reg || bc_switch_reg;
+  wire switch_accept = !rst && switch_valid && nothing_waits && !switch_taken;
+
+  assign s_fence_ready = {NCORES{!rst && nothing_waits && !hold}} & idle;
+  assign dflush_ready = !rst && nothing_waits;
+
+  wire [NCORES-1:0] accepted = s_fence_valid & s_fence_ready;
+  wire dflush_accept = dflush_valid && dflush_ready;
+
+  // choose the next broadcast
+  wire [NCORES-1:0] pick_old = lowest_slot(queued);
+  wire [NCORES-1:0] pick_new = lowest_slot(accepted);
+  wire pick_fence = (|queued) || (!dq_valid_reg && (|accepted));
+  wire pick_domain = !(|queued) && dq_valid_reg;
+  wire [NCORES-1:0] pick = (|queued) ? pick_old : (dq_valid_reg ? {NCORES{1'b0}} : pick_new);
+  reg [FENCE_W-1:0] pick_filter;
+  integer pf;
+
+  always @* begin
+    pick_filter = {FENCE_W{1'b0}};
+    for (pf = 0; pf < NCORES; pf = pf + 1) begin
+      pick_filter = pick_filter | ({FENCE_W{pick_old[pf] && (|queued)}} &
+          filter_reg[pf*FENCE_W+:FENCE_W]) | ({FENCE_W{pick_new[pf] && !(|queued)}} &
+          port_filters[pf*FENCE_W+:FENCE_W]);
+    end
+  end
+
+  // set-array work of the chosen fence: probes for an address (HFENCE.GVMA
+  // only with a VMID), a scan for an ASID or VMID without address
+  wire [1:0] pick_type = pick_filter[`GCR_FENCE_TYPE];
+  wire pick_av = pick_filter[`GCR_FENCE_AV];
+  wire pick_probe = pick_av && (pick_type != `GCR_FENCE_GVMA || pick_filter[`GCR_FENCE_VMV]);
+  wire pick_scan = !pick_av && ((pick_type == `GCR_FENCE_VVMA) ||
+      (pick_type == `GCR_FENCE_SFENCE && pick_filter[`GCR_FENCE_ASV]) ||
+      (pick_type == `GCR_FENCE_GVMA && pick_filter[`GCR_FENCE_VMV]));
+
+  wire [NDOMAINS-1:0] switch_hot = {{(NDOMAINS - 1) {1'b0}}, 1'b1} << switch_domain;
+
+  reg bc_fence_valid_reg;
+  reg [FENCE_W-1:0] bc_fence_reg;
+  reg bc_domain_valid_reg;
+  reg [NDOMAINS-1:0] bc_domains_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bc_fence_valid_reg  <= 1'b0;
+      bc_domain_valid_reg <= 1'b0;
+      bc_switch_reg       <= 1'b0;
+      dq_valid_reg        <= 1'b0;
+      dq_switch_reg       <= 1'b0;
+    end else begin
+      bc_fence_valid_reg  <= pick_fence;
+      bc_domain_valid_reg <= pick_domain;
+      bc_switch_reg       <= pick_domain && dq_switch_reg;
+      if (dflush_accept || switch_accept) begin
+        dq_valid_reg  <= 1'b1;
+        dq_switch_reg <= switch_accept;
+      end else if (pick_domain) begin
+        dq_valid_reg  <= 1'b0;
+        dq_switch_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    bc_fence_reg   <= pick_filter;
+    bc_domains_reg <= dq_domains_reg;
+    if (dflush_accept || switch_accept) begin
+      dq_domains_reg <= ({NDOMAINS{dflush_accept}} & dflush_domains) |
+          ({NDOMAINS{switch_accept}} & switch_hot);
+    end
+  end
+
+  assign flush_fence_valid  = bc_fence_valid_reg;
+  assign flush_fence        = bc_fence_reg;
+  assign flush_domain_valid = bc_domain_valid_reg;
+  assign flush_domains      = bc_domains_reg;
+  assign switch_ready       = bc_switch_reg;
+
+  // probes and scans
+  gcr_sdn_ops #(
+      .NCORES  (NCORES),
+      .NDOMAINS(NDOMAINS),
+      .SET_W   (SET_W)
+  ) u_ops (
+      .clk         (clk),
+      .rst         (rst),
+      .start_valid (pick_fence),
+      .start_slot  (pick),
+      .start_probe (pick_probe),
+      .start_scan  (pick_scan),
+      .filters     (filter_reg),
+      .key_valid   (key_valid),
+      .lane_vpn    (lane_vpn),
+      .lane_virt   (lane_virt),
+      .lane_vmid   (lane_vmid),
+      .lane_domain (lane_domain),
+      .lane_bank   (lane_bank),
+      .lane_set    (lane_set),
+      .mop_valid   (mop_valid),
+      .mop_ready   (mop_ready),
+      .mop_set     (mop_set),
+      .mop_slots   (mop_slots),
+      .mop_busy    (mop_busy),
+      .slot_busy   (slot_busy),
+      .lookup_block(lookup_block)
+  );
+
+  // completion: ops finished, fills that entered before the broadcast
+  // written, and the held responses drained in a cycle two or more after it
+  wire drain_low = !(|fence_drain);
+  reg [NCORES-1:0] settled;
+  reg [NCORES-1:0] complete;
+
+  always @* begin
+    for (s = 0; s < NCORES; s = s + 1) begin
+      settled[s]  = (age_reg[s*2+:2] == AGE_SETTLED);
+      complete[s] = running[s] && settled[s] && !slot_busy[s] && (drained_reg[s] || drain_low);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg   <= {NCORES{ST_IDLE}};
+      age_reg     <= {(NCORES * 2) {1'b0}};
+      drained_reg <= {NCORES{1'b0}};
+    end else begin
+      for (s = 0; s < NCORES; s = s + 1) begin
+        if (accepted[s]) begin
+          state_reg[s*2+:2] <= pick[s] ? ST_RUN : ST_QUEUED;
+        end else if (queued[s] && pick[s]) begin
+          state_reg[s*2+:2] <= ST_RUN;
+        end else if (complete[s]) begin
+          state_reg[s*2+:2] <= ST_DONE;
+        end else if (finished[s] && s_fence_done_ready[s]) begin
+          state_reg[s*2+:2] <= ST_IDLE;
+        end
+
+        if (pick[s]) begin
+          age_reg[s*2+:2]  <= 2'd0;
+          drained_reg[s] <= 1'b0;
+        end else if (running[s]) begin
+          if (!settled[s]) begin
+            age_reg[s*2+:2] <= age_reg[s*2+:2] + 1'b1;
+          end else if (drain_low) begin
+            drained_reg[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < NCORES; s = s + 1) begin
+      if (accepted[s]) begin
+        filter_reg[s*FENCE_W+:FENCE_W] <= port_filters[s*FENCE_W+:FENCE_W];
+      end
+    end
+  end
+
+  assign s_fence_done_valid = finished & {NCORES{!rst}};
+  assign fence_filters = filter_reg;
+  assign fence_active = running;
+  assign stat_fence = accepted;
+
+endmodule
