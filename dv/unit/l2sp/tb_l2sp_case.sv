@@ -65,7 +65,9 @@ module tb_l2sp_case #(
       .wr_written        (wr_written),
       .wr_dropped        (wr_dropped),
       .flush_domain_valid(flush_domain_valid),
-      .flush_domains     (flush_domains)
+      .flush_domains     (flush_domains),
+      .flush_fence_valid (1'b0),
+      .flush_fence       ({`GCR_FENCE_W{1'b0}})
   );
 
   // reference model: entries, replacement pointers, results due next cycle

@@ -23,6 +23,8 @@ module tb_l2tlb #(
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int DRAIN_CYCLES = 20000;
   localparam int NEVER = 32'h7fffffff;
+  localparam int SET_W = $clog2(SETS);
+  localparam int F_W = `GCR_FENCE_W;
 
   localparam int KIND_S = 0;
   localparam int KIND_VS = 1;
@@ -59,6 +61,16 @@ module tb_l2tlb #(
   logic [NDOMAINS*L2_WAYS-1:0] way_mask;
   logic flush_domain_valid;
   logic [NDOMAINS-1:0] flush_domains;
+  logic flush_fence_valid;
+  logic [F_W-1:0] flush_fence;
+  logic [BANKS-1:0] mop_valid;
+  logic [BANKS-1:0] mop_ready;
+  logic [BANKS*SET_W-1:0] mop_set;
+  logic [BANKS*NCORES-1:0] mop_slots;
+  logic [BANKS*NCORES-1:0] mop_busy;
+  logic [NCORES*F_W-1:0] fence_filters;
+  logic [NCORES-1:0] fence_active;
+  logic lookup_block;
 
   gcr_l2tlb #(
       .NCORES    (NCORES),
@@ -89,7 +101,17 @@ module tb_l2tlb #(
       .key_gen           (key_gen),
       .way_mask          (way_mask),
       .flush_domain_valid(flush_domain_valid),
-      .flush_domains     (flush_domains)
+      .flush_domains     (flush_domains),
+      .flush_fence_valid (flush_fence_valid),
+      .flush_fence       (flush_fence),
+      .mop_valid         (mop_valid),
+      .mop_ready         (mop_ready),
+      .mop_set           (mop_set),
+      .mop_slots         (mop_slots),
+      .mop_busy          (mop_busy),
+      .fence_filters     (fence_filters),
+      .fence_active      (fence_active),
+      .lookup_block      (lookup_block)
   );
 
   // write decisions inside the banks, to check the victims that the plru picks
@@ -110,6 +132,7 @@ module tb_l2tlb #(
   int n_lookup, n_hit, n_sp_hit, n_join, n_alloc, n_retry, n_fill, n_set_write, n_sp_write;
   int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
+  int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
 
   function automatic void fail(string msg);
     errors++;
@@ -380,6 +403,12 @@ module tb_l2tlb #(
     logic [15:0] inv_cands;
     logic [15:0] own_cands;
     bit killed;
+    bit maint;
+    int mset;
+    logic [NCORES-1:0] slots;
+    logic [15:0] clear;
+    int set_way;
+    int set_idx;
   } op_t;
 
   typedef struct {
@@ -460,6 +489,75 @@ module tb_l2tlb #(
         ) && a.e[`GCR_L2E_ASID] != b.e[`GCR_L2E_ASID])
       return 1'b0;
     return 1'b1;
+  endfunction
+
+  // the fence matching rules of the interface specification, on one entry
+  function automatic bit fence_hit(input logic [F_W-1:0] f, input int kind, input logic [37:0] vpn,
+                                   input int size, input int s1size, input int asid, input int vmid,
+                                   input bit glob, input int dom);
+    int ftype;
+    bit asid_ok, vmid_eq;
+    ftype = int'(f[`GCR_FENCE_TYPE]);
+    if (f[`GCR_FENCE_DONLY] && dom != int'(f[`GCR_FENCE_DOM])) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] || (asid == int'(f[`GCR_FENCE_ASID]) && !glob);
+    vmid_eq = (vmid == int'(f[`GCR_FENCE_VMID]));
+    if (ftype == 0) begin
+      return kind == KIND_S && asid_ok &&
+          (!f[`GCR_FENCE_AV] || vpn_same(vpn, f[`GCR_FENCE_VPN], size));
+    end else if (ftype == 1) begin
+      return kind == KIND_VS && vmid_eq && asid_ok &&
+          (!f[`GCR_FENCE_AV] || vpn_same(vpn, f[`GCR_FENCE_VPN], s1size));
+    end
+    return (kind == KIND_VS || kind == KIND_G) && (!f[`GCR_FENCE_VMV] || vmid_eq) &&
+        (!f[`GCR_FENCE_AV] || kind == KIND_VS || vpn_same(vpn, f[`GCR_FENCE_VPN], size));
+  endfunction
+
+  function automatic bit fence_hit_way(input logic [F_W-1:0] f, input way_t w);
+    return fence_hit(f, int'(w.kind), w.e[`GCR_L2E_VPN], 0, int'(w.e[`GCR_L2E_S1SIZE]),
+                     int'(w.e[`GCR_L2E_ASID]), int'(w.e[`GCR_L2E_VMID]), global_of(w.e),
+                     int'(w.dom));
+  endfunction
+
+  function automatic bit fence_hit_sp(input logic [F_W-1:0] f, input sp_t e);
+    return fence_hit(f, int'(e.kind), e.e[`GCR_L2E_VPN], int'(e.size),
+                     int'(e.e[`GCR_L2E_S1SIZE]), int'(e.e[`GCR_L2E_ASID]),
+                     int'(e.e[`GCR_L2E_VMID]), global_of(e.e), int'(e.dom));
+  endfunction
+
+  // the one-cycle clears of the set array table
+  function automatic bit fence_clears(input logic [F_W-1:0] f, input way_t w);
+    int ftype, kind;
+    bit fractured, hit;
+    ftype = int'(f[`GCR_FENCE_TYPE]);
+    kind = int'(w.kind);
+    fractured = (kind == KIND_VS) && (w.e[`GCR_L2E_S1SIZE] != 2'd0);
+    if (f[`GCR_FENCE_DONLY] && int'(w.dom) != int'(f[`GCR_FENCE_DOM])) return 1'b0;
+    hit = 1'b0;
+    if (ftype == 0 && !f[`GCR_FENCE_AV] && !f[`GCR_FENCE_ASV]) hit = (kind == KIND_S);
+    if (ftype == 1 && f[`GCR_FENCE_AV]) hit = fractured;
+    if (ftype >= 2 && f[`GCR_FENCE_AV] && f[`GCR_FENCE_VMV]) hit = (kind == KIND_VS);
+    if (ftype >= 2 && !f[`GCR_FENCE_VMV]) hit = (kind == KIND_VS || kind == KIND_G);
+    return hit;
+  endfunction
+
+  function automatic bit fill_fenced(input ctx_t c, input xres_t x);
+    logic [6:0] p;
+    p = x[`GCR_XRES_S1PERM];
+    for (int k = 0; k < NCORES; k++) begin
+      if (fence_active[k] && fence_hit(
+              fence_filters[k*F_W+:F_W],
+              field_kind(c),
+              c[`GCR_CTX_VPN],
+              int'(x[`GCR_XRES_SIZE]),
+              int'(x[`GCR_XRES_S1SIZE]),
+              int'(c[`GCR_CTX_ASID]),
+              int'(c[`GCR_CTX_VMID]),
+              p[`GCR_S1_G],
+              field_dom(c)
+          ))
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit walk_key_eq(input ctx_t a, input ctx_t b);
@@ -587,7 +685,12 @@ module tb_l2tlb #(
     bit want_fill;
     int fills_taken;
     int sp_writes;
+    int written_set[BANKS];
+    int written_way[BANKS];
+    int sp_new;
     c = cyc;
+    sp_new = 0;
+    for (int b = 0; b < BANKS; b++) written_set[b] = -1;
 
     // output heads and wake-ups
     for (int b = 0; b < BANKS; b++) begin
@@ -638,15 +741,19 @@ module tb_l2tlb #(
         if (pipe[b][i].fill) fill_ahead = 1'b1;
       end
       fill_ok[b] = (oq[b].size() + ahead < 4) && !fill_ahead;
+      if (mop_ready[b] != fill_ok[b])
+        fail($sformatf("bank %0d op ready %0b, model %0b", b, mop_ready[b], fill_ok[b]));
+      fill_ok[b] = fill_ok[b] && !mop_valid[b];
       fill_now   = 1'b0;
       for (int w = 0; w < NWALKERS; w++) begin
         logic [WRES_W-1:0] r;
         r = s_wres[w*WRES_W+:WRES_W];
         if (s_wres_valid[w] && s_wres_ready[w] && int'(r[`GCR_WRES_BANK]) == b) fill_now = 1'b1;
       end
-      if (s_req_ready[b] != (fill_ok[b] && !fill_now))
-        fail($sformatf("bank %0d ready %0b, model %0b", b, s_req_ready[b], fill_ok[b] && !fill_now
-             ));
+      if (s_req_ready[b] != (fill_ok[b] && !fill_now && !lookup_block))
+        fail($sformatf(
+             "bank %0d ready %0b, model %0b", b, s_req_ready[b], fill_ok[b] && !fill_now &&
+             !lookup_block));
     end
 
     // walk results entering s1
@@ -703,15 +810,33 @@ module tb_l2tlb #(
       end
     end
 
+    // maintenance ops entering s1
+    for (int b = 0; b < BANKS; b++) begin
+      if (mop_valid[b] && mop_ready[b]) begin
+        op_t op;
+        op = '{default: '0};
+        op.maint = 1'b1;
+        op.mset = int'(mop_set[b*SET_W+:SET_W]);
+        op.slots = mop_slots[b*NCORES+:NCORES];
+        op.accept = c;
+        pipe[b].push_back(op);
+        mp_valid[b] = 1'b0;
+        n_mop++;
+      end
+    end
+
     // s1: superpage compare, against entries not flushed in this cycle
     for (int b = 0; b < BANKS; b++) begin
       for (int i = 0; i < pipe[b].size(); i++) begin
         if (pipe[b][i].accept == c) begin
-          if (pipe[b][i].fill) begin
+          if (pipe[b][i].maint) begin
+          end else if (pipe[b][i].fill) begin
             pipe[b][i].killed = flushed_now(field_dom(pipe[b][i].ctx));
           end else begin
             foreach (spm[j]) begin
-              if (!flushed_now(int'(spm[j].dom)) && sp_match(pipe[b][i].ctx, spm[j])) begin
+              if (!flushed_now(int'(spm[j].dom)) &&
+                  !(flush_fence_valid && fence_hit_sp(flush_fence, spm[j])) &&
+                  sp_match(pipe[b][i].ctx, spm[j])) begin
                 if (pipe[b][i].sp_hit) fail("superpage array holds two entries for one lookup");
                 pipe[b][i].sp_hit = 1'b1;
                 pipe[b][i].sp_ent = spm[j];
@@ -722,8 +847,10 @@ module tb_l2tlb #(
       end
     end
 
-    // s2: set compare, duplicate and victim
+    // s2: set compare, duplicate and victim, and the filters of a maintenance op
     for (int b = 0; b < BANKS; b++) begin
+      logic [NCORES-1:0] busy;
+      busy = '0;
       for (int i = 0; i < pipe[b].size(); i++) begin
         if (pipe[b][i].accept == c - 1) begin
           ctx_t cx;
@@ -732,7 +859,16 @@ module tb_l2tlb #(
           logic [6:0] p;
           cx  = pipe[b][i].ctx;
           dom = field_dom(cx);
-          if (pipe[b][i].fill) begin
+          if (pipe[b][i].maint) begin
+            busy = pipe[b][i].slots;
+            for (int w = 0; w < L2_WAYS; w++) begin
+              for (int k = 0; k < NCORES; k++) begin
+                if (sa[b][pipe[b][i].mset][w].v && pipe[b][i].slots[k] &&
+                    fence_hit_way(fence_filters[k*F_W+:F_W], sa[b][pipe[b][i].mset][w]))
+                  pipe[b][i].clear[w] = 1'b1;
+              end
+            end
+          end else if (pipe[b][i].fill) begin
             set = mt[b][find_bound(b, pipe[b][i].entry)].set;
             p = pipe[b][i].xres[`GCR_XRES_S1PERM];
             ng = p[`GCR_S1_G];
@@ -751,11 +887,15 @@ module tb_l2tlb #(
                 if (pipe[b][i].set_hit) fail($sformatf("bank %0d set %0d two matches", b, set));
                 pipe[b][i].set_hit = 1'b1;
                 pipe[b][i].set_ent = sa[b][set][w];
+                pipe[b][i].set_idx = set;
+                pipe[b][i].set_way = w;
               end
             end
           end
         end
       end
+      if (mop_busy[b*NCORES+:NCORES] != busy)
+        fail($sformatf("bank %0d op slots in s2 %h, model %h", b, mop_busy[b*NCORES+:NCORES], busy));
     end
 
     // s3
@@ -778,12 +918,24 @@ module tb_l2tlb #(
         has_s3 = 1'b1;
       end
 
-      if (has_s3 && !op.fill) begin
+      if (has_s3 && op.maint) begin
+        for (int w = 0; w < L2_WAYS; w++) begin
+          if (op.clear[w]) begin
+            sa[b][op.mset][w].v = 1'b0;
+            n_mop_clear++;
+          end
+        end
+      end
+
+      if (has_s3 && !op.fill && !op.maint) begin
         int dom, src;
-        bit hit;
+        bit hit, set_ok;
         dom = field_dom(op.ctx);
         src = int'(op.req[`GCR_L2REQ_SRC]);
-        hit = (op.sp_hit || op.set_hit) && !op.req[`GCR_L2REQ_FORCED] && key_valid[dom];
+        // a set hit needs its entry still valid in s3
+        set_ok = op.set_hit && (op.sp_hit || sa[b][op.set_idx][op.set_way].v);
+        if (op.set_hit && !set_ok) n_hit_lost++;
+        hit = (op.sp_hit || set_ok) && !op.req[`GCR_L2REQ_FORCED] && key_valid[dom];
         if (hit) begin
           oqe_t q;
           q.rsp = '0;
@@ -857,7 +1009,8 @@ module tb_l2tlb #(
         size = int'(op.xres[`GCR_XRES_SIZE]);
         ok = (op.xres[`GCR_XRES_STATUS] == `GCR_ST_OK);
         current = key_valid[dom] && (m.keygen == key_gen[dom*2+:2]);
-        live = !op.killed && !flushed_now(dom);
+        live = !op.killed && !flushed_now(dom) && !fill_fenced(m.ctx, op.xres);
+        if (ok && current && !op.killed && !flushed_now(dom) && !live) n_fill_fenced++;
         cache = ok && current && live;
         n_fill++;
         if (!ok) n_fault++;
@@ -895,6 +1048,8 @@ module tb_l2tlb #(
           sa[b][set][way].kind = m.ctx[`GCR_CTX_KIND];
           sa[b][set][way].dom = 4'(dom);
           sa[b][set][way].e = new_entry(m.ctx, op.xres);
+          written_set[b] = set;
+          written_way[b] = way;
           n_set_write++;
         end else begin
           if (cache && size == 0 && op.dup) n_dup++;
@@ -920,6 +1075,7 @@ module tb_l2tlb #(
           if (d) n_dup++;
           else begin
             spm.push_back(s);
+            sp_new++;
             n_sp_write++;
           end
         end else if (cache && size != 0) begin
@@ -1031,6 +1187,24 @@ module tb_l2tlb #(
       for (int j = spm.size() - 1; j >= 0; j--) if (flushed_now(int'(spm[j].dom))) spm.delete(j);
     end
 
+    // fence clears act on the entries valid at the start of the cycle
+    if (flush_fence_valid) begin
+      for (int b = 0; b < BANKS; b++)
+      for (int s = 0; s < SETS; s++)
+      for (int w = 0; w < L2_WAYS; w++)
+      if (sa[b][s][w].v && fence_clears(flush_fence, sa[b][s][w]) &&
+          !(written_set[b] == s && written_way[b] == w)) begin
+        sa[b][s][w].v = 1'b0;
+        n_fence_clear++;
+      end
+      for (int j = spm.size() - 1 - sp_new; j >= 0; j--) begin
+        if (fence_hit_sp(flush_fence, spm[j])) begin
+          spm.delete(j);
+          n_sp_fence_clear++;
+        end
+      end
+    end
+
     // wake-ups reach the requesters
     for (int b = 0; b < BANKS; b++) begin
       if (m_wake_valid[b]) begin
@@ -1041,6 +1215,104 @@ module tb_l2tlb #(
   endfunction
 
   // stimulus
+
+  // fence side: slot filters, and one maintenance op per bank held until taken
+  logic [F_W-1:0] tb_filter[NCORES];
+  bit tb_active[NCORES];
+  int tb_until[NCORES];
+  bit mp_valid[BANKS];
+  int mp_set[BANKS];
+  logic [NCORES-1:0] mp_slots[BANKS];
+  bit bc_valid = 1'b0;
+  logic [F_W-1:0] bc_filter;
+  int fence_pct = 0;
+  int mop_pct = 0;
+  int block_pct = 0;
+
+  function automatic logic [F_W-1:0] make_filter(input int ftype, input ctx_t c, input bit av,
+                                                 input bit asv, input bit vmv, input bit donly);
+    logic [F_W-1:0] f;
+    f = '0;
+    f[`GCR_FENCE_TYPE] = 2'(ftype);
+    f[`GCR_FENCE_AV] = av;
+    if (av) f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN];
+    f[`GCR_FENCE_ASV] = asv && ftype != 2;
+    if (asv && ftype != 2) f[`GCR_FENCE_ASID] = c[`GCR_CTX_ASID];
+    f[`GCR_FENCE_VMV] = (ftype == 1) || (ftype == 2 && vmv);
+    if (f[`GCR_FENCE_VMV]) f[`GCR_FENCE_VMID] = c[`GCR_CTX_VMID];
+    f[`GCR_FENCE_DOM] = c[`GCR_CTX_DOM];
+    f[`GCR_FENCE_DONLY] = donly;
+    return f;
+  endfunction
+
+  function automatic logic [F_W-1:0] random_filter(output int bank, output int set);
+    ctx_t c;
+    int kind, ftype;
+    c = random_ctx();
+    kind = field_kind(c);
+    ftype = (kind == KIND_S) ? 0 : ((kind == KIND_G) ? 2 : 1 + rnd(2));
+    index_of(c[`GCR_CTX_VPN], kind, int'(c[`GCR_CTX_VMID]), field_dom(c),
+             tb_key_gen[field_dom(c)], bank, set);
+    return make_filter(ftype, c, chance(60), chance(50), chance(60), chance(30));
+  endfunction
+
+  // start a fence in a free slot; its broadcast also clears in one cycle
+  function automatic int start_fence(input logic [F_W-1:0] f, input int length, input bit bc);
+    for (int k = 0; k < NCORES; k++) begin
+      if (!tb_active[k]) begin
+        tb_filter[k] = f;
+        tb_active[k] = 1'b1;
+        tb_until[k] = cyc + length;
+        if (bc) begin
+          bc_valid  = 1'b1;
+          bc_filter = f;
+        end
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void fence_drive();
+    if (random_mode && !rst && fence_pct > 0) begin
+      for (int k = 0; k < NCORES; k++) if (tb_active[k] && cyc >= tb_until[k]) tb_active[k] = 1'b0;
+      if (chance(fence_pct) && !flush_domain_valid) begin
+        int bank, set, k;
+        logic [F_W-1:0] f;
+        f = random_filter(bank, set);
+        k = start_fence(f, 5 + rnd(80), chance(50));
+        if (k >= 0 && !mp_valid[bank] && f[`GCR_FENCE_AV]) begin
+          mp_valid[bank] = 1'b1;
+          mp_set[bank] = set;
+          mp_slots[bank] = NCORES'(1) << k;
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (!mp_valid[b] && chance(mop_pct)) begin
+          logic [NCORES-1:0] slots;
+          for (int k = 0; k < NCORES; k++) slots[k] = tb_active[k] && chance(60);
+          if (slots != '0) begin
+            mp_valid[b] = 1'b1;
+            mp_set[b] = rnd(SETS);
+            mp_slots[b] = slots;
+          end
+        end
+      end
+      lookup_block = chance(block_pct);
+    end
+    for (int k = 0; k < NCORES; k++) begin
+      fence_filters[k*F_W+:F_W] = tb_filter[k];
+      fence_active[k] = tb_active[k] && !rst;
+    end
+    flush_fence_valid = bc_valid && !rst;
+    flush_fence = bc_filter;
+    bc_valid = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      mop_valid[b] = mp_valid[b] && !rst;
+      mop_set[b*SET_W+:SET_W] = SET_W'(mp_set[b]);
+      mop_slots[b*NCORES+:NCORES] = mp_slots[b];
+    end
+  endfunction
 
   bit random_mode = 1'b0;
   int req_pct = 30;
@@ -1180,6 +1452,7 @@ module tb_l2tlb #(
   always @(negedge clk) begin
     #1;
     drive_step();
+    fence_drive();
   end
 
   // test helpers
@@ -1635,6 +1908,97 @@ module tb_l2tlb #(
     flush_domain((16'd1 << dom_a) | (16'd1 << dom_b));
   endtask
 
+  // fences: a probe beside a lookup that read the set before the clear, a
+  // fill checked against a running fence, one-cycle clears and a scan
+  task automatic fence_op(input int bank, input int set, input logic [NCORES-1:0] slots);
+    mp_valid[bank] = 1'b1;
+    mp_set[bank] = set;
+    mp_slots[bank] = slots;
+    while (mp_valid[bank]) step(1);
+  endtask
+
+  task automatic phase_fences();
+    ctx_t cx, cy, cz[4];
+    int k, lost, fenced, cleared;
+    $display("[%0d] fences: probe, fill check, one-cycle clear, scan", cyc);
+    cx = make_ctx(page_at(1, 2, KIND_S, 0, dm(0), 41), KIND_S, 1, 0, dm(0), 1'b0);
+    send(0, cx, 1'b0, 1'b0);
+    wait_source(0, 500);
+    drain("fence setup");
+    send(1, cx, 1'b0, 1'b0);
+    wait_source(1, 200);
+    if (ms_rsp[1][`GCR_L2RSP_WALK]) fail("page not cached before the probe");
+
+    // the probe issues first; the waiting lookup reads the set one cycle later
+    lost = n_hit_lost;
+    k = start_fence(make_filter(0, cx, 1'b1, 1'b1, 1'b0, 1'b0), 1000, 1'b1);
+    send(2, cx, 1'b0, 1'b0);
+    fence_op(1, 2, NCORES'(1) << k);
+    wait_source(2, 500);
+    if (!ms_rsp[2][`GCR_L2RSP_WALK]) fail("lookup behind the probe hit the cleared entry");
+    if (n_hit_lost == lost) fail("the lookup behind the probe did not read the set before the clear");
+    drain("probe");
+    tb_active[k] = 1'b0;
+
+    // a walk that finishes while a matching fence runs is not written
+    cy = make_ctx(page_at(3, 1, KIND_S, 0, dm(0), 43), KIND_S, 1, 0, dm(0), 1'b0);
+    hold_walks = 1'b1;
+    send(3, cy, 1'b0, 1'b0);
+    step(20);
+    fenced = n_fill_fenced;
+    k = start_fence(make_filter(0, cy, 1'b1, 1'b0, 1'b0, 1'b0), 1000, 1'b1);
+    step(1);
+    void'(release_walk(-1));
+    hold_walks = 1'b0;
+    wait_source(3, 500);
+    if (n_fill_fenced == fenced) fail("fill during a matching fence was not checked");
+    tb_active[k] = 1'b0;
+    drain("fill check");
+    send(4, cy, 1'b0, 1'b0);
+    wait_source(4, 500);
+    if (!ms_rsp[4][`GCR_L2RSP_WALK]) fail("fill written while a matching fence ran");
+    drain("fill check lookup");
+
+    // one-cycle clear of kind S by a fence without filters
+    cleared = n_fence_clear;
+    k = start_fence(make_filter(0, cx, 1'b0, 1'b0, 1'b0, 1'b0), 3, 1'b1);
+    step(5);
+    tb_active[k] = 1'b0;
+    if (n_fence_clear == cleared) fail("fence without filters cleared nothing");
+    send(5, cx, 1'b0, 1'b0);
+    wait_source(5, 500);
+    if (!ms_rsp[5][`GCR_L2RSP_WALK]) fail("entry survived the one-cycle clear");
+    drain("clear");
+
+    // scan of every set by ASID: the other ASID's pages stay
+    for (int i = 0; i < 4; i++) begin
+      cz[i] = make_ctx(page_at(i, i + 1, KIND_S, 0, dm(0), 50 + i), KIND_S, 1 + (i % 2), 0, dm(0),
+                       1'b0);
+      send(6 + i, cz[i], 1'b0, 1'b0);
+    end
+    for (int i = 0; i < 4; i++) wait_source(6 + i, 500);
+    drain("scan setup");
+    k = start_fence(make_filter(0, cz[0], 1'b0, 1'b1, 1'b0, 1'b0), 100000, 1'b1);
+    for (int set = 0; set < SETS; set++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        mp_valid[b] = 1'b1;
+        mp_set[b] = set;
+        mp_slots[b] = NCORES'(1) << k;
+      end
+      while (mp_valid[0] || mp_valid[1] || mp_valid[2] || mp_valid[3]) step(1);
+    end
+    step(3);
+    tb_active[k] = 1'b0;
+    for (int i = 0; i < 4; i++) send(10 + i, cz[i], 1'b0, 1'b0);
+    for (int i = 0; i < 4; i++) begin
+      wait_source(10 + i, 500);
+      if (ms_rsp[10+i][`GCR_L2RSP_WALK] != (i % 2 == 0))
+        fail($sformatf("page of asid %0d after the asid scan: walk %0b", 1 + (i % 2),
+                       ms_rsp[10+i][`GCR_L2RSP_WALK]));
+    end
+    drain("scan");
+  endtask
+
   // random phases
 
   task automatic random_phase(input string name, input int cycles, input int page_count,
@@ -1715,6 +2079,14 @@ module tb_l2tlb #(
     way_mask = '1;
     flush_domain_valid = 1'b0;
     flush_domains = '0;
+    flush_fence_valid = 1'b0;
+    flush_fence = '0;
+    lookup_block = 1'b0;
+    for (int k = 0; k < NCORES; k++) begin
+      tb_filter[k] = '0;
+      tb_active[k] = 1'b0;
+    end
+    for (int b = 0; b < BANKS; b++) mp_valid[b] = 1'b0;
     $display(
         "l2tlb bench: NCORES %0d L2_ENTRIES %0d L2_WAYS %0d NWALKERS %0d NDOMAINS %0d SP_ENTRIES %0d seed %0d",
         NCORES, L2_ENTRIES, L2_WAYS, NWALKERS, NDOMAINS, SP_ENTRIES, seed);
@@ -1729,6 +2101,7 @@ module tb_l2tlb #(
     phase_walker_fairness();
     phase_plru_isolation(1'b0);
     phase_plru_isolation(1'b1);
+    phase_fences();
 
     // masks: disjoint, overlapping and zero, with few sets so that fills evict
     mix_domains.delete();
@@ -1770,6 +2143,15 @@ module tb_l2tlb #(
     req_pct  = 30;
     take_pct = 80;
     walk_max = 20;
+    fence_pct = 3;
+    mop_pct = 10;
+    block_pct = 5;
+    random_phase("mixed, fences with probes, scans and clears", 8000, 60, 1, 0);
+    fence_pct = 0;
+    mop_pct = 0;
+    block_pct = 0;
+    lookup_block = 1'b0;
+    for (int k = 0; k < NCORES; k++) tb_active[k] = 1'b0;
 
     $display(
         "lookups %0d hits %0d (superpage %0d) joins %0d (forced %0d) allocations %0d retries %0d",
@@ -1779,6 +2161,12 @@ module tb_l2tlb #(
     $display(
         "faults %0d stale %0d unkeyed %0d flushed %0d wake-ups %0d lapses %0d flushes %0d rekeys %0d resets %0d",
         n_fault, n_stale, n_unkeyed, n_killed, n_wake, n_lapse, n_flush, n_rekey, n_reset);
+    $display(
+        "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d",
+        n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost);
+    if (n_mop_clear == 0 || n_fence_clear == 0 || n_sp_fence_clear == 0 || n_fill_fenced == 0 ||
+        n_hit_lost == 0)
+      fail("a fence feature was never exercised");
     if (n_hit == 0 || n_join == 0 || n_set_write == 0 || n_sp_write == 0 || n_dup == 0 ||
         n_fault == 0 || n_stale + n_unkeyed == 0 || n_sp_hit == 0)
       fail("a feature was never exercised");
