@@ -7,3 +7,5 @@ checkers/gcr_l2sp_chk.sv
 checkers/gcr_l2tlb_chk.sv
 checkers/gcr_pwc_chk.sv
 checkers/gcr_walk_chk.sv
+checkers/gcr_l2bank_fence_chk.sv
+checkers/gcr_sdn_chk.sv

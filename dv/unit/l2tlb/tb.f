@@ -21,5 +21,6 @@
 ../../../rtl/gcr_l2tlb.v
 ../../checkers/gcr_l2sp_chk.sv
 ../../checkers/gcr_l2bank_chk.sv
+../../checkers/gcr_l2bank_fence_chk.sv
 ../../checkers/gcr_l2tlb_chk.sv
 tb_l2tlb.sv

@@ -1,0 +1,147 @@
+`include "gcr_defs.vh"
+
+module gcr_l2bank_fence_chk #(
+    parameter int NCORES     = 8,
+    parameter int L2_ENTRIES = 2048,
+    parameter int L2_WAYS    = 8
+) (
+    input logic clk,
+    input logic rst,
+
+    // maintenance ops and the issue of other ops
+    input logic                                    mop_valid,
+    input logic                                    mop_ready,
+    input logic [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
+    input logic [                      NCORES-1:0] mop_slots,
+    input logic                                    lookup_issue,
+    input logic                                    fill_issue,
+    input logic                                    lookup_block,
+    input logic                                    s2_fill,
+    input logic                                    s3_fill,
+
+    // running fences and the writes of s3
+    input logic [NCORES*`GCR_FENCE_W-1:0] fence_filters,
+    input logic [             NCORES-1:0] fence_active,
+    input logic                           set_write,
+    input logic                           sp_wr_valid,
+    input logic [          `GCR_KIND_W-1:0] write_kind,
+    input logic [           `GCR_DOM_W-1:0] write_domain,
+    input logic [          `GCR_L2E_W-1:0] write_entry,
+    input logic [          `GCR_SIZE_W-1:0] write_size,
+
+    // a set hit resolved in s3 and the valid flop of its entry
+    input logic lookup_hit,
+    input logic s3_set_hit,
+    input logic s3_entry_valid
+);
+
+  // the matching rules of the interface specification
+  // only the filter fields and the G bit of the entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit fence_matches(logic [`GCR_FENCE_W-1:0] f, logic [`GCR_KIND_W-1:0] kind,
+                                       logic [`GCR_DOM_W-1:0] domain, logic [`GCR_L2E_W-1:0] e,
+                                       logic [`GCR_SIZE_W-1:0] size);
+    logic [`GCR_S1PERM_W-1:0] perm;
+    logic [`GCR_VPN_W-1:0] page;
+    logic [`GCR_VPN_W-1:0] address;
+    int shift;
+    int s1shift;
+    bit asid_ok;
+    bit vmid_eq;
+    perm = e[`GCR_L2E_S1PERM];
+    page = e[`GCR_L2E_VPN];
+    address = f[`GCR_FENCE_VPN];
+    shift = 9 * int'(size);
+    s1shift = 9 * int'(e[`GCR_L2E_S1SIZE]);
+    if (f[`GCR_FENCE_DONLY] && domain != f[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] || (e[`GCR_L2E_ASID] == f[`GCR_FENCE_ASID] && !perm[`GCR_S1_G]);
+    vmid_eq = e[`GCR_L2E_VMID] == f[`GCR_FENCE_VMID];
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE:
+      return kind == `GCR_KIND_S && asid_ok &&
+          (!f[`GCR_FENCE_AV] || (page >> shift) == (address >> shift));
+      `GCR_FENCE_VVMA:
+      return kind == `GCR_KIND_VS && vmid_eq && asid_ok &&
+          (!f[`GCR_FENCE_AV] || (page >> s1shift) == (address >> s1shift));
+      default:
+      return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) &&
+          (!f[`GCR_FENCE_VMV] || vmid_eq) &&
+          (!f[`GCR_FENCE_AV] || kind == `GCR_KIND_VS || (page >> shift) == (address >> shift));
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bit any_fence_matches(
+      logic [NCORES*`GCR_FENCE_W-1:0] filters, logic [NCORES-1:0] active,
+      logic [`GCR_KIND_W-1:0] kind, logic [`GCR_DOM_W-1:0] domain, logic [`GCR_L2E_W-1:0] e,
+      logic [`GCR_SIZE_W-1:0] size);
+    for (int k = 0; k < NCORES; k++) begin
+      if (active[k] && fence_matches(filters[k*`GCR_FENCE_W+:`GCR_FENCE_W], kind, domain, e, size))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // op handshake
+  assert property (@(posedge clk) disable iff (rst)
+    mop_valid && !mop_ready |=> mop_valid && $stable(mop_set) && $stable(mop_slots))
+  else $error("l2bank: maintenance op changed before it was taken");
+
+  assert property (@(posedge clk) rst |-> !mop_ready)
+  else $error("l2bank: maintenance op ready during reset");
+
+  // ops go ahead of fills and lookups, and lookups wait while probes are placed
+  assert property (@(posedge clk) disable iff (rst) mop_valid && mop_ready |-> !s2_fill && !s3_fill)
+  else $error("l2bank: maintenance op issued while a fill held the bank");
+
+  assert property (@(posedge clk) disable iff (rst) fill_issue |-> !mop_valid)
+  else $error("l2bank: fill issued ahead of a maintenance op");
+
+  assert property (@(posedge clk) disable iff (rst) lookup_issue |-> !mop_valid && !lookup_block)
+  else $error("l2bank: lookup issued ahead of a maintenance op or while lookups were held");
+
+  // no fill is written that a running fence matches
+  assert property (@(posedge clk) disable iff (rst) set_write |-> !any_fence_matches(
+      fence_filters, fence_active, write_kind, write_domain, write_entry, `GCR_SIZE_4K
+  ))
+  else $error("l2bank: set-array fill written that a running fence matches");
+
+  assert property (@(posedge clk) disable iff (rst) sp_wr_valid |-> !any_fence_matches(
+      fence_filters, fence_active, write_kind, write_domain, write_entry, write_size
+  ))
+  else $error("l2bank: superpage fill sent that a running fence matches");
+
+  // a set hit stands on the valid flop of its entry in s3
+  assert property (@(posedge clk) disable iff (rst) lookup_hit && s3_set_hit |-> s3_entry_valid)
+  else $error("l2bank: set hit on an entry no longer valid in s3");
+
+endmodule
+
+bind gcr_l2bank gcr_l2bank_fence_chk #(
+    .NCORES    (NCORES),
+    .L2_ENTRIES(L2_ENTRIES),
+    .L2_WAYS   (L2_WAYS)
+) u_gcr_l2bank_fence_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .mop_valid     (mop_valid),
+    .mop_ready     (mop_ready),
+    .mop_set       (mop_set),
+    .mop_slots     (mop_slots),
+    .lookup_issue  (lookup_issue),
+    .fill_issue    (fill_issue),
+    .lookup_block  (lookup_block),
+    .s2_fill       (s2_fill),
+    .s3_fill       (s3_fill),
+    .fence_filters (fence_filters),
+    .fence_active  (fence_active),
+    .set_write     (set_write),
+    .sp_wr_valid   (sp_wr_valid),
+    .write_kind    (s3_kind),
+    .write_domain  (s3_domain),
+    .write_entry   (new_entry),
+    .write_size    (sp_wr_size),
+    .lookup_hit    (lookup_hit),
+    .s3_set_hit    (s3_set_hit_reg),
+    .s3_entry_valid(valid_reg[s3_index])
+);
