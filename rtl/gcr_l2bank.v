@@ -143,6 +143,7 @@ module gcr_l2bank #(
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES*KIND_W-1:0] kind_reg;
   reg [ENTRIES-1:0] fractured_reg;
+  reg [ENTRIES-1:0] valid_next;
   reg [ENTRIES*DOM_W-1:0] domain_reg;
   reg [ENTRIES-1:0] plru_reg;
 
@@ -209,6 +210,7 @@ module gcr_l2bank #(
   reg [L2_WAYS-1:0] s3_mask_reg;
   reg s3_killed_reg;
   reg [L2_WAYS-1:0] s3_clear_reg;
+  reg [L2_WAYS-1:0] s3_ways_valid_reg;
 
   wire s2_fill = s2_valid_reg && (s2_op_reg == OP_FILL);
   wire s3_fill = s3_valid_reg && (s3_op_reg == OP_FILL);
@@ -439,6 +441,7 @@ module gcr_l2bank #(
       s3_mask_reg         <= s2_mask;
       s3_killed_reg       <= s2_killed_reg || flush_all[s2_domain];
       s3_clear_reg        <= way_fenced;
+      s3_ways_valid_reg   <= valid_next[s2_set_reg*L2_WAYS+:L2_WAYS];
     end
   end
 
@@ -451,10 +454,11 @@ module gcr_l2bank #(
 
   // lookup: hit, else join or allocate a miss entry, else retry
   // A set hit counts only if its entry is still valid here, because a probe
-  // may have cleared it in s3 after this lookup read the set.
+  // may have cleared it in s3 after this lookup read the set. The set's valid
+  // flops as they stand in s3 were registered from their next state in s2.
   wire [INDEX_W-1:0] s3_index = {{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT +
       {{(INDEX_W - WAY_W) {1'b0}}, s3_way_reg};
-  wire s3_hit_valid = !s3_set_hit_reg || valid_reg[s3_index];
+  wire s3_hit_valid = !s3_set_hit_reg || s3_ways_valid_reg[s3_way_reg];
   wire lookup_hit = s3_lookup && s3_hit_reg && s3_hit_valid && !s3_forced_reg && s3_keyed;
   wire lookup_miss = s3_lookup && !lookup_hit;
 
@@ -590,7 +594,6 @@ module gcr_l2bank #(
 
   // entry flops: set write, domain flush, fence clears, maintenance clears
   wire [INDEX_W-1:0] write_index = s3_index;
-  reg [ENTRIES-1:0] valid_next;
   reg [KIND_W-1:0] entry_kind;
   reg [DOM_W-1:0] entry_domain;
   reg entry_cleared;
