@@ -24,7 +24,7 @@ TLB structure, and an APB register file holds the per-domain policy.
     gcr_walkers: NWALKERS x gcr_walk, gcr_pwc, gcr_axi
         |
     AXI4 read master
-    gcr_sdn: fence queue, stale marks, scans and probes (not yet built)
+    gcr_sdn: fence slots, broadcast, probes, scans, done tracking
 
 The whole block runs on one 320 MHz clock with one synchronous reset. The
 port-level behaviour is specified in the interface specification; this
@@ -58,6 +58,10 @@ Units
      - ``NWALKERS`` instances of ``gcr_walk``, the walk cache ``gcr_pwc`` and the read master ``gcr_axi``
    * - ``gcr_ram``
      - one-port RAM wrapper: flops up to 4,096 bits, ASAP7 SRAM macros above
+   * - ``gcr_sdn``
+     - fence ports, one slot per core, broadcast of fences and domain flushes, completion; ``gcr_sdn_ops`` places probes and keeps the scan counts
+   * - ``gcr_sdn_match``
+     - the fence filter against one entry, used by the banks and the superpage array
 
 Shared widths, encodings and bus layouts are defined once in
 ``rtl/include/gcr_defs.vh``. Internal buses are packed vectors whose fields are
@@ -213,11 +217,86 @@ SRAM macros, which have no write mask; this is why a fill rewrites the whole
 set word. Arrays that are searched in parallel (L1 CAMs, the superpage array,
 walk caches, miss tables) are flops whatever their size.
 
+Shootdown
+---------
+
+``gcr_sdn`` holds one slot per core with the normalized filter of that core's
+fence (type, page number, ASID, VMID, domain, domain-only flag). A slot is
+idle, waits for its broadcast, runs, or shows ``done``. Fences and domain
+flushes leave through one broadcast register, so ``flush_fence_valid`` and
+``flush_domain_valid`` are flops with a single fan-out tree to every L1, the
+walkers, the walk caches, the banks and the superpage array. In cycle A the
+lowest-index fence accepted in A, or the oldest one still waiting, is chosen
+from the port inputs and registered for A+1. The ports take nothing new while
+a fence or domain flush of an earlier cycle waits, which keeps the broadcast
+in acceptance order with one-hot picks only.
+
+.. list-table:: Set-array work of a fence
+   :header-rows: 1
+
+   * - Work
+     - Where it is done
+     - Time
+   * - one-cycle clear by kind, fractured flag and domain
+     - every bank, from the broadcast filter, on the entry flops
+     - broadcast cycle
+   * - superpage clear
+     - ``gcr_l2sp``, a filter compare on every entry
+     - broadcast cycle
+   * - probe
+     - the bank of the set, S1 to S3, every way against the slot's filter
+     - one domain per cycle, then three cycles
+   * - scan read
+     - every bank, S1 to S3, every way against each joined slot's filter
+     - one set per cycle and bank
+   * - fill check
+     - every bank in S3, the filled entry against every running slot
+     - every fill while a fence runs
+
+Probes are placed by one generator. It takes the running address fences one
+after another, walks the keyed domains (or the issuing domain) at one per
+cycle through the fence lane of ``gcr_idx``, registers the lane's bank and set
+and pushes them into a four-entry probe queue of that bank. The lane is driven
+from flops and its result is registered, so the 1.9 ns lane sits alone in its
+cycle. The generator stops while any queue holds more than two probes, so the
+queues never overflow. While any probe is still to be placed, every bank holds
+its lookups, because a lookup of a domain not yet probed may be bound for the
+set of that probe.
+
+Each bank has a scan pointer, and each slot a count per bank of the reads it
+still needs, loaded with the sets per bank at the broadcast. A bank with no
+probe queued and a nonzero count issues a scan read at its pointer for every
+slot whose count is not zero and counts those slots down. Banks advance on
+their own, because a fill in flight holds its bank for two cycles. A
+maintenance op carries its slot vector through the bank pipeline. In S2 every
+way is compared against the filters of those slots (``L2_WAYS`` times
+``NCORES`` compares of one ``gcr_sdn_match`` each), and in S3 the matching
+ways' valid flops are cleared. Lookups resolve a set hit against the valid
+flop of the hit way in S3, so a probe that clears in S3 also stops a lookup
+that read the set one cycle behind it.
+
+A slot is done when its probes are placed and have passed S2, its scan counts
+are zero, two cycles have passed since its broadcast (so a fill that entered
+S1 in the broadcast cycle has written and been checked), and the L1s' drain
+indication has been low in one of the cycles since then. ``done`` is raised in
+the next cycle. The fill check uses the filters of every running slot, so a
+fill that overlaps several fences is checked against each of them. Progress
+holds from the L1s and walkers clear every fence-port ready.
+
+At the default size, with 16 keyed domains, an address fence places its last
+probe about 17 cycles after its broadcast and is done about 22 cycles after
+acceptance. A scan of 64 sets is done about 68 cycles after acceptance. These
+are the figures measured in the top-level fence test; a fill in the way adds
+up to two cycles, and a core that holds a matching response adds the time it
+holds it. Eight address fences accepted in one cycle place their probes one
+fence after another, so the last of them takes about eight times as long;
+the latency targets are stated for a single fence.
+
 Fence ordering
 --------------
 
-The shootdown unit is not yet built. Its ordering rules were settled first in
-two Murphi models, one of the messages between fence, walkers, banks and L1s
+The ordering rules of the shootdown unit were settled first in two Murphi
+models, one of the messages between fence, walkers, banks and L1s
 and one of the bank pipeline cycle by cycle, described in the model-checking
 document. Fences start when accepted, and a walk whose context matches is
 restarted rather than waited for. Holding a new fence behind every restarted

@@ -536,6 +536,22 @@ were when the fence was accepted or later: no translation returned after
 ``done`` uses a PTE matching the fence that was read before the fence was
 accepted.
 
+``s_fence_ready`` of a core is high while that core has no fence outstanding,
+no progress hold is in effect (see Latency and progress), and no fence or
+domain flush accepted in an earlier cycle still waits for its broadcast. A
+fence is outstanding from its acceptance until its ``done`` is taken, so the
+core's next fence can be accepted in the cycle after that. ``done`` stays
+valid until it is taken. Fence type 3 is treated as HFENCE.GVMA, HFENCE.GVMA
+ignores the ASID filter and SFENCE.VMA ignores the VMID filter.
+
+Each fence is broadcast once to every TLB structure, one fence per cycle, in
+the order of application. The first fence accepted in cycle A is broadcast in
+cycle A+1 and the k-th fence accepted in A in cycle A+k. The rules under
+Latency and progress are written for a fence broadcast in A+1. A fence
+broadcast later obeys them with the cycle before its broadcast in place of A,
+which can only widen what it removes. Fences never wait for each other's
+completion.
+
 Matching
 ~~~~~~~~
 
@@ -581,6 +597,23 @@ The L2 set array applies a fence as follows.
    * - HFENCE.GVMA without filters
      - clear kinds VS and G in one cycle
 
+An address fence probes one set in each domain whose key is valid when its
+probes are placed, or in the issuing domain only. A domain without a valid key
+holds no L2 entry. Probes are placed at one domain per cycle, and the address
+fences of several cores place theirs one fence after another in broadcast
+order. A scan reads one set per cycle in every bank. A fence that needs a scan
+joins it in its broadcast cycle and is finished when every bank has read each
+of its sets once after that, so the fences of several cores share one pass.
+One-cycle clears act in the broadcast cycle. The superpage array removes the
+entries that the fence matches in the broadcast cycle, whatever the fence
+type.
+
+Domain flushes (a way-mask write, a lowered quota, a rekey) are broadcast in
+the same order as fences, never in the same cycle as one. Each removes every
+entry of its domains from the L1s, the L2 set array, the superpage array and
+the walk caches in its broadcast cycle and marks no walk stale. A rekey
+switches to the new key in the cycle of its flush.
+
 Latency and progress
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -606,17 +639,28 @@ model checks described in the model-checking document.
 * Walk-cache lookups in A+1 miss, and the fence cancels the pending walk-cache
   inserts of every matching walker, busy or idle. A restarted walk looks up
   the walk cache again as a new walk.
-* Bank probes take S1 from A+1 ahead of fills and lookups. A set hit is
-  checked against the entry valid flops as they stand in S3. A fill that
-  writes between A+1 and ``done`` is checked against the fence.
-* ``done`` is raised one cycle after the last probe or scan read has left S3
-  and the held responses above have drained.
+* From A+1, lookups in every bank wait until every probe of the fence is
+  placed, and probes and scan reads take S1 ahead of fills and lookups. A set
+  hit is checked against the entry valid flops as they stand in S3. Every
+  fill that writes the set array or the superpage array between A+1 and
+  ``done`` is checked against the filter of every fence in that window and is
+  not written if one matches. Its response is delivered.
+* ``done`` is raised in the cycle after the last of these: the last probe or
+  scan read of the fence is in S3, where it clears; the cycle A+3, by which
+  every fill that entered S1 up to A+1 has written; and a cycle from A+3 on in
+  which no L1 holds a matching response undelivered (the responses above).
+  A fence that only clears is therefore done in A+4.
 
 Two holds bound the work lost to a stream of fences. The fence ports stop
 accepting while any walk has been restarted twice for its current request, or
 any MSHR has discarded two responses for its current request, until that
 request has been answered. A walk then takes at most ``NCORES + 3`` attempts
 and a request at most ``NCORES + 2`` discarded responses.
+
+A fence that is outstanding when ``rst`` is asserted is abandoned, and no
+``done`` is raised for it. A fence presented in the first cycle after reset is
+accepted in that cycle. Reset clears every valid flop and key, so it has
+nothing to probe and is done in A+4 unless it needs a scan.
 
 Constant-time mode
 ------------------
@@ -764,9 +808,10 @@ Where requests meet
 Current build
 -------------
 
-The shootdown unit, the register file and constant-time pacing are not yet
-built, so the fence and APB ports answer in a fixed idle way: ``s_fence_ready``
-and ``s_fence_done_valid`` stay low, every APB access completes at once with
-PSLVERR and read data zero, and ``irq`` stays low. The per-domain policy keeps
-its reset values. Two-stage walks (kinds VS and G) are listed in the known
+The register file and constant-time pacing are not yet built, so the APB port
+answers in a fixed idle way: every APB access completes at once with PSLVERR
+and read data zero, and ``irq`` stays low. The per-domain policy keeps its
+reset values, so no domain flush is requested. The L1s and walkers do not yet
+report held responses or the two progress holds, so ``done`` does not wait
+for a held response and the fence ports are never withheld. Two-stage walks (kinds VS and G) are listed in the known
 issues until the nested walker lands.
