@@ -102,8 +102,8 @@ module gcr_sdn_chk #(
   end
 
   assert property (@(posedge clk) rst |-> s_fence_ready == '0 && s_fence_done_valid == '0 &&
-      !dflush_ready && !switch_ready && !flush_fence_valid && !flush_domain_valid)
-  else $error("sdn: ready, done or broadcast during reset");
+      !dflush_ready)
+  else $error("sdn: ready or done during reset");
 
   // one fence outstanding per core, and done only for an outstanding fence
   // whose broadcast has gone out

@@ -58,6 +58,19 @@ void expect_new(Harness& h, const Context& context, uint64_t va, uint64_t ppn, c
   }
 }
 
+// misses to fresh pages on every core, so that walks are in flight when a
+// fence arrives; returns once the walkers have started them
+void start_walks(Harness& h, World& world, Context& context, int count) {
+  uint64_t reads = h.axi.total_reads;
+  for (int k = 0; k < count; k++) {
+    uint64_t va = world.fresh_va(context, 0);
+    world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
+    h.submit(k % Point::ncores, make_request(context, va, kLoad), h.now);
+  }
+  h.run_until([&] { return h.axi.total_reads >= reads + std::min(count, Point::nwalkers); }, 400,
+              "walks in flight");
+}
+
 }  // namespace
 
 GCR_TEST(fence_smoke, "fence port bring-up: address, ASID-wide and global SFENCE.VMA, one fence per core in one cycle, and a fence right after reset") {
@@ -92,6 +105,8 @@ GCR_TEST(fence_smoke, "fence port bring-up: address, ASID-wide and global SFENCE
   world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
   touch(h, context, va);
   uint64_t ppn = remap(h, world, context, va);
+  Context busy = world.single(1 % Point::ndomains, kModeSv39);
+  start_walks(h, world, busy, Point::nwalkers);
   FenceRequest address;
   address.type = 0;
   address.address = va;
@@ -102,6 +117,7 @@ GCR_TEST(fence_smoke, "fence port bring-up: address, ASID-wide and global SFENCE
   h.note("address fence: done %llu cycles after acceptance",
          (unsigned long long)fence_latency(h, index));
   if (fence_latency(h, index) > 32) h.fail("address fence took more than 32 cycles");
+  h.drain();
   expect_new(h, context, va, ppn, "after the address fence");
 
   // SFENCE.VMA with ASID only: a scan of every set
@@ -112,6 +128,8 @@ GCR_TEST(fence_smoke, "fence port bring-up: address, ASID-wide and global SFENCE
   touch(h, context, va2);
   touch(h, other, va3);
   uint64_t ppn2 = remap(h, world, context, va2);
+  h.drain();
+  start_walks(h, world, busy, Point::nwalkers);
   FenceRequest wide;
   wide.type = 0;
   wide.asid = context.asid;
@@ -122,6 +140,7 @@ GCR_TEST(fence_smoke, "fence port bring-up: address, ASID-wide and global SFENCE
   if (kSetsPerBank <= 64 && fence_latency(h, index) > 80) {
     h.fail("ASID-wide fence took more than 80 cycles");
   }
+  h.drain();
   expect_new(h, context, va2, ppn2, "after the ASID-wide fence");
 
   // SFENCE.VMA without filters: a one-cycle clear
