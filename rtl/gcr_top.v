@@ -296,11 +296,11 @@ module gcr_top #(
 
   // progress holds, response drain and domain flush requests come from units
   // that do not drive them yet; they are connected at integration
-  wire [NL1-1:0]                   fence_hold_pending = {NL1{1'b0}};
-  wire                             walk_hold_pending = 1'b0;
-  wire [NL1-1:0]                   fence_drain_pending = {NL1{1'b0}};
-  wire                             dflush_valid_pending = 1'b0;
-  wire [NDOMAINS-1:0]              dflush_domains_pending = {NDOMAINS{1'b0}};
+  wire [NL1-1:0]                   fence_hold_unconnected = {NL1{1'b0}};
+  wire                             walk_hold_unconnected = 1'b0;
+  wire [NL1-1:0]                   fence_drain_unconnected = {NL1{1'b0}};
+  wire                             dflush_valid_unconnected = 1'b0;
+  wire [NDOMAINS-1:0]              dflush_domains_unconnected = {NDOMAINS{1'b0}};
 
   gcr_sdn #(
     .NCORES  (NCORES),
@@ -322,12 +322,12 @@ module gcr_top #(
     .s_fence_domain_only(s_fence_domain_only),
     .s_fence_done_valid (s_fence_done_valid),
     .s_fence_done_ready (s_fence_done_ready),
-    .fence_hold         (fence_hold_pending),
-    .walk_hold          (walk_hold_pending),
-    .fence_drain        (fence_drain_pending),
-    .dflush_valid       (dflush_valid_pending),
+    .fence_hold         (fence_hold_unconnected),
+    .walk_hold          (walk_hold_unconnected),
+    .fence_drain        (fence_drain_unconnected),
+    .dflush_valid       (dflush_valid_unconnected),
     .dflush_ready       (dflush_ready),
-    .dflush_domains     (dflush_domains_pending),
+    .dflush_domains     (dflush_domains_unconnected),
     .switch_valid       (switch_valid),
     .switch_ready       (switch_ready),
     .switch_domain      (switch_domain),
