@@ -283,14 +283,22 @@ the next cycle. The fill check uses the filters of every running slot, so a
 fill that overlaps several fences is checked against each of them. Progress
 holds from the L1s and walkers clear every fence-port ready.
 
-At the default size, with 16 keyed domains, an address fence places its last
-probe about 17 cycles after its broadcast and is done about 22 cycles after
-acceptance. A scan of 64 sets is done about 68 cycles after acceptance. These
-are the figures measured in the top-level fence test; a fill in the way adds
-up to two cycles, and a core that holds a matching response adds the time it
-holds it. Eight address fences accepted in one cycle place their probes one
-fence after another, so the last of them takes about eight times as long;
-the latency targets are stated for a single fence.
+At the default size with every key drawn and six walks in flight, the
+top-level fence smoke test measured an address fence done 22 cycles after
+acceptance and an ASID-wide fence 67 cycles after it. A fence that only clears
+is done in 4 cycles. A fill in the way adds up to two cycles, and a core that
+holds a matching response adds the time it holds it. The targets hold for a
+fence that runs alone. Fences that run together share the probe generator and
+the bank pipelines. With one fence from each of the eight cores in one cycle
+(four address fences, one clear and three scans), the address fences were
+done 22, 39, 56 and 73 cycles after acceptance, the clear in 7, and the scans
+in 88 to 91, because probes go ahead of scan reads.
+
+Synthesized alone at the default size on the slow corner, ``gcr_sdn`` (about
+6,300 cells) and ``gcr_l2bank`` (about 54,000 cells with the maintenance
+compares) meet 320 MHz by the synthesis tool's layout estimate. The latest
+path of the bank runs from the running fences' filters through the fill check
+in S3 to the PLRU and valid flops.
 
 Fence ordering
 --------------
