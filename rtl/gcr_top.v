@@ -175,6 +175,11 @@ module gcr_top #(
   wire [`GCR_DOM_W-1:0]              switch_domain;
   wire [`GCR_BANK_W-1:0]             fence_bank;
   wire [`GCR_SET_W_MAX-1:0]          fence_set;
+  wire [`GCR_VPN_W-1:0]              fence_vpn;
+  wire                               fence_virt;
+  wire [`GCR_VMID_W-1:0]             fence_vmid;
+  wire [`GCR_DOM_W-1:0]              fence_domain;
+  wire                               switch_ready;
 
   gcr_idx #(
     .NCORES  (NCORES),
@@ -190,10 +195,10 @@ module gcr_top #(
     .lane_bank      (lane_bank),
     .lane_set       (lane_set),
     .lane_keygen    (lane_keygen),
-    .fence_vpn      ({`GCR_VPN_W{1'b0}}),
-    .fence_virt     (1'b0),
-    .fence_vmid     ({`GCR_VMID_W{1'b0}}),
-    .fence_domain   ({`GCR_DOM_W{1'b0}}),
+    .fence_vpn      (fence_vpn),
+    .fence_virt     (fence_virt),
+    .fence_vmid     (fence_vmid),
+    .fence_domain   (fence_domain),
     .fence_bank     (fence_bank),
     .fence_set      (fence_set),
     .s_entropy_valid(s_entropy_valid),
@@ -203,7 +208,7 @@ module gcr_top #(
     .rekey_ready    (rekey_ready),
     .rekey_domain   ({`GCR_DOM_W{1'b0}}),
     .switch_valid   (switch_valid),
-    .switch_ready   (1'b1),
+    .switch_ready   (switch_ready),
     .switch_domain  (switch_domain),
     .key_valid      (key_valid),
     .key_gen        (key_gen)
@@ -277,16 +282,6 @@ module gcr_top #(
   wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota = {NDOMAINS{L1_ENTRIES[`GCR_QUOTA_W-1:0]}};
   wire [NDOMAINS*L2_WAYS-1:0] way_mask = {NDOMAINS * L2_WAYS{1'b1}};
 
-  // fences and domain flushes are idle until the shootdown unit exists
-  wire                     flush_fence_valid = 1'b0;
-  wire [`GCR_FENCE_W-1:0]  flush_fence = {`GCR_FENCE_W{1'b0}};
-  wire                     flush_domain_valid = 1'b0;
-  wire [NDOMAINS-1:0]      flush_domains = {NDOMAINS{1'b0}};
-
-  // constant-time policy at its reset values until the register file drives it
-  wire [NDOMAINS-1:0]              ct_enable = {NDOMAINS{1'b0}};
-  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline = {NDOMAINS * `GCR_CT_DL_W{1'b0}};
-
   // l1 progress and events, towards the fence unit and the register file
   wire [NL1-1:0]                   fence_drain;
   wire [NL1-1:0]                   fence_hold;
@@ -294,6 +289,87 @@ module gcr_top #(
   wire [NL1*`GCR_FREC_W-1:0]       fault_rec;
   wire [NL1-1:0]                   overrun_valid;
   wire [NL1*`GCR_DOM_W-1:0]        overrun_domain;
+
+  // walker hold and events
+  wire                             walk_hold;
+  wire [NWALKERS-1:0]              stat_walk;
+  wire [NWALKERS*`GCR_DOM_W-1:0]   stat_walk_domain;
+  wire                             stat_pte;
+  wire [`GCR_DOM_W-1:0]            stat_pte_domain;
+
+  // shootdown: fences, domain flushes and the bank maintenance ops
+  wire                             flush_fence_valid;
+  wire [`GCR_FENCE_W-1:0]          flush_fence;
+  wire                             flush_domain_valid;
+  wire [NDOMAINS-1:0]              flush_domains;
+  wire [`GCR_NBANKS-1:0]           mop_valid;
+  wire [`GCR_NBANKS-1:0]           mop_ready;
+  wire [`GCR_NBANKS*SET_W-1:0]     mop_set;
+  wire [`GCR_NBANKS*NCORES-1:0]    mop_slots;
+  wire [`GCR_NBANKS*NCORES-1:0]    mop_busy;
+  wire [NCORES*`GCR_FENCE_W-1:0]   fence_filters;
+  wire [NCORES-1:0]                fence_active;
+  wire                             lookup_block;
+  wire [NCORES-1:0]                stat_fence;
+  wire                             dflush_ready;
+
+  wire                             dflush_valid_unconnected = 1'b0;
+  wire [NDOMAINS-1:0]              dflush_domains_unconnected = {NDOMAINS{1'b0}};
+
+  gcr_sdn #(
+    .NCORES  (NCORES),
+    .NDOMAINS(NDOMAINS),
+    .SET_W   (SET_W)
+  ) u_sdn (
+    .clk                (clk),
+    .rst                (rst),
+    .s_fence_valid      (s_fence_valid),
+    .s_fence_ready      (s_fence_ready),
+    .s_fence_type       (s_fence_type),
+    .s_fence_addr       (s_fence_addr),
+    .s_fence_addr_valid (s_fence_addr_valid),
+    .s_fence_asid       (s_fence_asid),
+    .s_fence_asid_valid (s_fence_asid_valid),
+    .s_fence_vmid       (s_fence_vmid),
+    .s_fence_vmid_valid (s_fence_vmid_valid),
+    .s_fence_domain     (s_fence_domain),
+    .s_fence_domain_only(s_fence_domain_only),
+    .s_fence_done_valid (s_fence_done_valid),
+    .s_fence_done_ready (s_fence_done_ready),
+    .fence_hold         (fence_hold),
+    .walk_hold          (walk_hold),
+    .fence_drain        (fence_drain),
+    .dflush_valid       (dflush_valid_unconnected),
+    .dflush_ready       (dflush_ready),
+    .dflush_domains     (dflush_domains_unconnected),
+    .switch_valid       (switch_valid),
+    .switch_ready       (switch_ready),
+    .switch_domain      (switch_domain),
+    .key_valid          (key_valid),
+    .lane_vpn           (fence_vpn),
+    .lane_virt          (fence_virt),
+    .lane_vmid          (fence_vmid),
+    .lane_domain        (fence_domain),
+    .lane_bank          (fence_bank),
+    .lane_set           (fence_set),
+    .flush_fence_valid  (flush_fence_valid),
+    .flush_fence        (flush_fence),
+    .flush_domain_valid (flush_domain_valid),
+    .flush_domains      (flush_domains),
+    .mop_valid          (mop_valid),
+    .mop_ready          (mop_ready),
+    .mop_set            (mop_set),
+    .mop_slots          (mop_slots),
+    .mop_busy           (mop_busy),
+    .fence_filters      (fence_filters),
+    .fence_active       (fence_active),
+    .lookup_block       (lookup_block),
+    .stat_fence         (stat_fence)
+  );
+
+  // constant-time policy at its reset values until the register file drives it
+  wire [NDOMAINS-1:0]              ct_enable = {NDOMAINS{1'b0}};
+  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline = {NDOMAINS * `GCR_CT_DL_W{1'b0}};
 
   // pending releases of each l1, read by the other l1 of its core
   wire [NL1*`GCR_MSHRS-1:0]              ct_pending;
@@ -351,19 +427,6 @@ module gcr_top #(
     end
   endgenerate
 
-  // l1 outputs whose fence unit and register file are not yet instantiated
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_l1_events = &{
-    1'b0,
-    fence_drain,
-    fence_hold,
-    fault_valid,
-    fault_rec,
-    overrun_valid,
-    overrun_domain
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // shared l2
   wire [NWALKERS-1:0]              walk_valid;
   wire [NWALKERS-1:0]              walk_ready;
@@ -371,11 +434,6 @@ module gcr_top #(
   wire [NWALKERS-1:0]              wres_valid;
   wire [NWALKERS-1:0]              wres_ready;
   wire [NWALKERS*`GCR_WRES_W-1:0]  wres;
-  wire                             walk_hold;
-  wire [NWALKERS-1:0]              stat_walk;
-  wire [NWALKERS*`GCR_DOM_W-1:0]   stat_walk_domain;
-  wire                             stat_pte;
-  wire [`GCR_DOM_W-1:0]            stat_pte_domain;
 
   gcr_l2tlb #(
     .NCORES    (NCORES),
@@ -406,7 +464,17 @@ module gcr_top #(
     .key_gen           (key_gen),
     .way_mask          (way_mask),
     .flush_domain_valid(flush_domain_valid),
-    .flush_domains     (flush_domains)
+    .flush_domains     (flush_domains),
+    .flush_fence_valid (flush_fence_valid),
+    .flush_fence       (flush_fence),
+    .mop_valid         (mop_valid),
+    .mop_ready         (mop_ready),
+    .mop_set           (mop_set),
+    .mop_slots         (mop_slots),
+    .mop_busy          (mop_busy),
+    .fence_filters     (fence_filters),
+    .fence_active      (fence_active),
+    .lookup_block      (lookup_block)
   );
 
   // walkers, walk caches, read master
@@ -448,21 +516,7 @@ module gcr_top #(
     .stat_pte_domain   (stat_pte_domain)
   );
 
-  // walker hold and events, for the fence unit and the counters
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_walker_events = &{
-    1'b0,
-    walk_hold,
-    stat_walk,
-    stat_walk_domain,
-    stat_pte,
-    stat_pte_domain
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // fence port and register file answer idle until their units exist
-  assign s_fence_ready      = {NCORES{1'b0}};
-  assign s_fence_done_valid = {NCORES{1'b0}};
+  // register file answers idle until it exists
   assign s_apb_pready       = !rst;
   assign s_apb_prdata       = 32'd0;
   assign s_apb_pslverr      = !rst && s_apb_psel && s_apb_penable;
@@ -472,27 +526,14 @@ module gcr_top #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_idle = &{
     1'b0,
-    s_fence_valid,
-    s_fence_type,
-    s_fence_addr,
-    s_fence_addr_valid,
-    s_fence_asid,
-    s_fence_asid_valid,
-    s_fence_vmid,
-    s_fence_vmid_valid,
-    s_fence_domain,
-    s_fence_domain_only,
-    s_fence_done_ready,
     s_apb_pwrite,
     s_apb_paddr,
     s_apb_pwdata,
     s_apb_pstrb,
     s_apb_pprot,
     rekey_ready,
-    switch_valid,
-    switch_domain,
-    fence_bank,
-    fence_set
+    stat_fence,
+    dflush_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

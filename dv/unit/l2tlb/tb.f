@@ -12,6 +12,7 @@
 ../../../rtl/macros/fakeram7_256x256.v
 ../../../rtl/macros/fakeram7_2048x39.v
 ../../../rtl/gcr_repl.v
+../../../rtl/gcr_sdn_match.v
 ../../../rtl/gcr_l2sp.v
 ../../../rtl/gcr_l2oq.v
 ../../../rtl/gcr_l2mt.v
@@ -20,5 +21,6 @@
 ../../../rtl/gcr_l2tlb.v
 ../../checkers/gcr_l2sp_chk.sv
 ../../checkers/gcr_l2bank_chk.sv
+../../checkers/gcr_l2bank_fence_chk.sv
 ../../checkers/gcr_l2tlb_chk.sv
 tb_l2tlb.sv
