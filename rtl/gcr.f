@@ -21,4 +21,9 @@ gcr_walk_rr.v
 gcr_walk.v
 gcr_axi.v
 gcr_walkers.v
+gcr_csr_popcount.v
+gcr_csr_evinc.v
+gcr_csr_cnt.v
+gcr_csr_fq.v
+gcr_csr.v
 gcr_top.v

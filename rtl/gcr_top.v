@@ -170,7 +170,10 @@ module gcr_top #(
   wire [NCORES*`GCR_KEYGEN_W-1:0]    lane_keygen;
   wire [NDOMAINS-1:0]                key_valid;
   wire [NDOMAINS*`GCR_KEYGEN_W-1:0]  key_gen;
+  wire                               rekey_valid;
   wire                               rekey_ready;
+  wire [`GCR_DOM_W-1:0]              rekey_domain;
+  wire                               switch_ready;
   wire                               switch_valid;
   wire [`GCR_DOM_W-1:0]              switch_domain;
   wire [`GCR_BANK_W-1:0]             fence_bank;
@@ -199,11 +202,11 @@ module gcr_top #(
     .s_entropy_valid(s_entropy_valid),
     .s_entropy_ready(s_entropy_ready),
     .s_entropy_data (s_entropy_data),
-    .rekey_valid    (1'b0),
+    .rekey_valid    (rekey_valid),
     .rekey_ready    (rekey_ready),
-    .rekey_domain   ({`GCR_DOM_W{1'b0}}),
+    .rekey_domain   (rekey_domain),
     .switch_valid   (switch_valid),
-    .switch_ready   (1'b1),
+    .switch_ready   (switch_ready),
     .switch_domain  (switch_domain),
     .key_valid      (key_valid),
     .key_gen        (key_gen)
@@ -269,9 +272,11 @@ module gcr_top #(
     .m_l2rsp         (l2rsp)
   );
 
-  // per-domain policy at its reset values until the register file exists
-  wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota = {NDOMAINS{L1_ENTRIES[`GCR_QUOTA_W-1:0]}};
-  wire [NDOMAINS*L2_WAYS-1:0] way_mask = {NDOMAINS * L2_WAYS{1'b1}};
+  // per-domain policy from the register file
+  wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota;
+  wire [NDOMAINS*L2_WAYS-1:0]      way_mask;
+  wire [NDOMAINS-1:0]              ct_enable;
+  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline;
 
   // fences and domain flushes are idle until the shootdown unit exists
   wire                     flush_fence_valid = 1'b0;
@@ -391,15 +396,101 @@ module gcr_top #(
     .flush_domains     (flush_domains)
   );
 
-  // fence port and register file answer idle until their units exist
+  // fence port answers idle until the shootdown unit exists
   assign s_fence_ready      = {NCORES{1'b0}};
   assign s_fence_done_valid = {NCORES{1'b0}};
-  assign s_apb_pready       = !rst;
-  assign s_apb_prdata       = 32'd0;
-  assign s_apb_pslverr      = !rst && s_apb_psel && s_apb_penable;
-  assign irq                = 1'b0;
 
-  // inputs of the units not yet built, and lane outputs they will use
+  // rekey switch and domain flush sink, until the shootdown unit drives them
+  assign switch_ready = 1'b1;
+  wire dflush_ready_unbuilt = 1'b0;
+
+  // register file events
+  wire [`GCR_NBANKS-1:0]            stat_lookup = {`GCR_NBANKS{1'b0}};
+  wire [`GCR_NBANKS-1:0]            stat_hit = {`GCR_NBANKS{1'b0}};
+  wire [`GCR_NBANKS-1:0]            stat_retry = {`GCR_NBANKS{1'b0}};
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain = {`GCR_NBANKS * `GCR_DOM_W{1'b0}};
+  wire [`GCR_NBANKS-1:0]            stat_drop = {`GCR_NBANKS{1'b0}};
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain = {`GCR_NBANKS * `GCR_DOM_W{1'b0}};
+  wire [NWALKERS-1:0]               stat_walk = walk_valid & walk_ready;
+  wire [NWALKERS*`GCR_DOM_W-1:0]    stat_walk_domain;
+  wire                              stat_pte = 1'b0;
+  wire [`GCR_DOM_W-1:0]             stat_pte_domain = {`GCR_DOM_W{1'b0}};
+  wire [NL1-1:0]                    fault_valid = {NL1{1'b0}};
+  wire [NL1*`GCR_FREC_W-1:0]        fault_rec = {NL1 * `GCR_FREC_W{1'b0}};
+  wire [NL1-1:0]                    overrun_valid = {NL1{1'b0}};
+  wire [NL1*`GCR_DOM_W-1:0]         overrun_domain = {NL1 * `GCR_DOM_W{1'b0}};
+  wire [NCORES-1:0]                 stat_fence = s_fence_valid & s_fence_ready;
+
+  genvar w;
+  generate
+    for (w = 0; w < NWALKERS; w = w + 1) begin : g_walk_stat
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`GCR_WREQ_W-1:0] req = walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign stat_walk_domain[w*`GCR_DOM_W+:`GCR_DOM_W] = req[`GCR_CTX_DOM];
+    end
+  endgenerate
+
+  // register file
+  wire                dflush_valid;
+  wire [NDOMAINS-1:0] dflush_domains;
+
+  gcr_csr #(
+    .NCORES     (NCORES),
+    .L1_ENTRIES (L1_ENTRIES),
+    .L2_ENTRIES (L2_ENTRIES),
+    .L2_WAYS    (L2_WAYS),
+    .NWALKERS   (NWALKERS),
+    .NDOMAINS   (NDOMAINS),
+    .SP_ENTRIES (SP_ENTRIES),
+    .PWC_ENTRIES(PWC_ENTRIES)
+  ) u_csr (
+    .clk              (clk),
+    .rst              (rst),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_pstrb      (s_apb_pstrb),
+    .s_apb_pprot      (s_apb_pprot),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_prdata     (s_apb_prdata),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .irq              (irq),
+    .way_mask         (way_mask),
+    .quota            (quota),
+    .ct_enable        (ct_enable),
+    .ct_deadline      (ct_deadline),
+    .dflush_valid     (dflush_valid),
+    .dflush_ready     (dflush_ready_unbuilt),
+    .dflush_domains   (dflush_domains),
+    .rekey_valid      (rekey_valid),
+    .rekey_ready      (rekey_ready),
+    .rekey_domain     (rekey_domain),
+    .switch_valid     (switch_valid),
+    .switch_ready     (switch_ready),
+    .switch_domain    (switch_domain),
+    .key_valid        (key_valid),
+    .stat_lookup      (stat_lookup),
+    .stat_hit         (stat_hit),
+    .stat_retry       (stat_retry),
+    .stat_domain      (stat_domain),
+    .stat_drop        (stat_drop),
+    .stat_drop_domain (stat_drop_domain),
+    .stat_walk        (stat_walk),
+    .stat_walk_domain (stat_walk_domain),
+    .stat_pte         (stat_pte),
+    .stat_pte_domain  (stat_pte_domain),
+    .fault_valid      (fault_valid),
+    .fault_rec        (fault_rec),
+    .overrun_valid    (overrun_valid),
+    .overrun_domain   (overrun_domain),
+    .stat_fence       (stat_fence),
+    .stat_fence_domain(s_fence_domain)
+  );
+
+  // inputs of the units not yet built, and outputs they will use
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_idle = &{
     1'b0,
@@ -411,17 +502,12 @@ module gcr_top #(
     s_fence_asid_valid,
     s_fence_vmid,
     s_fence_vmid_valid,
-    s_fence_domain,
     s_fence_domain_only,
     s_fence_done_ready,
-    s_apb_pwrite,
-    s_apb_paddr,
-    s_apb_pwdata,
-    s_apb_pstrb,
-    s_apb_pprot,
-    rekey_ready,
-    switch_valid,
-    switch_domain,
+    ct_enable,
+    ct_deadline,
+    dflush_valid,
+    dflush_domains,
     fence_bank,
     fence_set
   };
