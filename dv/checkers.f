@@ -7,3 +7,5 @@ checkers/gcr_l2sp_chk.sv
 checkers/gcr_l2tlb_chk.sv
 checkers/gcr_pwc_chk.sv
 checkers/gcr_walk_chk.sv
+checkers/gcr_csr_chk.sv
+checkers/gcr_csr_cnt_chk.sv
