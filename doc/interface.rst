@@ -656,7 +656,7 @@ on a read.
 
 The following accesses return PSLVERR and change nothing:
 
-* an access to an unmapped address;
+* an access to an unmapped or unaligned address;
 * a write to a read-only register;
 * an access to a per-domain register or counter of a domain at or above
   ``NDOMAINS``, and a ``REKEY`` write naming such a domain;
@@ -776,8 +776,9 @@ L1 TLB, the L2 set array, the superpage array and both walk caches:
 
 A requested flush is presented to the shootdown unit in the cycle after the
 write and is applied in a later cycle, never together with a fence
-broadcast. Flush requests that arrive while one is waiting are merged into one
-flush of all their domains. APB never waits for a flush.
+broadcast. While one flush waits to be taken, new requests are collected
+into the next one, except that a request for a domain that the waiting flush
+already covers adds nothing. APB never waits for a flush.
 
 Rekey
 ~~~~~
@@ -808,13 +809,14 @@ Records are collected as follows.
   register. A record is dropped if it arrives while its holding register is
   occupied and is not being moved out in the same cycle.
 * Each cycle the occupied holding register that comes first in round-robin
-  order over the L1 TLBs, starting after the one moved last, is moved into the
-  queue. It is dropped if the queue holds 16 records at the start of the cycle
+  order over the L1 TLBs, starting after the one moved last (at L1 TLB 0
+  after reset), is moved into the queue. It is dropped if the queue holds 16 records at the start of the cycle
   and no ``FQ_POP`` write completes in that cycle.
 * A record moved in cycle ``t`` is counted in ``COUNT`` and seen at the head
   from cycle ``t+1``.
 
-Every dropped record adds one to ``OVERFLOW``, which stops at 0xFFFF. The
+Every dropped record adds one to ``OVERFLOW``, which stops at 0xFFFF, from
+the second cycle after the drop. The
 records of one L1 TLB enter the queue in the order of its faults. With at
 most one walk fault in any ``2*NCORES`` consecutive cycles and fewer than 16
 records queued, nothing is dropped. Which record is dropped in a burst, and

@@ -376,7 +376,8 @@ module gcr_csr #(
   assign ct_enable   = ct_enable_reg;
   assign ct_deadline = ct_deadline_reg;
 
-  // domain flush: the presented vector stays stable, later requests wait beside it
+  // domain flush: the presented vector stays stable, later requests wait beside it.
+  // a request for a domain already presented and not yet taken is covered by that flush.
   reg                 dflush_valid_reg;
   reg  [NDOMAINS-1:0] dflush_domains_reg;
   reg  [NDOMAINS-1:0] dflush_waiting_reg;
@@ -394,7 +395,7 @@ module gcr_csr #(
       dflush_domains_reg <= dflush_next;
       dflush_waiting_reg <= {NDOMAINS{1'b0}};
     end else begin
-      dflush_waiting_reg <= dflush_next;
+      dflush_waiting_reg <= dflush_next & ~dflush_domains_reg;
     end
   end
 
