@@ -927,9 +927,12 @@ Where requests meet
 Current build
 -------------
 
-The shootdown unit, the register file and constant-time pacing are not yet
-built, so the fence and APB ports answer in a fixed idle way: ``s_fence_ready``
-and ``s_fence_done_valid`` stay low, every APB access completes at once with
-PSLVERR and read data zero, and ``irq`` stays low. The per-domain policy keeps
-its reset values. Two-stage walks (kinds VS and G) are listed in the known
-issues until the nested walker lands.
+The shootdown unit and constant-time pacing are not yet built, so the fence
+port answers in a fixed idle way: ``s_fence_ready`` and ``s_fence_done_valid``
+stay low. The register file is built, and the way masks and quotas it holds
+steer the L2 and the L1 TLBs. Until the shootdown unit lands, a domain flush
+requested by a register write is never applied, and a rekey switches the new
+key in without flushing the domain. Only the ``WALK`` and ``FENCE`` counters
+receive events so far, so the other counters stay zero, the fault queue stays
+empty and ``irq`` stays low. Two-stage walks (kinds VS and G) are listed in
+the known issues until the nested walker lands.

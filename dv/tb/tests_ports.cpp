@@ -55,7 +55,7 @@ GCR_TEST(smoke, "reset, then one M-mode and one Sv39 translation") {
   expect_latency(h, id, 1, 1, "Sv39 load L1 hit");
 }
 
-GCR_TEST(idle_ports, "entropy draw count, fence and APB ports in their idle answer, irq low") {
+GCR_TEST(idle_ports, "entropy draw count, fence port idle, register reset values and errors, irq low") {
   h.entropy.supply = Supply::Always;
   h.reset();
   // ready from the first cycle after reset, three words per domain, then low
@@ -95,21 +95,59 @@ GCR_TEST(idle_ports, "entropy draw count, fence and APB ports in their idle answ
   if (!h.fence_log.empty()) h.fail("a fence was accepted");
   for (int c = 0; c < Point::ncores; c++) h.fence_ports[c].presenting = false;
 
-  // APB: every access completes at once with PSLVERR and zero data
-  const uint32_t addresses[] = {0x000, 0x004, 0x010, 0x040, 0x100, 0x104, 0x200, 0xffc};
-  for (uint32_t address : addresses) {
-    for (int write = 0; write < 2; write++) {
-      ApbResult result = apb_transfer(h, write, address, 0xffffffff);
-      if (!result.completed) {
-        h.fail("APB %s %03x did not complete", write ? "write" : "read", address);
-      } else {
-        if (result.access_cycles != 1) {
-          h.fail("APB %s %03x took %d access cycles, expected 1", write ? "write" : "read",
-                 address, result.access_cycles);
-        }
-        if (!result.pslverr) h.fail("APB %s %03x without PSLVERR", write ? "write" : "read", address);
-        if (result.prdata != 0) h.fail("APB read %03x data %08x, expected 0", address, result.prdata);
-      }
+  // APB: reset values of the register table, each access answered without a wait state
+  struct Access {
+    bool write;
+    uint32_t address;
+    uint32_t data;
+    bool error;
+    uint32_t expected;
+  };
+  const uint32_t param0 = Point::ncores | (Point::ndomains << 8) | (Point::nwalkers << 16) |
+                          (uint32_t(Point::l1_entries) << 24);
+  const uint32_t param1 = Point::l2_entries | (Point::l2_ways << 16);
+  const uint32_t param2 = Point::sp_entries | (Point::pwc_entries << 16);
+  const uint32_t all_keys = (1u << Point::ndomains) - 1;
+  const uint32_t last = Point::ndomains - 1;
+  const Access accesses[] = {
+      {false, 0x000, 0, false, 0x47435442},
+      {false, 0x004, 0, false, param0},
+      {false, 0x008, 0, false, param1},
+      {false, 0x00c, 0, false, param2},
+      {false, 0x010, 0, false, 0},
+      {false, 0x014, 0, false, 0},
+      {false, 0x01c, 0, false, 0},
+      {false, 0x040, 0, false, all_keys},
+      {false, 0x100 + 16 * last, 0, false, (1u << Point::l2_ways) - 1},
+      {false, 0x104 + 16 * last, 0, false, uint32_t(Point::l1_entries)},
+      {false, 0x108 + 16 * last, 0, false, 0},
+      {false, 0x400 + 64 * last + 4 * 8, 0, false, 0},
+      {true, 0x000, 0xffffffff, true, 0},
+      {true, 0x014, 0xffffffff, true, 0},
+      {false, 0x100 + 16 * Point::ndomains, 0, true, 0},
+      {false, 0x400 + 64 * last + 4 * 9, 0, true, 0},
+      {false, 0x200, 0, true, 0},
+      {false, 0xffc, 0, true, 0},
+      {true, 0xffc, 0xffffffff, true, 0},
+  };
+  for (const Access& access : accesses) {
+    const char* kind = access.write ? "write" : "read";
+    ApbResult result = apb_transfer(h, access.write, access.address, access.data);
+    if (!result.completed) {
+      h.fail("APB %s %03x did not complete", kind, access.address);
+      continue;
+    }
+    if (result.access_cycles != 1) {
+      h.fail("APB %s %03x took %d access cycles, expected 1", kind, access.address,
+             result.access_cycles);
+    }
+    if (result.pslverr != access.error) {
+      h.fail("APB %s %03x PSLVERR %d, expected %d", kind, access.address, result.pslverr,
+             access.error);
+    }
+    if (!access.write && result.prdata != access.expected) {
+      h.fail("APB read %03x data %08x, expected %08x", access.address, result.prdata,
+             access.expected);
     }
   }
   if (h.top->irq) h.fail("irq high");

@@ -39,9 +39,10 @@ checkers.
 - Walkers for Sv39 and Sv48, and for Sv39x4, Sv48x4 and two-stage walks, with
   per-domain quotas in the walk caches.
 
-The shootdown unit, the register file and constant-time pacing are not built yet.
-Their ports answer in a fixed idle way that the interface specification defines,
-and the known-issues list carries them.
+The shootdown unit and constant-time pacing are not built yet. Their ports answer
+in a fixed idle way that the interface specification defines, and the
+known-issues list carries them. The register file is built, and the C header
+`sw/gcr_regs.h` gives its offsets and fields to software.
 
 | Parameter | Default | Range |
 |---|---|---|
