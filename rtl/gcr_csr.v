@@ -100,7 +100,7 @@ module gcr_csr #(
   localparam [1:0] D_CT_CTRL = 2'd2;
   localparam [3:0] PAGE_GLOBAL = 4'h0;
   localparam [3:0] PAGE_DOMAIN = 4'h1;
-  localparam [1:0] QUARTER_COUNT = 2'b01;
+  localparam [1:0] REGION_COUNT = 2'b01;
 
   // write targets
   localparam [2:0] T_NONE = 3'd0;
@@ -151,7 +151,7 @@ module gcr_csr #(
   wire                        aligned = s_apb_paddr[1:0] == 2'b00;
   wire                        page_global = s_apb_paddr[11:8] == PAGE_GLOBAL;
   wire                        page_domain = s_apb_paddr[11:8] == PAGE_DOMAIN;
-  wire                        page_count = s_apb_paddr[11:10] == QUARTER_COUNT;
+  wire                        page_count = s_apb_paddr[11:10] == REGION_COUNT;
   wire                        domain_ok = {1'b0, reg_domain} < P_NDOMAINS;
   wire                        count_domain_ok = {1'b0, s_apb_paddr[9:6]} < P_NDOMAINS;
   wire                        count_code_ok = s_apb_paddr[5:2] < NCNT_CODES;
