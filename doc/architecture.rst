@@ -58,6 +58,8 @@ Units
      - ``NWALKERS`` instances of ``gcr_walk``, the walk cache ``gcr_pwc`` and the read master ``gcr_axi``
    * - ``gcr_ram``
      - one-port RAM wrapper: flops up to 4,096 bits, ASAP7 SRAM macros above
+   * - ``gcr_csr``
+     - APB slave and register table, per-domain policy, domain-flush and rekey requests, the fault queue ``gcr_csr_fq`` and the event counters ``gcr_csr_cnt``
 
 Shared widths, encodings and bus layouts are defined once in
 ``rtl/include/gcr_defs.vh``. Internal buses are packed vectors whose fields are
@@ -212,6 +214,29 @@ bits it is built from flops. Larger arrays are tiled from the ASAP7 one-port
 SRAM macros, which have no write mask; this is why a fill rewrites the whole
 set word. Arrays that are searched in parallel (L1 CAMs, the superpage array,
 walk caches, miss tables) are flops whatever their size.
+
+Register file
+-------------
+
+The APB slave decodes an access in its setup phase and registers the answer,
+so read data and PSLVERR leave from flops and the address decode, including
+the counter select of 144 words at the default size, has a whole cycle. The
+policy registers drive the L1 TLBs and the L2 directly. Way-mask writes and
+lowered quotas set bits of a pending vector for the shootdown unit. A stable
+copy is presented as one request while later requests collect beside it, so
+an APB write never waits for a flush. Rekey requests are kept per domain in
+the same way and handed to ``gcr_idx`` one at a time.
+
+Every counter event is registered on arrival. In the next cycle each event
+class is reduced per domain to an increment by a domain compare and an adder
+tree, and the increment is registered, so the 32-bit add of the third cycle
+has a cycle of its own whatever the number of events. Each L1 TLB has a
+holding register for its walk faults, because all of them can report a fault
+in the same cycle, and one holding register a cycle moves into the 16-entry
+queue in round-robin order. Dropped records are summed into a register and
+then added to the saturating overflow count. Synthesized alone at the default
+size, the register file has about 45,800 cells, 10,200 of them registers, and
+940 ps of slack at 320 MHz before buffering.
 
 Fence ordering
 --------------
