@@ -404,7 +404,8 @@ module gcr_top #(
   assign switch_ready = 1'b1;
   wire dflush_ready_unbuilt = 1'b0;
 
-  // register file events
+  // register file events. The L2 bank statistics, the PTE read, walk faults and overruns
+  // are tied low until gcr_l2tlb, gcr_walkers and gcr_l1tlb bring them out as ports.
   wire [`GCR_NBANKS-1:0]            stat_lookup = {`GCR_NBANKS{1'b0}};
   wire [`GCR_NBANKS-1:0]            stat_hit = {`GCR_NBANKS{1'b0}};
   wire [`GCR_NBANKS-1:0]            stat_retry = {`GCR_NBANKS{1'b0}};
