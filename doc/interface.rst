@@ -810,16 +810,16 @@ Records are collected as follows.
   occupied and is not being moved out in the same cycle.
 * Each cycle the occupied holding register that comes first in round-robin
   order over the L1 TLBs, starting after the one moved last (at L1 TLB 0
-  after reset), is moved into the queue. It is dropped if the queue holds 16 records at the start of the cycle
-  and no ``FQ_POP`` write completes in that cycle.
+  after reset), is moved into the queue. Its record is dropped if the queue
+  holds 16 records at the start of the cycle and no ``FQ_POP`` write
+  completes in that cycle.
 * A record moved in cycle ``t`` is counted in ``COUNT`` and seen at the head
   from cycle ``t+1``.
 
 Every dropped record adds one to ``OVERFLOW``, which stops at 0xFFFF, from
-the second cycle after the drop. The
-records of one L1 TLB enter the queue in the order of its faults. With at
-most one walk fault in any ``2*NCORES`` consecutive cycles and fewer than 16
-records queued, nothing is dropped. Which record is dropped in a burst, and
+the second cycle after the drop. The records of one L1 TLB enter the queue in
+the order of its faults. With at most one walk fault in any ``2*NCORES``
+consecutive cycles and fewer than 16 records queued, nothing is dropped. Which record is dropped in a burst, and
 the order of records from different L1 TLBs, depend on cycle timing inside
 the block and are free. Once no walk fault has occurred for four cycles,
 and as long as ``OVERFLOW`` has not saturated, the records popped, queued and
