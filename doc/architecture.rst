@@ -64,6 +64,8 @@ Units
      - fence ports, one slot per core, broadcast of fences and domain flushes, completion; ``gcr_sdn_ops`` places probes and keeps the scan counts
    * - ``gcr_sdn_match``
      - the fence filter against one entry, used by the banks and the superpage array
+   * - ``gcr_csr``
+     - APB slave and register table, per-domain policy, domain-flush and rekey requests, the fault queue ``gcr_csr_fq`` and the event counters ``gcr_csr_cnt``
 
 Shared widths, encodings and bus layouts are defined once in
 ``rtl/include/gcr_defs.vh``. Internal buses are packed vectors whose fields are
@@ -388,6 +390,29 @@ Synthesized alone at the default size on the slow corner, ``gcr_sdn`` (about
 compares) meet 320 MHz by the synthesis tool's layout estimate. The latest
 path of the bank runs from the running fences' filters through the fill check
 in S3 to the PLRU and valid flops.
+
+Register file
+-------------
+
+The APB slave decodes an access in its setup phase and registers the answer,
+so read data and PSLVERR leave from flops and the address decode, including
+the counter select of 144 words at the default size, has a whole cycle. The
+policy registers drive the L1 TLBs and the L2 directly. Way-mask writes and
+lowered quotas set bits of a pending vector for the shootdown unit. A stable
+copy is presented as one request while later requests collect beside it, so
+an APB write never waits for a flush. Rekey requests are kept per domain in
+the same way and handed to ``gcr_idx`` one at a time.
+
+Every counter event is registered on arrival. In the next cycle each event
+class is reduced per domain to an increment by a domain compare and an adder
+tree, and the increment is registered, so the 32-bit add of the third cycle
+has a cycle of its own whatever the number of events. Each L1 TLB has a
+holding register for its walk faults, because all of them can report a fault
+in the same cycle, and one holding register a cycle moves into the 16-entry
+queue in round-robin order. Dropped records are summed into a register and
+then added to the saturating overflow count. Synthesized alone at the default
+size, the register file has about 45,800 cells, 10,200 of them registers, and
+940 ps of slack at 320 MHz before buffering.
 
 Fence ordering
 --------------

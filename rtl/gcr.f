@@ -27,4 +27,9 @@ gcr_axi.v
 gcr_walkers.v
 gcr_sdn_ops.v
 gcr_sdn.v
+gcr_csr_popcount.v
+gcr_csr_evinc.v
+gcr_csr_cnt.v
+gcr_csr_fq.v
+gcr_csr.v
 gcr_top.v

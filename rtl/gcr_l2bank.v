@@ -51,8 +51,7 @@ module gcr_l2bank #(
     output wire [`GCR_SIZE_W-1:0] sp_wr_size,
     output wire [ `GCR_DOM_W-1:0] sp_wr_domain,
     output wire [    L2_WAYS-1:0] sp_wr_mask,
-    input  wire                   sp_wr_written,
-    input  wire                   sp_wr_dropped,
+    input  wire                   sp_wr_no_way,
 
     // miss table to the walker allocator
     output wire [           `GCR_MISS_ENTRIES-1:0] walk_queued,
@@ -86,7 +85,14 @@ module gcr_l2bank #(
     // filters of running fences, which every fill write is checked against
     input wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
     input wire [             NCORES-1:0] fence_active,
-    input wire                           lookup_block
+    input wire                           lookup_block,
+
+    // counter events, all of the op in s3
+    output wire                   stat_lookup,
+    output wire                   stat_hit,
+    output wire                   stat_retry,
+    output wire                   stat_drop,
+    output wire [`GCR_DOM_W-1:0]  stat_domain
 );
 
   localparam SETS = L2_ENTRIES / L2_WAYS / `GCR_NBANKS;
@@ -149,8 +155,12 @@ module gcr_l2bank #(
 
   // miss table
   wire mt_miss_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire mt_joined;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire mt_allocated;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mt_retry;
   wire mt_free_valid;
   wire [MISS_ENTRIES-1:0] mt_queued;
@@ -163,7 +173,9 @@ module gcr_l2bank #(
   wire [MISS_ENTRIES*SET_W-1:0] mt_set;
   wire [MISS_ENTRIES-1:0] mt_ct;
   wire [MISS_ENTRIES*WAITERS-1:0] mt_waiters;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire mt_lapse;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // output queue
   wire oq_push;
@@ -726,25 +738,12 @@ module gcr_l2bank #(
   );
 
   // single-cycle events for the per-domain counters
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DOM_W-1:0] stat_domain = s3_domain;
-  wire stat_lookup = s3_lookup;
-  wire stat_hit = lookup_hit;
-  wire stat_miss_join = mt_joined;
-  wire stat_miss_alloc = mt_allocated;
-  wire stat_retry = mt_retry;
-  wire stat_fill = s3_fill;
-  wire stat_fill_fault = s3_fill && !fill_ok;
-  wire stat_fill_unkeyed = s3_fill && fill_ok && !s3_keyed;
-  wire stat_fill_stale = s3_fill && fill_ok && s3_keyed && !fill_current;
-  wire stat_fill_flushed = s3_fill && fill_ok && fill_current && !fill_live;
-  wire stat_fill_written = set_write || (sp_wr_valid && sp_wr_written);
-  wire stat_fill_duplicate = fill_cacheable && !fill_super && s3_dup_reg;
-  wire stat_fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
+  wire fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
       (!s3_dup_reg && !s3_victim_valid_reg));
-  wire stat_fill_super_dropped = sp_wr_valid && sp_wr_dropped;
-  wire stat_wake = m_wake_valid;
-  wire stat_lapse = mt_lapse;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign stat_domain = s3_domain;
+  assign stat_lookup = s3_lookup;
+  assign stat_hit = lookup_hit;
+  assign stat_retry = mt_retry;
+  assign stat_drop = fill_no_way || (sp_wr_valid && sp_wr_no_way);
 
 endmodule

@@ -55,7 +55,15 @@ module gcr_l2tlb #(
     output wire [     `GCR_NBANKS*NCORES-1:0] mop_busy,
     input  wire [   NCORES*`GCR_FENCE_W-1:0] fence_filters,
     input  wire [                 NCORES-1:0] fence_active,
-    input  wire                               lookup_block
+    input  wire                               lookup_block,
+
+    // counter events per bank
+    output wire [            `GCR_NBANKS-1:0] stat_lookup,
+    output wire [            `GCR_NBANKS-1:0] stat_hit,
+    output wire [            `GCR_NBANKS-1:0] stat_retry,
+    output wire [            `GCR_NBANKS-1:0] stat_drop,
+    output wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain,
+    output wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain
 );
 
   localparam BANKS = `GCR_NBANKS;
@@ -146,8 +154,7 @@ module gcr_l2tlb #(
   wire [BANKS*`GCR_SIZE_W-1:0] bank_wr_size;
   wire [BANKS*`GCR_DOM_W-1:0] bank_wr_domain;
   wire [BANKS*L2_WAYS-1:0] bank_wr_mask;
-  wire sp_wr_written;
-  wire sp_wr_dropped;
+  wire sp_wr_no_way;
 
   // miss tables to the walker allocator
   wire [BANKS*MISS_ENTRIES-1:0] walk_queued;
@@ -196,8 +203,7 @@ module gcr_l2tlb #(
           .sp_wr_size        (bank_wr_size[b*`GCR_SIZE_W+:`GCR_SIZE_W]),
           .sp_wr_domain      (bank_wr_domain[b*`GCR_DOM_W+:`GCR_DOM_W]),
           .sp_wr_mask        (bank_wr_mask[b*L2_WAYS+:L2_WAYS]),
-          .sp_wr_written     (sp_wr_written),
-          .sp_wr_dropped     (sp_wr_dropped),
+          .sp_wr_no_way      (sp_wr_no_way),
           .walk_queued       (walk_queued[b*MISS_ENTRIES+:MISS_ENTRIES]),
           .walk_ctx          (walk_ctx[b*MISS_ENTRIES*CTX_W+:MISS_ENTRIES*CTX_W]),
           .walk_ct           (walk_ct[b*MISS_ENTRIES+:MISS_ENTRIES]),
@@ -217,7 +223,12 @@ module gcr_l2tlb #(
           .mop_busy          (mop_busy[b*NCORES+:NCORES]),
           .fence_filters     (fence_filters),
           .fence_active      (fence_active),
-          .lookup_block      (lookup_block)
+          .lookup_block      (lookup_block),
+          .stat_lookup       (stat_lookup[b]),
+          .stat_hit          (stat_hit[b]),
+          .stat_retry        (stat_retry[b]),
+          .stat_drop         (stat_drop[b]),
+          .stat_domain       (stat_domain[b*`GCR_DOM_W+:`GCR_DOM_W])
       );
     end
   endgenerate
@@ -274,13 +285,17 @@ module gcr_l2tlb #(
       .wr_size           (sp_wr_size),
       .wr_domain         (sp_wr_domain),
       .wr_mask           (sp_wr_mask),
-      .wr_written        (sp_wr_written),
-      .wr_dropped        (sp_wr_dropped),
+      .wr_written        (),
+      .wr_dropped        (),
+      .wr_no_way         (sp_wr_no_way),
       .flush_domain_valid(flush_domain_valid),
       .flush_domains     (flush_domains),
       .flush_fence_valid (flush_fence_valid),
       .flush_fence       (flush_fence)
   );
+
+  // a fill and its drop are in s3 like any op
+  assign stat_drop_domain = stat_domain;
 
   // walker allocator
   gcr_walloc #(

@@ -170,7 +170,10 @@ module gcr_top #(
   wire [NCORES*`GCR_KEYGEN_W-1:0]    lane_keygen;
   wire [NDOMAINS-1:0]                key_valid;
   wire [NDOMAINS*`GCR_KEYGEN_W-1:0]  key_gen;
+  wire                               rekey_valid;
   wire                               rekey_ready;
+  wire [`GCR_DOM_W-1:0]              rekey_domain;
+  wire                               switch_ready;
   wire                               switch_valid;
   wire [`GCR_DOM_W-1:0]              switch_domain;
   wire [`GCR_BANK_W-1:0]             fence_bank;
@@ -179,7 +182,6 @@ module gcr_top #(
   wire                               fence_virt;
   wire [`GCR_VMID_W-1:0]             fence_vmid;
   wire [`GCR_DOM_W-1:0]              fence_domain;
-  wire                               switch_ready;
 
   gcr_idx #(
     .NCORES  (NCORES),
@@ -204,9 +206,9 @@ module gcr_top #(
     .s_entropy_valid(s_entropy_valid),
     .s_entropy_ready(s_entropy_ready),
     .s_entropy_data (s_entropy_data),
-    .rekey_valid    (1'b0),
+    .rekey_valid    (rekey_valid),
     .rekey_ready    (rekey_ready),
-    .rekey_domain   ({`GCR_DOM_W{1'b0}}),
+    .rekey_domain   (rekey_domain),
     .switch_valid   (switch_valid),
     .switch_ready   (switch_ready),
     .switch_domain  (switch_domain),
@@ -278,9 +280,11 @@ module gcr_top #(
     .m_l2rsp         (l2rsp)
   );
 
-  // per-domain policy at its reset values until the register file exists
-  wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota = {NDOMAINS{L1_ENTRIES[`GCR_QUOTA_W-1:0]}};
-  wire [NDOMAINS*L2_WAYS-1:0] way_mask = {NDOMAINS * L2_WAYS{1'b1}};
+  // per-domain policy from the register file
+  wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota;
+  wire [NDOMAINS*L2_WAYS-1:0]      way_mask;
+  wire [NDOMAINS-1:0]              ct_enable;
+  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline;
 
   // l1 progress and events, towards the fence unit and the register file
   wire [NL1-1:0]                   fence_drain;
@@ -289,6 +293,14 @@ module gcr_top #(
   wire [NL1*`GCR_FREC_W-1:0]       fault_rec;
   wire [NL1-1:0]                   overrun_valid;
   wire [NL1*`GCR_DOM_W-1:0]        overrun_domain;
+
+  // l2 bank statistics
+  wire [`GCR_NBANKS-1:0]            stat_lookup;
+  wire [`GCR_NBANKS-1:0]            stat_hit;
+  wire [`GCR_NBANKS-1:0]            stat_retry;
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain;
+  wire [`GCR_NBANKS-1:0]            stat_drop;
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain;
 
   // walker hold and events
   wire                             walk_hold;
@@ -313,8 +325,8 @@ module gcr_top #(
   wire [NCORES-1:0]                stat_fence;
   wire                             dflush_ready;
 
-  wire                             dflush_valid_unconnected = 1'b0;
-  wire [NDOMAINS-1:0]              dflush_domains_unconnected = {NDOMAINS{1'b0}};
+  wire                             dflush_valid;
+  wire [NDOMAINS-1:0]              dflush_domains;
 
   gcr_sdn #(
     .NCORES  (NCORES),
@@ -339,9 +351,9 @@ module gcr_top #(
     .fence_hold         (fence_hold),
     .walk_hold          (walk_hold),
     .fence_drain        (fence_drain),
-    .dflush_valid       (dflush_valid_unconnected),
+    .dflush_valid       (dflush_valid),
     .dflush_ready       (dflush_ready),
-    .dflush_domains     (dflush_domains_unconnected),
+    .dflush_domains     (dflush_domains),
     .switch_valid       (switch_valid),
     .switch_ready       (switch_ready),
     .switch_domain      (switch_domain),
@@ -366,10 +378,6 @@ module gcr_top #(
     .lookup_block       (lookup_block),
     .stat_fence         (stat_fence)
   );
-
-  // constant-time policy at its reset values until the register file drives it
-  wire [NDOMAINS-1:0]              ct_enable = {NDOMAINS{1'b0}};
-  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline = {NDOMAINS * `GCR_CT_DL_W{1'b0}};
 
   // pending releases of each l1, read by the other l1 of its core
   wire [NL1*`GCR_MSHRS-1:0]              ct_pending;
@@ -474,7 +482,13 @@ module gcr_top #(
     .mop_busy          (mop_busy),
     .fence_filters     (fence_filters),
     .fence_active      (fence_active),
-    .lookup_block      (lookup_block)
+    .lookup_block      (lookup_block),
+    .stat_lookup       (stat_lookup),
+    .stat_hit          (stat_hit),
+    .stat_retry        (stat_retry),
+    .stat_drop         (stat_drop),
+    .stat_domain       (stat_domain),
+    .stat_drop_domain  (stat_drop_domain)
   );
 
   // walkers, walk caches, read master
@@ -516,25 +530,61 @@ module gcr_top #(
     .stat_pte_domain   (stat_pte_domain)
   );
 
-  // register file answers idle until it exists
-  assign s_apb_pready       = !rst;
-  assign s_apb_prdata       = 32'd0;
-  assign s_apb_pslverr      = !rst && s_apb_psel && s_apb_penable;
-  assign irq                = 1'b0;
 
-  // inputs of the units not yet built, and lane outputs they will use
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_idle = &{
-    1'b0,
-    s_apb_pwrite,
-    s_apb_paddr,
-    s_apb_pwdata,
-    s_apb_pstrb,
-    s_apb_pprot,
-    rekey_ready,
-    stat_fence,
-    dflush_ready
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // register file
+  gcr_csr #(
+    .NCORES     (NCORES),
+    .L1_ENTRIES (L1_ENTRIES),
+    .L2_ENTRIES (L2_ENTRIES),
+    .L2_WAYS    (L2_WAYS),
+    .NWALKERS   (NWALKERS),
+    .NDOMAINS   (NDOMAINS),
+    .SP_ENTRIES (SP_ENTRIES),
+    .PWC_ENTRIES(PWC_ENTRIES)
+  ) u_csr (
+    .clk              (clk),
+    .rst              (rst),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_pstrb      (s_apb_pstrb),
+    .s_apb_pprot      (s_apb_pprot),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_prdata     (s_apb_prdata),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .irq              (irq),
+    .way_mask         (way_mask),
+    .quota            (quota),
+    .ct_enable        (ct_enable),
+    .ct_deadline      (ct_deadline),
+    .dflush_valid     (dflush_valid),
+    .dflush_ready     (dflush_ready),
+    .dflush_domains   (dflush_domains),
+    .rekey_valid      (rekey_valid),
+    .rekey_ready      (rekey_ready),
+    .rekey_domain     (rekey_domain),
+    .switch_valid     (switch_valid),
+    .switch_ready     (switch_ready),
+    .switch_domain    (switch_domain),
+    .key_valid        (key_valid),
+    .stat_lookup      (stat_lookup),
+    .stat_hit         (stat_hit),
+    .stat_retry       (stat_retry),
+    .stat_domain      (stat_domain),
+    .stat_drop        (stat_drop),
+    .stat_drop_domain (stat_drop_domain),
+    .stat_walk        (stat_walk),
+    .stat_walk_domain (stat_walk_domain),
+    .stat_pte         (stat_pte),
+    .stat_pte_domain  (stat_pte_domain),
+    .fault_valid      (fault_valid),
+    .fault_rec        (fault_rec),
+    .overrun_valid    (overrun_valid),
+    .overrun_domain   (overrun_domain),
+    .stat_fence       (stat_fence),
+    .stat_fence_domain(s_fence_domain)
+  );
 
 endmodule
