@@ -103,7 +103,10 @@ module gcr_l1rsp (
           rsp_word[`GCR_XRSP_CAUSE] = cause_page;
         end else begin
           rsp_word[`GCR_XRSP_CAUSE] = cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {result[`GCR_XRES_GPAGE], result[`GCR_XRES_GOFF]};
+          // a shared walk knows only the page of a final gpa, so its offset is the request's
+          rsp_word[`GCR_XRSP_GPA]   = {
+            result[`GCR_XRES_GPAGE], result[`GCR_XRES_IMPL] ? result[`GCR_XRES_GOFF] : va[11:0]
+          };
           rsp_word[`GCR_XRSP_IMPL]  = result[`GCR_XRES_IMPL];
         end
       end

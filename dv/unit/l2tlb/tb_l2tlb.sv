@@ -1069,11 +1069,11 @@ module tb_l2tlb #(
           d = 1'b0;
           foreach (spm[j]) if (sp_dup(spm[j], s)) d = 1'b1;
           sp_writes++;
-          if (!dut.sp_wr_valid || dut.sp_wr_written == d)
+          if (!dut.sp_wr_valid || dut.u_sp.wr_written == d)
             fail($sformatf(
                  "superpage write %0b written %0b, model duplicate %0b",
                  dut.sp_wr_valid,
-                 dut.sp_wr_written,
+                 dut.u_sp.wr_written,
                  d
                  ));
           if (d) n_dup++;

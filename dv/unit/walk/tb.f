@@ -18,6 +18,7 @@
 ../../../rtl/macros/fakeram7_256x256.v
 ../../../rtl/macros/fakeram7_2048x39.v
 ../../../rtl/gcr_repl.v
+../../../rtl/gcr_sdn_match.v
 ../../../rtl/gcr_l2sp.v
 ../../../rtl/gcr_l2oq.v
 ../../../rtl/gcr_l2mt.v

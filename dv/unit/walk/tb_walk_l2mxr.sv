@@ -72,7 +72,23 @@ module tb_walk_l2mxr (
     .key_gen           ({NDOMAINS * `GCR_KEYGEN_W{1'b0}}),
     .way_mask          ({NDOMAINS * L2_WAYS{1'b1}}),
     .flush_domain_valid(1'b0),
-    .flush_domains     ({NDOMAINS{1'b0}})
+    .flush_domains     ({NDOMAINS{1'b0}}),
+    .flush_fence_valid (1'b0),
+    .flush_fence       ({`GCR_FENCE_W{1'b0}}),
+    .mop_valid         ({`GCR_NBANKS{1'b0}}),
+    .mop_ready         (),
+    .mop_set           ({`GCR_NBANKS * $clog2(L2_ENTRIES / L2_WAYS / 4) {1'b0}}),
+    .mop_slots         ({`GCR_NBANKS * NCORES{1'b0}}),
+    .mop_busy          (),
+    .fence_filters     ({NCORES * `GCR_FENCE_W{1'b0}}),
+    .fence_active      ({NCORES{1'b0}}),
+    .lookup_block      (1'b0),
+    .stat_lookup       (),
+    .stat_hit          (),
+    .stat_retry        (),
+    .stat_drop         (),
+    .stat_domain       (),
+    .stat_drop_domain  ()
   );
 
   string test_name;
