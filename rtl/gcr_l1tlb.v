@@ -345,9 +345,11 @@ module gcr_l1tlb #(
   // fence against each mshr's walk context, the address left out; type 3 acts as type 2
   wire [`GCR_MSHRS-1:0] mshr_fence_match;
   wire [`GCR_MSHRS-1:0] fence_mark;
+  wire [`GCR_FENCE_TYPE] fence_type_sent;
   wire [`GCR_FENCE_TYPE] fence_type;
 
-  assign fence_type = {flush_fence[1], flush_fence[0] & ~flush_fence[1]};
+  assign fence_type_sent = flush_fence[`GCR_FENCE_TYPE];
+  assign fence_type = (fence_type_sent == 2'd3) ? `GCR_FENCE_GVMA : fence_type_sent;
 
   genvar g;
   generate
