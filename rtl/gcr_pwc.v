@@ -53,7 +53,18 @@ module gcr_pwc #(
   localparam QUOTA = (QUOTA_SHARE < 1) ? 1 : QUOTA_SHARE;
   localparam [COUNT_W-1:0] QUOTA_COUNT = QUOTA[COUNT_W-1:0];
   localparam DOM_SLOTS = 1 << `GCR_DOM_W;
-  localparam [ENTRIES-1:0] ONE = {{(ENTRIES - 1) {1'b0}}, 1'b1};
+
+  // every bit above the lowest set bit, through a log-depth prefix or
+  function [ENTRIES-1:0] above_lowest;
+    input [ENTRIES-1:0] bits;
+    integer shift;
+    begin
+      above_lowest = bits << 1;
+      for (shift = 1; shift < ENTRIES; shift = shift * 2) begin
+        above_lowest = above_lowest | (above_lowest << shift);
+      end
+    end
+  endfunction
 
   // entries
   reg  [            ENTRIES-1:0] valid_reg;
@@ -251,7 +262,19 @@ module gcr_pwc #(
   reg  [ `GCR_PPN_W-1:0] wr_ppn_reg;
   reg                    wr_advance_reg;
 
-  wire                   wr_own = (wr_domain_reg == ins_domain_reg);
+  // Domain matches of the insert, taken at its grant so that its checks start
+  // from flops. An entry written in the grant cycle is compared with its new
+  // domain, and wr_own tells whether the write stage holds the same domain.
+  wire [    ENTRIES-1:0] grant_own;
+  reg  [    ENTRIES-1:0] ins_own_reg;
+  reg                    wr_own;
+
+  always @(posedge clk) begin
+    if (|ins_grant) begin
+      ins_own_reg <= grant_own;
+      wr_own      <= (ins_domain_reg == ins_domain);
+    end
+  end
 
   // The pointer of a domain moves past the own entry that an insert replaces.
   // It is encoded in the write stage from the registered enable, which keeps
@@ -328,12 +351,13 @@ module gcr_pwc #(
       wire ins_low = (prefix[8:0] == ins_prefix_reg[8:0]);
       wire ins_prefix_eq = ins_top && (level == 2'd3 || ins_mid) && (level2[e] || level == 2'd3 || ins_low);
       wire ins_ctx_eq = (kind == ins_kind_reg) && (wide_reg[e] == ins_wide_reg) &&
-          (domain == ins_domain_reg) && (kind == `GCR_KIND_S || vmid == ins_vmid_reg) &&
+          ins_own_reg[e] && (kind == `GCR_KIND_S || vmid == ins_vmid_reg) &&
           (global_reg[e] || ins_global_reg || asid == ins_asid_reg);
 
       assign ins_dup[e] = valid_reg[e] && (level == ins_level_reg) && ins_ctx_eq && ins_prefix_eq;
+      assign grant_own[e] = wr_hot_reg[e] ? (wr_domain_reg == ins_domain) : (domain == ins_domain);
       // an entry in the write stage counts with its new domain
-      assign own[e] = wr_hot_reg[e] ? wr_own : (valid_reg[e] && (domain == ins_domain_reg));
+      assign own[e] = wr_hot_reg[e] ? wr_own : (valid_reg[e] && ins_own_reg[e]);
     end
   endgenerate
 
@@ -343,8 +367,7 @@ module gcr_pwc #(
   wire wr_low = (wr_prefix_reg[8:0] == ins_prefix_reg[8:0]);
   wire wr_prefix_eq = wr_top && (wr_level_reg == 2'd3 || wr_mid) &&
       (wr_level_reg == 2'd2 || wr_level_reg == 2'd3 || wr_low);
-  wire wr_ctx_eq = (wr_kind_reg == ins_kind_reg) && (wr_wide_reg == ins_wide_reg) &&
-      (wr_domain_reg == ins_domain_reg) && (wr_kind_reg == `GCR_KIND_S || wr_vmid_reg == ins_vmid_reg) &&
+  wire wr_ctx_eq = (wr_kind_reg == ins_kind_reg) && (wr_wide_reg == ins_wide_reg) && wr_own && (wr_kind_reg == `GCR_KIND_S || wr_vmid_reg == ins_vmid_reg) &&
       (wr_global_reg || ins_global_reg || wr_asid_reg == ins_asid_reg);
   wire wr_dup = (|wr_hot_reg) && (wr_level_reg == ins_level_reg) && wr_ctx_eq && wr_prefix_eq;
 
@@ -408,7 +431,6 @@ module gcr_pwc #(
 
   // insert victim: a free entry under quota, else own entry from the domain pointer
   reg     [COUNT_W-1:0] own_count;
-  reg     [  IDX_W-1:0] own_ptr;
   integer               c;
 
   always @* begin
@@ -421,32 +443,50 @@ module gcr_pwc #(
   reg     [NDOMAINS*IDX_W-1:0] ptr_reg;
   integer                      p;
 
+  // the pointer of the granted domain, with a move by the write stage in the
+  // grant cycle, and then with a move by the write stage in the check cycle
+  reg [IDX_W-1:0] grant_ptr;
+  reg [IDX_W-1:0] ins_ptr_reg;
+
   always @* begin
-    own_ptr = {IDX_W{1'b0}};
+    grant_ptr = {IDX_W{1'b0}};
     for (p = 0; p < NDOMAINS; p = p + 1) begin
-      if (ins_domain_reg == p[`GCR_DOM_W-1:0]) begin
-        own_ptr = ptr_reg[p*IDX_W+:IDX_W];
+      if (ins_domain == p[`GCR_DOM_W-1:0]) begin
+        grant_ptr = ptr_reg[p*IDX_W+:IDX_W];
       end
     end
-    if (wr_advance_reg && wr_own) begin
-      own_ptr = wr_after;
+    if (wr_advance_reg && wr_domain_reg == ins_domain) begin
+      grant_ptr = wr_after;
     end
   end
 
-  reg     [ENTRIES-1:0] from_ptr;
+  always @(posedge clk) begin
+    if (|ins_grant) begin
+      ins_ptr_reg <= grant_ptr;
+    end
+  end
+
+  // Entries at or above the pointer. A move by the write stage in the check
+  // cycle is taken as the entries above the one written, which is the same
+  // set without the encoder. After the last entry, either way the lowest own
+  // entry is picked.
+  reg     [ENTRIES-1:0] from_grant;
   integer               f;
 
   always @* begin
     for (f = 0; f < ENTRIES; f = f + 1) begin
-      from_ptr[f] = (f[IDX_W-1:0] >= own_ptr);
+      from_grant[f] = (f[IDX_W-1:0] >= ins_ptr_reg);
     end
   end
 
+  wire [ENTRIES-1:0] written_above = above_lowest(wr_hot_reg);
+  wire [ENTRIES-1:0] from_ptr = (wr_advance_reg && wr_own) ? written_above : from_grant;
+
   wire [ENTRIES-1:0] free = ~(valid_reg | wr_hot_reg);
-  wire [ENTRIES-1:0] free_pick = free & ~(free - ONE);
+  wire [ENTRIES-1:0] free_pick = free & ~above_lowest(free);
   wire [ENTRIES-1:0] own_late = own & from_ptr;
   wire [ENTRIES-1:0] own_pool = (|own_late) ? own_late : own;
-  wire [ENTRIES-1:0] own_pick = own_pool & ~(own_pool - ONE);
+  wire [ENTRIES-1:0] own_pick = own_pool & ~above_lowest(own_pool);
   wire take_free = (own_count < QUOTA_COUNT) && |free;
   wire ins_flushed = flush_fence_valid || flush_slots[ins_domain_reg];
   wire ins_write = ins_valid_reg && !ins_flushed && !(|ins_dup) && !wr_dup && (take_free || |own);
