@@ -84,18 +84,20 @@ reports those tests as known rather than failed.
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
 | L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default) | `make test` (top/default/perf_l2_throughput) |
 | Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
-| Cells at the default size | none | 826,211 cells, 155,033 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -142 ps before buffering, +30 ps by the layout estimate | `make synth` |
-| Cells at the layout point | 40,000 for a whole-block layout | 144,778 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | +52 ps before buffering, +21 ps by the layout estimate | `make synth` |
+| Cells at the default size | none | 828,284 cells, 155,589 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | -117 ps before buffering, +37 ps by the layout estimate | `make synth` |
+| Cells at the layout point | 40,000 for a whole-block layout | 146,505 cells | `make synth` |
+| Worst slack at the layout point | 0 ps | +302 ps before buffering, +21 ps by the layout estimate | `make synth` |
 
 The throughput, latency and coverage figures come from the top-level harness
 (`make test`, logs in `build/test/top/`). Synthesis slack rests on an ideal clock
-and estimated wires. At the default size the worst path runs from the insert
-register of the G-stage walk cache through a net of high fan-out into every
-entry's tag registers; it misses by 142 ps before buffering, and the synthesis
-tool's estimate of the layout, which buffers such nets, meets the clock with
-30 ps to spare. That path is not yet pipelined in the RTL. At the layout point
+and estimated wires. At the default size the worst path runs between the miss
+tables of two L2 banks and misses by 117 ps before buffering, followed by the
+index lane from the domain tag into the MSHR's set register (99 ps). The
+synthesis tool's estimate of the layout meets the clock with 37 ps to spare.
+The walk-cache insert, which used to be the worst path, now writes its entry
+from a registered one-hot enable a cycle after its checks, and no path of the
+walkers is within 150 ps of the clock before buffering. At the layout point
 the worst path is the index lane from the domain tag into the MSHR's set
 register.
 
