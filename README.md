@@ -103,7 +103,7 @@ register.
 
 The layout flow runs the layout point (2 cores, 512-entry L2, every other
 parameter at its minimum) from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
-That point is 144,410 cells, far above 40,000, so by the sign-off rules it must be
+That point is 146,505 cells, far above 40,000, so by the sign-off rules it must be
 laid out unit by unit from the same configuration; that split is not yet built.
 A whole-block layout of an earlier netlist of the same point did route (no router
 DRC violation, setup and hold met at both corners), but it was not of the final
