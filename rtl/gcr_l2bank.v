@@ -86,7 +86,14 @@ module gcr_l2bank #(
     // filters of running fences, which every fill write is checked against
     input wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
     input wire [             NCORES-1:0] fence_active,
-    input wire                           lookup_block
+    input wire                           lookup_block,
+
+    // events for the per-domain counters, all of the op in s3
+    output wire                  stat_lookup,
+    output wire                  stat_hit,
+    output wire                  stat_retry,
+    output wire                  stat_drop,
+    output wire [`GCR_DOM_W-1:0] stat_domain
 );
 
   localparam SETS = L2_ENTRIES / L2_WAYS / `GCR_NBANKS;
@@ -721,14 +728,20 @@ module gcr_l2bank #(
       .count       (oq_count)
   );
 
-  // single-cycle events for the per-domain counters
+  // single-cycle events; a superpage fill that finds no room in the array is
+  // counted as a drop by the unit above
+  wire stat_fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
+      (!s3_dup_reg && !s3_victim_valid_reg));
+
+  assign stat_domain = s3_domain;
+  assign stat_lookup = s3_lookup;
+  assign stat_hit = lookup_hit;
+  assign stat_retry = mt_retry;
+  assign stat_drop = stat_fill_no_way;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DOM_W-1:0] stat_domain = s3_domain;
-  wire stat_lookup = s3_lookup;
-  wire stat_hit = lookup_hit;
   wire stat_miss_join = mt_joined;
   wire stat_miss_alloc = mt_allocated;
-  wire stat_retry = mt_retry;
   wire stat_fill = s3_fill;
   wire stat_fill_fault = s3_fill && !fill_ok;
   wire stat_fill_unkeyed = s3_fill && fill_ok && !s3_keyed;
@@ -736,8 +749,6 @@ module gcr_l2bank #(
   wire stat_fill_flushed = s3_fill && fill_ok && fill_current && !fill_live;
   wire stat_fill_written = set_write || (sp_wr_valid && sp_wr_written);
   wire stat_fill_duplicate = fill_cacheable && !fill_super && s3_dup_reg;
-  wire stat_fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
-      (!s3_dup_reg && !s3_victim_valid_reg));
   wire stat_fill_super_dropped = sp_wr_valid && sp_wr_dropped;
   wire stat_wake = m_wake_valid;
   wire stat_lapse = mt_lapse;

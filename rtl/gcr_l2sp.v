@@ -28,6 +28,7 @@ module gcr_l2sp #(
     input  wire [    L2_WAYS-1:0] wr_mask,
     output wire                   wr_written,
     output wire                   wr_dropped,
+    output wire                   wr_full,
 
     // domain flush
     input wire                flush_domain_valid,
@@ -292,5 +293,7 @@ module gcr_l2sp #(
   assign cmp_size = cmp_size_reg;
   assign wr_written = write_ok;
   assign wr_dropped = wr_valid && !write_ok;
+  assign wr_full = wr_valid && wr_domain_ok && !(|duplicate) && !(use_free || |own_entry) &&
+      !flush_hot[wr_domain];
 
 endmodule

@@ -55,7 +55,15 @@ module gcr_l2tlb #(
     output wire [     `GCR_NBANKS*NCORES-1:0] mop_busy,
     input  wire [   NCORES*`GCR_FENCE_W-1:0] fence_filters,
     input  wire [                 NCORES-1:0] fence_active,
-    input  wire                               lookup_block
+    input  wire                               lookup_block,
+
+    // per-bank events for the per-domain counters
+    output wire [            `GCR_NBANKS-1:0] stat_lookup,
+    output wire [            `GCR_NBANKS-1:0] stat_hit,
+    output wire [            `GCR_NBANKS-1:0] stat_retry,
+    output wire [ `GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain,
+    output wire [            `GCR_NBANKS-1:0] stat_drop,
+    output wire [ `GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain
 );
 
   localparam BANKS = `GCR_NBANKS;
@@ -148,6 +156,8 @@ module gcr_l2tlb #(
   wire [BANKS*L2_WAYS-1:0] bank_wr_mask;
   wire sp_wr_written;
   wire sp_wr_dropped;
+  wire sp_wr_full;
+  wire [BANKS-1:0] bank_drop;
 
   // miss tables to the walker allocator
   wire [BANKS*MISS_ENTRIES-1:0] walk_queued;
@@ -217,10 +227,19 @@ module gcr_l2tlb #(
           .mop_busy          (mop_busy[b*NCORES+:NCORES]),
           .fence_filters     (fence_filters),
           .fence_active      (fence_active),
-          .lookup_block      (lookup_block)
+          .lookup_block      (lookup_block),
+          .stat_lookup       (stat_lookup[b]),
+          .stat_hit          (stat_hit[b]),
+          .stat_retry        (stat_retry[b]),
+          .stat_drop         (bank_drop[b]),
+          .stat_domain       (stat_domain[b*`GCR_DOM_W+:`GCR_DOM_W])
       );
     end
   endgenerate
+
+  // a superpage fill without room is a drop of the bank that wrote it
+  assign stat_drop = bank_drop | ({BANKS{sp_wr_full}} & bank_wr_valid);
+  assign stat_drop_domain = stat_domain;
 
   // Fills enter s1 one a cycle over all banks, so at most one bank writes the
   // superpage array in a cycle and the write port is a plain merge.
@@ -276,6 +295,7 @@ module gcr_l2tlb #(
       .wr_mask           (sp_wr_mask),
       .wr_written        (sp_wr_written),
       .wr_dropped        (sp_wr_dropped),
+      .wr_full           (sp_wr_full),
       .flush_domain_valid(flush_domain_valid),
       .flush_domains     (flush_domains),
       .flush_fence_valid (flush_fence_valid),

@@ -292,6 +292,12 @@ module gcr_top #(
   wire [NCORES-1:0]                fence_active;
   wire                             lookup_block;
   wire [NCORES-1:0]                stat_fence;
+  wire [`GCR_NBANKS-1:0]           stat_lookup;
+  wire [`GCR_NBANKS-1:0]           stat_hit;
+  wire [`GCR_NBANKS-1:0]           stat_retry;
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain;
+  wire [`GCR_NBANKS-1:0]           stat_drop;
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain;
   wire                             dflush_ready;
 
   // progress holds, response drain and domain flush requests come from units
@@ -438,7 +444,13 @@ module gcr_top #(
     .mop_busy          (mop_busy),
     .fence_filters     (fence_filters),
     .fence_active      (fence_active),
-    .lookup_block      (lookup_block)
+    .lookup_block      (lookup_block),
+    .stat_lookup       (stat_lookup),
+    .stat_hit          (stat_hit),
+    .stat_retry        (stat_retry),
+    .stat_domain       (stat_domain),
+    .stat_drop         (stat_drop),
+    .stat_drop_domain  (stat_drop_domain)
   );
 
   // walkers, walk caches, read master
@@ -492,6 +504,12 @@ module gcr_top #(
     s_apb_pprot,
     rekey_ready,
     stat_fence,
+    stat_lookup,
+    stat_hit,
+    stat_retry,
+    stat_domain,
+    stat_drop,
+    stat_drop_domain,
     dflush_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */

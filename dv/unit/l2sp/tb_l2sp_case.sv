@@ -37,6 +37,7 @@ module tb_l2sp_case #(
   logic [          L2_WAYS-1:0] wr_mask;
   logic                         wr_written;
   logic                         wr_dropped;
+  logic                         wr_full;
   logic                         flush_domain_valid;
   logic [         NDOMAINS-1:0] flush_domains;
 
@@ -64,6 +65,7 @@ module tb_l2sp_case #(
       .wr_mask           (wr_mask),
       .wr_written        (wr_written),
       .wr_dropped        (wr_dropped),
+      .wr_full           (wr_full),
       .flush_domain_valid(flush_domain_valid),
       .flush_domains     (flush_domains),
       .flush_fence_valid (1'b0),

@@ -71,6 +71,12 @@ module tb_l2tlb #(
   logic [NCORES*F_W-1:0] fence_filters;
   logic [NCORES-1:0] fence_active;
   logic lookup_block;
+  logic [BANKS-1:0] stat_lookup;
+  logic [BANKS-1:0] stat_hit;
+  logic [BANKS-1:0] stat_retry;
+  logic [BANKS*`GCR_DOM_W-1:0] stat_domain;
+  logic [BANKS-1:0] stat_drop;
+  logic [BANKS*`GCR_DOM_W-1:0] stat_drop_domain;
 
   gcr_l2tlb #(
       .NCORES    (NCORES),
@@ -111,7 +117,13 @@ module tb_l2tlb #(
       .mop_busy          (mop_busy),
       .fence_filters     (fence_filters),
       .fence_active      (fence_active),
-      .lookup_block      (lookup_block)
+      .lookup_block      (lookup_block),
+      .stat_lookup       (stat_lookup),
+      .stat_hit          (stat_hit),
+      .stat_retry        (stat_retry),
+      .stat_domain       (stat_domain),
+      .stat_drop         (stat_drop),
+      .stat_drop_domain  (stat_drop_domain)
   );
 
   // write decisions inside the banks, to check the victims that the plru picks
@@ -902,6 +914,7 @@ module tb_l2tlb #(
     sp_writes = 0;
     for (int b = 0; b < BANKS; b++) begin
       bit freed, consumed_first, retried, has_s3, expect_write;
+      bit ev_lookup, ev_hit, ev_drop;
       int retry_dom, lapse_ok;
       op_t op;
       logic [15:0] record_now;
@@ -911,6 +924,9 @@ module tb_l2tlb #(
       retry_dom = 0;
       has_s3 = 1'b0;
       expect_write = 1'b0;
+      ev_lookup = 1'b0;
+      ev_hit = 1'b0;
+      ev_drop = 1'b0;
       lapse_ok = (resv[b].size() > 0) && (c - resv[b][0].made >= 32);
 
       if (pipe[b].size() > 0 && pipe[b][0].accept == c - 2) begin
@@ -936,6 +952,8 @@ module tb_l2tlb #(
         set_ok = op.set_hit && (op.sp_hit || sa[b][op.set_idx][op.set_way].v);
         if (op.set_hit && !set_ok) n_hit_lost++;
         hit = (op.sp_hit || set_ok) && !op.req[`GCR_L2REQ_FORCED] && key_valid[dom];
+        ev_lookup = 1'b1;
+        ev_hit = hit;
         if (hit) begin
           oqe_t q;
           q.rsp = '0;
@@ -1053,7 +1071,10 @@ module tb_l2tlb #(
           n_set_write++;
         end else begin
           if (cache && size == 0 && op.dup) n_dup++;
-          if (cache && size == 0 && !op.dup) n_no_way++;
+          if (cache && size == 0 && !op.dup) begin
+            n_no_way++;
+            ev_drop = 1'b1;
+          end
         end
         if (cache && size != 0 && op.mask != '0) begin
           sp_t s;
@@ -1080,6 +1101,7 @@ module tb_l2tlb #(
           end
         end else if (cache && size != 0) begin
           n_no_way++;
+          ev_drop = 1'b1;
         end
         q.rsp = '0;
         q.rsp[`GCR_L2RSP_XRES] = op.xres;
@@ -1091,6 +1113,25 @@ module tb_l2tlb #(
       end
 
       if (obs_set_write[b] && !expect_write) fail($sformatf("bank %0d wrote the set array", b));
+
+      // counter events of the op in s3
+      if (stat_lookup[b] != ev_lookup || stat_hit[b] != ev_hit || stat_retry[b] != retried ||
+          stat_drop[b] != ev_drop)
+        fail($sformatf(
+             "bank %0d events lookup %0b hit %0b retry %0b drop %0b, model %0b %0b %0b %0b",
+             b,
+             stat_lookup[b],
+             stat_hit[b],
+             stat_retry[b],
+             stat_drop[b],
+             ev_lookup,
+             ev_hit,
+             retried,
+             ev_drop
+             ));
+      if ((ev_lookup || ev_drop) && int'(stat_domain[b*4+:4]) != field_dom(op.ctx))
+        fail($sformatf("bank %0d event domain %0d, model %0d", b, stat_domain[b*4+:4],
+                       field_dom(op.ctx)));
 
       // free event: a fill's free, else the oldest lapsed reservation
       record_now = record[b];
