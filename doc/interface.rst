@@ -813,5 +813,6 @@ answers in a fixed idle way: every APB access completes at once with PSLVERR
 and read data zero, and ``irq`` stays low. The per-domain policy keeps its
 reset values, so no domain flush is requested. The L1s and walkers do not yet
 report held responses or the two progress holds, so ``done`` does not wait
-for a held response and the fence ports are never withheld. Two-stage walks (kinds VS and G) are listed in the known
-issues until the nested walker lands.
+for a held response and the fence ports are never withheld. Two-stage walks
+(kinds VS and G) are listed in the known issues until the nested walker
+lands.
