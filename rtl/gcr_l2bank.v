@@ -51,7 +51,8 @@ module gcr_l2bank #(
     output wire [`GCR_SIZE_W-1:0] sp_wr_size,
     output wire [ `GCR_DOM_W-1:0] sp_wr_domain,
     output wire [    L2_WAYS-1:0] sp_wr_mask,
-    input  wire                   sp_wr_no_way,
+    input  wire                   sp_wr_written,
+    input  wire                   sp_wr_dropped,
 
     // miss table to the walker allocator
     output wire [           `GCR_MISS_ENTRIES-1:0] walk_queued,
@@ -87,12 +88,12 @@ module gcr_l2bank #(
     input wire [             NCORES-1:0] fence_active,
     input wire                           lookup_block,
 
-    // counter events, all of the op in s3
-    output wire                   stat_lookup,
-    output wire                   stat_hit,
-    output wire                   stat_retry,
-    output wire                   stat_drop,
-    output wire [`GCR_DOM_W-1:0]  stat_domain
+    // events for the per-domain counters, all of the op in s3
+    output wire                  stat_lookup,
+    output wire                  stat_hit,
+    output wire                  stat_retry,
+    output wire                  stat_drop,
+    output wire [`GCR_DOM_W-1:0] stat_domain
 );
 
   localparam SETS = L2_ENTRIES / L2_WAYS / `GCR_NBANKS;
@@ -155,12 +156,8 @@ module gcr_l2bank #(
 
   // miss table
   wire mt_miss_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire mt_joined;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire mt_allocated;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire mt_retry;
   wire mt_free_valid;
   wire [MISS_ENTRIES-1:0] mt_queued;
@@ -173,9 +170,7 @@ module gcr_l2bank #(
   wire [MISS_ENTRIES*SET_W-1:0] mt_set;
   wire [MISS_ENTRIES-1:0] mt_ct;
   wire [MISS_ENTRIES*WAITERS-1:0] mt_waiters;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire mt_lapse;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // output queue
   wire oq_push;
@@ -324,12 +319,10 @@ module gcr_l2bank #(
           way_s1perm[`GCR_S1_G] || s2_new_global;
       wire vmid_ok = (s2_kind == `GCR_KIND_S) ||
           (way_entry[`GCR_L2E_VMID] == s2_ctx_reg[`GCR_CTX_VMID]);
-      // an entry filled under g-stage mxr serves only gmxr lookups; a fill matches either way
-      wire gmxr_ok = s2_fill || !way_entry[`GCR_L2E_GMXR] || s2_ctx_reg[`GCR_CTX_GMXR];
 
       assign way_match[w] = s2_valid_ways[w] && (way_kind == s2_kind) &&
           (way_domain == s2_domain) &&
-          (way_entry[`GCR_L2E_VPN] == s2_ctx_reg[`GCR_CTX_VPN]) && asid_ok && vmid_ok && gmxr_ok;
+          (way_entry[`GCR_L2E_VPN] == s2_ctx_reg[`GCR_CTX_VPN]) && asid_ok && vmid_ok;
       assign way_own[w] = s2_valid_ways[w] && (way_domain == s2_domain);
     end
   endgenerate
@@ -388,11 +381,10 @@ module gcr_l2bank #(
   end
 
   wire s2_set_hit = |way_match;
-  wire s2_sp_hit = sp_cmp_hit && (!sp_cmp_entry[`GCR_L2E_GMXR] || s2_ctx_reg[`GCR_CTX_GMXR]);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] s2_rsp_entry = s2_sp_hit ? sp_cmp_entry : s2_hit_entry;
+  wire [ENTRY_W-1:0] s2_rsp_entry = sp_cmp_hit ? sp_cmp_entry : s2_hit_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`GCR_SIZE_W-1:0] s2_rsp_size = s2_sp_hit ? sp_cmp_size : `GCR_SIZE_4K;
+  wire [`GCR_SIZE_W-1:0] s2_rsp_size = sp_cmp_hit ? sp_cmp_size : `GCR_SIZE_4K;
   reg [XRES_W-1:0] s2_hit_xres;
 
   always @* begin
@@ -448,8 +440,8 @@ module gcr_l2bank #(
       s3_src_reg          <= s2_src_reg;
       s3_entry_reg        <= s2_entry_reg;
       s3_xres_reg         <= s2_fill ? s2_xres_reg : s2_hit_xres;
-      s3_hit_reg          <= s2_set_hit || s2_sp_hit;
-      s3_set_hit_reg      <= s2_set_hit && !s2_sp_hit;
+      s3_hit_reg          <= s2_set_hit || sp_cmp_hit;
+      s3_set_hit_reg      <= s2_set_hit && !sp_cmp_hit;
       s3_way_reg          <= s2_fill ? s2_victim_way : s2_hit_way;
       s3_dup_reg          <= s2_set_hit;
       s3_victim_valid_reg <= s2_victim_valid;
@@ -504,7 +496,6 @@ module gcr_l2bank #(
     new_entry[`GCR_L2E_S1SIZE] = s3_xres_reg[`GCR_XRES_S1SIZE];
     new_entry[`GCR_L2E_S1PERM] = s3_xres_reg[`GCR_XRES_S1PERM];
     new_entry[`GCR_L2E_GPERM] = s3_xres_reg[`GCR_XRES_GPERM];
-    new_entry[`GCR_L2E_GMXR] = (s3_kind != `GCR_KIND_S) && s3_ctx_reg[`GCR_CTX_GMXR];
   end
 
   wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] != `GCR_SIZE_4K);
@@ -737,13 +728,30 @@ module gcr_l2bank #(
       .count       (oq_count)
   );
 
-  // single-cycle events for the per-domain counters
-  wire fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
+  // single-cycle events; a superpage fill that finds no room in the array is
+  // counted as a drop by the unit above
+  wire stat_fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
       (!s3_dup_reg && !s3_victim_valid_reg));
+
   assign stat_domain = s3_domain;
   assign stat_lookup = s3_lookup;
   assign stat_hit = lookup_hit;
   assign stat_retry = mt_retry;
-  assign stat_drop = fill_no_way || (sp_wr_valid && sp_wr_no_way);
+  assign stat_drop = stat_fill_no_way;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_miss_join = mt_joined;
+  wire stat_miss_alloc = mt_allocated;
+  wire stat_fill = s3_fill;
+  wire stat_fill_fault = s3_fill && !fill_ok;
+  wire stat_fill_unkeyed = s3_fill && fill_ok && !s3_keyed;
+  wire stat_fill_stale = s3_fill && fill_ok && s3_keyed && !fill_current;
+  wire stat_fill_flushed = s3_fill && fill_ok && fill_current && !fill_live;
+  wire stat_fill_written = set_write || (sp_wr_valid && sp_wr_written);
+  wire stat_fill_duplicate = fill_cacheable && !fill_super && s3_dup_reg;
+  wire stat_fill_super_dropped = sp_wr_valid && sp_wr_dropped;
+  wire stat_wake = m_wake_valid;
+  wire stat_lapse = mt_lapse;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

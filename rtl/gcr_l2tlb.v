@@ -57,13 +57,13 @@ module gcr_l2tlb #(
     input  wire [                 NCORES-1:0] fence_active,
     input  wire                               lookup_block,
 
-    // counter events per bank
+    // per-bank events for the per-domain counters
     output wire [            `GCR_NBANKS-1:0] stat_lookup,
     output wire [            `GCR_NBANKS-1:0] stat_hit,
     output wire [            `GCR_NBANKS-1:0] stat_retry,
+    output wire [ `GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain,
     output wire [            `GCR_NBANKS-1:0] stat_drop,
-    output wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain,
-    output wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain
+    output wire [ `GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain
 );
 
   localparam BANKS = `GCR_NBANKS;
@@ -154,7 +154,10 @@ module gcr_l2tlb #(
   wire [BANKS*`GCR_SIZE_W-1:0] bank_wr_size;
   wire [BANKS*`GCR_DOM_W-1:0] bank_wr_domain;
   wire [BANKS*L2_WAYS-1:0] bank_wr_mask;
-  wire sp_wr_no_way;
+  wire sp_wr_written;
+  wire sp_wr_dropped;
+  wire sp_wr_full;
+  wire [BANKS-1:0] bank_drop;
 
   // miss tables to the walker allocator
   wire [BANKS*MISS_ENTRIES-1:0] walk_queued;
@@ -203,7 +206,8 @@ module gcr_l2tlb #(
           .sp_wr_size        (bank_wr_size[b*`GCR_SIZE_W+:`GCR_SIZE_W]),
           .sp_wr_domain      (bank_wr_domain[b*`GCR_DOM_W+:`GCR_DOM_W]),
           .sp_wr_mask        (bank_wr_mask[b*L2_WAYS+:L2_WAYS]),
-          .sp_wr_no_way      (sp_wr_no_way),
+          .sp_wr_written     (sp_wr_written),
+          .sp_wr_dropped     (sp_wr_dropped),
           .walk_queued       (walk_queued[b*MISS_ENTRIES+:MISS_ENTRIES]),
           .walk_ctx          (walk_ctx[b*MISS_ENTRIES*CTX_W+:MISS_ENTRIES*CTX_W]),
           .walk_ct           (walk_ct[b*MISS_ENTRIES+:MISS_ENTRIES]),
@@ -227,11 +231,15 @@ module gcr_l2tlb #(
           .stat_lookup       (stat_lookup[b]),
           .stat_hit          (stat_hit[b]),
           .stat_retry        (stat_retry[b]),
-          .stat_drop         (stat_drop[b]),
+          .stat_drop         (bank_drop[b]),
           .stat_domain       (stat_domain[b*`GCR_DOM_W+:`GCR_DOM_W])
       );
     end
   endgenerate
+
+  // a superpage fill without room is a drop of the bank that wrote it
+  assign stat_drop = bank_drop | ({BANKS{sp_wr_full}} & bank_wr_valid);
+  assign stat_drop_domain = stat_domain;
 
   // Fills enter s1 one a cycle over all banks, so at most one bank writes the
   // superpage array in a cycle and the write port is a plain merge.
@@ -285,17 +293,14 @@ module gcr_l2tlb #(
       .wr_size           (sp_wr_size),
       .wr_domain         (sp_wr_domain),
       .wr_mask           (sp_wr_mask),
-      .wr_written        (),
-      .wr_dropped        (),
-      .wr_no_way         (sp_wr_no_way),
+      .wr_written        (sp_wr_written),
+      .wr_dropped        (sp_wr_dropped),
+      .wr_full           (sp_wr_full),
       .flush_domain_valid(flush_domain_valid),
       .flush_domains     (flush_domains),
       .flush_fence_valid (flush_fence_valid),
       .flush_fence       (flush_fence)
   );
-
-  // a fill and its drop are in s3 like any op
-  assign stat_drop_domain = stat_domain;
 
   // walker allocator
   gcr_walloc #(

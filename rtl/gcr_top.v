@@ -530,7 +530,6 @@ module gcr_top #(
     .stat_pte_domain   (stat_pte_domain)
   );
 
-
   // register file
   gcr_csr #(
     .NCORES     (NCORES),
