@@ -91,7 +91,7 @@ module gcr_csr_cnt_chk #(
   for (genvar d = 0; d < NDOMAINS; d++) begin : g_domain
     for (genvar k = 0; k < NCNT; k++) begin : g_counter
       a_reset_zero :
-      assert property (@(posedge clk) $past(rst) |-> count_reg[(d*NCNT+k)*32+:32] == 32'd0);
+      assert property (@(posedge clk) rst |=> count_reg[(d*NCNT+k)*32+:32] == 32'd0);
 
       // a counter moves by exactly the listed events of its domain
       a_count :
