@@ -383,9 +383,10 @@ module tb_l1tlb #(
       end
       `GCR_ST_PF: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
       `GCR_ST_GPF: begin
-        // the walk reports the faulting gpa's offset in the low ppn bits
+        // an implicit fault's offset comes in the low ppn bits, a final one's from the request
         if (x.s1valid && !first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
-        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), {x.gpage, x.ppn[11:0]}, x.impl);
+        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2),
+                        {x.gpage, x.impl ? x.ppn[11:0] : r.va[11:0]}, x.impl);
       end
       default: begin
         // a bus error in the final g-stage walk comes after the first-stage check
