@@ -319,10 +319,12 @@ module gcr_l2bank #(
           way_s1perm[`GCR_S1_G] || s2_new_global;
       wire vmid_ok = (s2_kind == `GCR_KIND_S) ||
           (way_entry[`GCR_L2E_VMID] == s2_ctx_reg[`GCR_CTX_VMID]);
+      // an entry filled under g-stage mxr serves only gmxr lookups; a fill matches either way
+      wire gmxr_ok = s2_fill || !way_entry[`GCR_L2E_GMXR] || s2_ctx_reg[`GCR_CTX_GMXR];
 
       assign way_match[w] = s2_valid_ways[w] && (way_kind == s2_kind) &&
           (way_domain == s2_domain) &&
-          (way_entry[`GCR_L2E_VPN] == s2_ctx_reg[`GCR_CTX_VPN]) && asid_ok && vmid_ok;
+          (way_entry[`GCR_L2E_VPN] == s2_ctx_reg[`GCR_CTX_VPN]) && asid_ok && vmid_ok && gmxr_ok;
       assign way_own[w] = s2_valid_ways[w] && (way_domain == s2_domain);
     end
   endgenerate
@@ -381,10 +383,11 @@ module gcr_l2bank #(
   end
 
   wire s2_set_hit = |way_match;
+  wire s2_sp_hit = sp_cmp_hit && (!sp_cmp_entry[`GCR_L2E_GMXR] || s2_ctx_reg[`GCR_CTX_GMXR]);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] s2_rsp_entry = sp_cmp_hit ? sp_cmp_entry : s2_hit_entry;
+  wire [ENTRY_W-1:0] s2_rsp_entry = s2_sp_hit ? sp_cmp_entry : s2_hit_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`GCR_SIZE_W-1:0] s2_rsp_size = sp_cmp_hit ? sp_cmp_size : `GCR_SIZE_4K;
+  wire [`GCR_SIZE_W-1:0] s2_rsp_size = s2_sp_hit ? sp_cmp_size : `GCR_SIZE_4K;
   reg [XRES_W-1:0] s2_hit_xres;
 
   always @* begin
@@ -440,8 +443,8 @@ module gcr_l2bank #(
       s3_src_reg          <= s2_src_reg;
       s3_entry_reg        <= s2_entry_reg;
       s3_xres_reg         <= s2_fill ? s2_xres_reg : s2_hit_xres;
-      s3_hit_reg          <= s2_set_hit || sp_cmp_hit;
-      s3_set_hit_reg      <= s2_set_hit && !sp_cmp_hit;
+      s3_hit_reg          <= s2_set_hit || s2_sp_hit;
+      s3_set_hit_reg      <= s2_set_hit && !s2_sp_hit;
       s3_way_reg          <= s2_fill ? s2_victim_way : s2_hit_way;
       s3_dup_reg          <= s2_set_hit;
       s3_victim_valid_reg <= s2_victim_valid;
@@ -496,6 +499,7 @@ module gcr_l2bank #(
     new_entry[`GCR_L2E_S1SIZE] = s3_xres_reg[`GCR_XRES_S1SIZE];
     new_entry[`GCR_L2E_S1PERM] = s3_xres_reg[`GCR_XRES_S1PERM];
     new_entry[`GCR_L2E_GPERM] = s3_xres_reg[`GCR_XRES_GPERM];
+    new_entry[`GCR_L2E_GMXR] = (s3_kind != `GCR_KIND_S) && s3_ctx_reg[`GCR_CTX_GMXR];
   end
 
   wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] != `GCR_SIZE_4K);
