@@ -49,8 +49,9 @@ module gcr_arb_chk #(
   // at most two bits each, so every bit is taken within eight cycles.
   localparam RETURN_BOUND = 2 * NBANKS - 1;
 
-  // The top-level model samples generate-local nets a cycle late in multi-cycle properties,
-  // so those properties read the ports directly and decode fields with functions.
+  // In the top-level model a generate-local net or localparam inside $past or before |=> can
+  // resolve to another iteration's copy, so multi-cycle properties read the ports directly and
+  // decode fields with functions that take the genvar as an argument.
   // only the bank field is decoded
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [`GCR_BANK_W-1:0] bank_of(input [REQ_W-1:0] req);
@@ -64,6 +65,14 @@ module gcr_arb_chk #(
     granted_to = 1'b0;
     for (index = 0; index < NREQ; index++) begin
       granted_to = granted_to | (ready[index] && int'(bank_of(reqs[index*REQ_W+:REQ_W])) == bank);
+    end
+  endfunction
+
+  function automatic taken_for(input [NBANKS*NREQ-1:0] taken, input integer l1);
+    integer bank;
+    taken_for = 1'b0;
+    for (bank = 0; bank < NBANKS; bank++) begin
+      taken_for = taken_for | (|taken[bank*NREQ+2*l1+:2]);
     end
   endfunction
 
@@ -227,7 +236,6 @@ module gcr_arb_chk #(
 
   // at most one response per l1 and cycle, and only for a taken bit
   for (genvar l1 = 0; l1 < NL1; l1++) begin : g_l1
-    localparam [NREQ-1:0] L1_BITS = {{(NREQ - 2) {1'b0}}, 2'b11} << (2 * l1);
     wire [2*NBANKS-1:0] l1_taken;
 
     for (genvar bank = 0; bank < NBANKS; bank++) begin : g_from_bank
@@ -239,8 +247,7 @@ module gcr_arb_chk #(
 
     a_no_spurious :
     assert property (@(posedge clk) disable iff (rst)
-      !(|(s_bout_taken & {NBANKS{L1_BITS}})) |=>
-        !m_l2rsp_valid[l1]);
+      !taken_for(s_bout_taken, l1) |=> !m_l2rsp_valid[l1]);
   end
 
 endmodule

@@ -68,9 +68,9 @@ module gcr_idx_chk #(
       switch_domain
   ));
 
+  // the generation is read from the port slice, because a generate-local net inside $past can
+  // resolve to another iteration's copy in the top-level model
   for (genvar domain = 0; domain < NDOMAINS; domain++) begin : g_domain
-    wire [GEN_W-1:0] gen = key_gen[domain*GEN_W+:GEN_W];
-
     // keys arrive in domain order, three words each
     a_key_order :
     assert property (@(posedge clk) disable iff (rst) $past(
@@ -94,8 +94,8 @@ module gcr_idx_chk #(
     a_gen_switch :
     assert property (@(posedge clk) disable iff (rst) $past(
         !rst
-    ) && gen != $past(
-        gen
+    ) && key_gen[domain*GEN_W+:GEN_W] != $past(
+        key_gen[domain*GEN_W+:GEN_W]
     ) |-> $past(
         switch_fire
     ) && $past(
@@ -104,8 +104,8 @@ module gcr_idx_chk #(
 
     a_gen_step :
     assert property (@(posedge clk) disable iff (rst)
-      switch_fire && switch_domain == domain |=> gen == $past(
-        gen
+      switch_fire && switch_domain == domain |=> key_gen[domain*GEN_W+:GEN_W] == $past(
+        key_gen[domain*GEN_W+:GEN_W]
     ) + 1'b1);
   end
 
