@@ -1686,6 +1686,102 @@ module tb_l2tlb #(
     drain(name);
   endtask
 
+  // plru touch in a way-mask write: a hit of domain a reaches s3 in the cycle that
+  // shrinks its mask from all ways to ways disjoint from domain b. The touch must use
+  // the new mask, so b's victims in set y stay those of set x, where a does the same
+  // fills but has no hit at the write.
+  task automatic phase_plru_mask_write();
+    int b, dom_a, dom_b, half, set_x, set_y, first, waited;
+    logic [37:0] bx[16], by[16], ax, ay;
+    logic [15:0] low, high, all;
+    $display("[%0d] plru touch in the cycle of a way-mask write", cyc);
+    random_mode = 1'b0;
+    b = 0;
+    dom_a = 6 % NDOMAINS;
+    dom_b = 7 % NDOMAINS;
+    if (dom_a == dom_b) dom_b = (dom_a + 1) % NDOMAINS;
+    half  = L2_WAYS / 2;
+    all   = (16'd1 << L2_WAYS) - 1;
+    low   = 16'h5555 & all;
+    high  = 16'haaaa & all;
+    set_x = 6;
+    set_y = 7;
+    set_mask(dom_b, low);
+    set_mask(dom_a, high);
+    flush_domain(16'hffff);
+    for (int i = 0; i < 16; i++) begin
+      bx[i] = page_at(b, set_x, KIND_S, 0, dom_b, 700 + i);
+      by[i] = page_at(b, set_y, KIND_S, 0, dom_b, 800 + i);
+    end
+    ax = page_at(b, set_x, KIND_S, 0, dom_a, 900);
+    ay = page_at(b, set_y, KIND_S, 0, dom_a, 901);
+
+    // domain b fills its ways of both sets
+    for (int i = 0; i < half; i++) begin
+      send(0, make_ctx(bx[i], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+      send(0, make_ctx(by[i], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+    end
+    first = victim_log_way.size();
+
+    for (int round = 0; round < 4; round++) begin
+      // domain a shares every way and fills one page in each set
+      set_mask(dom_a, all);
+      flush_domain(16'd1 << dom_a);
+      send(1, make_ctx(ax, KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+      wait_source(1, 300);
+      send(1, make_ctx(ay, KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+      wait_source(1, 300);
+
+      // domain b touches its first page, then pages further right, in both sets
+      for (int rank = 0; rank < half; rank = (rank == 0) ? 2 : rank + 2) begin
+        send(0, make_ctx(bx[(rank + round) % half], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+        wait_source(0, 300);
+        send(0, make_ctx(by[(rank + round) % half], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+        wait_source(0, 300);
+      end
+
+      // domain a hits in set y, and its mask shrinks while that hit is in s3
+      send(1, make_ctx(ay, KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+      waited = 0;
+      while (!dut.g_bank[0].u_bank.s3_lookup) begin
+        step(1);
+        waited++;
+        if (waited > 300) $fatal(1, "plru mask write: the hit of domain a never reached s3");
+      end
+      set_mask(dom_a, high);
+      flush_domain(16'd1 << dom_a);
+      wait_source(1, 300);
+      if (ms_rsp[1][`GCR_L2RSP_WALK]) fail("plru mask write: the lookup of domain a did not hit");
+
+      // domain b fills a new page in both sets
+      send(0, make_ctx(bx[half+round], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+      send(0, make_ctx(by[half+round], KIND_S, 1, 0, dom_b, 1'b0), 1'b0, 1'b0);
+      wait_source(0, 300);
+    end
+    begin
+      int wx[$], wy[$];
+      for (int i = first; i < victim_log_way.size(); i++) begin
+        if (victim_log_bank[i] == b && victim_log_set[i] == set_x) wx.push_back(victim_log_way[i]);
+        if (victim_log_bank[i] == b && victim_log_set[i] == set_y && low[victim_log_way[i]])
+          wy.push_back(victim_log_way[i]);
+      end
+      if (wx.size() == 0) fail("plru mask write: no plru victims seen");
+      if (wx.size() != wy.size()) fail("plru mask write: victim counts differ");
+      for (int i = 0; i < wx.size() && i < wy.size(); i++)
+      if (wx[i] != wy[i])
+        fail($sformatf(
+             "plru mask write: victim %0d is way %0d in set x, %0d in set y", i, wx[i], wy[i]));
+      $display("  %0d victims compared", wx.size());
+    end
+    drain("plru mask write");
+    set_mask(dom_a, 16'hffff);
+    set_mask(dom_b, 16'hffff);
+    flush_domain((16'd1 << dom_a) | (16'd1 << dom_b));
+  endtask
+
   // main
 
   initial begin
@@ -1770,6 +1866,8 @@ module tb_l2tlb #(
     req_pct  = 30;
     take_pct = 80;
     walk_max = 20;
+
+    phase_plru_mask_write();
 
     $display(
         "lookups %0d hits %0d (superpage %0d) joins %0d (forced %0d) allocations %0d retries %0d",
