@@ -18,7 +18,7 @@ POINTS         := min default max mixed
 VALUES_min     := 2 8 512 4 2 2 16 8
 VALUES_default := 8 32 2048 8 6 16 128 64
 VALUES_max     := 16 64 8192 16 8 16 128 64
-VALUES_mixed   := 4 16 1024 4 3 5 32 16
+VALUES_mixed   := 3 12 1536 6 3 5 36 12
 VALUES_layout  := $(VALUES_min)
 
 point_parameters = $(join $(addsuffix =,$(PARAMETERS)),$(VALUES_$(1)))
@@ -32,7 +32,7 @@ DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(
 CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
-.PHONY: all versions lint test elab synth model pnr clean FORCE
+.PHONY: all versions lint test mutants elab synth model pnr clean FORCE
 all: lint test elab
 
 versions:
@@ -82,24 +82,33 @@ HARNESS_TESTS ?= smoke idle_ports entropy_stall sv39_sizes sv48_sizes permission
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
-# the generated model is large, so it is compiled without optimization to keep builds short,
-# and line and branch coverage is collected at the default point only
-HARNESS_OPT     ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The model's evaluation code is optimized and its one-time setup code is not, which gave the
+# shortest build and run together. HARNESS_JOBS compiles that many parts of one model at once.
+# Line and branch coverage is collected at the default point only.
+HARNESS_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+HARNESS_JOBS    ?= 2
 COVERAGE_POINTS ?= default
 
-ifeq ($(strip $(HARNESS_TESTS)),)
-TOP_RESULTS := $(TEST_DIR)/top/harness.result
-else
-TOP_RESULTS := $(foreach p,$(POINTS),$(foreach t,$(HARNESS_TESTS),$(TEST_DIR)/top/$(p)/$(t).result))
-endif
+# The maximum point runs only these tests, because its model is slow to build and run. They
+# cover the structures that grow with the parameters. Every test runs at the other points.
+MAX_TESTS ?= smoke idle_ports sv48_sizes permissions request_errors l1_hit two_misses key_late \
+  same_page_mixed many_waiters fill_race random_traffic
 
-test: $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spike.result $(TEST_DIR)/coverage.result
-	@cat $(TEST_DIR)/coverage.txt 2>/dev/null || true
-	@cat $^ | awk -v known="$(KNOWN_ISSUES)" ' \
+# runs shortened by cycles at one point, HARNESS_ARGS_<point>_<test>
+HARNESS_ARGS_max_random_traffic ?= +count=60
+
+point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
+
+TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
+  $(foreach p,$(POINTS),$(foreach t,$(call point_tests,$(p)),$(TEST_DIR)/top/$(p)/$(t).result)), \
+  $(TEST_DIR)/top/harness.result)
+
+# result lines to PASS, FAIL and KNOWN lines, then the count of each
+SUMMARIZE = awk -v known="$(KNOWN_ISSUES)" ' \
 	  BEGIN { \
 	    while ((getline line < known) > 0) { \
 	      at = index(line, ": "); \
-	      if (line !~ /^#/ && at > 1) reason[substr(line, 1, at - 1)] = substr(line, at + 2); \
+	      if (line !~ /^\#/ && at > 1) reason[substr(line, 1, at - 1)] = substr(line, at + 2); \
 	    } \
 	  } \
 	  { \
@@ -115,6 +124,17 @@ test: $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $(TOP_RESULTS) $(TEST_DIR)/spi
 	    else { failed++; printf "FAIL  %s (%s s, %s)\n", $$1, $$3, detail; } \
 	  } \
 	  END { printf "%d known issues\n%d passed, %d failed\n", known, passed, failed; exit (failed > 0); }'
+
+# the top-level results are expanded a second time, so that HARNESS_TESTS lines anywhere in
+# this file count
+.SECONDEXPANSION:
+# with -j the harness builds are listed first, the largest first, because they take longest
+HARNESS_BUILDS = $(if $(strip $(HARNESS_TESTS)),$(foreach p,max default mixed min,$(TEST_DIR)/top/$(p)/build.status))
+
+test: $$(HARNESS_BUILDS) $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $$(TOP_RESULTS) $(TEST_DIR)/spike.result \
+    $(TEST_DIR)/coverage.result
+	@cat $(TEST_DIR)/coverage.txt 2>/dev/null || true
+	@cat $(filter %.result,$^) | $(SUMMARIZE)
 
 $(TEST_DIR)/unit/%.result: FORCE
 	@mkdir -p $(TEST_DIR)/unit/$*
@@ -133,12 +153,12 @@ $(TEST_DIR)/top/%/build.status: FORCE
 	  then echo pass $$SECONDS; else echo fail $$SECONDS; fi > $@
 
 # a test passes if the harness exits 0 and reports PASS for it
-.SECONDEXPANSION:
 $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	@mkdir -p $(TEST_DIR)/top/$*
 	@if [ "$$(cut -d' ' -f1 $(@D)/build.status)" != pass ]; then \
 	  echo "top/$* fail 0 $(@D)/build.log" > $@; \
-	elif (cd $(TEST_DIR)/top/$* && $(CURDIR)/$(@D)/obj/$(HARNESS_BIN) +test=$(*F) $(HARNESS_ARGS)) \
+	elif (cd $(TEST_DIR)/top/$* && $(CURDIR)/$(@D)/obj/$(HARNESS_BIN) +test=$(*F) $(HARNESS_ARGS) \
+	    $(HARNESS_ARGS_$(subst /,_,$*))) \
 	  > $(TEST_DIR)/top/$*/log 2>&1 && grep -q "^PASS $(*F) " $(TEST_DIR)/top/$*/log; then \
 	  echo "top/$* pass $$SECONDS $(TEST_DIR)/top/$*/log" > $@; \
 	else \
@@ -146,7 +166,7 @@ $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	fi
 
 $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_FILES) $(CHECKER_FILES)
-	$(VERILATOR) --cc --exe --build -j 2 --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user) \
+	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user) \
 	  -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal +1364-2005ext+v \
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
@@ -156,7 +176,7 @@ $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_F
 # not yet gated
 COVERAGE_RESULTS = $(filter $(addprefix $(TEST_DIR)/top/,$(addsuffix /%,$(COVERAGE_POINTS))),$(TOP_RESULTS))
 
-$(TEST_DIR)/coverage.result: $(COVERAGE_RESULTS)
+$(TEST_DIR)/coverage.result: $$(COVERAGE_RESULTS)
 	@if verilator_coverage --write $(TEST_DIR)/coverage.dat \
 	    $(foreach p,$(COVERAGE_POINTS),$(TEST_DIR)/top/$(p)/*/coverage_*.dat) \
 	    > $(TEST_DIR)/coverage.log 2>&1 && \
@@ -164,6 +184,23 @@ $(TEST_DIR)/coverage.result: $(COVERAGE_RESULTS)
 	  grep -q "line *:" $(TEST_DIR)/coverage.txt; \
 	  then echo "coverage/report pass $$SECONDS $(TEST_DIR)/coverage.txt"; \
 	  else echo "coverage/report fail $$SECONDS $(TEST_DIR)/coverage.log"; fi > $@
+
+# mutation run: every row of the mutant table is applied to a copy of the RTL and run on its
+# unit testbench, which must fail. known issues apply as in make test.
+MUTANT_SEEDS ?= $(UNIT_SEEDS)
+MUTANT_JOBS  ?= 2
+MUTANT_DIR   := $(BUILD)/mutants
+
+mutants: FORCE
+	@mkdir -p $(MUTANT_DIR)
+	@rm -f $(MUTANT_DIR)/mutants.result
+	@python3 dv/mutants/run.py --sim '$(call SIM_RUN,{filelist},{top},{seed})' \
+	  --seeds '$(MUTANT_SEEDS)' --jobs $(MUTANT_JOBS) --work $(MUTANT_DIR) \
+	  --results $(MUTANT_DIR)/mutants.result > $(MUTANT_DIR)/run.log 2>&1 || true
+	@cat $(MUTANT_DIR)/run.log
+	@test -s $(MUTANT_DIR)/mutants.result || \
+	  echo "mutants/run fail 0 $(MUTANT_DIR)/run.log" > $(MUTANT_DIR)/mutants.result
+	@$(SUMMARIZE) $(MUTANT_DIR)/mutants.result
 
 # self-test of the reference model
 $(TEST_DIR)/refmodel.result: FORCE

@@ -160,6 +160,15 @@ def run(args):
     if waived > 2:
         print("%d rows are waived, and at most two may be" % waived)
         failed += 1
+    if args.results:
+        # one line a row in the form of the test results: name, pass or fail, seconds, detail
+        with open(args.results, "w") as f:
+            for line in lines[1:]:
+                row_id, _, _, _, result, detail, seconds = line.split("\t")
+                status = "pass" if result in ("killed", "equivalent", "waived") else "fail"
+                f.write("mutants/%s %s %s %s %s\n" % (row_id, status, seconds, result, detail))
+            f.write("mutants/waivers %s 0 %d rows waived, at most two allowed\n"
+                    % ("pass" if waived <= 2 else "fail", waived))
     print("%d killed, %d not killed and not waived, of %d run" % (killed, failed, len(results)))
     if any(line.split("\t")[4] in ("gone", "build-error") for line in lines[1:]):
         print("a row whose line is gone or that does not build leaves the table, and a new draw adds one")
@@ -174,12 +183,15 @@ def main():
     parser.add_argument("--ids", default="", help="rows to run, comma separated")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--results", default="", help="file for one result line a row")
     parser.add_argument("--limit", type=float, default=1800, help="seconds for an unchanged run")
     parser.add_argument("--limit-factor", type=float, default=4)
     parser.add_argument("--limit-floor", type=float, default=300)
     args = parser.parse_args()
     args.root = ROOT
     args.table, args.work = os.path.abspath(args.table), os.path.abspath(args.work)
+    if args.results:
+        args.results = os.path.abspath(args.results)
     os.makedirs(args.work, exist_ok=True)
     sys.exit(run(args))
 
