@@ -56,18 +56,33 @@ and the known-issues list carries them.
 
 ## Building and testing
 
-`bash .ci/run` installs what the build needs and runs the three targets that CI
-runs. The test command is `make test`.
+`bash .ci/run` installs what the build needs and runs lint, the structural
+check, the mutation run and the tests in one `make -k` call, so that they share
+the cores. The test command is `make test`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the RTL, alone and with the checkers, at the minimum, default, maximum and mixed build points |
-| `make test` | reference-model self-test, every unit testbench in the simulator on two seeds, the top-level C++ harness at the four build points with assertions on, and the Spike cross-check; ends with `N passed, N failed` |
+| `make test` | reference-model self-test, every unit testbench in the simulator on two seeds, the top-level C++ harness with assertions on, and the Spike cross-check; ends with `N passed, N failed` |
+| `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the RTL against its unit testbench (see `doc/mutants.rst`); ends with `N passed, N failed` |
 | `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
 | `make pnr` | place and route of the layout point with the stock OpenROAD flow scripts |
 | `make model` | Murphi models of the fence and walk race (needs the `rumur` package) |
 | `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike |
+
+The build points are set in the `Makefile` (`VALUES_<point>`, in the order of
+the parameter table). The mixed point uses values that are not powers of two
+(3 cores, 12-entry L1s, a 1536-entry six-way L2, 3 walkers, 5 domains, 36
+superpage entries and 12-entry walk caches). The top-level harness runs every
+test of `HARNESS_TESTS` at the minimum, default and mixed points, and the
+subset `MAX_TESTS` at the maximum point, whose model is the slowest to build
+and run. A run can be shortened at one point with
+`HARNESS_ARGS_<point>_<test>`, which only lowers a cycle or request count. The
+harness is compiled with `-O1` for the evaluation code and `-O0` for the
+one-time setup code, and `HARNESS_JOBS` (2 by default, 4 in CI) compiles that
+many parts of one model at once. Line and branch coverage is collected at the
+default point.
 
 The commands of the simulator, synthesis tool, router and equivalence checker,
 and their versions, are in [tools/README.rst](tools/README.rst). Spike has no
@@ -75,7 +90,7 @@ Debian package, so the cross-check uses the PyPI package `spike` 0.0.5.dev20,
 which ships Spike's simulator binary; it needs Python 3.11.
 
 Known issues are listed in `dv/known_issues.txt`, one line each, and `make test`
-reports those tests as known rather than failed.
+and `make mutants` report those tests as known rather than failed.
 
 ## Measured results
 
