@@ -83,9 +83,11 @@ HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
 # The model's evaluation code is optimized and its one-time setup code is not, which gave the
-# shortest build and run together. HARNESS_JOBS compiles that many parts of one model at once.
-# Line and branch coverage is collected at the default point only.
+# shortest build and run together. Loops are kept as loops past four iterations, which makes the
+# maximum point's model about a third as large to compile. HARNESS_JOBS compiles that many parts
+# of one model at once. Line and branch coverage is collected at the default point only.
 HARNESS_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+HARNESS_UNROLL  ?= 4
 HARNESS_JOBS    ?= 2
 COVERAGE_POINTS ?= default
 
@@ -166,7 +168,7 @@ $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	fi
 
 $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_FILES) $(CHECKER_FILES)
-	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user) \
+	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --unroll-count $(HARNESS_UNROLL) --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user) \
 	  -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal +1364-2005ext+v \
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
