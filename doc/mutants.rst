@@ -113,6 +113,22 @@ each with its reason in that column. ``make mutants`` fails when a row survives
 without either, times out, does not build or no longer finds its line, and when
 more than two rows are waived.
 
+``make mutants`` writes one result line a row, in the form of the test results
+(``mutants/m01 pass`` for a killed, proved or waived row), and one line for the
+waiver count. A row listed in the known-issues file is reported as known, as in
+``make test``, so a survivor that waits for its test does not fail CI while it is
+listed. CI runs ``make mutants`` beside the tests. The seeds are those of the unit
+tests (``MUTANT_SEEDS``), and ``MUTANT_JOBS`` runs that many mutants at once.
+
+``dv/mutants/prove.py`` tries to prove a row equivalent. It builds a miter of the
+module and its mutated copy with shared inputs, holds reset in the first cycle,
+and asks SymbiYosys to prove that every output matches in every later cycle, at
+parameters small enough for the solver. Outputs of registers that are not reset
+are compared only where a mask given on the command line says they are
+meaningful, and an assumption can restrict the inputs to what the surrounding
+design drives. The result is proved, failed, or undecided when its time limit
+ends the run.
+
 Results
 -------
 
@@ -122,7 +138,7 @@ unit testbench passed on the unchanged copy. Of the 30 mutants, 24 were killed,
 all by their first seed. No line of ``gcr_arb``, ``gcr_rr`` or ``gcr_repl`` was
 drawn, so the arbiter and replacement testbenches are not yet measured.
 
-.. list-table:: Mutants of the first draw by unit
+.. list-table:: Mutants of the first draw by unit (deliberate test bugs, never part of the product)
    :header-rows: 1
 
    * - Unit
@@ -154,7 +170,7 @@ drawn, so the arbiter and replacement testbenches are not yet measured.
      - 7
      - m14, m19, m25
 
-.. list-table:: Mutants that were not killed
+.. list-table:: Mutants that the first run did not kill (deliberate test bugs, never part of the product)
    :header-rows: 1
 
    * - Row
@@ -163,9 +179,11 @@ drawn, so the arbiter and replacement testbenches are not yet measured.
      - Disposition
    * - m03
      - ``gcr_l2mt`` resets the reservation ages to all ones.
-     - Equivalent. An age is read only while its entry is reserved, and every
-       reservation loads it with zero, so its reset value is never observed.
-     - Waived.
+     - Argued equivalent. An age is read only while its entry is reserved,
+       and every reservation loads it with zero, so its reset value is never
+       observed. The miter proof of ``prove.py`` at ``NCORES`` 2 and
+       ``NDOMAINS`` 2 was undecided after 300 s of ``abc pdr``.
+     - Waived, with that reason in the table.
    * - m14
      - ``gcr_walk`` keeps the old MXR mark on a first-stage walk-cache hit.
      - A real fault. Walk-cache entries inserted below the hit lose the mark,
@@ -181,8 +199,10 @@ drawn, so the arbiter and replacement testbenches are not yet measured.
      - A real fault in the cycle after a way-mask write. A hit is then touched
        under the old mask and changes PLRU bits that may belong to another
        domain.
-     - Needs an L2 test that writes a way mask during hits and checks the
-       other domain's victims.
+     - Killed by the L2 testbench, whose last phase lets one domain's hit
+       reach the write stage in the cycle that its way mask shrinks away from
+       another domain's ways, and compares that domain's victims with those of
+       a set without the hit.
    * - m25
      - ``gcr_pwc`` runs the victim encoder one step past the last entry.
      - Equivalent by eqy at ``PWC_ENTRIES`` 8, 16 and 64, and not at 12. The
@@ -191,6 +211,8 @@ drawn, so the arbiter and replacement testbenches are not yet measured.
      - Needs a walk test at a ``PWC_ENTRIES`` that is not a power of two.
    * - m27
      - ``gcr_l2sp`` sets the flush bits of tags at or above ``NDOMAINS``.
-     - Equivalent. Writes are accepted only for domains below ``NDOMAINS``, so
-       no valid entry carries such a tag.
-     - Waived.
+     - Argued equivalent. Writes are accepted only for domains below
+       ``NDOMAINS``, so no valid entry carries such a tag. The miter proof at
+       ``SP_ENTRIES`` 16, ``L2_WAYS`` 4 and ``NDOMAINS`` 2, with writes assumed
+       below ``NDOMAINS``, was undecided after 400 s of ``abc pdr``.
+     - Waived, with that reason in the table.
