@@ -130,7 +130,8 @@ def main():
             asserts="\n".join(asserts)))
 
     with open(os.path.join(work, "prove.sby"), "w") as f:
-        f.write("[options]\nmode prove\ndepth %d\nmulticlock off\n\n" % args.depth)
+        f.write("[options]\nmode prove\ndepth %d\nmulticlock off\ntimeout %d\n\n"
+                % (args.depth, args.timeout))
         f.write("[engines]\n%s\n\n" % args.engine)
         f.write("[script]\nread_verilog -sv %s\nread_verilog -formal miter.sv\nprep -top miter\n\n"
                 % " ".join(os.path.basename(s) for s in sources + [mutant_file]))
@@ -140,11 +141,12 @@ def main():
     proc = subprocess.Popen(["sby", "-f", "prove.sby"], cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        output, _ = proc.communicate(timeout=args.timeout)
+        # sby stops its engines at the time limit and reports TIMEOUT
+        output, _ = proc.communicate(timeout=args.timeout + 120)
         result = "proved" if "DONE (PASS" in output else (
-            "failed" if "DONE (FAIL" in output else "error")
+            "failed" if "DONE (FAIL" in output else (
+                "undecided" if "DONE (TIMEOUT" in output else "error"))
     except subprocess.TimeoutExpired:
-        # the solver runs in the session of sby, which is stopped as a whole
         os.killpg(proc.pid, signal.SIGKILL)
         output, _ = proc.communicate()
         result = "undecided"
