@@ -273,6 +273,8 @@ GCR_TEST(perf_l2_throughput, "measured: L2 lookups per cycle, every core interle
 GCR_TEST(index_collision, "pages that the keyed index puts in one set evict each other; others stay") {
   start(h);
   World world(h);
+  // a set that an earlier domain filled has no way left for a later one
+  std::vector<BankSet> full_sets;
   for (uint32_t domain : {0u, (uint32_t)Point::ndomains - 1}) {
     Context context = world.single(domain, kModeSv39);
     int ways = Point::l2_ways;
@@ -284,6 +286,9 @@ GCR_TEST(index_collision, "pages that the keyed index puts in one set evict each
          tries++) {
       uint64_t va = (h.random() & ((1ull << 38) - 1)) & ~0xfffull;
       BankSet where = h.index_of(make_request(context, va, kLoad));
+      bool full = false;
+      for (const BankSet& set : full_sets) full |= set.bank == where.bank && set.set == where.set;
+      if (full) continue;
       if (!have_target) {
         target = where;
         have_target = true;
@@ -304,6 +309,7 @@ GCR_TEST(index_collision, "pages that the keyed index puts in one set evict each
       h.fail("could not find %d pages of one set", 2 * ways);
       return;
     }
+    full_sets.push_back(target);
     int filler = 0, prober = 1 % Point::ncores;
     for (int n = 0; n < ways; n++) issue(h, filler, make_request(context, same[n], kFetch));
     for (uint64_t va : control) issue(h, filler, make_request(context, va, kFetch));
