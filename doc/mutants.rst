@@ -138,6 +138,11 @@ unit testbench passed on the unchanged copy. Of the 30 mutants, 24 were killed,
 all by their first seed. No line of ``gcr_arb``, ``gcr_rr`` or ``gcr_repl`` was
 drawn, so the arbiter and replacement testbenches are not yet measured.
 
+The L2 testbench then gained the way-mask write phase, and ``make mutants`` in
+CI, two at a time, killed 25 of the 30, m20 among them. The table below gives
+that run by unit. m03 and m27 are waived, and m14, m19 and m25 are listed as
+known issues until the walker testbench catches them.
+
 .. list-table:: Mutants of the first draw by unit (deliberate test bugs, never part of the product)
    :header-rows: 1
 
@@ -155,8 +160,8 @@ drawn, so the arbiter and replacement testbenches are not yet measured.
      - none
    * - ``l2tlb``
      - 9
-     - 7
-     - m03, m20
+     - 8
+     - m03
    * - ``l2sp``
      - 2
      - 1
