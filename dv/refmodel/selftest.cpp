@@ -3,6 +3,7 @@
 #include <random>
 #include <vector>
 
+#include "fence.h"
 #include "keyed_index.h"
 #include "memory.h"
 #include "page_tables.h"
@@ -504,6 +505,120 @@ void test_malformed() {
   }
 }
 
+
+void test_fence_matching() {
+  PteScope s;
+  s.kind = kKindS;
+  s.domain = 2;
+  s.asid = 7;
+  s.first = 0x40200000;
+  s.last = 0x403fffff;
+  Fence f;
+  f.domain = 1;
+  expect(fence_retires(f, s), "sfence without filters retires kind S");
+  f.domain_only = true;
+  expect(!fence_retires(f, s), "domain-only sfence keeps another domain");
+  f.domain = 2;
+  expect(fence_retires(f, s), "domain-only sfence retires its own domain");
+  f.address_valid = true;
+  f.address = 0x40312345;
+  expect(fence_retires(f, s), "sfence address inside a superpage");
+  f.address = 0x40400000;
+  expect(!fence_retires(f, s), "sfence address past the page");
+  // only bits 49:12 of the address count
+  f.address = 0x40312345ull | (1ull << 55);
+  expect(fence_retires(f, s), "sfence address bits above 49 ignored");
+  PteScope upper = s;
+  upper.first = 0xffffffffc0000000ull;
+  upper.last = 0xffffffffc0000fffull;
+  f.address = 0x0003ffffc0000000ull;
+  expect(fence_retires(f, upper), "sfence upper-half page by bits 49:12");
+  s.leaf = false;
+  f.address = 0x40312345;
+  expect(!fence_retires(f, s), "address fence keeps a pointer write");
+  f.address_valid = false;
+  expect(fence_retires(f, s), "fence without address retires a pointer write");
+  s.leaf = true;
+  f.asid_valid = true;
+  f.asid = 7;
+  expect(fence_retires(f, s), "sfence asid retires its asid");
+  f.asid = 8;
+  expect(!fence_retires(f, s), "sfence asid keeps another asid");
+  f.asid = 7;
+  s.global = true;
+  expect(!fence_retires(f, s), "sfence asid keeps a global page");
+  f.asid_valid = false;
+  expect(fence_retires(f, s), "sfence without asid retires a global page");
+  f.type = kHfenceVvma;
+  expect(!fence_retires(f, s), "hfence.vvma keeps kind S");
+  f.type = kHfenceGvma;
+  expect(!fence_retires(f, s), "hfence.gvma keeps kind S");
+
+  PteScope vs;
+  vs.kind = kKindVS;
+  vs.domain = 3;
+  vs.asid = 9;
+  vs.vmid = 0x21;
+  vs.first = 0x200000;
+  vs.last = 0x3fffff;
+  Fence v;
+  v.type = kHfenceVvma;
+  v.vmid = 0x21;
+  expect(fence_retires(v, vs), "hfence.vvma retires its vmid");
+  v.vmid = 0x22;
+  v.vmid_valid = false;
+  expect(!fence_retires(v, vs), "hfence.vvma always filters by vmid");
+  v.vmid = 0x21;
+  v.address_valid = true;
+  v.address = 0x3ff000;
+  expect(fence_retires(v, vs), "hfence.vvma address inside the first-stage leaf");
+  v.address = 0x400000;
+  expect(!fence_retires(v, vs), "hfence.vvma address outside the first-stage leaf");
+  v.address_valid = false;
+  vs.global = true;
+  expect(fence_retires(v, vs), "hfence.vvma without asid retires a global page");
+  v.asid_valid = true;
+  v.asid = 9;
+  expect(!fence_retires(v, vs), "hfence.vvma asid keeps a global page");
+  vs.global = false;
+  expect(fence_retires(v, vs), "hfence.vvma asid retires its asid");
+  Fence s_fence;
+  expect(!fence_retires(s_fence, vs), "sfence keeps kind VS");
+
+  PteScope g;
+  g.kind = kKindG;
+  g.domain = 3;
+  g.vmid = 0x21;
+  g.first = 0x80000000;
+  g.last = 0x80000fff;
+  Fence gv;
+  gv.type = kHfenceGvma;
+  expect(fence_retires(gv, g), "hfence.gvma without filters retires kind G");
+  gv.vmid_valid = true;
+  gv.vmid = 0x22;
+  expect(!fence_retires(gv, g), "hfence.gvma keeps another vmid");
+  gv.vmid = 0x21;
+  gv.asid_valid = true;
+  gv.asid = 0x55;
+  expect(fence_retires(gv, g), "hfence.gvma ignores the asid");
+  gv.address_valid = true;
+  gv.address = 0x80000800;
+  expect(fence_retires(gv, g), "hfence.gvma address inside the G page");
+  gv.address = 0x80001000;
+  expect(!fence_retires(gv, g), "hfence.gvma address outside the G page");
+  expect(fence_retires(gv, vs), "hfence.gvma address retires every VS leaf of the vmid");
+  vs.leaf = false;
+  expect(!fence_retires(gv, vs), "hfence.gvma address keeps a VS pointer write");
+  gv.address_valid = false;
+  expect(fence_retires(gv, vs), "hfence.gvma without address retires a VS pointer write");
+  gv.type = 3;
+  expect(fence_retires(gv, vs), "reserved fence type acts as hfence.gvma");
+  Fence vv;
+  vv.type = kHfenceVvma;
+  vv.vmid = 0x21;
+  expect(!fence_retires(vv, g), "hfence.vvma keeps kind G");
+}
+
 }  // namespace
 
 int main() {
@@ -517,6 +632,7 @@ int main() {
   test_malformed();
   test_old_or_new();
   test_request_errors();
+  test_fence_matching();
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
