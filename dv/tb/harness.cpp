@@ -118,6 +118,23 @@ int Harness::submit(int core, const Request& request, uint64_t not_before) {
   return completion.id;
 }
 
+int Harness::submit_fence(int core, const FenceRequest& request, uint64_t not_before) {
+  PlannedFence planned;
+  planned.id = (int)fence_index_.size();
+  planned.request = request;
+  planned.not_before = not_before;
+  fence_index_.push_back(-1);
+  fence_ports[core].queue.push_back(planned);
+  return planned.id;
+}
+
+bool Harness::fences_idle() const {
+  for (const FencePort& port : fence_ports) {
+    if (port.presenting || !port.queue.empty() || port.outstanding >= 0) return false;
+  }
+  return true;
+}
+
 bool Harness::idle() const {
   for (const CorePort& port : cores) {
     if (port.presenting || !port.queue.empty() || !port.outstanding.empty()) return false;
@@ -200,6 +217,7 @@ void Harness::step() {
     for (FencePort& port : fence_ports) {
       port.outstanding = -1;
       port.presenting = false;
+      port.done_waiting = false;
     }
   }
 
@@ -272,6 +290,18 @@ void Harness::drive() {
 
   for (int c = 0; c < Point::ncores; c++) {
     FencePort& port = fence_ports[c];
+    if (!port.presenting && port.outstanding < 0 && !port.queue.empty() && !in_reset &&
+        port.queue.front().not_before <= now) {
+      port.current = port.queue.front().request;
+      port.current_id = port.queue.front().id;
+      port.queue.pop_front();
+      port.presenting = true;
+    }
+    switch (port.done_readiness) {
+      case Readiness::Always: port.done_ready = true; break;
+      case Readiness::Hold: port.done_ready = false; break;
+      case Readiness::Random: port.done_ready = uniform(random) < port.done_probability; break;
+    }
     const FenceRequest& f = port.current;
     put_bits(top->s_fence_valid, c, 1, port.presenting ? 1 : 0);
     put_bits(top->s_fence_type, c * 2, 2, f.type);
@@ -365,6 +395,7 @@ void Harness::drive_axi() {
       axi.current = axi.pending[pick];
       axi.pending.erase(axi.pending.begin() + pick);
       axi.presenting = true;
+      if (axi.value_at_return) axi.current.value = memory.current(axi.current.address);
     }
   }
   top->m_axi_arready = axi.arready;
@@ -418,22 +449,38 @@ void Harness::sample() {
     bool ready = get_bits(top->s_fence_ready, c, 1);
     bool done = get_bits(top->s_fence_done_valid, c, 1);
     if (in_reset) continue;
-    if (port.presenting && ready) {
-      FenceRecord record;
-      record.request = port.current;
-      record.core = c;
-      record.accept = now;
-      fence_log.push_back(record);
-      port.outstanding = (int)fence_log.size() - 1;
-      port.presenting = false;
-    }
-    if (done && port.done_ready) {
+    if (port.done_waiting && !done) fail("core %d: fence done dropped before it was taken", c);
+    port.done_waiting = false;
+    if (done) {
       if (port.outstanding < 0) {
         fail("core %d: fence done with no fence outstanding", c);
       } else {
-        fence_log[port.outstanding].done = now;
-        port.outstanding = -1;
+        FenceRecord& record = fence_log[port.outstanding];
+        if (record.raised == ~0ull) record.raised = now;
+        if (port.done_ready) {
+          record.done = now;
+          port.outstanding = -1;
+          port.done_count++;
+        } else {
+          port.done_waiting = true;
+        }
       }
+    }
+    if (port.presenting && ready) {
+      // a core holds at most one fence, so a port with one outstanding never presents
+      FenceRecord record;
+      record.request = port.current;
+      record.core = c;
+      record.id = port.current_id;
+      record.accept = now;
+      fence_log.push_back(record);
+      port.outstanding = (int)fence_log.size() - 1;
+      if (port.current_id >= 0 && port.current_id < (int)fence_index_.size()) {
+        fence_index_[port.current_id] = port.outstanding;
+      }
+      port.current_id = -1;
+      port.presenting = false;
+      port.accepted_count++;
     }
   }
 }
@@ -571,6 +618,10 @@ void Harness::sample_axi() {
     for (int n = 0; n < 4; n++) axi.ar_last[n] = payload[n];
   }
   if (axi.presenting && top->m_axi_rready) {
+    if (axi.keep_log) {
+      axi.current.returned = now;
+      axi.return_log.push_back(axi.current);
+    }
     axi.busy[axi.current.id & 7] = false;
     axi.presenting = false;
   }
@@ -613,33 +664,33 @@ void Harness::check_watchdog() {
 
 bool Harness::fence_covers(const FenceRecord& fence, const WriteScope& scope) const {
   const FenceRequest& f = fence.request;
-  if (f.domain_only && f.domain != scope.domain) return false;
-  switch (f.type) {
-    case 0:  // SFENCE.VMA
-      if (scope.kind != kKindS) return false;
-      break;
-    case 1:  // HFENCE.VVMA
-      if (scope.kind != kKindVS || f.vmid != scope.vmid) return false;
-      break;
-    case 2:  // HFENCE.GVMA
-      if (scope.kind == kKindS) return false;
-      if (f.vmid_valid && f.vmid != scope.vmid) return false;
-      if (f.address_valid && scope.kind != kKindG) return false;
-      break;
-    default: return false;
-  }
-  if (f.asid_valid && (scope.global || f.asid != scope.asid || scope.kind == kKindG)) return false;
-  if (f.address_valid) {
-    if (!scope.leaf) return false;
-    uint64_t page = f.address & ~0xfffull;
-    if (page < scope.first || page > scope.last) return false;
-  }
-  return true;
+  Fence model_fence;
+  model_fence.type = f.type;
+  model_fence.address = f.address;
+  model_fence.address_valid = f.address_valid;
+  model_fence.asid = f.asid;
+  model_fence.asid_valid = f.asid_valid;
+  model_fence.vmid = f.vmid;
+  model_fence.vmid_valid = f.vmid_valid;
+  model_fence.domain = f.domain;
+  model_fence.domain_only = f.domain_only;
+  PteScope model_scope;
+  model_scope.kind = scope.kind;
+  model_scope.domain = scope.domain;
+  model_scope.asid = scope.asid;
+  model_scope.global = scope.global;
+  model_scope.vmid = scope.vmid;
+  model_scope.first = scope.first;
+  model_scope.last = scope.last;
+  model_scope.leaf = scope.leaf;
+  return fence_retires(model_fence, model_scope);
 }
 
+// a write is covered once a matching fence accepted at or after it has raised done
+// before the response
 bool Harness::covered(int scope, uint64_t written, uint64_t respond) const {
   for (const FenceRecord& fence : fence_log) {
-    if (fence.accept < written || fence.done == ~0ull || fence.done >= respond) continue;
+    if (fence.accept < written || fence.raised == ~0ull || fence.raised >= respond) continue;
     if (fence_covers(fence, scopes_[scope])) return true;
   }
   return false;

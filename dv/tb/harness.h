@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vgcr_top.h"
+#include "fence.h"
 #include "keyed_index.h"
 #include "memory.h"
 #include "page_tables.h"
@@ -76,6 +77,7 @@ struct AxiRead {
   uint64_t address = 0;
   uint64_t accept = 0;
   uint64_t due = 0;
+  uint64_t returned = 0;
   ReadValue value;
 };
 
@@ -93,7 +95,10 @@ struct AxiSlave {
   uint64_t ar_last[4] = {0, 0, 0, 0};
   std::map<uint64_t, uint64_t> reads_at;  // address -> reads accepted
   std::vector<AxiRead> log;
+  std::vector<AxiRead> return_log;
   bool keep_log = false;
+  // read memory when the data is returned rather than when the address is taken
+  bool value_at_return = false;
   uint64_t total_reads = 0;
   uint64_t max_in_flight = 0;
   uint64_t reads_of(uint64_t address) const {
@@ -141,15 +146,31 @@ struct FenceRequest {
 struct FenceRecord {
   FenceRequest request;
   int core = 0;
+  int id = -1;
   uint64_t accept = 0;
+  uint64_t raised = ~0ull;  // first cycle of done valid
   uint64_t done = ~0ull;
+};
+
+struct PlannedFence {
+  int id = 0;
+  FenceRequest request;
+  uint64_t not_before = 0;
 };
 
 struct FencePort {
   bool presenting = false;
   FenceRequest current;
+  int current_id = -1;
   bool done_ready = true;
   int outstanding = -1;  // fence log index
+  // driver: next fences, presented one at a time after the previous done
+  std::deque<PlannedFence> queue;
+  Readiness done_readiness = Readiness::Always;
+  double done_probability = 0.5;
+  bool done_waiting = false;  // done valid seen and not yet taken
+  uint64_t accepted_count = 0;
+  uint64_t done_count = 0;
 };
 
 // which translations a table write can change, for the old-or-new rule
@@ -191,6 +212,14 @@ class Harness {
   DomainKey key(uint32_t domain) const;
   BankSet index_of(const Request& request) const;
   bool wait_for_key(uint32_t domain, uint64_t limit = 5000);
+
+  // fences: id for fence_of, which gives the log entry once accepted
+  int submit_fence(int core, const FenceRequest& request, uint64_t not_before = 0);
+  const FenceRecord* fence_of(int id) const {
+    int index = id >= 0 && id < (int)fence_index_.size() ? fence_index_[id] : -1;
+    return index < 0 ? nullptr : &fence_log[index];
+  }
+  bool fences_idle() const;
 
   // table changes under the old-or-new rule
   int new_scope(const WriteScope& scope) {
@@ -255,6 +284,7 @@ class Harness {
 
   std::vector<Completion> completions_;
   std::vector<WriteScope> scopes_;
+  std::vector<int> fence_index_;
   bool reset_held_ = false;
   int failure_count_ = 0;
   uint64_t assertion_failures_ = 0;
