@@ -116,6 +116,23 @@ bool is_current(const Harness& h, int id) {
   return c.done && same_response(current_outcome(h, c.request), c.seen);
 }
 
+void expect_new_after_a1(Harness& h, int id, uint64_t fence_accept, const char* what) {
+  const Completion& c = h.completion(id);
+  if (!c.done) {
+    h.fail("%s: no response", what);
+    return;
+  }
+  uint64_t a = fence_accept;
+  bool after = (c.accept <= a && c.respond >= a + 2) || (c.accept == a + 1 && c.latency() > 1) ||
+               c.accept >= a + 2;
+  if (after && !is_current(h, id)) {
+    h.fail("%s: response in %llu to a request accepted in %llu uses the old translation %s "
+           "(fence accepted in %llu)",
+           what, (unsigned long long)c.respond, (unsigned long long)c.accept,
+           c.seen.describe().c_str(), (unsigned long long)a);
+  }
+}
+
 void fixed_memory(Harness& h, int latency, bool value_at_return) {
   h.axi.latency_min = latency;
   h.axi.latency_max = latency;

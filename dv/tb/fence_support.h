@@ -38,6 +38,10 @@ int scoped_write_g(Harness& h, World& world, Context& context, uint64_t gpa, int
 Outcome current_outcome(const Harness& h, const Request& request);
 bool is_current(const Harness& h, int id);
 
+// a response that leaves the core port after A+1 for a request of the fence's
+// context, other than an L1 hit taken in A+1, must not use what the fence retired
+void expect_new_after_a1(Harness& h, int id, uint64_t fence_accept, const char* what);
+
 // memory that answers every read after exactly `latency` cycles
 void fixed_memory(Harness& h, int latency, bool value_at_return);
 

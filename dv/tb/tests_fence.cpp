@@ -1,0 +1,415 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "fence_support.h"
+#include "harness.h"
+#include "port_bits.h"
+#include "test_support.h"
+
+using namespace gcr;
+
+namespace {
+
+constexpr int kDiscardHold = 2;
+constexpr int kRestartHold = 2;
+
+uint64_t mapped(World& world, Context& context, int level) {
+  uint64_t va = world.fresh_va(context, level);
+  world.map(context, va, level, world.fresh_ppn(level), kGood | kRwx);
+  return va;
+}
+
+FenceFilter address_filter(bool asid = false) {
+  FenceFilter filter;
+  filter.address = true;
+  filter.asid = asid;
+  return filter;
+}
+
+// a level-1 table that maps the 2 MiB page of `va` as one new leaf
+uint64_t replacement_table(Harness& h, World& world, uint64_t va) {
+  uint64_t table = h.tables.alloc_table_pages(1, 1);
+  h.memory.write((table << 12) + ((va >> 21) & 0x1ff) * 8,
+                 make_pte(world.fresh_ppn(1), kGood | kRwx));
+  return table;
+}
+
+bool idle_port(const FencePort& port) {
+  return port.queue.empty() && !port.presenting && port.outstanding < 0;
+}
+
+void stop_fences(Harness& h) {
+  for (FencePort& port : h.fence_ports) port.queue.clear();
+  h.run_until([&] { return h.fences_idle(); }, 20000, "fences to finish");
+}
+
+}  // namespace
+
+GCR_TEST(fence_c1_held, "C1: a walk response held at core 1 leaves the port before done of a matching SFENCE.VMA") {
+  start(h);
+  h.axi.value_at_return = true;
+  World world(h);
+  Context context = world.single(0, kModeSv39);
+  CorePort& held = h.cores[1];
+  for (int round = 0; round < 4; round++) {
+    int level = round == 3 ? 1 : 0;
+    uint64_t va = mapped(world, context, level);
+    held.readiness = Readiness::Hold;
+    int miss = h.submit(1, make_request(context, va + 0x18, round & 1 ? kFetch : kLoad));
+    h.run_until([&] { return held.rsp_pending; }, 20000, "response held at core 1");
+    scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
+                 true);
+    FenceFilter filter = address_filter(round & 1);
+    filter.domain_only = round == 2;
+    int fence = h.submit_fence(0, fence_for(context, va + 0x800, filter), h.now);
+    h.run(200);
+    const FenceRecord* record = h.fence_of(fence);
+    if (!record) {
+      h.fail("C1 round %d: fence not accepted while core 1 held a response", round);
+    } else if (record->raised != ~0ull) {
+      h.fail("C1 round %d: done raised in %llu while core 1 held a matching response", round,
+             (unsigned long long)record->raised);
+    }
+    held.readiness = Readiness::Always;
+    if (!wait_fence(h, fence)) return;
+    record = h.fence_of(fence);
+    const Completion& c = h.completion(miss);
+    if (!c.done) {
+      h.fail("C1 round %d: the held response never left", round);
+    } else if (record && record->raised <= c.respond) {
+      h.fail("C1 round %d: done raised in %llu, the held response left in %llu", round,
+             (unsigned long long)record->raised, (unsigned long long)c.respond);
+    }
+    int again1 = issue(h, 1, make_request(context, va + 0x20, kLoad));
+    int again0 = issue(h, 0, make_request(context, va + 0x28, kLoad));
+    if (!is_current(h, again1) || !is_current(h, again0)) {
+      h.fail("C1 round %d: a translation after done did not use the new table", round);
+    }
+  }
+}
+
+GCR_TEST(fence_c2_hit_a1, "C2: core 1 hits an old L1 entry from A-1 to A+2 with its responses held; done waits for every old one") {
+  start(h);
+  h.axi.value_at_return = true;
+  World world(h);
+  Context context = world.single(0, kModeSv39);
+  OffsetTally tally;
+  CorePort& held = h.cores[1];
+  for (int target = -1; target <= 2; target++) {
+    for (int attempt = 0; attempt < 3 && !tally.reached.count(target); attempt++) {
+      uint64_t va = mapped(world, context, 0);
+      Request request = make_request(context, va + 0x40, kLoad);
+      issue(h, 1, request);
+      Outcome old = current_outcome(h, request);
+      scoped_write(h, world, context, va, 0, make_pte(world.fresh_ppn(0), kGood | kRwx), true);
+      held.readiness = Readiness::Hold;
+      uint64_t when = h.now + 4;
+      int fence = h.submit_fence(0, fence_for(context, va, address_filter(attempt & 1)), when);
+      int id = h.submit(1, request, when + target);
+      h.run_until([&] { return h.fence_of(fence) && h.completion(id).accepted; }, 2000,
+                  "fence and hit accepted");
+      h.run(200);
+      const FenceRecord* record = h.fence_of(fence);
+      if (record && record->raised != ~0ull && held.rsp_pending && held.rsp_last[1] == old.pa &&
+          !old.fault) {
+        h.fail("C2 offset %d: done raised in %llu while core 1 held the old translation", target,
+               (unsigned long long)record->raised);
+      }
+      held.readiness = Readiness::Always;
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      record = h.fence_of(fence);
+      const Completion& c = h.completion(id);
+      if (!record || !c.accepted) continue;
+      int offset = (int)((int64_t)c.accept - (int64_t)record->accept);
+      tally.add(offset);
+      if (c.done && same_response(c.seen, old) && !is_current(h, id) && record->raised <= c.respond) {
+        h.fail("C2 offset %d: old translation left in %llu, done raised in %llu", offset,
+               (unsigned long long)c.respond, (unsigned long long)record->raised);
+      }
+      int again = issue(h, 1, request);
+      if (!is_current(h, again)) h.fail("C2 offset %d: core 1 hit the old entry after done", offset);
+    }
+  }
+  tally.require(h, -1, 2, "C2 hit offset from A");
+}
+
+GCR_TEST(fence_c3_insert, "C3: root PTEs of every walker return together, one walk ends on a superpage, and SFENCE.VMA without address replaces the level-1 tables") {
+  start(h);
+  World world(h);
+  fixed_memory(h, 24, true);
+  int walks = std::min(Point::nwalkers, 6);
+  OffsetTally tally;
+  for (int d = -1; d <= walks + 6; d++) {
+    restart(h);
+    Context context = world.single(0, kModeSv39);
+    std::vector<uint64_t> vas, roots, old_tables, new_tables;
+    for (int k = 0; k < walks; k++) {
+      uint64_t region = world.fresh_va(context, 2);
+      int level = k == 0 ? 1 : 0;
+      uint64_t va = region + ((h.random() % 512) << 21);
+      if (level == 0) va += (h.random() % 512) << 12;
+      world.map(context, va, level, world.fresh_ppn(level), kGood | kRwx);
+      roots.push_back(world.pte_address(context, va, 2));
+      old_tables.push_back(pte_ppn(h.memory.read(roots.back())));
+      new_tables.push_back(replacement_table(h, world, va));
+      vas.push_back(va);
+    }
+    std::vector<int> ids;
+    uint64_t when = h.now + 2;
+    for (int k = 0; k < walks; k++) {
+      int access = (k / Point::ncores) & 1 ? kFetch : kLoad;
+      ids.push_back(h.submit(k % Point::ncores, make_request(context, vas[k], access), when));
+    }
+    uint64_t first = ~0ull;
+    for (int k = 0; k < walks; k++) first = std::min(first, wait_read_issued(h, roots[k], when));
+    if (first == ~0ull) continue;
+    h.run_until([&] { return h.now >= first + d; }, 1000, "fence cycle");
+    for (int k = 0; k < walks; k++) {
+      scoped_write(h, world, context, vas[k], 2, make_pte(new_tables[k], kPteV), false);
+    }
+    int fence = h.submit_fence(Point::ncores - 1, fence_for(context, 0, FenceFilter()), h.now);
+    if (!wait_fence(h, fence)) return;
+    h.drain();
+    const FenceRecord* record = h.fence_of(fence);
+    if (!record) continue;
+    tally.add((int)((int64_t)record->accept - (int64_t)first));
+    for (int k = 0; k < walks; k++) expect_new_after_a1(h, ids[k], record->accept, "C3 walk");
+    std::vector<int> after;
+    for (int k = 0; k < walks; k++) {
+      after.push_back(h.submit((k + 1) % Point::ncores,
+                               make_request(context, (vas[k] & ~0x1fffffull) + 0x3000, kLoad)));
+    }
+    h.drain();
+    for (int id : after) {
+      if (!is_current(h, id)) h.fail("C3 offset %d: a walk after done used the old table", d);
+    }
+    for (const AxiRead& read : h.axi.log) {
+      if (read.accept <= record->raised) continue;
+      for (uint64_t table : old_tables) {
+        if ((read.address >> 12) == table) {
+          h.fail("C3 offset %d: read %s of a replaced level-1 table in %llu, after done in %llu",
+                 d, hex(read.address).c_str(), (unsigned long long)read.accept,
+                 (unsigned long long)record->raised);
+        }
+      }
+    }
+  }
+  tally.require(h, -1, walks + 6, "C3 fence offset from the first root PTE return");
+}
+
+GCR_TEST(fence_c4_valid_s3, "C4: misses on page P accepted from A to A+4 while P's fill meets its address fence in the bank") {
+  start(h);
+  World world(h);
+  fixed_memory(h, 20, true);
+  Context context = world.single(0, kModeSv39);
+  OffsetTally fill_tally, miss_tally;
+  for (int d = 0; d <= 10; d++) {
+    for (int k = 0; k <= 4; k++) {
+      uint64_t va = mapped(world, context, 0);
+      uint64_t leaf = world.pte_address(context, va, 0);
+      int walk = h.submit(0, make_request(context, va, kLoad), h.now);
+      uint64_t returned = wait_read_issued(h, leaf, h.now);
+      if (returned == ~0ull) continue;
+      uint64_t when = returned + 1 + d;
+      h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
+      scoped_write(h, world, context, va, 0, make_pte(world.fresh_ppn(0), kGood | kRwx), true);
+      int fence = h.submit_fence(0, fence_for(context, va, address_filter(k & 1)), when);
+      int miss = h.submit(1, make_request(context, va + 8, kLoad), when + k);
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      const FenceRecord* record = h.fence_of(fence);
+      if (!record) continue;
+      fill_tally.add((int)(record->accept - returned));
+      miss_tally.add((int)((int64_t)h.completion(miss).accept - (int64_t)record->accept));
+      expect_new_after_a1(h, walk, record->accept, "C4 walking request");
+      expect_new_after_a1(h, miss, record->accept, "C4 miss");
+    }
+  }
+  fill_tally.require(h, 1, 11, "C4 fence offset from the leaf return");
+  miss_tally.require(h, 0, 4, "C4 miss offset from A");
+}
+
+GCR_TEST(fence_c5_walk_cache, "C5: a walk's last read returns from A-1 to A+2 of SFENCE.VMA without address that replaces the root PTE, with a second walk starting near A+1") {
+  start(h);
+  World world(h);
+  fixed_memory(h, 24, true);
+  Context context = world.single(0, kModeSv39);
+  OffsetTally leaf_tally, second_tally;
+  for (int m = -1; m <= 2; m++) {
+    for (int j = -5; j <= 1; j++) {
+      uint64_t region = world.fresh_va(context, 2);
+      uint64_t x = region + ((h.random() % 256) << 21) + ((h.random() % 256) << 12);
+      uint64_t y = x + 0x1000 * (1 + h.random() % 200);
+      world.map(context, x, 0, world.fresh_ppn(0), kGood | kRwx);
+      world.map(context, y, 0, world.fresh_ppn(0), kGood | kRwx);
+      uint64_t leaf = world.pte_address(context, x, 0);
+      uint64_t table = replacement_table(h, world, x);
+      int first = h.submit(0, make_request(context, x, kLoad), h.now);
+      uint64_t returned = wait_read_issued(h, leaf, h.now);
+      if (returned == ~0ull) continue;
+      uint64_t when = returned - m;
+      h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
+      scoped_write(h, world, context, x, 2, make_pte(table, kPteV), false);
+      FenceFilter filter;
+      filter.asid = j & 1;
+      int fence = h.submit_fence(0, fence_for(context, 0, filter), when);
+      int second = h.submit(1, make_request(context, y, kLoad), when + j);
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      const FenceRecord* record = h.fence_of(fence);
+      if (!record) continue;
+      leaf_tally.add((int)((int64_t)returned - (int64_t)record->accept));
+      second_tally.add((int)((int64_t)h.completion(second).accept - (int64_t)record->accept));
+      expect_new_after_a1(h, first, record->accept, "C5 first walk");
+      expect_new_after_a1(h, second, record->accept, "C5 second walk");
+      int again_x = issue(h, 1, make_request(context, x + 8, kLoad));
+      int again_y = issue(h, 0, make_request(context, y + 8, kLoad));
+      if (!is_current(h, again_x) || !is_current(h, again_y)) {
+        h.fail("C5 leaf offset %d second offset %d: a translation after done used the old root PTE",
+               m, j);
+      }
+    }
+  }
+  leaf_tally.require(h, -1, 2, "C5 leaf return offset from A");
+  second_tally.require(h, -5, 1, "C5 second request offset from A");
+}
+
+GCR_TEST(fence_c6_starve, "C6: core 0 loops on loads while every other core sends SFENCE.VMA without filters back to back") {
+  start(h);
+  World world(h);
+  h.axi.latency_min = 40;
+  h.axi.latency_max = 60;
+  h.axi.value_at_return = true;
+  Context context = world.single(0, kModeSv39);
+  std::vector<uint64_t> pages;
+  for (int n = 0; n < 2 * Point::l1_entries + 4; n++) pages.push_back(mapped(world, context, 0));
+  for (uint64_t va : pages) h.submit(0, make_request(context, va, kLoad));
+  h.drain();
+
+  uint64_t count = plusarg_number("count", 60);
+  uint64_t issued = 0;
+  CorePort& port = h.cores[0];
+  port.pick_by_ready = true;
+  port.source = [&](int, unsigned ready, Request& request) {
+    if (issued >= count || !(ready & 2)) return false;
+    request = make_request(context, pages[issued % pages.size()] + 8 * (issued % 512), kLoad);
+    issued++;
+    return true;
+  };
+  ReadyWatch watch;
+  h.on_cycle = [&] { watch.sample(h); };
+  uint64_t next_write = h.now + 100;
+  uint64_t first = h.completions().size();
+  h.run_until([&] {
+    if (issued >= count) return true;
+    for (int c = 1; c < Point::ncores; c++) {
+      if (idle_port(h.fence_ports[c])) h.submit_fence(c, fence_for(context, 0, FenceFilter()), h.now);
+    }
+    if (h.now >= next_write) {
+      uint64_t va = pages[h.random() % pages.size()];
+      scoped_write(h, world, context, va, 0, make_pte(world.fresh_ppn(0), kGood | kRwx), true);
+      next_write = h.now + 150;
+    }
+    return false;
+  }, 2000000, "core 0 loads issued");
+  port.source = nullptr;
+  port.pick_by_ready = false;
+  h.run_until([&] {
+    for (int c = 1; c < Point::ncores; c++) {
+      if (idle_port(h.fence_ports[c]) && !h.idle()) {
+        h.submit_fence(c, fence_for(context, 0, FenceFilter()), h.now);
+      }
+    }
+    return h.idle();
+  }, 2000000, "core 0 loads answered");
+  stop_fences(h);
+  h.on_cycle = nullptr;
+
+  // each discard costs at most one more attempt, and each attempt at most a walk
+  // of NCORES + 3 tries of three reads
+  uint64_t per_walk = (uint64_t)(Point::ncores + 3) * 3 * (h.axi.latency_max + 16) + 64;
+  uint64_t bound = (uint64_t)(kDiscardHold + Point::ncores + 1) * per_walk;
+  uint64_t worst = 0;
+  for (size_t n = first; n < h.completions().size(); n++) {
+    const Completion& c = h.completions()[n];
+    if (c.core != 0) continue;
+    if (!c.done) h.fail("C6: core 0 request %zu never answered", n);
+    worst = std::max(worst, c.latency());
+  }
+  h.note("C6: %llu core 0 loads, longest latency %llu (bound %llu), %llu cycles with a fence "
+         "refused at its port, %zu fences",
+         (unsigned long long)issued, (unsigned long long)worst, (unsigned long long)bound,
+         (unsigned long long)watch.refusals, h.fence_log.size());
+  if (worst > bound) h.fail("C6: core 0 latency %llu over the progress bound %llu",
+                            (unsigned long long)worst, (unsigned long long)bound);
+  if (watch.refusals == 0) h.fail("C6: fence ready never dropped under the fence stream");
+}
+
+GCR_TEST(fence_restart_bound, "rule B: one walk under back-to-back fences of its context from every core completes within RESTART_HOLD + NCORES + 1 attempts") {
+  start(h);
+  World world(h);
+  h.axi.keep_log = true;
+  h.axi.value_at_return = true;
+  Context context = world.single(0, kModeSv39);
+  for (int round = 0; round < 3; round++) {
+    uint64_t region = world.fresh_va(context, 2);
+    uint64_t x = region + ((h.random() % 512) << 21) + ((h.random() % 512) << 12);
+    uint64_t z = x ^ 0x1000;
+    world.map(context, x, 0, world.fresh_ppn(0), kGood | kRwx);
+    world.map(context, z, 0, world.fresh_ppn(0), kGood | kRwx);
+    uint64_t addresses[3] = {world.pte_address(context, x, 2), world.pte_address(context, x, 1),
+                             world.pte_address(context, x, 0)};
+    ReadyWatch watch;
+    h.on_cycle = [&] { watch.sample(h); };
+    uint64_t begin = h.now;
+    int id = h.submit(0, make_request(context, x, kLoad), begin);
+    int turn = 0;
+    h.run_until([&] {
+      if (h.completion(id).done) return true;
+      for (int c = 0; c < Point::ncores; c++) {
+        if (!idle_port(h.fence_ports[c])) continue;
+        FenceFilter filter;
+        uint64_t va = x;
+        switch (turn++ % 4) {
+          case 0: break;
+          case 1: filter.asid = true; break;
+          case 2: filter = address_filter(true); va = z; break;
+          default: filter = address_filter(false); break;
+        }
+        h.submit_fence(c, fence_for(context, va, filter), h.now);
+      }
+      return false;
+    }, 400000, "walk under the fence stream");
+    stop_fences(h);
+    h.on_cycle = nullptr;
+    uint64_t attempts = reads_after(h, addresses[0], begin - 1);
+    uint64_t reads = attempts + reads_after(h, addresses[1], begin - 1) +
+                     reads_after(h, addresses[2], begin - 1);
+    uint64_t second_attempt = ~0ull;
+    int seen = 0;
+    for (const AxiRead& read : h.axi.log) {
+      if (read.address == addresses[0] && read.accept >= begin && ++seen == 2) {
+        second_attempt = read.accept;
+      }
+    }
+    h.note("restart bound round %d: %llu attempts, %llu PTE reads, latency %llu, %llu refused "
+           "cycles from %lld",
+           round, (unsigned long long)attempts, (unsigned long long)reads,
+           (unsigned long long)h.completion(id).latency(), (unsigned long long)watch.refusals,
+           watch.first_refusal == ~0ull ? -1ll : (long long)watch.first_refusal);
+    uint64_t limit = kRestartHold + Point::ncores + 1;
+    if (attempts > limit) {
+      h.fail("round %d: the walk took %llu attempts, bound %llu", round,
+             (unsigned long long)attempts, (unsigned long long)limit);
+    }
+    if (reads > 3 * limit) h.fail("round %d: %llu PTE reads for one walk", round, (unsigned long long)reads);
+    if (watch.refusals == 0) {
+      h.fail("round %d: fence ready never dropped while the walk restarted", round);
+    } else if (second_attempt == ~0ull || watch.first_refusal < second_attempt) {
+      h.fail("round %d: fence ready dropped in %llu before the walk's second attempt", round,
+             (unsigned long long)watch.first_refusal);
+    }
+    if (!is_current(h, id)) h.fail("round %d: the walk did not return the current translation", round);
+  }
+}
