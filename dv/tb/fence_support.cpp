@@ -53,6 +53,11 @@ int fence_and_wait(Harness& h, int core, const FenceRequest& fence, uint64_t lim
   return id;
 }
 
+bool fenced(Harness& h, int core, const FenceRequest& fence, uint64_t limit) {
+  const FenceRecord* record = h.fence_of(fence_and_wait(h, core, fence, limit));
+  return record && record->done != ~0ull;
+}
+
 uint64_t fence_latency(const Harness& h, int id) {
   const FenceRecord* record = h.fence_of(id);
   if (!record || record->raised == ~0ull) return ~0ull;

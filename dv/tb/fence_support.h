@@ -24,6 +24,8 @@ std::string describe(const FenceRequest& fence);
 // submit a fence and wait for its done; returns its id
 int fence_and_wait(Harness& h, int core, const FenceRequest& fence, uint64_t limit = 20000);
 bool wait_fence(Harness& h, int id, uint64_t limit = 20000);
+// submit and wait; false if done never came
+bool fenced(Harness& h, int core, const FenceRequest& fence, uint64_t limit = 20000);
 // done raised minus acceptance, or ~0 if not done
 uint64_t fence_latency(const Harness& h, int id);
 

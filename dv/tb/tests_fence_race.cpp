@@ -1,0 +1,192 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "fence_support.h"
+#include "harness.h"
+#include "test_support.h"
+
+using namespace gcr;
+
+namespace {
+
+uint64_t mapped(World& world, Context& context, int level) {
+  uint64_t va = world.fresh_va(context, level);
+  world.map(context, va, level, world.fresh_ppn(level), kGood | kRwx);
+  return va;
+}
+
+FenceFilter address_filter(bool asid) {
+  FenceFilter filter;
+  filter.address = true;
+  filter.asid = asid;
+  return filter;
+}
+
+}  // namespace
+
+GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage accepted in every cycle around the superpage's fill") {
+  start(h);
+  World world(h);
+  fixed_memory(h, 20, true);
+  Context context = world.single(0, kModeSv48);
+  OffsetTally tally;
+  for (int d = 1; d <= 12; d++) {
+    for (int level = 1; level <= 2; level++) {
+      uint64_t va = mapped(world, context, level);
+      uint64_t span = 1ull << (12 + 9 * level);
+      uint64_t leaf = world.pte_address(context, va, level);
+      int walk = h.submit(0, make_request(context, va + 0x2008, kLoad), h.now);
+      uint64_t returned = wait_read_issued(h, leaf, h.now);
+      if (returned == ~0ull) continue;
+      uint64_t when = returned + d;
+      h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
+      scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
+                   true);
+      uint64_t inside = va + ((h.random() % (span >> 12)) << 12);
+      int fence = h.submit_fence(1, fence_for(context, inside, address_filter(d & 1)), when);
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      const FenceRecord* record = h.fence_of(fence);
+      tally.add((int)(record->accept - returned));
+      expect_new_after_a1(h, walk, record->accept, "R2 walking request");
+      // other 4 KiB pages of the superpage, from both cores
+      int again0 = issue(h, 0, make_request(context, va + span - 0x1000, kLoad));
+      int again1 = issue(h, 1, make_request(context, va + span / 2 + 0x10, kLoad));
+      if (!is_current(h, again0) || !is_current(h, again1)) {
+        h.fail("R2 offset %d level %d: the superpage was still cached after done", d, level);
+      }
+    }
+  }
+  tally.require(h, 1, 12, "R2 fence offset from the leaf return");
+}
+
+GCR_TEST(fence_r3_insert_a1, "R3: a walk's root PTE returns in A and its walk-cache insert follows in A+1 of SFENCE.VMA without address") {
+  start(h);
+  World world(h);
+  // data is taken when the address is accepted, so the root read returning in A
+  // carries the old pointer
+  fixed_memory(h, 20, false);
+  Context context = world.single(0, kModeSv39);
+  OffsetTally tally;
+  for (int k = -1; k <= 2; k++) {
+    for (int repeat = 0; repeat < 2; repeat++) {
+      uint64_t region = world.fresh_va(context, 2);
+      uint64_t x = region + ((h.random() % 512) << 21) + ((h.random() % 256) << 12);
+      world.map(context, x, 0, world.fresh_ppn(0), kGood | kRwx);
+      uint64_t root = world.pte_address(context, x, 2);
+      uint64_t old_table = pte_ppn(h.memory.read(root));
+      uint64_t table = h.tables.alloc_table_pages(1, 1);
+      h.memory.write((table << 12) + ((x >> 21) & 0x1ff) * 8,
+                     make_pte(world.fresh_ppn(1), kGood | kRwx));
+      int walk = h.submit(0, make_request(context, x, kLoad), h.now);
+      uint64_t returned = wait_read_issued(h, root, h.now);
+      if (returned == ~0ull) continue;
+      uint64_t when = returned + k;
+      h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
+      scoped_write(h, world, context, x, 2, make_pte(table, kPteV), false);
+      FenceFilter filter;
+      filter.asid = repeat;
+      int fence = h.submit_fence(1, fence_for(context, 0, filter), when);
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      const FenceRecord* record = h.fence_of(fence);
+      tally.add((int)((int64_t)record->accept - (int64_t)returned));
+      expect_new_after_a1(h, walk, record->accept, "R3 walking request");
+      uint64_t done = record->raised;
+      int after = issue(h, 1, make_request(context, (x & ~0x1fffffull) + 0x7000, kLoad));
+      if (!is_current(h, after)) h.fail("R3 offset %d: a walk after done used the old root PTE", k);
+      for (const AxiRead& read : h.axi.log) {
+        if (read.accept > done && (read.address >> 12) == old_table) {
+          h.fail("R3 offset %d: read %s of the old level-1 table in %llu, after done in %llu", k,
+                 hex(read.address).c_str(), (unsigned long long)read.accept,
+                 (unsigned long long)done);
+        }
+      }
+    }
+  }
+  tally.require(h, -1, 2, "R3 fence offset from the root PTE return");
+}
+
+GCR_TEST(fence_r4_response_a1, "R4: an L2 hit response reaches core 1's L1 in each cycle from A-2 to A+3 of an address fence for its page") {
+  start(h);
+  World world(h);
+  h.axi.value_at_return = true;
+  Context context = world.single(0, kModeSv39);
+
+  // L2 hit latency at the port; the response reaches the L1 a cycle earlier
+  uint64_t probe = mapped(world, context, 0);
+  issue(h, 0, make_request(context, probe, kLoad));
+  int measured = issue(h, 1, make_request(context, probe + 8, kLoad));
+  uint64_t latency = h.completion(measured).latency();
+  h.note("R4: L2 hit latency %llu", (unsigned long long)latency);
+  if (latency != 7) h.fail("R4: L2 hit latency %llu, expected 7", (unsigned long long)latency);
+
+  OffsetTally tally;
+  for (int k = -2; k <= 3; k++) {
+    for (int repeat = 0; repeat < 2; repeat++) {
+      uint64_t va = mapped(world, context, 0);
+      issue(h, 0, make_request(context, va, kLoad));
+      scoped_write(h, world, context, va, 0, make_pte(world.fresh_ppn(0), kGood | kRwx), true);
+      uint64_t when = h.now + 20;
+      int fence = h.submit_fence(0, fence_for(context, va, address_filter(repeat)), when);
+      Request request = make_request(context, va + 0x30, repeat ? kFetch : kLoad);
+      int id = h.submit(1, request, when + k - (int64_t)(latency - 1));
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      const FenceRecord* record = h.fence_of(fence);
+      const Completion& c = h.completion(id);
+      int reach = (int)((int64_t)c.accept + (int64_t)latency - 1 - (int64_t)record->accept);
+      tally.add(reach);
+      if (reach >= 1 && !is_current(h, id)) {
+        h.fail("R4 offset %d: the response reaching the L1 in A%+d kept the old translation", k,
+               reach);
+      }
+      expect_new_after_a1(h, id, record->accept, "R4 request");
+      int again = issue(h, 1, request);
+      if (!is_current(h, again)) h.fail("R4 offset %d: core 1's L1 kept the old entry after done", k);
+    }
+  }
+  tally.require(h, -2, 3, "R4 L1 arrival offset from A");
+}
+
+GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a walk's last PTE read and the response; the old result is neither filled nor returned") {
+  start(h);
+  World world(h);
+  fixed_memory(h, 20, false);
+  Context context = world.single(0, kModeSv39);
+  OffsetTally tally;
+  for (int d = 0; d <= 12; d++) {
+    for (int level = 0; level <= 1; level++) {
+      uint64_t va = mapped(world, context, level);
+      uint64_t leaf = world.pte_address(context, va, level);
+      int walk = h.submit(0, make_request(context, va + 0x10, kLoad), h.now);
+      uint64_t returned = wait_read_issued(h, leaf, h.now);
+      if (returned == ~0ull) continue;
+      uint64_t when = returned + d;
+      h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
+      scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
+                   true);
+      int fence = h.submit_fence(1, fence_for(context, va, address_filter(d & 1)), when);
+      if (!wait_fence(h, fence)) return;
+      h.drain();
+      const FenceRecord* record = h.fence_of(fence);
+      const Completion& c = h.completion(walk);
+      int offset = (int)((int64_t)record->accept - (int64_t)returned);
+      tally.add(offset);
+      h.note("last read: fence in R%+d, walk response in R%+lld, done in R%+lld", offset,
+             (long long)c.respond - (long long)returned,
+             (long long)record->raised - (long long)returned);
+      // accepted in the cycle of the last read or the next, the walk has not filled yet
+      if (offset <= 1 && !is_current(h, walk)) {
+        h.fail("last read offset %d level %d: the walk returned its old result", offset, level);
+      }
+      expect_new_after_a1(h, walk, record->accept, "last read walking request");
+      int other = issue(h, 1, make_request(context, va + 0x18, kLoad));
+      int same = issue(h, 0, make_request(context, va + 0x20, kLoad));
+      if (!is_current(h, other) || !is_current(h, same)) {
+        h.fail("last read offset %d level %d: the old result was cached", offset, level);
+      }
+    }
+  }
+  tally.require(h, 0, 12, "fence offset from the last PTE read");
+}
