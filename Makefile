@@ -79,6 +79,10 @@ HARNESS_TESTS ?= smoke idle_ports entropy_stall sv39_sizes sv48_sizes permission
   key_late perf_l2_latency perf_l2_throughput index_collision random_traffic random_init \
   reset_midtraffic same_page_mixed many_waiters rsp_hold walker_saturation fill_race \
   vs_sizes vs_faults vs_random
+HARNESS_TESTS += fence_c1_held fence_c2_hit_a1 fence_c3_insert fence_c4_valid_s3 fence_c5_walk_cache \
+  fence_c6_starve fence_restart_bound fence_r2_superpage_fill fence_r3_insert_a1 fence_r4_response_a1 \
+  fence_last_read fence_r6_progress fence_r9_fractured fence_r10_all_cores fence_global fence_random \
+  fence_random_guest fence_reset fence_handshake fence_latency
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
