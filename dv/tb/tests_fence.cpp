@@ -38,9 +38,9 @@ bool idle_port(const FencePort& port) {
   return port.queue.empty() && !port.presenting && port.outstanding < 0;
 }
 
-void stop_fences(Harness& h) {
+bool stop_fences(Harness& h) {
   for (FencePort& port : h.fence_ports) port.queue.clear();
-  h.run_until([&] { return h.fences_idle(); }, 20000, "fences to finish");
+  return h.run_until([&] { return h.fences_idle(); }, 20000, "fences to finish");
 }
 
 }  // namespace
@@ -323,8 +323,8 @@ GCR_TEST(fence_c6_starve, "C6: core 0 loops on loads while every other core send
     }
     return h.idle();
   }, 2000000, "core 0 loads answered");
-  stop_fences(h);
   h.on_cycle = nullptr;
+  if (!stop_fences(h)) return;
 
   // each discard costs at most one more attempt, and each attempt at most a walk
   // of NCORES + 3 tries of three reads
@@ -381,8 +381,8 @@ GCR_TEST(fence_restart_bound, "rule B: one walk under back-to-back fences of its
       }
       return false;
     }, 400000, "walk under the fence stream");
-    stop_fences(h);
     h.on_cycle = nullptr;
+    if (!stop_fences(h)) return;
     uint64_t attempts = reads_after(h, addresses[0], begin - 1);
     uint64_t reads = attempts + reads_after(h, addresses[1], begin - 1) +
                      reads_after(h, addresses[2], begin - 1);

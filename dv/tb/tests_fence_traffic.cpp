@@ -34,9 +34,9 @@ bool idle_port(const FencePort& port) {
   return port.queue.empty() && !port.presenting && port.outstanding < 0;
 }
 
-void stop_fences(Harness& h) {
+bool stop_fences(Harness& h) {
   for (FencePort& port : h.fence_ports) port.queue.clear();
-  h.run_until([&] { return h.fences_idle(); }, 20000, "fences to finish");
+  return h.run_until([&] { return h.fences_idle(); }, 20000, "fences to finish");
 }
 
 bool wide(const FenceRequest& fence) { return !fence.address_valid; }
@@ -320,7 +320,7 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
     port.pick_by_ready = false;
   }
   h.drain(500000);
-  stop_fences(h);
+  if (!stop_fences(h)) return;
   for (CorePort& port : h.cores) port.readiness = Readiness::Always;
   uint64_t done = 0, worst = 0;
   for (const Completion& c : h.completions()) {
@@ -379,7 +379,7 @@ GCR_TEST(fence_r6_progress, "R6: back-to-back fences from one core while another
         }
         return false;
       }, 400000, "walk under the fence stream");
-      stop_fences(h);
+      if (!stop_fences(h)) return;
       uint64_t attempts = reads_after(h, root, begin - 1);
       uint64_t leaves = reads_after(h, leaf, begin - 1);
       h.note("R6 %s: walk %d took %llu attempts, %llu leaf reads, latency %llu", phases[phase], n,
@@ -734,7 +734,9 @@ GCR_TEST(fence_handshake, "fence port rules: one fence outstanding per core, don
       }
       held.done_readiness = Readiness::Random;
     }
-    h.run_until([&] { return h.fences_idle() && h.idle(); }, 200000, "fences and requests");
+    if (!h.run_until([&] { return h.fences_idle() && h.idle(); }, 200000, "fences and requests")) {
+      return;
+    }
   }
   std::vector<uint64_t> last(Point::ncores, 0);
   for (const FenceRecord& record : h.fence_log) {
