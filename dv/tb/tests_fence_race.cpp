@@ -63,8 +63,6 @@ GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage accep
 GCR_TEST(fence_r3_insert_a1, "R3: a walk's root PTE returns in A and its walk-cache insert follows in A+1 of SFENCE.VMA without address") {
   start(h);
   World world(h);
-  // data is taken when the address is accepted, so the root read returning in A
-  // carries the old pointer
   fixed_memory(h, 20, false);
   Context context = world.single(0, kModeSv39);
   OffsetTally tally;
@@ -78,6 +76,9 @@ GCR_TEST(fence_r3_insert_a1, "R3: a walk's root PTE returns in A and its walk-ca
       uint64_t table = h.tables.alloc_table_pages(1, 1);
       h.memory.write((table << 12) + ((x >> 21) & 0x1ff) * 8,
                      make_pte(world.fresh_ppn(1), kGood | kRwx));
+      // data is taken when the address is accepted, so a root read returning in A
+      // carries the old pointer; a read returning after A must see the new one
+      h.axi.value_at_return = k < 0;
       int walk = h.submit(0, make_request(context, x, kLoad), h.now);
       uint64_t returned = wait_read_issued(h, root, h.now);
       if (returned == ~0ull) continue;
