@@ -27,10 +27,11 @@ FenceFilter address_filter(bool asid) {
 GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage accepted in every cycle around the superpage's fill") {
   start(h);
   World world(h);
-  fixed_memory(h, 20, true);
+  // the leaf is the last read in flight and returns by A, so its data may be taken early
+  fixed_memory(h, 20, false);
   Context context = world.single(0, kModeSv48);
   OffsetTally tally;
-  for (int d = 1; d <= 12; d++) {
+  for (int d = 0; d <= 12; d++) {
     for (int level = 1; level <= 2; level++) {
       uint64_t va = mapped(world, context, level);
       uint64_t span = 1ull << (12 + 9 * level);
@@ -57,7 +58,7 @@ GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage accep
       }
     }
   }
-  tally.require(h, 1, 12, "R2 fence offset from the leaf return");
+  tally.require(h, 0, 12, "R2 fence offset from the leaf return");
 }
 
 GCR_TEST(fence_r3_insert_a1, "R3: a walk's root PTE returns in A and its walk-cache insert follows in A+1 of SFENCE.VMA without address") {
