@@ -14,6 +14,7 @@ module gcr_l1cam #(
     input  wire [   `GCR_DOM_W-1:0] lookup_domain,
     input  wire [  `GCR_ASID_W-1:0] lookup_asid,
     input  wire [  `GCR_VMID_W-1:0] lookup_vmid,
+    input  wire                     lookup_gmxr,
     output wire                     lookup_hit,
     output reg  [   `GCR_PPN_W-1:0] lookup_ppn,
     output reg  [  `GCR_SIZE_W-1:0] lookup_size,
@@ -27,6 +28,7 @@ module gcr_l1cam #(
     input wire [   `GCR_DOM_W-1:0] fill_domain,
     input wire [  `GCR_ASID_W-1:0] fill_asid,
     input wire [  `GCR_VMID_W-1:0] fill_vmid,
+    input wire                     fill_gmxr,
     input wire [  `GCR_SIZE_W-1:0] fill_size,
     input wire [  `GCR_SIZE_W-1:0] fill_s1size,
     input wire [   `GCR_PPN_W-1:0] fill_ppn,
@@ -52,6 +54,7 @@ module gcr_l1cam #(
   reg [  `GCR_ASID_W-1:0] asid_reg       [0:L1_ENTRIES-1];
   reg [  `GCR_VMID_W-1:0] vmid_reg       [0:L1_ENTRIES-1];
   reg [   L1_ENTRIES-1:0] global_reg;
+  reg [   L1_ENTRIES-1:0] gmxr_reg;
   reg [  `GCR_SIZE_W-1:0] size_reg       [0:L1_ENTRIES-1];
   reg [  `GCR_SIZE_W-1:0] s1size_reg     [0:L1_ENTRIES-1];
   reg [   `GCR_PPN_W-1:0] ppn_reg        [0:L1_ENTRIES-1];
@@ -88,7 +91,8 @@ module gcr_l1cam #(
       lookup_match[i] = valid_reg[i] & segments_equal(vpn_reg[i], lookup_vpn, size_reg[i]) &
           (kind_reg[i] == lookup_kind) & (domain_reg[i] == lookup_domain) &
           ((lookup_kind == `GCR_KIND_S) | (vmid_reg[i] == lookup_vmid)) &
-          ((lookup_kind == `GCR_KIND_G) | global_reg[i] | (asid_reg[i] == lookup_asid));
+          ((lookup_kind == `GCR_KIND_G) | global_reg[i] | (asid_reg[i] == lookup_asid)) &
+          (~gmxr_reg[i] | lookup_gmxr);
     end
   end
 
@@ -157,15 +161,12 @@ module gcr_l1cam #(
                          & (~flush_fence[`GCR_FENCE_AV]
                             | segments_equal(vpn_reg[i], fence_vpn, s1size_reg[i])) & fence_asid_ok;
         end
-        `GCR_FENCE_GVMA: begin
-          // address fences drop every vs entry, which are tagged by guest va
+        default: begin
+          // type 3 acts as hfence.gvma; address fences drop every vs entry, tagged by guest va
           fence_match[i] = ((kind_reg[i] == `GCR_KIND_VS) | (kind_reg[i] == `GCR_KIND_G))
                          & (~flush_fence[`GCR_FENCE_VMV] | fence_vmid_equal)
                          & (~flush_fence[`GCR_FENCE_AV] | (kind_reg[i] == `GCR_KIND_VS)
                             | segments_equal(vpn_reg[i], fence_vpn, size_reg[i]));
-        end
-        default: begin
-          fence_match[i] = 1'b0;
         end
       endcase
       fence_match[i] = fence_match[i]
@@ -193,7 +194,8 @@ module gcr_l1cam #(
     end
   end
 
-  // duplicate check: an entry that some lookup would match together with the fill
+  // Duplicate check: an entry that some lookup would match together with the fill. The
+  // g-stage mxr mark is left out, so an entry of either mark keeps the page.
   reg [L1_ENTRIES-1:0] duplicate;
   reg [L1_ENTRIES-1:0] own;
 
@@ -307,6 +309,7 @@ module gcr_l1cam #(
         asid_reg[i]   <= fill_asid;
         vmid_reg[i]   <= fill_vmid;
         global_reg[i] <= fill_s1perm[`GCR_S1_G];
+        gmxr_reg[i]   <= fill_gmxr;
         size_reg[i]   <= fill_size;
         s1size_reg[i] <= fill_s1size;
         ppn_reg[i]    <= fill_ppn;

@@ -42,8 +42,28 @@ module gcr_l1tlb #(
     input wire                    flush_domain_valid,
     input wire [    NDOMAINS-1:0] flush_domains,
 
-    // per-domain fill quota
-    input wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota
+    // per-domain fill quota and constant-time policy
+    input wire [   NDOMAINS*`GCR_QUOTA_W-1:0] quota,
+    input wire [                NDOMAINS-1:0] ct_enable,
+    input wire [   NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline,
+
+    // constant-time releases shared with the other l1 of the core
+    input  wire                               m_rsp_blocked,
+    output wire                               m_rsp_release,
+    input  wire [             `GCR_MSHRS-1:0] ct_peer_pending,
+    input  wire [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_peer_remain,
+    output wire [             `GCR_MSHRS-1:0] ct_pending,
+    output wire [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain,
+
+    // progress towards the fence unit
+    output wire fence_drain,
+    output wire fence_hold,
+
+    // events for the register file
+    output wire                    fault_valid,
+    output wire [`GCR_FREC_W-1:0]  fault_rec,
+    output wire                    overrun_valid,
+    output wire [  `GCR_DOM_W-1:0] overrun_domain
 );
 
   localparam [`GCR_DOM_W-1:0] CORE_ID = CORE[`GCR_DOM_W-1:0];
@@ -52,10 +72,12 @@ module gcr_l1tlb #(
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
 
   // mshr states
-  localparam [1:0] MSHR_IDLE = 2'd0;
-  localparam [1:0] MSHR_SEND = 2'd1;
-  localparam [1:0] MSHR_FLIGHT = 2'd2;
-  localparam [1:0] MSHR_WAIT = 2'd3;
+  localparam [2:0] MSHR_IDLE = 3'd0;
+  localparam [2:0] MSHR_SEND = 3'd1;
+  localparam [2:0] MSHR_FLIGHT = 3'd2;
+  localparam [2:0] MSHR_WAIT = 3'd3;
+  localparam [2:0] MSHR_HOLD = 3'd4;
+
 
   // request fields
   wire [ `GCR_TAG_W-1:0] req_tag;
@@ -148,6 +170,7 @@ module gcr_l1tlb #(
   wire [  `GCR_DOM_W-1:0] fill_domain;
   wire [ `GCR_ASID_W-1:0] fill_asid;
   wire [ `GCR_VMID_W-1:0] fill_vmid;
+  wire                    fill_gmxr;
   wire [`GCR_QUOTA_W-1:0] fill_quota;
   wire [ `GCR_XRES_W-1:0] rsp_result;
 
@@ -165,6 +188,7 @@ module gcr_l1tlb #(
       .lookup_domain     (req_domain),
       .lookup_asid       (req_asid),
       .lookup_vmid       (req_vmid),
+      .lookup_gmxr       (req_gmxr),
       .lookup_hit        (lookup_hit),
       .lookup_ppn        (lookup_ppn),
       .lookup_size       (lookup_size),
@@ -176,6 +200,7 @@ module gcr_l1tlb #(
       .fill_domain       (fill_domain),
       .fill_asid         (fill_asid),
       .fill_vmid         (fill_vmid),
+      .fill_gmxr         (fill_gmxr),
       .fill_size         (rsp_result[`GCR_XRES_SIZE]),
       .fill_s1size       (rsp_result[`GCR_XRES_S1SIZE]),
       .fill_ppn          (rsp_result[`GCR_XRES_PPN]),
@@ -262,11 +287,16 @@ module gcr_l1tlb #(
     end
   end
 
+
   // mshr state
-  reg     [               1:0] mshr_state_reg      [0:`GCR_MSHRS-1];
+  reg     [               2:0] mshr_state_reg      [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_stale_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_wake_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_forced_reg;
+  reg     [               1:0] mshr_discard_reg    [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_shown_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_missed_reg;
+  reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
   reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
   reg     [              49:0] mshr_va_reg         [0:`GCR_MSHRS-1];
   reg     [    `GCR_ACC_W-1:0] mshr_access_reg     [0:`GCR_MSHRS-1];
@@ -286,17 +316,10 @@ module gcr_l1tlb #(
   reg     [`GCR_SET_W_MAX-1:0] mshr_set_reg        [0:`GCR_MSHRS-1];
   reg     [ `GCR_KEYGEN_W-1:0] mshr_keygen_reg     [0:`GCR_MSHRS-1];
 
-  // hit slot and return buffer
-  reg                          hit_valid_reg;
-  reg     [   `GCR_XRSP_W-1:0] hit_rsp_reg;
-  reg     [   `GCR_XRSP_W-1:0] held_rsp_reg        [0:HELD_LIMIT-1];
-  reg     [               1:0] held_read_reg;
-  reg     [               1:0] held_write_reg;
-  reg     [               1:0] held_count_reg;
-
   // wake-up for each mshr's own bank and domain
   reg     [    `GCR_MSHRS-1:0] wake_match;
   reg     [    `GCR_MSHRS-1:0] mshr_busy;
+  reg     [    `GCR_MSHRS-1:0] mshr_held;
   reg     [    `GCR_MSHRS-1:0] grant;
   reg     [  `GCR_QUOTA_W-1:0] mshr_quota          [0:`GCR_MSHRS-1];
   integer                      m;
@@ -308,6 +331,7 @@ module gcr_l1tlb #(
                     & (s_wake_domain[mshr_bank_reg[m]*`GCR_DOM_W+:`GCR_DOM_W]
                        == mshr_domain_reg[m]);
       mshr_busy[m] = mshr_state_reg[m] != MSHR_IDLE;
+      mshr_held[m] = mshr_state_reg[m] == MSHR_HOLD;
       grant[m] = (mshr_state_reg[m] == MSHR_SEND) & m_l2req_ready[m];
       mshr_quota[m] = {`GCR_QUOTA_W{1'b0}};
       for (d = 0; d < NDOMAINS; d = d + 1) begin
@@ -318,195 +342,304 @@ module gcr_l1tlb #(
     end
   end
 
+  // fence against each mshr's walk context, the address left out; type 3 acts as type 2
+  wire [`GCR_MSHRS-1:0] mshr_fence_match;
+  wire [`GCR_MSHRS-1:0] fence_mark;
+  wire [`GCR_FENCE_TYPE] fence_type_sent;
+  wire [`GCR_FENCE_TYPE] fence_type;
+
+  assign fence_type_sent = flush_fence[`GCR_FENCE_TYPE];
+  assign fence_type = (fence_type_sent == 2'd3) ? `GCR_FENCE_GVMA : fence_type_sent;
+
+  genvar g;
+  generate
+    for (g = 0; g < `GCR_MSHRS; g = g + 1) begin : g_fctx
+      gcr_walk_fctx u_fctx (
+          .fence_type       (fence_type),
+          .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
+          .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
+          .fence_vmid_valid (flush_fence[`GCR_FENCE_VMV]),
+          .fence_vmid       (flush_fence[`GCR_FENCE_VMID]),
+          .fence_domain     (flush_fence[`GCR_FENCE_DOM]),
+          .fence_domain_only(flush_fence[`GCR_FENCE_DONLY]),
+          .kind             (mshr_kind_reg[g]),
+          .asid             (mshr_asid_reg[g]),
+          .vmid             (mshr_vmid_reg[g]),
+          .domain           (mshr_domain_reg[g]),
+          .is_global        (1'b0),
+          .match            (mshr_fence_match[g])
+      );
+    end
+  endgenerate
+
+  assign fence_mark = {`GCR_MSHRS{flush_fence_valid}} & mshr_fence_match;
+
+  // constant-time release cycles
+  wire [`GCR_MSHRS-1:0] mshr_allocate;
+  wire [`GCR_MSHRS-1:0] mshr_open;
+  wire [`GCR_MSHRS-1:0] mshr_paced;
+  wire [`GCR_MSHRS-1:0] mshr_due;
+  wire                  pace_blocked;
+
+  assign mshr_open = mshr_busy & ~mshr_shown_reg;
+
+  gcr_ctpace #(
+      .NDOMAINS(NDOMAINS)
+  ) u_pace (
+      .clk            (clk),
+      .rst            (rst),
+      .ct_enable      (ct_enable),
+      .ct_deadline    (ct_deadline),
+      .request_domain (req_domain),
+      .request_blocked(pace_blocked),
+      .allocate       (mshr_allocate),
+      .mshr_open      (mshr_open),
+      .mshr_paced     (mshr_paced),
+      .mshr_due       (mshr_due),
+      .peer_pending   (ct_peer_pending),
+      .peer_remain    (ct_peer_remain),
+      .pending        (ct_pending),
+      .remain         (ct_remain)
+  );
+
   // l2 response, checked against the request saved in its mshr
-  wire                     rsp_index;
-  wire                     rsp_active;
-  wire                     rsp_retry;
-  wire                     rsp_walk;
-  wire                     rsp_stale;
-  wire [`GCR_STATUS_W-1:0] rsp_status;
-  wire                     rsp_ok;
-  wire [  `GCR_KIND_W-1:0] rsp_kind;
-  wire [             49:0] rsp_va;
-  wire                     rsp_first_fault;
-  wire                     rsp_gstage_fault;
-  wire [ `GCR_CAUSE_W-1:0] rsp_cause_access;
-  wire [ `GCR_CAUSE_W-1:0] rsp_cause_page;
-  wire [ `GCR_CAUSE_W-1:0] rsp_cause_guest;
-  wire                     rsp_resend;
-  wire                     rsp_force;
-  wire                     rsp_done;
-  reg  [  `GCR_XRSP_W-1:0] rsp_word;
+  wire                   rsp_index;
+  wire                   rsp_active;
+  wire                   rsp_retry;
+  wire                   rsp_walk;
+  wire                   rsp_stale;
+  wire                   rsp_resend;
+  wire                   rsp_force;
+  wire                   rsp_fill_ok;
+  wire                   rsp_accept;
+  wire                   rsp_hold;
+  wire                   rsp_push;
+  wire [`GCR_KIND_W-1:0] rsp_kind;
+  wire [           49:0] rsp_va;
+  wire [`GCR_XRSP_W-1:0] rsp_word;
 
   assign rsp_index  = s_l2rsp_mshr;
   assign rsp_active = s_l2rsp_valid & ~rst;
   assign rsp_retry  = s_l2rsp[`GCR_L2RSP_RETRY];
   assign rsp_walk   = s_l2rsp[`GCR_L2RSP_WALK];
-  assign rsp_status = rsp_result[`GCR_XRES_STATUS];
-  assign rsp_ok     = rsp_status == `GCR_ST_OK;
   assign rsp_kind   = mshr_kind_reg[rsp_index];
   assign rsp_va     = mshr_va_reg[rsp_index];
 
   // a response in the flush cycle itself is treated as stale
-  assign rsp_stale  = mshr_stale_reg[rsp_index] | flush_fence_valid;
+  assign rsp_stale  = mshr_stale_reg[rsp_index] | fence_mark[rsp_index];
 
-  gcr_l1perm u_rsp_perm (
-      .access(mshr_access_reg[rsp_index]),
-      .priv(mshr_priv_reg[rsp_index]),
-      .sum(mshr_sum_reg[rsp_index]),
-      .mxr(mshr_mxr_reg[rsp_index]),
-      .gmxr(mshr_gmxr_reg[rsp_index]),
-      .check_first(rsp_kind != `GCR_KIND_G),
-      .check_gstage((rsp_kind != `GCR_KIND_S)
-                  & (mshr_gstage_mode_reg[rsp_index] != `GCR_MODE_BARE)),
-      .s1perm(rsp_result[`GCR_XRES_S1PERM]),
-      .gperm(rsp_result[`GCR_XRES_GPERM]),
-      .first_fault(rsp_first_fault),
-      .gstage_fault(rsp_gstage_fault),
-      .cause_access(rsp_cause_access),
-      .cause_page(rsp_cause_page),
-      .cause_guest(rsp_cause_guest)
+  gcr_l1rsp u_rsp (
+      .result     (rsp_result),
+      .walk       (rsp_walk),
+      .tag        (mshr_tag_reg[rsp_index]),
+      .va         (rsp_va[38:0]),
+      .access     (mshr_access_reg[rsp_index]),
+      .priv       (mshr_priv_reg[rsp_index]),
+      .sum        (mshr_sum_reg[rsp_index]),
+      .mxr        (mshr_mxr_reg[rsp_index]),
+      .gmxr       (mshr_gmxr_reg[rsp_index]),
+      .kind       (rsp_kind),
+      .gstage_mode(mshr_gstage_mode_reg[rsp_index]),
+      .force_walk (rsp_force),
+      .fill_ok    (rsp_fill_ok),
+      .rsp_word   (rsp_word)
   );
 
-  // a g-stage failure on an l2 hit has no gpa, so the walk is forced to get one
-  assign rsp_force  = rsp_ok & ~rsp_first_fault & rsp_gstage_fault & ~rsp_walk;
   assign rsp_resend = rsp_retry | rsp_stale | rsp_force;
-  assign rsp_done   = rsp_active & ~rsp_resend;
-  assign fill_valid = rsp_done & rsp_ok & ~rsp_first_fault & ~rsp_gstage_fault;
+  assign rsp_accept = rsp_active & ~rsp_resend;
+  assign rsp_hold   = rsp_accept & rsp_walk & mshr_paced[rsp_index];
+  assign rsp_push   = rsp_accept & ~rsp_hold;
+  assign fill_valid = rsp_accept & rsp_fill_ok;
 
   assign fill_vpn    = rsp_va[49:12];
   assign fill_kind   = rsp_kind;
   assign fill_domain = mshr_domain_reg[rsp_index];
   assign fill_asid   = mshr_asid_reg[rsp_index];
   assign fill_vmid   = mshr_vmid_reg[rsp_index];
+  assign fill_gmxr   = (rsp_kind != `GCR_KIND_S)
+                     & (mshr_gstage_mode_reg[rsp_index] != `GCR_MODE_BARE)
+                     & mshr_gmxr_reg[rsp_index];
   assign fill_quota  = mshr_quota[rsp_index];
 
-  always @(*) begin
-    rsp_word                = {`GCR_XRSP_W{1'b0}};
-    rsp_word[`GCR_XRSP_TAG] = mshr_tag_reg[rsp_index];
-    case (rsp_status)
-      `GCR_ST_OK: begin
-        if (rsp_first_fault) begin
-          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
-        end else if (rsp_gstage_fault) begin
-          rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_va[11:0]};
-        end else begin
-          rsp_word[`GCR_XRSP_PA] =
-              physical_address(rsp_result[`GCR_XRES_PPN], rsp_result[`GCR_XRES_SIZE], rsp_va[38:0]);
-        end
-      end
-      `GCR_ST_PF: begin
-        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
-      end
-      `GCR_ST_GPF: begin
-        // the first-stage leaf is checked before the final g-stage translation
-        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        if (rsp_result[`GCR_XRES_S1VALID] & rsp_first_fault) begin
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_page;
-        end else begin
-          rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {rsp_result[`GCR_XRES_GPAGE], rsp_va[11:0]};
-          rsp_word[`GCR_XRSP_IMPL]  = rsp_result[`GCR_XRES_IMPL];
-        end
-      end
-      default: begin
-        rsp_word[`GCR_XRSP_FAULT] = 1'b1;
-        rsp_word[`GCR_XRSP_CAUSE] = rsp_cause_access;
-      end
-    endcase
-  end
+  // return path: hit slot, return buffer and held releases towards the core
+  wire                   hit_valid;
+  wire                   hit_drain;
+  wire [            1:0] held_count;
+  wire [ `GCR_MSHRS-1:0] release_due;
+  wire [ `GCR_MSHRS-1:0] release_show;
+  wire [ `GCR_MSHRS-1:0] release_take;
+  wire                   hit_load;
+  wire                   fence_now;
+
+  assign release_due = mshr_held & mshr_due;
+  assign hit_load    = accept & immediate;
+  assign fence_now   = flush_fence_valid;
+
+  gcr_l1ret u_ret (
+      .clk          (clk),
+      .rst          (rst),
+      .hit_load     (hit_load),
+      .hit_word     (immediate_rsp),
+      .push         (rsp_push),
+      .push_word    (rsp_word),
+      .release_due  (release_due),
+      .release_held (mshr_held),
+      .release_shown(mshr_shown_reg),
+      .release_late (mshr_missed_reg),
+      .release_word ({mshr_rsp_reg[1], mshr_rsp_reg[0]}),
+      .release_show (release_show),
+      .release_take (release_take),
+      .m_rsp_valid  (m_rsp_valid),
+      .m_rsp_ready  (m_rsp_ready),
+      .m_rsp        (m_rsp),
+      .m_rsp_release(m_rsp_release),
+      .hit_valid    (hit_valid),
+      .hit_drain    (hit_drain),
+      .held_count   (held_count),
+      .fence_now    (fence_now),
+      .fence_drain  (fence_drain)
+  );
 
   // acceptance
   wire [`GCR_MSHRS-1:0] mshr_free;
-  wire [`GCR_MSHRS-1:0] mshr_allocate;
   wire [           1:0] busy_count;
-  wire                  hit_drain;
-  wire                  held_present;
-  wire                  held_pop;
-  wire                  present_hit;
-  reg                   hit_hold_reg;
 
-  assign mshr_free[0] = ~mshr_busy[0] | (rsp_done & (rsp_index == 1'b0));
-  assign mshr_free[1] = ~mshr_busy[1] | (rsp_done & (rsp_index == 1'b1));
+  assign mshr_free[0] = ~mshr_busy[0] | (rsp_push & (rsp_index == 1'b0));
+  assign mshr_free[1] = ~mshr_busy[1] | (rsp_push & (rsp_index == 1'b1));
   assign busy_count = {1'b0, mshr_busy[0]} + {1'b0, mshr_busy[1]};
-  // held responses go first, but a hit already on the port stays there until taken
-  assign held_present = held_count_reg != 2'd0;
-  assign present_hit = hit_valid_reg & (~held_present | hit_hold_reg);
-  assign hit_drain = present_hit & m_rsp_ready;
-  assign held_pop = held_present & ~present_hit & m_rsp_ready;
 
   assign s_req_ready = ~rst
                      & (|mshr_free)
-                     & (({1'b0, busy_count} + {1'b0, held_count_reg}) < HELD_LIMIT)
-                     & (~hit_valid_reg | hit_drain);
+                     & (({1'b0, busy_count} + {1'b0, held_count}) < HELD_LIMIT)
+                     & (~hit_valid | hit_drain)
+                     & ~pace_blocked;
 
   assign accept = s_req_valid & s_req_ready;
 
   assign mshr_allocate[0] = accept & need_mshr & mshr_free[0];
   assign mshr_allocate[1] = accept & need_mshr & ~mshr_free[0];
 
+  // a held release that a fence reaches before it is shown is fetched again
+  wire [`GCR_MSHRS-1:0] release_refetch;
+
+  assign release_refetch = fence_mark & mshr_held & ~mshr_shown_reg & ~release_show;
+
   // mshr control
-  always @(posedge clk) begin
+  reg [2:0] state_next  [0:`GCR_MSHRS-1];
+  reg [1:0] discard_next[0:`GCR_MSHRS-1];
+  reg [`GCR_MSHRS-1:0] stale_next;
+  reg [`GCR_MSHRS-1:0] wake_next;
+  reg [`GCR_MSHRS-1:0] forced_next;
+  reg [`GCR_MSHRS-1:0] discarded;
+  reg [`GCR_MSHRS-1:0] hold_next;
+
+  always @(*) begin
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
-      if (rst) begin
-        mshr_state_reg[m]  <= MSHR_IDLE;
-        mshr_stale_reg[m]  <= 1'b0;
-        mshr_wake_reg[m]   <= 1'b0;
-        mshr_forced_reg[m] <= 1'b0;
-      end else if (mshr_allocate[m]) begin
-        mshr_state_reg[m]  <= MSHR_SEND;
-        mshr_stale_reg[m]  <= 1'b0;
-        mshr_wake_reg[m]   <= 1'b0;
-        mshr_forced_reg[m] <= forced_walk;
+      state_next[m]  = mshr_state_reg[m];
+      stale_next[m]  = mshr_stale_reg[m];
+      wake_next[m]   = mshr_wake_reg[m];
+      forced_next[m] = mshr_forced_reg[m];
+      discarded[m]   = 1'b0;
+      if (mshr_allocate[m]) begin
+        state_next[m]  = MSHR_SEND;
+        stale_next[m]  = 1'b0;
+        wake_next[m]   = 1'b0;
+        forced_next[m] = forced_walk;
       end else begin
         // a request sent in the flush cycle can still see the old translation
         if (grant[m]) begin
-          mshr_stale_reg[m] <= flush_fence_valid;
-        end else if (flush_fence_valid & mshr_busy[m]) begin
-          mshr_stale_reg[m] <= 1'b1;
+          stale_next[m] = fence_mark[m];
+        end else if (fence_mark[m] & mshr_busy[m]) begin
+          stale_next[m] = 1'b1;
         end
 
         case (mshr_state_reg[m])
           MSHR_SEND: begin
             if (grant[m]) begin
-              mshr_state_reg[m] <= MSHR_FLIGHT;
-              mshr_wake_reg[m]  <= wake_match[m];
+              state_next[m] = MSHR_FLIGHT;
+              wake_next[m]  = wake_match[m];
             end
           end
           MSHR_FLIGHT: begin
             if (rsp_active & (rsp_index == m[0])) begin
-              mshr_wake_reg[m] <= 1'b0;
+              wake_next[m] = 1'b0;
               if (rsp_retry) begin
-                mshr_state_reg[m] <= (mshr_wake_reg[m] | wake_match[m]) ? MSHR_SEND : MSHR_WAIT;
+                state_next[m] = (mshr_wake_reg[m] | wake_match[m]) ? MSHR_SEND : MSHR_WAIT;
               end else if (rsp_resend) begin
-                mshr_state_reg[m] <= MSHR_SEND;
+                state_next[m] = MSHR_SEND;
+              end else if (rsp_hold) begin
+                state_next[m] = MSHR_HOLD;
               end else begin
-                mshr_state_reg[m] <= MSHR_IDLE;
+                state_next[m] = MSHR_IDLE;
               end
+              discarded[m] = ~rsp_retry & rsp_stale;
               if (~rsp_retry & ~rsp_stale & rsp_force) begin
-                mshr_forced_reg[m] <= 1'b1;
+                forced_next[m] = 1'b1;
               end
             end else if (wake_match[m]) begin
-              mshr_wake_reg[m] <= 1'b1;
+              wake_next[m] = 1'b1;
             end
           end
           MSHR_WAIT: begin
             if (wake_match[m]) begin
-              mshr_state_reg[m] <= MSHR_SEND;
+              state_next[m] = MSHR_SEND;
+            end
+          end
+          MSHR_HOLD: begin
+            if (release_refetch[m]) begin
+              state_next[m] = MSHR_SEND;
+              discarded[m]  = 1'b1;
+            end else if (release_take[m]) begin
+              state_next[m] = MSHR_IDLE;
             end
           end
           default: begin
           end
         endcase
       end
+
+      // discards of the current request, counted to two
+      if (mshr_allocate[m]) begin
+        discard_next[m] = 2'd0;
+      end else if (discarded[m] & (mshr_discard_reg[m] != 2'd2)) begin
+        discard_next[m] = mshr_discard_reg[m] + 2'd1;
+      end else begin
+        discard_next[m] = mshr_discard_reg[m];
+      end
+      hold_next[m] = (state_next[m] != MSHR_IDLE) & (discard_next[m] == 2'd2);
     end
   end
 
-  // mshr request copy
+  always @(posedge clk) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      if (rst) begin
+        mshr_state_reg[m]   <= MSHR_IDLE;
+        mshr_stale_reg[m]   <= 1'b0;
+        mshr_wake_reg[m]    <= 1'b0;
+        mshr_forced_reg[m]  <= 1'b0;
+        mshr_discard_reg[m] <= 2'd0;
+        mshr_shown_reg[m]   <= 1'b0;
+        mshr_missed_reg[m]  <= 1'b0;
+      end else begin
+        mshr_state_reg[m]   <= state_next[m];
+        mshr_stale_reg[m]   <= stale_next[m];
+        mshr_wake_reg[m]    <= wake_next[m];
+        mshr_forced_reg[m]  <= forced_next[m];
+        mshr_discard_reg[m] <= discard_next[m];
+        // a release cycle that passes with the response absent or not offered is missed
+        if (mshr_allocate[m]) begin
+          mshr_shown_reg[m]  <= 1'b0;
+          mshr_missed_reg[m] <= 1'b0;
+        end else begin
+          mshr_shown_reg[m]  <= mshr_shown_reg[m] | release_show[m];
+          mshr_missed_reg[m] <= mshr_missed_reg[m]
+                              | (mshr_paced[m] & mshr_busy[m] & mshr_due[m] & ~release_show[m]);
+        end
+      end
+    end
+  end
+
+  // mshr request copy and held release
   always @(posedge clk) begin
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
       if (mshr_allocate[m]) begin
@@ -528,6 +661,9 @@ module gcr_l1tlb #(
         mshr_bank_reg[m]        <= s_req_bank;
         mshr_set_reg[m]         <= s_req_set;
         mshr_keygen_reg[m]      <= s_req_keygen;
+      end
+      if (rsp_hold & (rsp_index == m[0])) begin
+        mshr_rsp_reg[m] <= rsp_word;
       end
     end
   end
@@ -560,7 +696,7 @@ module gcr_l1tlb #(
       l2req_one[`GCR_L2REQ_BANK] = mshr_bank_reg[m];
       l2req_one[`GCR_L2REQ_KEYGEN] = mshr_keygen_reg[m];
       l2req_one[`GCR_L2REQ_FORCED] = mshr_forced_reg[m];
-      l2req_one[`GCR_L2REQ_CT] = 1'b0;
+      l2req_one[`GCR_L2REQ_CT] = mshr_paced[m];
       l2req_one[`GCR_L2REQ_SRC] = {CORE_ID, TLB_ID[0], m[0]};
       l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] = l2req_one;
     end
@@ -571,75 +707,66 @@ module gcr_l1tlb #(
   assign m_l2req_valid[0] = ~rst & (mshr_state_reg[0] == MSHR_SEND);
   assign m_l2req_valid[1] = ~rst & (mshr_state_reg[1] == MSHR_SEND);
 
-  // hit slot
-  always @(posedge clk) begin
-    if (rst) begin
-      hit_valid_reg <= 1'b0;
-    end else if (accept & immediate) begin
-      hit_valid_reg <= 1'b1;
-    end else if (hit_drain) begin
-      hit_valid_reg <= 1'b0;
-    end
-  end
+  // fence hold, registered
+  reg hold_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      hit_hold_reg <= 1'b0;
+      hold_reg <= 1'b0;
     end else begin
-      hit_hold_reg <= present_hit & ~m_rsp_ready;
+      hold_reg <= |hold_next;
     end
   end
 
-  always @(posedge clk) begin
-    if (accept & immediate) begin
-      hit_rsp_reg <= immediate_rsp;
-    end
-  end
+  assign fence_hold = hold_reg;
 
-  // return buffer, a three-entry ring
-  wire [1:0] held_read_next;
-  wire [1:0] held_write_next;
+  // walk fault records and overruns
+  reg                    fault_valid_reg;
+  reg [ `GCR_FREC_W-1:0] fault_rec_reg;
+  reg [ `GCR_FREC_W-1:0] fault_rec_next;
+  reg                    overrun_valid_reg;
+  reg [  `GCR_DOM_W-1:0] overrun_domain_reg;
+  wire                   fault_now;
+  wire [ `GCR_MSHRS-1:0] release_late;
 
-  assign held_read_next  = (held_read_reg == 2'd2) ? 2'd0 : held_read_reg + 2'd1;
-  assign held_write_next = (held_write_reg == 2'd2) ? 2'd0 : held_write_reg + 2'd1;
+  assign fault_now = rsp_accept & rsp_walk & rsp_word[`GCR_XRSP_FAULT];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      held_read_reg  <= 2'd0;
-      held_write_reg <= 2'd0;
-      held_count_reg <= 2'd0;
-    end else begin
-      if (held_pop) begin
-        held_read_reg <= held_read_next;
-      end
-      if (rsp_done) begin
-        held_write_reg <= held_write_next;
-      end
-      held_count_reg <= held_count_reg + {1'b0, rsp_done} - {1'b0, held_pop};
-    end
-  end
-
-  integer h;
-
-  always @(posedge clk) begin
-    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
-      if (rsp_done & (held_write_reg == h[1:0])) begin
-        held_rsp_reg[h] <= rsp_word;
-      end
-    end
-  end
-
-  reg [`GCR_XRSP_W-1:0] held_head;
-
+  // the va above bit 49 is the sign of a first-stage address and zero for a gpa
   always @(*) begin
-    case (held_read_reg)
-      2'd1: held_head = held_rsp_reg[1];
-      2'd2: held_head = held_rsp_reg[2];
-      default: held_head = held_rsp_reg[0];
-    endcase
+    fault_rec_next                   = {`GCR_FREC_W{1'b0}};
+    fault_rec_next[`GCR_FREC_CORE]   = CORE_ID;
+    fault_rec_next[`GCR_FREC_DOM]    = mshr_domain_reg[rsp_index];
+    fault_rec_next[`GCR_FREC_CAUSE]  = rsp_word[`GCR_XRSP_CAUSE];
+    fault_rec_next[`GCR_FREC_IMPL]   = rsp_word[`GCR_XRSP_IMPL];
+    fault_rec_next[`GCR_FREC_VA]     = {{14{rsp_va[49] & (rsp_kind != `GCR_KIND_G)}}, rsp_va};
+    fault_rec_next[`GCR_FREC_GPA]    = rsp_word[`GCR_XRSP_GPA];
   end
 
-  assign m_rsp_valid = ~rst & (held_present | hit_valid_reg);
-  assign m_rsp       = present_hit ? hit_rsp_reg : held_head;
+  assign release_late = release_show & ~mshr_shown_reg
+                      & (mshr_missed_reg | {`GCR_MSHRS{m_rsp_blocked}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fault_valid_reg   <= 1'b0;
+      overrun_valid_reg <= 1'b0;
+    end else begin
+      fault_valid_reg   <= fault_now;
+      overrun_valid_reg <= |release_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fault_now) begin
+      fault_rec_reg <= fault_rec_next;
+    end
+    if (|release_late) begin
+      overrun_domain_reg <= release_late[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
+    end
+  end
+
+  assign fault_valid    = fault_valid_reg;
+  assign fault_rec      = fault_rec_reg;
+  assign overrun_valid  = overrun_valid_reg;
+  assign overrun_domain = overrun_domain_reg;
 
 endmodule

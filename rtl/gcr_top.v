@@ -170,11 +170,18 @@ module gcr_top #(
   wire [NCORES*`GCR_KEYGEN_W-1:0]    lane_keygen;
   wire [NDOMAINS-1:0]                key_valid;
   wire [NDOMAINS*`GCR_KEYGEN_W-1:0]  key_gen;
+  wire                               rekey_valid;
   wire                               rekey_ready;
+  wire [`GCR_DOM_W-1:0]              rekey_domain;
+  wire                               switch_ready;
   wire                               switch_valid;
   wire [`GCR_DOM_W-1:0]              switch_domain;
   wire [`GCR_BANK_W-1:0]             fence_bank;
   wire [`GCR_SET_W_MAX-1:0]          fence_set;
+  wire [`GCR_VPN_W-1:0]              fence_vpn;
+  wire                               fence_virt;
+  wire [`GCR_VMID_W-1:0]             fence_vmid;
+  wire [`GCR_DOM_W-1:0]              fence_domain;
 
   gcr_idx #(
     .NCORES  (NCORES),
@@ -190,20 +197,20 @@ module gcr_top #(
     .lane_bank      (lane_bank),
     .lane_set       (lane_set),
     .lane_keygen    (lane_keygen),
-    .fence_vpn      ({`GCR_VPN_W{1'b0}}),
-    .fence_virt     (1'b0),
-    .fence_vmid     ({`GCR_VMID_W{1'b0}}),
-    .fence_domain   ({`GCR_DOM_W{1'b0}}),
+    .fence_vpn      (fence_vpn),
+    .fence_virt     (fence_virt),
+    .fence_vmid     (fence_vmid),
+    .fence_domain   (fence_domain),
     .fence_bank     (fence_bank),
     .fence_set      (fence_set),
     .s_entropy_valid(s_entropy_valid),
     .s_entropy_ready(s_entropy_ready),
     .s_entropy_data (s_entropy_data),
-    .rekey_valid    (1'b0),
+    .rekey_valid    (rekey_valid),
     .rekey_ready    (rekey_ready),
-    .rekey_domain   ({`GCR_DOM_W{1'b0}}),
+    .rekey_domain   (rekey_domain),
     .switch_valid   (switch_valid),
-    .switch_ready   (1'b1),
+    .switch_ready   (switch_ready),
     .switch_domain  (switch_domain),
     .key_valid      (key_valid),
     .key_gen        (key_gen)
@@ -215,6 +222,8 @@ module gcr_top #(
   wire [NL1-1:0]                       l1rsp_valid;
   wire [NL1-1:0]                       l1rsp_ready;
   wire [NL1*`GCR_XRSP_W-1:0]           l1rsp;
+  wire [NL1-1:0]                       l1rsp_release;
+  wire [NL1-1:0]                       l1rsp_blocked;
   wire [NSRC-1:0]                      l2req_valid;
   wire [NSRC-1:0]                      l2req_ready;
   wire [NSRC*`GCR_L2REQ_W-1:0]         l2req;
@@ -247,6 +256,8 @@ module gcr_top #(
     .s_l1rsp_valid   (l1rsp_valid),
     .s_l1rsp_ready   (l1rsp_ready),
     .s_l1rsp         (l1rsp),
+    .s_l1rsp_release (l1rsp_release),
+    .s_l1rsp_blocked (l1rsp_blocked),
     .m_xlat_rsp_valid(s_xlat_rsp_valid),
     .m_xlat_rsp_ready(s_xlat_rsp_ready),
     .m_xlat_rsp      (xrsp),
@@ -269,15 +280,108 @@ module gcr_top #(
     .m_l2rsp         (l2rsp)
   );
 
-  // per-domain policy at its reset values until the register file exists
-  wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota = {NDOMAINS{L1_ENTRIES[`GCR_QUOTA_W-1:0]}};
-  wire [NDOMAINS*L2_WAYS-1:0] way_mask = {NDOMAINS * L2_WAYS{1'b1}};
+  // per-domain policy from the register file
+  wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota;
+  wire [NDOMAINS*L2_WAYS-1:0]      way_mask;
+  wire [NDOMAINS-1:0]              ct_enable;
+  wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline;
 
-  // fences and domain flushes are idle until the shootdown unit exists
-  wire                     flush_fence_valid = 1'b0;
-  wire [`GCR_FENCE_W-1:0]  flush_fence = {`GCR_FENCE_W{1'b0}};
-  wire                     flush_domain_valid = 1'b0;
-  wire [NDOMAINS-1:0]      flush_domains = {NDOMAINS{1'b0}};
+  // l1 progress and events, towards the fence unit and the register file
+  wire [NL1-1:0]                   fence_drain;
+  wire [NL1-1:0]                   fence_hold;
+  wire [NL1-1:0]                   fault_valid;
+  wire [NL1*`GCR_FREC_W-1:0]       fault_rec;
+  wire [NL1-1:0]                   overrun_valid;
+  wire [NL1*`GCR_DOM_W-1:0]        overrun_domain;
+
+  // l2 bank statistics
+  wire [`GCR_NBANKS-1:0]            stat_lookup;
+  wire [`GCR_NBANKS-1:0]            stat_hit;
+  wire [`GCR_NBANKS-1:0]            stat_retry;
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_domain;
+  wire [`GCR_NBANKS-1:0]            stat_drop;
+  wire [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain;
+
+  // walker hold and events
+  wire                             walk_hold;
+  wire [NWALKERS-1:0]              stat_walk;
+  wire [NWALKERS*`GCR_DOM_W-1:0]   stat_walk_domain;
+  wire                             stat_pte;
+  wire [`GCR_DOM_W-1:0]            stat_pte_domain;
+
+  // shootdown: fences, domain flushes and the bank maintenance ops
+  wire                             flush_fence_valid;
+  wire [`GCR_FENCE_W-1:0]          flush_fence;
+  wire                             flush_domain_valid;
+  wire [NDOMAINS-1:0]              flush_domains;
+  wire [`GCR_NBANKS-1:0]           mop_valid;
+  wire [`GCR_NBANKS-1:0]           mop_ready;
+  wire [`GCR_NBANKS*SET_W-1:0]     mop_set;
+  wire [`GCR_NBANKS*NCORES-1:0]    mop_slots;
+  wire [`GCR_NBANKS*NCORES-1:0]    mop_busy;
+  wire [NCORES*`GCR_FENCE_W-1:0]   fence_filters;
+  wire [NCORES-1:0]                fence_active;
+  wire                             lookup_block;
+  wire [NCORES-1:0]                stat_fence;
+  wire                             dflush_ready;
+
+  wire                             dflush_valid;
+  wire [NDOMAINS-1:0]              dflush_domains;
+
+  gcr_sdn #(
+    .NCORES  (NCORES),
+    .NDOMAINS(NDOMAINS),
+    .SET_W   (SET_W)
+  ) u_sdn (
+    .clk                (clk),
+    .rst                (rst),
+    .s_fence_valid      (s_fence_valid),
+    .s_fence_ready      (s_fence_ready),
+    .s_fence_type       (s_fence_type),
+    .s_fence_addr       (s_fence_addr),
+    .s_fence_addr_valid (s_fence_addr_valid),
+    .s_fence_asid       (s_fence_asid),
+    .s_fence_asid_valid (s_fence_asid_valid),
+    .s_fence_vmid       (s_fence_vmid),
+    .s_fence_vmid_valid (s_fence_vmid_valid),
+    .s_fence_domain     (s_fence_domain),
+    .s_fence_domain_only(s_fence_domain_only),
+    .s_fence_done_valid (s_fence_done_valid),
+    .s_fence_done_ready (s_fence_done_ready),
+    .fence_hold         (fence_hold),
+    .walk_hold          (walk_hold),
+    .fence_drain        (fence_drain),
+    .dflush_valid       (dflush_valid),
+    .dflush_ready       (dflush_ready),
+    .dflush_domains     (dflush_domains),
+    .switch_valid       (switch_valid),
+    .switch_ready       (switch_ready),
+    .switch_domain      (switch_domain),
+    .key_valid          (key_valid),
+    .lane_vpn           (fence_vpn),
+    .lane_virt          (fence_virt),
+    .lane_vmid          (fence_vmid),
+    .lane_domain        (fence_domain),
+    .lane_bank          (fence_bank),
+    .lane_set           (fence_set),
+    .flush_fence_valid  (flush_fence_valid),
+    .flush_fence        (flush_fence),
+    .flush_domain_valid (flush_domain_valid),
+    .flush_domains      (flush_domains),
+    .mop_valid          (mop_valid),
+    .mop_ready          (mop_ready),
+    .mop_set            (mop_set),
+    .mop_slots          (mop_slots),
+    .mop_busy           (mop_busy),
+    .fence_filters      (fence_filters),
+    .fence_active       (fence_active),
+    .lookup_block       (lookup_block),
+    .stat_fence         (stat_fence)
+  );
+
+  // pending releases of each l1, read by the other l1 of its core
+  wire [NL1*`GCR_MSHRS-1:0]              ct_pending;
+  wire [NL1*`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain;
 
   // l1 tlbs, index 2*core + tlb
   genvar l;
@@ -312,7 +416,21 @@ module gcr_top #(
         .flush_fence       (flush_fence),
         .flush_domain_valid(flush_domain_valid),
         .flush_domains     (flush_domains),
-        .quota             (quota)
+        .quota             (quota),
+        .ct_enable         (ct_enable),
+        .ct_deadline       (ct_deadline),
+        .m_rsp_blocked     (l1rsp_blocked[l]),
+        .m_rsp_release     (l1rsp_release[l]),
+        .ct_peer_pending   (ct_pending[(l^1)*`GCR_MSHRS+:`GCR_MSHRS]),
+        .ct_peer_remain    (ct_remain[(l^1)*`GCR_MSHRS*`GCR_CT_DL_W+:`GCR_MSHRS*`GCR_CT_DL_W]),
+        .ct_pending        (ct_pending[l*`GCR_MSHRS+:`GCR_MSHRS]),
+        .ct_remain         (ct_remain[l*`GCR_MSHRS*`GCR_CT_DL_W+:`GCR_MSHRS*`GCR_CT_DL_W]),
+        .fence_drain       (fence_drain[l]),
+        .fence_hold        (fence_hold[l]),
+        .fault_valid       (fault_valid[l]),
+        .fault_rec         (fault_rec[l*`GCR_FREC_W+:`GCR_FREC_W]),
+        .overrun_valid     (overrun_valid[l]),
+        .overrun_domain    (overrun_domain[l*`GCR_DOM_W+:`GCR_DOM_W])
       );
     end
   endgenerate
@@ -354,7 +472,23 @@ module gcr_top #(
     .key_gen           (key_gen),
     .way_mask          (way_mask),
     .flush_domain_valid(flush_domain_valid),
-    .flush_domains     (flush_domains)
+    .flush_domains     (flush_domains),
+    .flush_fence_valid (flush_fence_valid),
+    .flush_fence       (flush_fence),
+    .mop_valid         (mop_valid),
+    .mop_ready         (mop_ready),
+    .mop_set           (mop_set),
+    .mop_slots         (mop_slots),
+    .mop_busy          (mop_busy),
+    .fence_filters     (fence_filters),
+    .fence_active      (fence_active),
+    .lookup_block      (lookup_block),
+    .stat_lookup       (stat_lookup),
+    .stat_hit          (stat_hit),
+    .stat_retry        (stat_retry),
+    .stat_drop         (stat_drop),
+    .stat_domain       (stat_domain),
+    .stat_drop_domain  (stat_drop_domain)
   );
 
   // walkers, walk caches, read master
@@ -388,43 +522,68 @@ module gcr_top #(
     .flush_fence_valid (flush_fence_valid),
     .flush_fence       (flush_fence),
     .flush_domain_valid(flush_domain_valid),
-    .flush_domains     (flush_domains)
+    .flush_domains     (flush_domains),
+    .walk_hold         (walk_hold),
+    .stat_walk         (stat_walk),
+    .stat_walk_domain  (stat_walk_domain),
+    .stat_pte          (stat_pte),
+    .stat_pte_domain   (stat_pte_domain)
   );
 
-  // fence port and register file answer idle until their units exist
-  assign s_fence_ready      = {NCORES{1'b0}};
-  assign s_fence_done_valid = {NCORES{1'b0}};
-  assign s_apb_pready       = !rst;
-  assign s_apb_prdata       = 32'd0;
-  assign s_apb_pslverr      = !rst && s_apb_psel && s_apb_penable;
-  assign irq                = 1'b0;
-
-  // inputs of the units not yet built, and lane outputs they will use
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_idle = &{
-    1'b0,
-    s_fence_valid,
-    s_fence_type,
-    s_fence_addr,
-    s_fence_addr_valid,
-    s_fence_asid,
-    s_fence_asid_valid,
-    s_fence_vmid,
-    s_fence_vmid_valid,
-    s_fence_domain,
-    s_fence_domain_only,
-    s_fence_done_ready,
-    s_apb_pwrite,
-    s_apb_paddr,
-    s_apb_pwdata,
-    s_apb_pstrb,
-    s_apb_pprot,
-    rekey_ready,
-    switch_valid,
-    switch_domain,
-    fence_bank,
-    fence_set
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // register file
+  gcr_csr #(
+    .NCORES     (NCORES),
+    .L1_ENTRIES (L1_ENTRIES),
+    .L2_ENTRIES (L2_ENTRIES),
+    .L2_WAYS    (L2_WAYS),
+    .NWALKERS   (NWALKERS),
+    .NDOMAINS   (NDOMAINS),
+    .SP_ENTRIES (SP_ENTRIES),
+    .PWC_ENTRIES(PWC_ENTRIES)
+  ) u_csr (
+    .clk              (clk),
+    .rst              (rst),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_pstrb      (s_apb_pstrb),
+    .s_apb_pprot      (s_apb_pprot),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_prdata     (s_apb_prdata),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .irq              (irq),
+    .way_mask         (way_mask),
+    .quota            (quota),
+    .ct_enable        (ct_enable),
+    .ct_deadline      (ct_deadline),
+    .dflush_valid     (dflush_valid),
+    .dflush_ready     (dflush_ready),
+    .dflush_domains   (dflush_domains),
+    .rekey_valid      (rekey_valid),
+    .rekey_ready      (rekey_ready),
+    .rekey_domain     (rekey_domain),
+    .switch_valid     (switch_valid),
+    .switch_ready     (switch_ready),
+    .switch_domain    (switch_domain),
+    .key_valid        (key_valid),
+    .stat_lookup      (stat_lookup),
+    .stat_hit         (stat_hit),
+    .stat_retry       (stat_retry),
+    .stat_domain      (stat_domain),
+    .stat_drop        (stat_drop),
+    .stat_drop_domain (stat_drop_domain),
+    .stat_walk        (stat_walk),
+    .stat_walk_domain (stat_walk_domain),
+    .stat_pte         (stat_pte),
+    .stat_pte_domain  (stat_pte_domain),
+    .fault_valid      (fault_valid),
+    .fault_rec        (fault_rec),
+    .overrun_valid    (overrun_valid),
+    .overrun_domain   (overrun_domain),
+    .stat_fence       (stat_fence),
+    .stat_fence_domain(s_fence_domain)
+  );
 
 endmodule
