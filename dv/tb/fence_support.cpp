@@ -1,5 +1,6 @@
 #include "fence_support.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "port_bits.h"
@@ -189,6 +190,13 @@ void restart(Harness& h) {
 }
 
 void ReadyWatch::sample(Harness& h) {
+  bool backlog = last_broadcast >= h.now;
+  for (; seen < h.fence_log.size(); seen++) {
+    uint64_t accept = h.fence_log[seen].accept;
+    last_broadcast = std::max(accept + 1, last_broadcast + 1);
+    backlog = backlog || accept < h.now;
+  }
+  if (backlog) return;
   for (int c = 0; c < Point::ncores; c++) {
     const FencePort& port = h.fence_ports[c];
     if (port.presenting && port.outstanding < 0 && !get_bits(h.top->s_fence_ready, c, 1)) {

@@ -62,10 +62,14 @@ struct OffsetTally {
 // restart with empty TLBs and fresh keys, keeping memory
 void restart(Harness& h);
 
-// watch fence ports for a fence waiting at a port while no fence of that core is outstanding
+// watch fence ports for a fence refused while its core has none outstanding and no
+// earlier fence waits for its broadcast (one per cycle, in acceptance order), so
+// that only a progress hold can explain it
 struct ReadyWatch {
   uint64_t first_refusal = ~0ull;
   uint64_t refusals = 0;
+  uint64_t last_broadcast = 0;
+  size_t seen = 0;
   void sample(Harness& h);
 };
 

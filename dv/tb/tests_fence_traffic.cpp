@@ -686,8 +686,10 @@ GCR_TEST(fence_reset, "reset while fences are outstanding, and a fence presented
     h.run_until([&] { return h.fence_of(after) != nullptr; }, 2000, "fence after reset accepted");
     const FenceRecord* record = h.fence_of(after);
     if (!record) return;
-    h.note("reset round %d: fence presented in the first cycle after reset accepted %llu cycles later",
-           round, (unsigned long long)(record->accept - first_cycle));
+    if (record->accept != first_cycle) {
+      h.fail("reset round %d: fence presented in the first cycle after reset accepted %llu cycles "
+             "later", round, (unsigned long long)(record->accept - first_cycle));
+    }
     // a done for a fence abandoned by reset shows as a done with none outstanding
     if (!wait_fence(h, after)) return;
     h.wait_for_key(Point::ndomains - 1, 20000);
