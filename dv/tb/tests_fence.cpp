@@ -249,12 +249,12 @@ GCR_TEST(fence_c5_walk_cache, "C5: a walk's last read returns from A-1 to A+2 of
       uint64_t returned = wait_read_issued(h, leaf, h.now);
       if (returned == ~0ull) continue;
       uint64_t when = returned - m;
+      int second = h.submit(1, make_request(context, y, kLoad), when + j);
       h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
       scoped_write(h, world, context, x, 2, make_pte(table, kPteV), false);
       FenceFilter filter;
       filter.asid = j & 1;
       int fence = h.submit_fence(0, fence_for(context, 0, filter), when);
-      int second = h.submit(1, make_request(context, y, kLoad), when + j);
       if (!wait_fence(h, fence)) return;
       h.drain();
       const FenceRecord* record = h.fence_of(fence);
@@ -398,12 +398,14 @@ GCR_TEST(fence_restart_bound, "rule B: one walk under back-to-back fences of its
            round, (unsigned long long)attempts, (unsigned long long)reads,
            (unsigned long long)h.completion(id).latency(), (unsigned long long)watch.refusals,
            watch.first_refusal == ~0ull ? -1ll : (long long)watch.first_refusal);
-    uint64_t limit = kRestartHold + Point::ncores + 1;
+    // the ports show root reads, not which walk of the request made them: a discarded
+    // response starts a new walk, so the bound is per walk times walks per request
+    uint64_t limit = (uint64_t)(kRestartHold + Point::ncores + 1) * (kDiscardHold + Point::ncores + 1);
     if (attempts > limit) {
-      h.fail("round %d: the walk took %llu attempts, bound %llu", round,
+      h.fail("round %d: the request took %llu walk attempts, bound %llu", round,
              (unsigned long long)attempts, (unsigned long long)limit);
     }
-    if (reads > 3 * limit) h.fail("round %d: %llu PTE reads for one walk", round, (unsigned long long)reads);
+    if (reads > 3 * limit) h.fail("round %d: %llu PTE reads for one request", round, (unsigned long long)reads);
     if (watch.refusals == 0) {
       h.fail("round %d: fence ready never dropped while the walk restarted", round);
     } else if (second_attempt == ~0ull || watch.first_refusal < second_attempt) {

@@ -393,8 +393,11 @@ GCR_TEST(fence_r6_progress, "R6: back-to-back fences from one core while another
         h.fail("R6 %s: a walk of another context restarted (%llu root reads, %llu leaf reads)",
                phases[phase], (unsigned long long)attempts, (unsigned long long)leaves);
       }
-      if (attempts > (uint64_t)Point::ncores + 3) {
-        h.fail("R6 %s: %llu attempts", phases[phase], (unsigned long long)attempts);
+      // at most NCORES + 3 attempts per walk and NCORES + 3 walks per request
+      uint64_t limit = (uint64_t)(Point::ncores + 3) * (Point::ncores + 3);
+      if (attempts > limit) {
+        h.fail("R6 %s: %llu attempts, bound %llu", phases[phase], (unsigned long long)attempts,
+               (unsigned long long)limit);
       }
     }
   }
