@@ -79,6 +79,8 @@ HARNESS_TESTS ?= smoke idle_ports entropy_stall sv39_sizes sv48_sizes permission
   key_late perf_l2_latency perf_l2_throughput index_collision random_traffic random_init \
   reset_midtraffic same_page_mixed many_waiters rsp_hold walker_saturation fill_race \
   vs_sizes vs_faults vs_random
+HARNESS_TESTS += csr_id_param csr_rw_reset csr_errors csr_first_cycle csr_reset_midaccess \
+  csr_key_status fq_records fq_guest fq_overflow
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
