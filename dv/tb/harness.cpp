@@ -376,16 +376,22 @@ void Harness::drive_axi() {
 }
 
 void Harness::drive_entropy() {
+  auto fresh = [&]() -> uint64_t {
+    if (entropy.script.empty()) return random();
+    uint64_t word = entropy.script.front();
+    entropy.script.pop_front();
+    return word;
+  };
   switch (entropy.supply) {
     case Supply::Held: entropy.valid = false; break;
     case Supply::Always:
-      if (!entropy.valid) entropy.data = random();
+      if (!entropy.valid) entropy.data = fresh();
       entropy.valid = true;
       break;
     case Supply::Random:
       if (!entropy.valid && uniform(random) < entropy.probability) {
         entropy.valid = true;
-        entropy.data = random();
+        entropy.data = fresh();
       }
       break;
   }

@@ -110,6 +110,7 @@ struct EntropySource {
   bool valid = false;
   uint64_t data = 0;
   std::vector<uint64_t> words;  // accepted since the last reset
+  std::deque<uint64_t> script;  // next words to present, ahead of random ones
   std::vector<uint64_t> word_cycle;
 };
 

@@ -1,0 +1,443 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+#include "apb.h"
+#include "harness.h"
+#include "port_bits.h"
+#include "test_support.h"
+
+using namespace gcr;
+
+namespace {
+
+int stage_levels(int mode) { return mode == kModeSv48 ? 4 : 3; }
+
+// reads a constant-time walk issues for its modes
+int full_reads(const Context& context) {
+  int first = stage_levels(context.s1mode);
+  if (!context.virt) return first;
+  int g = stage_levels(context.gmode);
+  return first * (g + 1) + g;
+}
+
+// deadline that covers the slowest memory of the tests (200 cycles a read,
+// plus handshake stalls) with room for the pipeline
+uint32_t budget(int reads) { return (uint32_t)(reads * 224 + 96); }
+
+struct Spread {
+  int64_t low = INT64_MAX;
+  int64_t high = INT64_MIN;
+  int count = 0;
+  void add(int64_t offset) {
+    low = std::min(low, offset);
+    high = std::max(high, offset);
+    count++;
+  }
+  int64_t value() const { return count ? high - low : 0; }
+};
+
+// one page per call, placed to share the top `shared` levels of the first
+// stage with `base` (0: an unrelated region)
+uint64_t place(Harness& h, int levels, uint64_t base, int shared) {
+  uint64_t va = 0;
+  for (int level = levels - 1; level >= 0; level--) {
+    uint64_t index = h.random() & 0x1ff;
+    if (level == levels - 1) index &= 0xff;  // lower half
+    int depth = levels - 1 - level;          // 0 for the root level
+    uint64_t base_index = (base >> (12 + 9 * level)) & 0x1ff;
+    if (depth < shared) index = base_index;
+    if (depth == shared && shared > 0) index = base_index ^ (1 + h.random() % 255);
+    if (depth == shared && shared > 0 && level == levels - 1) index &= 0xff;
+    va |= index << (12 + 9 * level);
+  }
+  return va;
+}
+
+void map_page(World& world, Context& context, uint64_t va, int level = 0) {
+  world.reserve(context, va, level);
+  if (context.virt) {
+    uint64_t gppn = world.fresh_gppn(context, level);
+    world.map(context, va, level, gppn, kGuestLeaf);
+    for (uint64_t k = 0; k < (level ? 2u : 1u); k++) {
+      world.map_g(context, (gppn + k) << 12, 0, world.fresh_ppn(0), kGuestLeaf);
+    }
+  } else {
+    world.map(context, va, level, world.fresh_ppn(level), kGood | kRwx);
+  }
+}
+
+Request paced_request(const Context& context, uint64_t va) {
+  return make_request(context, va, kLoad, context.virt ? kPrivU : kPrivS);
+}
+
+// one request of a constant-time domain issued alone; checks the response
+// time, the read count and order, and the ready gap before the release
+struct Pacer {
+  Harness& h;
+  uint32_t deadline = 0;
+  int reads = 0;
+  int core = 0;
+  Spread spread;
+  bool check_reads = true;
+
+  int walk(const Request& request, const char* what) {
+    h.axi.keep_log = true;
+    size_t log_start = h.axi.log.size();
+    std::vector<bool> ready;
+    uint64_t start = h.now;
+    h.on_cycle = [&] { ready.push_back(get_bits(h.top->s_xlat_ready, core, 1)); };
+    int id = issue(h, core, request, deadline + 20000);
+    h.on_cycle = nullptr;
+    const Completion& c = h.completion(id);
+    if (!c.done) return id;
+    int64_t offset = (int64_t)c.latency() - (int64_t)deadline;
+    spread.add(offset);
+    if (offset != 0) {
+      h.fail("%s: response %llu cycles after acceptance, deadline %u (%s)", what,
+             (unsigned long long)c.latency(), deadline, c.request.describe().c_str());
+    }
+    uint64_t before = c.accept + deadline - 1;
+    if (offset >= 0 && before >= start && before - start < ready.size() && ready[before - start]) {
+      h.fail("%s: request channel ready in the cycle before the release", what);
+    }
+    if (check_reads) {
+      std::vector<uint64_t> expected = c.expected.front().reads;
+      while (!expected.empty() && (int)expected.size() < reads) expected.push_back(expected.back());
+      std::vector<uint64_t> seen;
+      for (size_t n = log_start; n < h.axi.log.size(); n++) seen.push_back(h.axi.log[n].address);
+      if (seen != expected) {
+        std::string text;
+        for (uint64_t address : seen) text += " " + hex(address);
+        h.fail("%s: %zu reads (%s), expected %zu in walk order, padded with the last", what,
+               seen.size(), text.c_str(), expected.size());
+      }
+    }
+    return id;
+  }
+};
+
+void modes_case(Harness& h, Registers& r, World& world, uint32_t domain, int s1mode, int gmode,
+                Spread& total, const char* name) {
+  const int latencies[][2] = {{40, 40}, {200, 200}, {40, 200}};
+  int levels = stage_levels(s1mode);
+  Pacer pacer{h};
+  int other = 1 % Point::ncores;
+  for (const auto& latency : latencies) {
+    h.axi.latency_min = latency[0];
+    h.axi.latency_max = latency[1];
+    Context context = gmode == kModeBare ? world.single(domain, s1mode)
+                                         : world.guest(domain, s1mode, gmode);
+    pacer.reads = full_reads(context);
+    pacer.deadline = budget(pacer.reads);
+    r.set_ct(domain, true, pacer.deadline);
+    char what[96];
+    // nothing cached, then a walk-cache hit on the top 1 .. levels-1 levels
+    uint64_t base = place(h, levels, 0, 0);
+    map_page(world, context, base);
+    std::vector<uint64_t> pages = {base};
+    for (int shared = 1; shared < levels; shared++) {
+      uint64_t va = place(h, levels, base, shared);
+      map_page(world, context, va);
+      pages.push_back(va);
+    }
+    for (size_t n = 0; n < pages.size(); n++) {
+      std::snprintf(what, sizeof(what), "%s latency %d-%d, top %zu levels cached", name, latency[0],
+                    latency[1], n);
+      pacer.walk(paced_request(context, pages[n]), what);
+      // hits are not paced
+      expect_latency(h, issue(h, pacer.core, paced_request(context, pages[n] + 8)), 1, 1, "L1 hit not paced");
+      if (other != pacer.core) {
+        expect_latency(h, issue(h, other, paced_request(context, pages[n] + 16)), 7, 7, "L2 hit not paced");
+      }
+    }
+    // a walk that ends early at a 2 MiB leaf is padded
+    uint64_t early = place(h, levels, base, levels - 2) & ~((1ull << 21) - 1);
+    map_page(world, context, early, 1);
+    std::snprintf(what, sizeof(what), "%s latency %d-%d, 2 MiB leaf", name, latency[0], latency[1]);
+    pacer.walk(paced_request(context, early + 0x1234), what);
+  }
+  r.set_ct(domain, false, 0);
+  std::printf("MEASURE ct_spread_%s %lld cycles over %d walks (target 0)\n", name,
+              (long long)pacer.spread.value(), pacer.spread.count);
+  if (pacer.spread.count) {
+    total.add(pacer.spread.low);
+    total.add(pacer.spread.high);
+  }
+  h.axi.latency_min = 40;
+  h.axi.latency_max = 200;
+}
+
+void report_spread(Harness& h, const Spread& spread) {
+  std::printf("MEASURE ct_spread %lld target 0\n", (long long)spread.value());
+  if (spread.count == 0) h.fail("no paced response measured");
+  if (spread.value() != 0) h.fail("constant-time spread %lld cycles, target 0", (long long)spread.value());
+}
+
+void fence_on(Harness& h, int core, const FenceRequest& fence) {
+  h.fence_ports[core].current = fence;
+  h.fence_ports[core].presenting = true;
+}
+
+}  // namespace
+
+GCR_TEST(ct_spread_single, "constant time, Sv39 and Sv48: response exactly at the deadline for every walk-cache hit pattern and memory latency 40 to 200") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t domain = 1 % Point::ndomains;
+  Spread total;
+  modes_case(h, r, world, domain, kModeSv39, kModeBare, total, "sv39");
+  modes_case(h, r, world, domain, kModeSv48, kModeBare, total, "sv48");
+  report_spread(h, total);
+}
+
+GCR_TEST(ct_spread_two_stage, "constant time, Sv39 over Sv39x4 and Sv48 over Sv48x4: response exactly at the deadline for every hit pattern and latency") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t domain = 1 % Point::ndomains;
+  Spread total;
+  modes_case(h, r, world, domain, kModeSv39, kModeSv39, total, "sv39x4");
+  modes_case(h, r, world, domain, kModeSv48, kModeSv48, total, "sv48x4");
+  report_spread(h, total);
+}
+
+GCR_TEST(ct_fault, "constant time: walk faults (invalid root, invalid leaf, bus error) are answered at the deadline after the full read count") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t domain = 1 % Point::ndomains;
+  Context context = world.single(domain, kModeSv39);
+  Pacer pacer{h};
+  pacer.reads = 3;
+  pacer.deadline = budget(3);
+  r.set_ct(domain, true, pacer.deadline);
+  for (int n = 0; n < 6; n++) {
+    uint64_t va = place(h, 3, 0, 0);
+    world.reserve(context, va, 0);
+    if (n % 3 == 1) world.write_pte(context, va, 0, make_pte(world.fresh_ppn(0), kRwx | kPteA));
+    if (n % 3 == 2) {
+      world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
+      h.memory.set_error(world.pte_address(context, va, 1), kRespDecerr);
+    }
+    int id = pacer.walk(make_request(context, va, n % 3), "paced walk fault");
+    if (!h.completion(id).expected.front().fault) h.fail("case %d is not a fault in the model", n);
+  }
+  report_spread(h, pacer.spread);
+}
+
+GCR_TEST(ct_overrun, "constant time: memory slower than the deadline answers late and counts overruns; in-budget walks do not") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t domain = Point::ndomains - 1;
+  Context context = world.single(domain, kModeSv39);
+  h.axi.latency_min = 150;
+  h.axi.latency_max = 200;
+  uint32_t deadline = 100;
+  r.set_ct(domain, true, deadline);
+  int late = 0;
+  for (int n = 0; n < 5; n++) {
+    uint64_t va = place(h, 3, 0, 0);
+    map_page(world, context, va);
+    int id = issue(h, n % Point::ncores, make_request(context, va, n % 3));
+    const Completion& c = h.completion(id);
+    if (c.done && c.latency() <= deadline) {
+      h.fail("overrun: response after %llu cycles, deadline %u, memory at least 150 a read",
+             (unsigned long long)c.latency(), deadline);
+    }
+    late++;
+    r.model.count(domain, kCountLookup);
+    r.model.count(domain, kCountWalk);
+    r.model.count(domain, kCountPteRead, 3);
+    r.model.count(domain, kCountOverrun);
+  }
+  r.expect(reg_count(domain, kCountOverrun), "overruns");
+  // within budget: no overrun
+  h.axi.latency_min = 40;
+  r.set_ct(domain, true, budget(3));
+  Pacer pacer{h};
+  pacer.reads = 3;
+  pacer.deadline = budget(3);
+  for (int n = 0; n < 3; n++) {
+    uint64_t va = place(h, 3, 0, 0);
+    map_page(world, context, va);
+    pacer.walk(make_request(context, va, kLoad), "in budget");
+    r.model.count(domain, kCountLookup);
+    r.model.count(domain, kCountWalk);
+    r.model.count(domain, kCountPteRead, 3);
+  }
+  r.sync_keys_from_entropy();
+  h.note("%d late responses", late);
+  for (int k : {kCountOverrun, kCountWalk, kCountPteRead}) r.expect(reg_count(domain, k), "after in-budget walks");
+  for (int d = 0; d < Point::ndomains; d++) {
+    if (d != (int)domain) r.expect(reg_count(d, kCountOverrun), "other domains");
+  }
+}
+
+GCR_TEST(ct_traffic, "constant time beside other domains' walks, fills and L2 traffic (R7): every paced response exactly at the deadline") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  PagePicker picker(h, world);
+  uint32_t ct = 1 % Point::ndomains;
+  Context context = world.single(ct, kModeSv39);
+  uint32_t deadline = budget(3) + 200;
+  r.set_ct(ct, true, deadline);
+
+  // background: up to NWALKERS - 1 cores walk (one walk each at a time) and fill,
+  // the rest look up resident pages of other domains
+  std::vector<Context> others;
+  for (int d = 0; d < Point::ndomains; d++) {
+    if (d != (int)ct) others.push_back(world.single(d, d & 1 ? kModeSv48 : kModeSv39));
+  }
+  std::vector<std::vector<uint64_t>> resident(others.size());
+  for (size_t k = 0; k < others.size() && k < 4; k++) {
+    for (int n = 0; n < 8; n++) {
+      uint64_t va = picker.mapped(others[k]);
+      resident[k].push_back(va);
+      issue(h, 1 % Point::ncores, make_request(others[k], va, kLoad));
+    }
+  }
+  int walking = 0;
+  for (int c = 1; c < Point::ncores; c++) {
+    bool walks = walking < Point::nwalkers - 1;
+    walking += walks;
+    CorePort& port = h.cores[c];
+    port.pick_by_ready = true;
+    port.source = [&, c, walks](int core, unsigned ready, Request& request) {
+      if (!ready || h.random() % 3 == 0) return false;
+      size_t k = (size_t)(c - 1) % std::min<size_t>(others.size(), 4);
+      if (walks) {
+        if (!h.cores[core].outstanding.empty()) return false;
+        uint64_t va = picker.mapped(others[k]);
+        request = make_request(others[k], va, (ready & 2) ? kLoad : kFetch);
+      } else {
+        uint64_t va = resident[k][h.random() % resident[k].size()];
+        request = make_request(others[k], va + 8 * (h.random() % 512), (ready & 2) ? kLoad : kFetch);
+      }
+      return true;
+    };
+  }
+  if (Point::ncores < 2) h.fail("no core for background traffic");
+
+  Pacer pacer{h};
+  pacer.core = 0;
+  pacer.deadline = deadline;
+  pacer.reads = 3;
+  pacer.check_reads = false;  // other walks share the read channel
+  uint64_t base = place(h, 3, 0, 0);
+  map_page(world, context, base);
+  pacer.walk(paced_request(context, base), "beside traffic, nothing cached");
+  for (int n = 0; n < 8; n++) {
+    uint64_t va = place(h, 3, base, n % 3);
+    map_page(world, context, va);
+    pacer.walk(paced_request(context, va), "beside traffic");
+  }
+  for (CorePort& port : h.cores) {
+    port.source = nullptr;
+    port.pick_by_ready = false;
+  }
+  h.drain();
+  report_spread(h, pacer.spread);
+  r.expect(reg_count(ct, kCountOverrun), "no overrun beside traffic");
+}
+
+GCR_TEST(ct_fence, "constant time beside fence scans of other domains, and a fence that matches a response held for its release (R15)") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t ct = 1 % Point::ndomains;
+  uint32_t other_domain = 0;
+  int fencer = 1 % Point::ncores;
+  Context context = world.single(ct, kModeSv39);
+  Context other = world.single(other_domain, kModeSv39);
+  for (int n = 0; n < 8; n++) {
+    uint64_t va = place(h, 3, 0, 0);
+    map_page(world, other, va);
+    issue(h, fencer, make_request(other, va, kLoad));
+  }
+  Pacer pacer{h};
+  pacer.reads = 3;
+  pacer.deadline = 2 * budget(3);
+  r.set_ct(ct, true, pacer.deadline);
+
+  // ASID-wide fences of the other domain scan the set array while paced walks run
+  int fences = 0;
+  h.on_response = nullptr;
+  for (int n = 0; n < 6; n++) {
+    FenceRequest fence;
+    fence.type = 0;
+    fence.asid = other.asid;
+    fence.asid_valid = true;
+    fence.domain = other_domain;
+    fence.domain_only = n & 1;
+    h.run_until([&] { return h.fence_ports[fencer].outstanding < 0; }, 5000, "previous fence done");
+    fence_on(h, fencer, fence);
+    uint64_t va = place(h, 3, 0, 0);
+    map_page(world, context, va);
+    pacer.walk(paced_request(context, va), "beside fence scans");
+    if (h.fence_ports[fencer].presenting) {
+      h.fail("fence %d not accepted during a paced walk", n);
+      h.run_until([&] { return !h.fence_ports[fencer].presenting; }, 5000, "fence accepted");
+    }
+    fences++;
+  }
+  h.run_until([&] { return h.fence_ports[fencer].outstanding < 0; }, 5000, "last fence done");
+
+  // a fence that matches a response waiting for its release: re-sent, still at the deadline
+  pacer.check_reads = false;
+  for (int n = 0; n < 3; n++) {
+    uint64_t va = place(h, 3, 0, 0);
+    map_page(world, context, va);
+    uint64_t leaf = world.pte_address(context, va, 0);
+    h.axi.latency_min = h.axi.latency_max = 40;
+    bool fenced = false;
+    int id = -1;
+    h.on_cycle = [&] {
+      if (id < 0 || fenced) return;
+      const Completion& c = h.completion(id);
+      if (!c.accepted || h.axi.reads_of(leaf) == 0) return;
+      // three reads of 40 cycles and the pipeline are over well before this
+      if (h.now < c.accept + 3 * 40 + 200) return;
+      WriteScope scope;
+      scope.kind = kKindS;
+      scope.domain = ct;
+      scope.asid = context.asid;
+      scope.first = va;
+      scope.last = va + 0xfff;
+      int written = h.new_scope(scope);
+      h.tables.map(context.s1, va, 0, world.fresh_ppn(0), kGood | kRwx, h.now, written);
+      FenceRequest fence;
+      fence.type = 0;
+      fence.address = va;
+      fence.address_valid = true;
+      fence.asid = context.asid;
+      fence.asid_valid = n & 1;
+      fence.domain = ct;
+      fence_on(h, fencer, fence);
+      fenced = true;
+    };
+    id = h.submit(0, paced_request(context, va), h.now);
+    h.run_until([&] { return h.completion(id).done; }, pacer.deadline + 20000, "held response");
+    h.on_cycle = nullptr;
+    const Completion& c = h.completion(id);
+    if (!fenced) {
+      h.fail("test error: the fence was never presented");
+    } else if (c.done) {
+      pacer.spread.add((int64_t)c.latency() - (int64_t)pacer.deadline);
+      if (c.latency() != pacer.deadline) {
+        h.fail("re-sent paced response after %llu cycles, deadline %u", (unsigned long long)c.latency(),
+               pacer.deadline);
+      }
+      if (h.fence_ports[fencer].presenting) h.fail("fence against a held response not accepted");
+    }
+    h.run_until([&] { return h.fence_ports[fencer].outstanding < 0 && !h.fence_ports[fencer].presenting; },
+                5000, "fence done");
+    h.axi.latency_min = 40;
+    h.axi.latency_max = 200;
+  }
+  h.note("%d scan fences", fences);
+  report_spread(h, pacer.spread);
+}
