@@ -49,7 +49,7 @@ RegisterModel::RegisterModel(const RegisterParams& params) : params_(params) {
   irq.name = "IRQ_EN";
   irq.offset = kRegIrqEn;
   irq.access = RegAccess::ReadWrite;
-  irq.writable = 1;
+  irq.writable = GCR_IRQ_EN_FQ_MASK;
   add(irq);
   status("FQ_STATUS", kRegFqStatus);
   command("FQ_POP", kRegFqPop);
@@ -80,7 +80,7 @@ RegisterModel::RegisterModel(const RegisterParams& params) : params_(params) {
     quota.access = RegAccess::ReadWrite;
     quota.domain = d;
     quota.reset = (uint32_t)params_.l1_entries;
-    quota.writable = 0x7f;
+    quota.writable = GCR_L1_QUOTA_QUOTA_MASK;
     add(quota);
     RegisterInfo ct;
     std::snprintf(name, sizeof(name), "CT_CTRL[%d]", d);
@@ -88,7 +88,7 @@ RegisterModel::RegisterModel(const RegisterParams& params) : params_(params) {
     ct.offset = reg_ct_ctrl(d);
     ct.access = RegAccess::ReadWrite;
     ct.domain = d;
-    ct.writable = 0xffff0001u;
+    ct.writable = GCR_CT_CTRL_ENABLE_MASK | GCR_CT_CTRL_DEADLINE_MASK;
     add(ct);
     for (int k = 0; k < kCounterKinds; k++) {
       RegisterInfo counter;
@@ -112,25 +112,32 @@ const RegisterInfo* RegisterModel::find(uint32_t offset) const {
   return nullptr;
 }
 
-bool RegisterModel::error(bool write, uint32_t offset, uint32_t strobe) const {
+bool RegisterModel::error(bool write, uint32_t offset, uint32_t strobe, uint32_t data) const {
   const RegisterInfo* info = find(offset);
   if (!info) return true;
   if (!write) return false;
   if (info->access == RegAccess::ReadOnly) return true;
+  if (offset == kRegRekey && (data & GCR_REKEY_DOMAIN_MASK) >> GCR_REKEY_DOMAIN_SHIFT >= (uint32_t)params_.ndomains) {
+    return true;
+  }
   return (strobe & 0xf) != 0xf;
 }
 
 uint32_t RegisterModel::param0() const {
-  return (uint32_t)(params_.ncores & 0x1f) | (uint32_t)(params_.ndomains & 0x1f) << 8 |
-         (uint32_t)(params_.nwalkers & 0xf) << 16 | (uint32_t)(params_.l1_entries & 0x7f) << 24;
+  return field(params_.ncores, GCR_PARAM0_NCORES_SHIFT, GCR_PARAM0_NCORES_MASK) |
+         field(params_.ndomains, GCR_PARAM0_NDOMAINS_SHIFT, GCR_PARAM0_NDOMAINS_MASK) |
+         field(params_.nwalkers, GCR_PARAM0_NWALKERS_SHIFT, GCR_PARAM0_NWALKERS_MASK) |
+         field(params_.l1_entries, GCR_PARAM0_L1_ENTRIES_SHIFT, GCR_PARAM0_L1_ENTRIES_MASK);
 }
 
 uint32_t RegisterModel::param1() const {
-  return (uint32_t)(params_.l2_entries & 0x3fff) | (uint32_t)(params_.l2_ways & 0x1f) << 16;
+  return field(params_.l2_entries, GCR_PARAM1_L2_ENTRIES_SHIFT, GCR_PARAM1_L2_ENTRIES_MASK) |
+         field(params_.l2_ways, GCR_PARAM1_L2_WAYS_SHIFT, GCR_PARAM1_L2_WAYS_MASK);
 }
 
 uint32_t RegisterModel::param2() const {
-  return (uint32_t)(params_.sp_entries & 0xff) | (uint32_t)(params_.pwc_entries & 0x7f) << 16;
+  return field(params_.sp_entries, GCR_PARAM2_SP_ENTRIES_SHIFT, GCR_PARAM2_SP_ENTRIES_MASK) |
+         field(params_.pwc_entries, GCR_PARAM2_PWC_ENTRIES_SHIFT, GCR_PARAM2_PWC_ENTRIES_MASK);
 }
 
 uint32_t RegisterModel::l1_quota(int domain) const {
@@ -144,16 +151,23 @@ uint32_t RegisterModel::read(uint32_t offset) const {
   if (info->constant) return info->reset;
   if (info->counter >= 0) return counters_[info->domain][info->counter];
   if (offset == kRegIrqEn) return irq_en_;
-  if (offset == kRegKeyStatus) return (key_valid & 0xffff) | (rekey_pending & 0xffff) << 16;
-  if (offset == kRegFqStatus) {
-    return (uint32_t)queue_.size() | (dropped_ & 0xffff) << 16;
+  uint32_t domains = (1u << params_.ndomains) - 1;
+  if (offset == kRegKeyStatus) {
+    return field(key_valid & domains, GCR_KEY_STATUS_VALID_SHIFT, GCR_KEY_STATUS_VALID_MASK) |
+           field(rekey_pending & domains, GCR_KEY_STATUS_PENDING_SHIFT, GCR_KEY_STATUS_PENDING_MASK);
   }
+  if (offset == kRegFqStatus) {
+    return field((uint32_t)queue_.size(), GCR_FQ_STATUS_COUNT_SHIFT, GCR_FQ_STATUS_COUNT_MASK) |
+           field(dropped_, GCR_FQ_STATUS_OVERFLOW_SHIFT, GCR_FQ_STATUS_OVERFLOW_MASK);
+  }
+  // write-only registers read as zero
+  if (info->access == RegAccess::WriteOnly) return 0;
   if (info->domain >= 0) {
     if (offset == reg_way_mask(info->domain)) return way_mask_[info->domain];
     if (offset == reg_l1_quota(info->domain)) return l1_quota_[info->domain];
     if (offset == reg_ct_ctrl(info->domain)) return ct_ctrl_[info->domain];
   }
-  // head record fields; the queue being empty leaves them undefined
+  // head record fields, zero on an empty queue
   if (queue_.empty()) return 0;
   const FaultRecord& head = queue_.front();
   switch (offset) {
@@ -161,7 +175,7 @@ uint32_t RegisterModel::read(uint32_t offset) const {
     case kRegFqVaLo: return (uint32_t)head.va;
     case kRegFqVaHi: return (uint32_t)(head.va >> 32);
     case kRegFqGpaLo: return (uint32_t)head.gpa;
-    case kRegFqGpaHi: return (uint32_t)(head.gpa >> 32) & 0x3ffff;
+    case kRegFqGpaHi: return (uint32_t)(head.gpa >> 32) & GCR_FQ_GPA_HI_GPA_MASK;
     default: return 0;
   }
 }
@@ -172,9 +186,9 @@ void RegisterModel::write(uint32_t offset, uint32_t data) {
   if (offset == kRegIrqEn) {
     irq_en_ = data & info->writable;
   } else if (offset == kRegFqPop) {
-    if (data & 1) pop_fault();
+    if (data & GCR_FQ_POP_POP_MASK) pop_fault();
   } else if (offset == kRegRekey) {
-    uint32_t domain = data & 0xf;
+    uint32_t domain = (data & GCR_REKEY_DOMAIN_MASK) >> GCR_REKEY_DOMAIN_SHIFT;
     if (domain < (uint32_t)params_.ndomains) rekey_pending |= 1u << domain;
   } else if (info->domain >= 0) {
     int d = info->domain;

@@ -9,7 +9,7 @@ ApbResult ApbDriver::transfer(bool write, uint32_t address, uint32_t data, uint3
   h.apb.pwrite = write;
   h.apb.paddr = address & 0xfff;
   h.apb.pwdata = write ? data : (uint32_t)h.random();
-  h.apb.pstrb = write ? strobe : 0;
+  h.apb.pstrb = strobe;
   h.apb.done = false;
   h.step();
   h.apb.penable = true;
@@ -60,10 +60,17 @@ ApbResult Registers::access(bool write, uint32_t offset, uint32_t data, uint32_t
                             const char* what) {
   ApbResult result = apb.transfer(write, offset, data, strobe);
   if (!result.completed) return result;
-  bool error = model.error(write, offset, strobe);
+  bool error = model.error(write, offset, strobe, data);
   if (result.error != error) {
     h.fail("%s: APB %s %03x data %08x strobe %x: PSLVERR %d, expected %d", what,
            write ? "write" : "read", offset, data, strobe, (int)result.error, (int)error);
+  }
+  if (!write && result.error && result.data != 0) {
+    h.fail("%s: APB read %03x returned %08x with PSLVERR, expected zero", what, offset, result.data);
+  }
+  if (result.access_cycles != 1) {
+    h.fail("%s: APB %s %03x took %d access cycles, expected 1 (no wait state)", what,
+           write ? "write" : "read", offset, result.access_cycles);
   }
   if (write && !error) model.write(offset, data);
   return result;

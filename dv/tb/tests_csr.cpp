@@ -9,18 +9,11 @@ using namespace gcr;
 
 namespace {
 
-bool head_fields(uint32_t offset) {
-  return offset == kRegFqInfo || offset == kRegFqVaLo || offset == kRegFqVaHi ||
-         offset == kRegFqGpaLo || offset == kRegFqGpaHi;
-}
-
-// every readable register against the model; head-record fields only while
-// the queue holds a record
-void expect_all(Registers& r, const char* what) {
+// every register against the model, write-only ones included (they read zero);
+// counters only where the test models them
+void expect_all(Registers& r, const char* what, bool counters = true) {
   for (const RegisterInfo& info : r.model.map()) {
-    if (info.access == RegAccess::WriteOnly) continue;
-    if (head_fields(info.offset) && r.model.fault_count() == 0) continue;
-    r.expect(info.offset, what);
+    if (counters || info.counter < 0) r.expect(info.offset, what);
   }
 }
 
@@ -94,7 +87,10 @@ void record_faults(Registers& r, const std::vector<int>& ids) {
   });
   for (int id : order) {
     const Completion& c = r.h.completion(id);
-    if (c.done && c.expected.front().fault) r.model.record_fault(fault_record(c));
+    if (c.done && c.expected.front().fault) {
+      r.model.record_fault(fault_record(c));
+      r.model.count(c.request.domain, kCountWalkFault);
+    }
   }
 }
 
@@ -105,6 +101,10 @@ bool take_words(Harness& h, size_t count, const char* what) {
   bool ok = h.run_until([&] { return h.entropy.words.size() >= count; }, 200, what);
   if (ok) h.entropy.supply = Supply::Held;
   return ok;
+}
+
+void expect_wfault(Registers& r, const char* what) {
+  for (int d = 0; d < Point::ndomains; d++) r.expect(reg_count(d, kCountWalkFault), what);
 }
 
 void expect_irq(Harness& h, bool level, const char* what) {
@@ -163,14 +163,13 @@ GCR_TEST(csr_errors, "PSLVERR sweep of the whole APB space: unmapped, RO writes,
   int errors_expected = 0;
   for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
     const RegisterInfo* info = r.model.find(offset);
-    // reading a WO register and the side effects of FQ_POP and REKEY are
-    // covered by their own tests
-    if (!info || info->access != RegAccess::WriteOnly) r.access(false, offset, 0, 0, "read sweep");
-    if (offset == kRegFqPop || offset == kRegRekey) continue;
+    r.access(false, offset, 0, 0, "read sweep");
+    // REKEY has its own tests; FQ_POP on the empty queue does nothing
+    if (offset == kRegRekey) continue;
     uint32_t data = (uint32_t)h.random();
     if (info && info->access == RegAccess::ReadWrite) data = random_value(h);
     r.access(true, offset, data, 0xf, "write sweep");
-    errors_expected += r.model.error(true, offset, 0xf);
+    errors_expected += r.model.error(true, offset, 0xf, data);
   }
   h.note("%d writes expected to return PSLVERR", errors_expected);
   expect_all(r, "after the sweep");
@@ -183,10 +182,20 @@ GCR_TEST(csr_errors, "PSLVERR sweep of the whole APB space: unmapped, RO writes,
       r.access(false, offset, 0, 0, "domain out of range");
     }
   }
-  // partial strobes on WO registers: no pop, no rekey
+  // partial strobes on WO registers, and a rekey of a domain past the range: no effect
   r.access(true, kRegRekey, 0, 0x7, "REKEY partial strobe");
   r.access(true, kRegFqPop, 1, 0x1, "FQ_POP partial strobe");
+  for (uint32_t d = Point::ndomains; d < 16; d += 5) r.access(true, kRegRekey, d, 0xf, "REKEY past NDOMAINS");
+  h.run(20);
   r.expect(kRegKeyStatus, "no rekey after an error");
+  // strobes are ignored on a read
+  for (uint32_t offset : {kRegId, kRegParam1, reg_way_mask(0)}) {
+    ApbResult result = r.apb.transfer(false, offset, 0, (uint32_t)(h.random() & 0xf));
+    if (result.error || result.data != r.model.read(offset)) {
+      h.fail("read of %03x with strobes: PSLVERR %d data %08x, expected %08x", offset,
+             (int)result.error, result.data, r.model.read(offset));
+    }
+  }
   expect_all(r, "end");
 }
 
@@ -206,6 +215,43 @@ GCR_TEST(csr_first_cycle, "an APB read and a write whose setup phase is the firs
   r.write(kRegIrqEn, 1, "IRQ_EN write in the first cycle after reset");
   r.expect(kRegIrqEn, "read back");
   expect_irq(h, false, "irq with an empty queue");
+
+  // an access phase with no setup phase before it, and one whose setup phase
+  // was in reset, each get one wait state
+  for (int round = 0; round < 2; round++) {
+    h.apb.psel = true;
+    h.apb.penable = round == 0;
+    h.apb.pwrite = false;
+    h.apb.paddr = kRegParam0;
+    h.apb.pstrb = 0;
+    h.apb.done = false;
+    if (round == 1) {
+      h.hold_reset(true);
+      h.step();
+      h.hold_reset(false);
+      r.model.reset();
+      h.apb.penable = true;
+    }
+    int cycles = 0;
+    while (!h.apb.done && cycles < 8) {
+      h.step();
+      cycles++;
+    }
+    r.apb.release();
+    if (!h.apb.done) {
+      h.fail("%s: no pready", round ? "setup in reset" : "no setup phase");
+    } else {
+      if (cycles != 2) {
+        h.fail("%s: %d access cycles, expected 2 (one wait state)", round ? "setup in reset" : "no setup phase",
+               cycles);
+      }
+      if (h.apb.pslverr || h.apb.prdata != r.model.param0()) {
+        h.fail("%s: PSLVERR %d data %08x, expected %08x", round ? "setup in reset" : "no setup phase",
+               (int)h.apb.pslverr, h.apb.prdata, r.model.param0());
+      }
+    }
+    r.expect(kRegId, "normal transfer afterwards");
+  }
 }
 
 GCR_TEST(csr_reset_midaccess, "reset in the access phase of reads and writes: pready low, no access accepted in reset") {
@@ -268,36 +314,66 @@ GCR_TEST(csr_reset_midaccess, "reset in the access phase of reads and writes: pr
   }
 }
 
-GCR_TEST(csr_key_status, "KEY_STATUS as keys are drawn one word at a time, and rekey pending until three new words") {
+GCR_TEST(csr_key_status, "KEY_STATUS word by word; rekeys written during the first draw wait for it, lowest domain first, a repeated REKEY adds nothing") {
   h.entropy.supply = Supply::Held;
   h.reset();
   Registers r(h);
   r.expect(kRegKeyStatus, "no key drawn");
+  uint32_t high = Point::ndomains - 1, low = Point::ndomains / 2 - 1;
+  r.write(kRegRekey, high, "REKEY before any key");
+  r.write(kRegRekey, low, "REKEY before any key");
+  r.write(kRegRekey, low, "REKEY repeated");
+  r.expect(kRegKeyStatus, "rekeys pending before any key");
   for (size_t words = 1; words <= 3u * Point::ndomains; words++) {
     if (!take_words(h, words, "one entropy word")) return;
     h.run(3);
     r.sync_keys_from_entropy();
     r.expect(kRegKeyStatus, "key bits while drawing");
   }
-  for (int round = 0; round < 3; round++) {
-    uint32_t domain = (uint32_t)((round * 7 + 1) % Point::ndomains);
-    r.write(kRegRekey, domain, "REKEY");
-    h.run(3);
-    r.expect(kRegKeyStatus, "rekey pending");
+  // rekeys, lowest pending domain first; PENDING clears when the new key
+  // switches in, which may wait for the domain flush
+  for (uint32_t domain : {low, high}) {
     size_t before = h.entropy.words.size();
     for (size_t words = before + 1; words <= before + 3; words++) {
       if (!take_words(h, words, "rekey word")) return;
       h.run(3);
-      if (words == before + 3) r.model.rekey_pending &= ~(1u << domain);
-      r.expect(kRegKeyStatus, "rekey words");
+      if (words < before + 3) r.expect(kRegKeyStatus, "rekey words");
     }
-    // nothing more is asked for
-    bool ready = false;
-    h.on_cycle = [&] { ready = ready || h.top->s_entropy_ready; };
-    h.run(50);
-    h.on_cycle = nullptr;
-    if (ready) h.fail("s_entropy_ready high after the rekey of domain %u drew its three words", domain);
+    uint32_t waiting = r.model.read(kRegKeyStatus);
+    r.model.rekey_pending &= ~(1u << domain);
+    uint32_t switched = r.model.read(kRegKeyStatus);
+    uint32_t seen = waiting;
+    for (int n = 0; n < 32 && seen != switched; n++) {
+      seen = r.apb.read(kRegKeyStatus).data;
+      if (seen != waiting && seen != switched) break;
+    }
+    if (seen != switched) {
+      h.fail("rekey of domain %u: KEY_STATUS %08x, expected %08x (or %08x before the switch)", domain,
+             seen, switched, waiting);
+    }
   }
+  // nothing more is asked for: the repeated write was served by the same rekey
+  h.entropy.supply = Supply::Always;
+  h.run(50);
+  if (h.entropy.words.size() != 3u * Point::ndomains + 6) {
+    h.fail("%zu entropy words drawn, expected %d", h.entropy.words.size(), 3 * Point::ndomains + 6);
+  }
+  r.expect(kRegKeyStatus, "all rekeys done");
+
+  // one more rekey with the TRNG stalling
+  h.entropy.supply = Supply::Random;
+  h.entropy.probability = 0.1;
+  uint32_t domain = 0;
+  size_t before = h.entropy.words.size();
+  r.write(kRegRekey, domain, "REKEY");
+  r.write(kRegRekey, domain, "REKEY repeated while pending");
+  h.run_until([&] { return h.entropy.words.size() >= before + 3; }, 2000, "rekey words");
+  h.run(100);
+  if (h.entropy.words.size() != before + 3) {
+    h.fail("rekey drew %zu words, expected 3", h.entropy.words.size() - before);
+  }
+  r.model.rekey_pending = 0;
+  r.expect(kRegKeyStatus, "rekey under a stalling TRNG");
 }
 
 GCR_TEST(fq_records, "walk faults from several cores and domains against the model, in order and in one cycle; pop; irq") {
@@ -314,13 +390,13 @@ GCR_TEST(fq_records, "walk faults from several cores and domains against the mod
 
   // one after another: every structural walk fault, every access type
   std::vector<int> ids;
-  for (int n = 0; n < 12; n++) {
+  for (int n = 0; n < 14; n++) {
     Context& context = contexts[n % contexts.size()];
     int core = (n * 5 + 1) % Point::ncores;
     uint64_t va = picker.fresh_root(context);
     int levels = context.s1mode == kModeSv48 ? 4 : 3;
     if (n % 2) va |= ~((1ull << (levels == 4 ? 47 : 38)) - 1);
-    switch (n % 6) {
+    switch (n % 7) {
       case 0: break;  // root entry invalid
       case 1: world.write_pte(context, va, 0, make_pte(world.fresh_ppn(0), kRwx | kPteA)); break;
       case 2:
@@ -333,8 +409,9 @@ GCR_TEST(fq_records, "walk faults from several cores and domains against the mod
         world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
         h.memory.set_error(world.pte_address(context, va, levels - 1), kRespSlverr);
         break;
+      case 6: world.map(context, va, 0, world.fresh_ppn(0), kGood | kPteR); break;  // permission
     }
-    int access = (int)(n % 4);
+    int access = n % 7 == 6 ? (n & 1 ? kStore : kFetch) : (int)(n % 4);
     int id = issue(h, core, make_request(context, va, access));
     if (!h.completion(id).expected.front().fault) h.fail("case %d is not a fault in the model", n);
     ids.push_back(id);
@@ -352,16 +429,20 @@ GCR_TEST(fq_records, "walk faults from several cores and domains against the mod
   // FQ_POP with 0 does not pop
   r.write(kRegFqPop, 0, "pop with zero");
   drain_queue(r, "sequential records");
+  r.write(kRegFqPop, 1, "pop on an empty queue");
+  expect_all(r, "empty queue", false);
   r.write(kRegIrqEn, 1, "enable");
   expect_irq(h, false, "drained");
 
-  // several cores in one cycle
-  for (int round = 0; round < 3; round++) {
+  // several cores in one cycle; in the last round every core misses on one page
+  // and one walk makes a record for each L1 TLB
+  uint64_t shared_va = picker.fresh_root(contexts[0]);
+  for (int round = 0; round < 4; round++) {
     std::vector<std::pair<int, Request>> together;
     for (int c = 0; c < Point::ncores; c++) {
-      Context& context = contexts[(c + round) % contexts.size()];
-      uint64_t va = picker.fresh_root(context);
-      if (c % 3 == 2) {
+      Context& context = contexts[round == 3 ? 0 : (c + round) % contexts.size()];
+      uint64_t va = round == 3 ? shared_va : picker.fresh_root(context);
+      if (c % 3 == 2 && round != 3) {
         world.map(context, va, 0, world.fresh_ppn(0), kGood | kRwx);
         h.memory.set_error(world.pte_address(context, va, 0), kRespSlverr);
       }
@@ -375,6 +456,7 @@ GCR_TEST(fq_records, "walk faults from several cores and domains against the mod
     drain_queue_unordered(r, "records from one cycle");
     expect_irq(h, false, "drained");
   }
+  expect_wfault(r, "records made");
 }
 
 GCR_TEST(fq_guest, "guest-page faults in the fault queue: final GPA, implicit GPA of a VS PTE, kind G") {
@@ -411,6 +493,7 @@ GCR_TEST(fq_guest, "guest-page faults in the fault queue: final GPA, implicit GP
   if (implicit != 4) h.fail("%d implicit cases in the model, expected 4", implicit);
   record_faults(r, ids);
   drain_queue(r, "guest-page fault records");
+  expect_wfault(r, "guest-page fault records");
 }
 
 GCR_TEST(fq_overflow, "more than 16 walk faults: the first 16 kept in order, the rest counted; irq with enable") {
@@ -440,4 +523,5 @@ GCR_TEST(fq_overflow, "more than 16 walk faults: the first 16 kept in order, the
   r.expect(kRegFqStatus, "one record after overflow");
   expect_irq(h, true, "new record");
   drain_queue(r, "record after overflow");
+  expect_wfault(r, "records made, dropped ones included");
 }
