@@ -11,6 +11,7 @@ ApbResult ApbDriver::transfer(bool write, uint32_t address, uint32_t data, uint3
   h.apb.pwdata = write ? data : (uint32_t)h.random();
   h.apb.pstrb = strobe;
   h.apb.done = false;
+  result.setup = h.now;
   h.step();
   h.apb.penable = true;
   for (int n = 0; n < wait_limit && !h.apb.done; n++) {

@@ -13,6 +13,7 @@ struct ApbResult {
   uint32_t data = 0;
   bool error = false;
   int access_cycles = 0;
+  uint64_t setup = 0;  // cycle of the setup phase
   uint64_t cycle = 0;  // cycle of the completing access phase
 };
 

@@ -441,3 +441,48 @@ GCR_TEST(ct_fence, "constant time beside fence scans of other domains, and a fen
   h.note("%d scan fences", fences);
   report_spread(h, pacer.spread);
 }
+
+GCR_TEST(ct_release_collision, "constant time: a request whose release would meet a pending release of its core waits one cycle; no request is taken in the cycle before a release") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t x = 0, y = 1 % Point::ndomains;
+  Context cx = world.single(x, kModeSv39);
+  Context cy = world.single(y, kModeSv39);
+  uint32_t dx = budget(3) + 20, dy = dx - 10;
+  r.set_ct(x, true, dx);
+  r.set_ct(y, true, dy);
+  for (int round = 0; round < 3; round++) {
+    uint64_t va = place(h, 3, 0, 0);
+    map_page(world, cx, va);
+    uint64_t vb = place(h, 3, 0, 0);
+    map_page(world, cy, vb);
+    int a = h.submit(0, paced_request(cx, va), h.now);
+    h.run_until([&] { return h.completion(a).accepted; }, 100, "first request accepted");
+    uint64_t t = h.completion(a).accept;
+    int b = h.submit(0, paced_request(cy, vb), t + 10);
+    h.run_until([&] { return h.completion(a).done && h.completion(b).done; }, dx + 20000, "both responses");
+    const Completion& ca = h.completion(a);
+    const Completion& cb = h.completion(b);
+    if (cb.accept != t + 11) {
+      h.fail("round %d: second request presented at %llu with the same release cycle accepted at %llu, expected %llu",
+             round, (unsigned long long)(t + 10), (unsigned long long)cb.accept, (unsigned long long)(t + 11));
+    }
+    if (ca.latency() != dx) h.fail("round %d: first response after %llu cycles, deadline %u", round, (unsigned long long)ca.latency(), dx);
+    if (cb.latency() != dy) h.fail("round %d: second response after %llu cycles, deadline %u", round, (unsigned long long)cb.latency(), dy);
+
+    // an L1 hit presented in the cycle before a release waits for the release cycle
+    uint64_t vc = place(h, 3, 0, 0);
+    map_page(world, cx, vc);
+    int c = h.submit(0, paced_request(cx, vc), h.now);
+    h.run_until([&] { return h.completion(c).accepted; }, 100, "paced request accepted");
+    uint64_t release = h.completion(c).accept + dx;
+    int hit = h.submit(0, paced_request(cx, va + 64), release - 1);
+    h.run_until([&] { return h.completion(c).done && h.completion(hit).done; }, dx + 20000, "responses");
+    if (h.completion(hit).accept != release) {
+      h.fail("round %d: request presented in the cycle before a release accepted at %llu, expected %llu (the release)",
+             round, (unsigned long long)h.completion(hit).accept, (unsigned long long)release);
+    }
+    expect_latency(h, hit, 1, 1, "L1 hit after the release");
+  }
+}
