@@ -15,6 +15,10 @@ namespace {
 // miss table can fill: two data-TLB misses per core
 int quiet_cores() { return std::min(Point::ncores, 4); }
 
+// a domain flush requested by a register write is applied in a later cycle
+// that the specification does not bound; the tests wait this long
+constexpr uint64_t kFlushCycles = 32;
+
 // counts of one request that reached the L2, from the model outcome and what
 // the request was expected to find there
 void count_request(Registers& r, const Completion& c, bool l2_hit, bool fill_dropped) {
@@ -61,6 +65,7 @@ GCR_TEST(count_kinds, "every counter of every domain against the model: lookups,
   PagePicker picker(h, world);
   // every request of these domains reaches the L2
   for (int d = 0; d < Point::ndomains; d++) r.set_l1_quota(d, 0);
+  h.run(kFlushCycles);
   std::vector<Context> contexts;
   for (int d = 0; d < Point::ndomains; d++) {
     contexts.push_back(world.single(d, d & 1 ? kModeSv48 : kModeSv39));
@@ -105,6 +110,7 @@ GCR_TEST(count_kinds, "every counter of every domain against the model: lookups,
 
   // way mask zero in every other domain: each touch walks and its fill is dropped
   for (int d = 1; d < Point::ndomains; d += 2) r.set_way_mask(d, 0);
+  h.run(kFlushCycles);
   std::vector<uint64_t> leaves[16];
   for (int d = 1; d < Point::ndomains; d += 2) {
     for (int n = 0; n < 2; n++) leaves[d].push_back(root_leaf(h, world, picker, contexts[d]));
@@ -134,6 +140,7 @@ GCR_TEST(count_four_lookups, "lookups and L2 hits of one domain when every bank 
   uint32_t x = 0, y = 1 % Point::ndomains;
   r.set_l1_quota(x, 0);
   r.set_l1_quota(y, 0);
+  h.run(kFlushCycles);
   Context cx = world.single(x, kModeSv39);
   Context cy = world.single(y, kModeSv39);
   const int per_bank = 8;
@@ -209,6 +216,7 @@ GCR_TEST(count_retry, "retries when one bank's miss table is full: at least the 
   uint32_t x = Point::ndomains - 1;
   Context context = world.single(x, kModeSv39);
   r.set_l1_quota(x, 0);
+  h.run(kFlushCycles);
   h.axi.latency_min = 150;
   h.axi.latency_max = 200;
   int bank = (int)(h.random() % 4);

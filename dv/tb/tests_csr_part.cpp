@@ -82,6 +82,7 @@ GCR_TEST(part_mask_zero, "way mask set to zero during traffic: translations stay
   int core_a = 0, core_b = 1 % Point::ncores;
   r.set_l1_quota(a, 0);
   r.set_l1_quota(b, 0);
+  h.run(kFlushCycles);
   Context ca = world.single(a, kModeSv39);
   Context cb = world.single(b, kModeSv48);
   std::vector<uint64_t> pa, pb;
@@ -182,6 +183,7 @@ GCR_TEST(part_mask_zero, "way mask set to zero during traffic: translations stay
 
   // the full mask again: one walk, then L2 hits
   r.set_way_mask(a, (1u << Point::l2_ways) - 1);
+  h.run(kFlushCycles);
   for (uint64_t va : pa) {
     expect_latency(h, l2_probe(h, core_a, ca, va), 40, 20000, "mask restored: first access walks");
     expect_latency(h, l2_probe(h, core_a, ca, va), 7, 7, "mask restored: cached again");
@@ -247,6 +249,7 @@ GCR_TEST(part_rekey, "rekey with the domain's lookups in flight: correct transla
   int core_a = 0, core_b = 1 % Point::ncores;
   r.set_l1_quota(a, 0);
   r.set_l1_quota(b, 0);
+  h.run(kFlushCycles);
   Context ca = world.single(a, kModeSv39);
   Context cb = world.single(b, kModeSv39);
   std::vector<uint64_t> traffic_a, idle_a, pb;
@@ -351,6 +354,7 @@ GCR_TEST(part_disjoint, "no fill evicts another domain's entry: a's resident pag
   uint32_t mask_b = ((1u << Point::l2_ways) - 1) & ~mask_a;
   r.set_way_mask(a, mask_a);
   r.set_way_mask(b, mask_b);
+  h.run(kFlushCycles);
   Context ca = world.single(a, kModeSv39);
   Context cb = world.single(b, kModeSv39);
   std::vector<uint32_t> slots;

@@ -353,6 +353,8 @@ GCR_TEST(ct_fence, "constant time beside fence scans of other domains, and a fen
   int fencer = 1 % Point::ncores;
   Context context = world.single(ct, kModeSv39);
   Context other = world.single(other_domain, kModeSv39);
+  // the scans must not match the paced domain's walks
+  context.asid = (other.asid + 1) & 0xffff;
   for (int n = 0; n < 8; n++) {
     uint64_t va = place(h, 3, 0, 0);
     map_page(world, other, va);
