@@ -80,6 +80,9 @@ struct Pacer {
   int core = 0;
   Spread spread;
   bool check_reads = true;
+  // with other walks on the read channel, only reads of this walk's own PTE
+  // addresses are compared
+  bool own_reads_only = false;
 
   int walk(const Request& request, const char* what) {
     h.axi.keep_log = true;
@@ -105,7 +108,11 @@ struct Pacer {
       std::vector<uint64_t> expected = c.expected.front().reads;
       while (!expected.empty() && (int)expected.size() < reads) expected.push_back(expected.back());
       std::vector<uint64_t> seen;
-      for (size_t n = log_start; n < h.axi.log.size(); n++) seen.push_back(h.axi.log[n].address);
+      for (size_t n = log_start; n < h.axi.log.size(); n++) {
+        uint64_t address = h.axi.log[n].address;
+        bool own = std::find(expected.begin(), expected.end(), address) != expected.end();
+        if (h.axi.log[n].accept <= c.respond && (own || !own_reads_only)) seen.push_back(address);
+      }
       if (seen != expected) {
         std::string text;
         for (uint64_t address : seen) text += " " + hex(address);
@@ -326,7 +333,7 @@ GCR_TEST(ct_traffic, "constant time beside other domains' walks, fills and L2 tr
   pacer.core = 0;
   pacer.deadline = deadline;
   pacer.reads = 3;
-  pacer.check_reads = false;  // other walks share the read channel
+  pacer.own_reads_only = true;
   uint64_t base = place(h, 3, 0, 0);
   map_page(world, context, base);
   pacer.walk(paced_request(context, base), "beside traffic, nothing cached");
