@@ -153,6 +153,15 @@ uint64_t PagePicker::mapped(Context& context, int bank, int per_set) {
   return va;
 }
 
+const Outcome& model_outcome(Harness& h, const Completion& completion) {
+  static const Outcome none;
+  if (completion.expected.empty()) {
+    h.fail("request %d on core %d has no response to model", completion.id, completion.core);
+    return none;
+  }
+  return completion.expected.front();
+}
+
 FaultRecord fault_record(const Completion& completion) {
   FaultRecord record;
   const Outcome& model = completion.expected.front();

@@ -96,6 +96,10 @@ class PagePicker {
 
 constexpr uint64_t kGuestLeaf = kGood | kRwx | kPteU;
 
+// the model's outcome of a completed request; a request that never got its
+// response has none, which is recorded as a failure
+const Outcome& model_outcome(Harness& h, const Completion& completion);
+
 // expected fault record of a completed request, from the model's outcome
 FaultRecord fault_record(const Completion& completion);
 

@@ -413,7 +413,7 @@ GCR_TEST(fq_records, "walk faults from several cores and domains against the mod
     }
     int access = n % 7 == 6 ? (n & 1 ? kStore : kFetch) : (int)(n % 4);
     int id = issue(h, core, make_request(context, va, access));
-    if (!h.completion(id).expected.front().fault) h.fail("case %d is not a fault in the model", n);
+    if (!model_outcome(h, h.completion(id)).fault) h.fail("case %d is not a fault in the model", n);
     ids.push_back(id);
   }
   // not from a walk: request error, non-canonical address, and a walk that succeeds
@@ -486,7 +486,7 @@ GCR_TEST(fq_guest, "guest-page faults in the fault queue: final GPA, implicit GP
   }
   int implicit = 0;
   for (int id : ids) {
-    const Outcome& model = h.completion(id).expected.front();
+    const Outcome& model = model_outcome(h, h.completion(id));
     if (!model.fault || model.status != kGuestPageFault) h.fail("case %d is not a guest-page fault in the model", id);
     implicit += model.implicit;
   }

@@ -23,7 +23,8 @@ constexpr uint64_t kFlushCycles = 32;
 // the request was expected to find there
 void count_request(Registers& r, const Completion& c, bool l2_hit, bool fill_dropped) {
   uint32_t d = c.request.domain;
-  const Outcome& model = c.expected.front();
+  if (!c.done) return;
+  const Outcome& model = model_outcome(r.h, c);
   r.model.count(d, kCountLookup);
   if (l2_hit) {
     r.model.count(d, kCountL2Hit);

@@ -89,8 +89,8 @@ GCR_TEST(part_mask_zero, "way mask set to zero during traffic: translations stay
   for (int n = 0; n < 6; n++) pa.push_back(picker.mapped(ca, -1, 1));
   for (int n = 0; n < 6; n++) pb.push_back(picker.mapped(cb, -1, 1));
   uint64_t pte_a = 0, pte_b = 0;
-  for (uint64_t va : pa) pte_a += h.completion(issue(h, core_a, make_request(ca, va, kLoad))).expected.front().reads.size();
-  for (uint64_t va : pb) pte_b += h.completion(issue(h, core_b, make_request(cb, va, kLoad))).expected.front().reads.size();
+  for (uint64_t va : pa) pte_a += model_outcome(h, h.completion(issue(h, core_a, make_request(ca, va, kLoad)))).reads.size();
+  for (uint64_t va : pb) pte_b += model_outcome(h, h.completion(issue(h, core_b, make_request(cb, va, kLoad)))).reads.size();
   for (uint64_t va : pa) expect_latency(h, l2_probe(h, core_a, ca, va), 7, 7, "domain a resident");
   for (uint64_t va : pb) expect_latency(h, l2_probe(h, core_b, cb, va), 7, 7, "domain b resident");
   uint64_t warm_reads = h.axi.total_reads;

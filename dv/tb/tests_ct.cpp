@@ -229,7 +229,7 @@ GCR_TEST(ct_fault, "constant time: walk faults (invalid root, invalid leaf, bus 
       h.memory.set_error(world.pte_address(context, va, 1), kRespDecerr);
     }
     int id = pacer.walk(make_request(context, va, n % 3), "paced walk fault");
-    if (!h.completion(id).expected.front().fault) h.fail("case %d is not a fault in the model", n);
+    if (!model_outcome(h, h.completion(id)).fault) h.fail("case %d is not a fault in the model", n);
   }
   report_spread(h, pacer.spread);
 }
