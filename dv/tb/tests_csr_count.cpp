@@ -85,6 +85,11 @@ GCR_TEST(count_kinds, "every counter of every domain against the model: lookups,
       good[d].push_back(va);
       first.push_back(h.submit(d % lanes, make_request(context, va + 8 * n, kLoad)));
     }
+    // a 2 MiB page, for the superpage array
+    uint64_t big = picker.fresh_root(context) & ~((1ull << 21) - 1);
+    world.map(context, big, 1, world.fresh_ppn(1), kGood | kRwx);
+    good[d].push_back(big + 0x3000);
+    first.push_back(h.submit(d % lanes, make_request(context, big + 0x3000, kLoad)));
     for (int n = 0; n < 1 + d % 2; n++) {
       uint64_t va = picker.fresh_root(context);
       if (n == 1) world.write_pte(context, va, 0, make_pte(world.fresh_ppn(0), kPteR | kPteA));

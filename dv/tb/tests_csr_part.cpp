@@ -379,6 +379,28 @@ GCR_TEST(part_disjoint, "no fill evicts another domain's entry: a's resident pag
   }
   for (uint64_t va : pa) expect_latency(h, l2_probe(h, core_a, ca, va), 7, 7, "a's entry survives b's fills");
   if (leaf_reads(h, world, ca, pa) != leaves_a) h.fail("a's pages walked again after b filled the same sets");
+  // superpages: b fills its groups of the superpage array three times over
+  std::vector<uint64_t> big_a, big_b;
+  int group = Point::sp_entries / Point::l2_ways;
+  for (int n = 0; n < 4 && n < half * group; n++) {
+    uint64_t va = world.fresh_va(ca, 1);
+    world.map(ca, va, 1, world.fresh_ppn(1), kGood | kRwx);
+    big_a.push_back(va);
+    issue(h, core_a, make_request(ca, va, kLoad));
+  }
+  for (int n = 0; n < 3 * (Point::l2_ways - half) * group; n++) {
+    uint64_t va = world.fresh_va(cb, 1);
+    world.map(cb, va, 1, world.fresh_ppn(1), kGood | kRwx);
+    big_b.push_back(va);
+    h.submit(n % Point::ncores, make_request(cb, va + 0x5000, n % 2 ? kLoad : kFetch));
+  }
+  h.drain();
+  uint64_t big_reads = 0;
+  for (uint64_t va : big_a) big_reads += h.axi.reads_of(world.pte_address(ca, va, 1));
+  for (uint64_t va : big_a) expect_latency(h, l2_probe(h, core_a, ca, va + 0x7000), 7, 7, "a's superpage survives b's fills");
+  for (uint64_t va : big_a) big_reads -= h.axi.reads_of(world.pte_address(ca, va, 1));
+  if (big_reads != 0) h.fail("a's superpages walked again after b filled the superpage array");
+
   // b keeps using its own ways: its last fills of each set hit
   int b_hits = 0;
   for (uint64_t va : pb) b_hits += h.completion(l2_probe(h, core_b, cb, va)).latency() == 7;

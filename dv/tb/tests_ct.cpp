@@ -433,7 +433,8 @@ GCR_TEST(ct_fence, "constant time beside fence scans of other domains, and a fen
     h.on_cycle = nullptr;
     const Completion& c = h.completion(id);
     if (!fenced) {
-      h.fail("test error: the fence was never presented");
+      h.fail("paced response left %llu cycles after acceptance, before the fence at 320 cycles",
+             (unsigned long long)h.completion(id).latency());
     } else if (c.done) {
       pacer.spread.add((int64_t)c.latency() - (int64_t)pacer.deadline);
       if (c.latency() != pacer.deadline) {
