@@ -294,17 +294,21 @@ GCR_TEST(ct_traffic, "constant time beside other domains' walks, fills and L2 tr
   r.set_ct(ct, true, deadline);
 
   // background: up to NWALKERS - 1 cores walk (one walk each at a time) and fill,
-  // the rest look up resident pages of other domains
+  // the rest look up resident pages of other domains, kept apart from the
+  // walking domains so that no fill evicts them and no extra walk starts
   std::vector<Context> others;
   for (int d = 0; d < Point::ndomains; d++) {
     if (d != (int)ct) others.push_back(world.single(d, d & 1 ? kModeSv48 : kModeSv39));
   }
-  std::vector<std::vector<uint64_t>> resident(others.size());
-  for (size_t k = 0; k < others.size() && k < 4; k++) {
+  size_t split = others.size() > 1 ? (others.size() + 1) / 2 : others.size();
+  std::vector<Context> walkers(others.begin(), others.begin() + split);
+  std::vector<Context> hitters(others.begin() + (split < others.size() ? split : 0), others.end());
+  std::vector<std::vector<uint64_t>> resident(hitters.size());
+  for (size_t k = 0; k < hitters.size() && k < 4; k++) {
     for (int n = 0; n < 8; n++) {
-      uint64_t va = picker.mapped(others[k]);
+      uint64_t va = picker.mapped(hitters[k], -1, 1);
       resident[k].push_back(va);
-      issue(h, 1 % Point::ncores, make_request(others[k], va, kLoad));
+      issue(h, 1 % Point::ncores, make_request(hitters[k], va, kLoad));
     }
   }
   int walking = 0;
@@ -315,14 +319,15 @@ GCR_TEST(ct_traffic, "constant time beside other domains' walks, fills and L2 tr
     port.pick_by_ready = true;
     port.source = [&, c, walks](int core, unsigned ready, Request& request) {
       if (!ready || h.random() % 3 == 0) return false;
-      size_t k = (size_t)(c - 1) % std::min<size_t>(others.size(), 4);
+      int access = (ready & 2) ? kLoad : kFetch;
       if (walks) {
         if (!h.cores[core].outstanding.empty()) return false;
-        uint64_t va = picker.mapped(others[k]);
-        request = make_request(others[k], va, (ready & 2) ? kLoad : kFetch);
+        Context& target = walkers[(size_t)(c - 1) % walkers.size()];
+        request = make_request(target, picker.mapped(target), access);
       } else {
+        size_t k = (size_t)c % std::min<size_t>(hitters.size(), 4);
         uint64_t va = resident[k][h.random() % resident[k].size()];
-        request = make_request(others[k], va + 8 * (h.random() % 512), (ready & 2) ? kLoad : kFetch);
+        request = make_request(hitters[k], va + 8 * (h.random() % 512), access);
       }
       return true;
     };
