@@ -93,6 +93,7 @@ void Registers::write(uint32_t offset, uint32_t data, const char* what) {
 }
 
 void Registers::expect_counters(const char* what) {
+  settle();
   for (int d = 0; d < Point::ndomains; d++) {
     for (int k = 0; k < kCounterKinds; k++) {
       ApbResult result = access(false, reg_count(d, k), 0, 0, what);

@@ -52,8 +52,12 @@ class Registers {
     write(reg_ct_ctrl(domain), (enable ? 1u : 0u) | deadline << 16, "CT_CTRL");
   }
 
-  // every counter of every domain against the model
+  // every counter of every domain against the model, after letting the last
+  // events reach the counters
   void expect_counters(const char* what);
+  // wait until events of the past cycles are visible to a counter read
+  void settle() { h.run(kCounterSettle); }
+  static constexpr int kCounterSettle = 4;
   // the model's key bits from the entropy words the harness handed over
   void sync_keys_from_entropy();
 

@@ -79,8 +79,11 @@ void drain_queue_unordered(Registers& r, const char* what) {
   r.expect(kRegFqStatus, what);
 }
 
-// record the model's fault for every completed walk fault among `ids`
+// record the model's fault for every completed walk fault among `ids`, after
+// the queue and counters have settled: a record reaches the queue a few cycles
+// after its response, and a drop shows two cycles after that
 void record_faults(Registers& r, const std::vector<int>& ids) {
+  r.h.run(8);
   std::vector<int> order(ids);
   std::stable_sort(order.begin(), order.end(), [&](int a, int b) {
     return r.h.completion(a).respond < r.h.completion(b).respond;
@@ -104,6 +107,7 @@ bool take_words(Harness& h, size_t count, const char* what) {
 }
 
 void expect_wfault(Registers& r, const char* what) {
+  r.settle();
   for (int d = 0; d < Point::ndomains; d++) r.expect(reg_count(d, kCountWalkFault), what);
 }
 
@@ -430,6 +434,7 @@ GCR_TEST(fq_records, "walk faults from several cores and domains against the mod
   r.write(kRegFqPop, 0, "pop with zero");
   drain_queue(r, "sequential records");
   r.write(kRegFqPop, 1, "pop on an empty queue");
+  r.sync_keys_from_entropy();
   expect_all(r, "empty queue", false);
   r.write(kRegIrqEn, 1, "enable");
   expect_irq(h, false, "drained");

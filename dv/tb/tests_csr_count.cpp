@@ -243,6 +243,7 @@ GCR_TEST(count_retry, "retries when one bank's miss table is full: at least the 
   uint64_t first_accept = h.completion(ids[0]).accept;
   h.note("%d misses to bank %d accepted over %llu cycles", misses, bank,
          (unsigned long long)(last_accept - first_accept));
+  r.settle();
   for (int k : {kCountL2Hit, kCountWalk, kCountPteRead, kCountFillDropped, kCountWalkFault,
                 kCountOverrun, kCountFence}) {
     uint32_t seen = r.apb.read(reg_count(x, k)).data;

@@ -172,6 +172,7 @@ GCR_TEST(part_mask_zero, "way mask set to zero during traffic: translations stay
       {b, kCountFillDropped, 0},              {b, kCountPteRead, pte_b},
   };
   if (b == a) expected.clear();
+  r.settle();
   for (const Expect& e : expected) {
     uint32_t seen = r.apb.read(reg_count(e.domain, e.kind)).data;
     if (seen != (uint32_t)e.value) {
@@ -298,15 +299,23 @@ GCR_TEST(part_rekey, "rekey with the domain's lookups in flight: correct transla
   h.run_until([&] { return h.completion(old_walks.back()).accepted; }, 2000, "old-key walks accepted");
   h.run(12);
   size_t words_before = h.entropy.words.size();
+  uint64_t rekey_written = h.now;
   r.write(kRegRekey, a, "REKEY");
   h.run_until([&] { return h.entropy.words.size() >= words_before + 3; }, 200, "rekey words");
   h.run(1500);
   stop_sources(h);
   h.axi.latency_min = 40;
   h.drain();
+  if (h.entropy.words.size() >= words_before + 3) {
+    h.note("REKEY written at %llu, new key words taken at %llu, %llu and %llu",
+           (unsigned long long)rekey_written, (unsigned long long)h.entropy.word_cycle[words_before],
+           (unsigned long long)h.entropy.word_cycle[words_before + 1],
+           (unsigned long long)h.entropy.word_cycle[words_before + 2]);
+  }
   for (int id : old_walks) {
     if (h.completion(id).respond <= h.entropy.word_cycle.back()) {
-      h.fail("old-key walk answered before the new key switched in; the case is not exercised");
+      h.fail("old-key walk accepted at %llu answered at %llu, before the third word of the new key; the case is not exercised",
+             (unsigned long long)h.completion(id).accept, (unsigned long long)h.completion(id).respond);
     }
   }
   if (h.entropy.words.size() != words_before + 3) {
@@ -406,6 +415,7 @@ GCR_TEST(part_disjoint, "no fill evicts another domain's entry: a's resident pag
   for (uint64_t va : pb) b_hits += h.completion(l2_probe(h, core_b, cb, va)).latency() == 7;
   h.note("%d of %zu b pages resident after the fills (its ways hold %d per set)", b_hits, pb.size(), Point::l2_ways - half);
   if (b_hits > (int)slots.size() * (Point::l2_ways - half)) h.fail("b holds more entries than its ways in the shared sets");
+  r.settle();
   for (uint32_t d : {a, b}) {
     uint32_t seen = r.apb.read(reg_count(d, kCountFillDropped)).data;
     if (seen != 0) h.fail("domain %u: %u fills dropped, expected 0", d, seen);

@@ -260,6 +260,7 @@ GCR_TEST(ct_overrun, "constant time: memory slower than the deadline answers lat
     r.model.count(domain, kCountPteRead, 3);
     r.model.count(domain, kCountOverrun);
   }
+  r.settle();
   r.expect(reg_count(domain, kCountOverrun), "overruns");
   // within budget: no overrun
   h.axi.latency_min = 40;
@@ -277,6 +278,7 @@ GCR_TEST(ct_overrun, "constant time: memory slower than the deadline answers lat
   }
   r.sync_keys_from_entropy();
   h.note("%d late responses", late);
+  r.settle();
   for (int k : {kCountOverrun, kCountWalk, kCountPteRead}) r.expect(reg_count(domain, k), "after in-budget walks");
   for (int d = 0; d < Point::ndomains; d++) {
     if (d != (int)domain) r.expect(reg_count(d, kCountOverrun), "other domains");
@@ -353,6 +355,7 @@ GCR_TEST(ct_traffic, "constant time beside other domains' walks, fills and L2 tr
   }
   h.drain();
   report_spread(h, pacer.spread);
+  r.settle();
   r.expect(reg_count(ct, kCountOverrun), "no overrun beside traffic");
 }
 
