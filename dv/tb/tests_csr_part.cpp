@@ -284,7 +284,10 @@ GCR_TEST(part_rekey, "rekey with the domain's lookups in flight: correct transla
     world.map(ca, va, 0, world.fresh_ppn(0), kGood | kRwx);
     same_set.push_back(va);
   }
-  if (same_set.size() < 3) h.fail("no page with the same set under both keys");
+  if (same_set.size() < 3) {
+    h.fail("no page with the same set under both keys");
+    return;
+  }
 
   std::vector<size_t> turn(Point::ncores, 0);
   size_t first_id = h.completions().size();
@@ -294,9 +297,19 @@ GCR_TEST(part_rekey, "rekey with the domain's lookups in flight: correct transla
   h.run(300);
   // slow walks looked up with the old key, answered after the switch
   h.axi.latency_min = h.axi.latency_max = 200;
+  // one per L1 TLB, so that none waits for a free miss register
   std::vector<int> old_walks;
-  for (uint64_t va : same_set) old_walks.push_back(h.submit(core_a, make_request(ca, va, kStore)));
-  h.run_until([&] { return h.completion(old_walks.back()).accepted; }, 2000, "old-key walks accepted");
+  old_walks.push_back(h.submit(core_a, make_request(ca, same_set[0], kStore)));
+  old_walks.push_back(h.submit(core_a, make_request(ca, same_set[1], kFetch)));
+  old_walks.push_back(h.submit(core_b, make_request(ca, same_set[2], kFetch)));
+  h.run_until(
+      [&] {
+        for (int id : old_walks) {
+          if (!h.completion(id).accepted) return false;
+        }
+        return true;
+      },
+      200, "old-key walks accepted");
   h.run(12);
   size_t words_before = h.entropy.words.size();
   uint64_t rekey_written = h.now;
