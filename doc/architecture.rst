@@ -24,7 +24,7 @@ TLB structure, and an APB register file holds the per-domain policy.
     gcr_walkers: NWALKERS x gcr_walk, gcr_pwc, gcr_axi
         |
     AXI4 read master
-    gcr_sdn: fence queue, stale marks, scans and probes (not yet built)
+    gcr_sdn: fence slots, broadcast, probes, scans, done tracking
 
 The whole block runs on one 320 MHz clock with one synchronous reset. The
 port-level behaviour is specified in the interface specification; this
@@ -44,6 +44,8 @@ Units
      - steering by access type, per-bank grant over every MSHR, bank input registers, response return with waiter vectors, wake-up broadcast, per-core response merge
    * - ``gcr_l1tlb``
      - one L1 TLB: CAM, two MSHRs, return buffer, quota fill rule, checks, flushes
+   * - ``gcr_ctpace``
+     - constant-time release counters of one L1 and the port hold for releases of its core
    * - ``gcr_idx``
      - key table, entropy draw, key generations, one index lane per core and one for fences
    * - ``gcr_l2tlb``
@@ -58,6 +60,12 @@ Units
      - ``NWALKERS`` instances of ``gcr_walk``, the walk cache ``gcr_pwc`` and the read master ``gcr_axi``
    * - ``gcr_ram``
      - one-port RAM wrapper: flops up to 4,096 bits, ASAP7 SRAM macros above
+   * - ``gcr_sdn``
+     - fence ports, one slot per core, broadcast of fences and domain flushes, completion; ``gcr_sdn_ops`` places probes and keeps the scan counts
+   * - ``gcr_sdn_match``
+     - the fence filter against one entry, used by the banks and the superpage array
+   * - ``gcr_csr``
+     - APB slave and register table, per-domain policy, domain-flush and rekey requests, the fault queue ``gcr_csr_fq`` and the event counters ``gcr_csr_cnt``
 
 Shared widths, encodings and bus layouts are defined once in
 ``rtl/include/gcr_defs.vh``. Internal buses are packed vectors whose fields are
@@ -138,6 +146,67 @@ the bank wakes that domain. A wake-up that arrives while the request is still
 on its way is latched, so the retry is re-sent at once instead of waiting for
 a wake-up that has already passed.
 
+Constant-time mode
+------------------
+
+Each L1 has a ``gcr_ctpace`` that keeps, for each MSHR, whether its request
+is paced and how many cycles remain to its release. The count is loaded with
+``D - 1`` when the MSHR is allocated and counts down to zero, where it stops,
+so zero marks the release cycle and every later one. Down-counters keep the
+16-bit adder off the request port: the port compares the requesting domain's
+deadline with the remaining counts, which is one 16-bit equality per pending
+release.
+
+The two L1s of a core exchange their pending releases (paced, busy and not
+yet offered) and remaining counts. The port of either L1 is not ready when
+any of the four has one cycle left, or when the request is of a paced domain
+and its deadline equals a remaining count.
+
+A paced request keeps its MSHR until its response has been taken. A walk
+response for it is checked and written to the CAM as usual, and the response
+word is kept in the MSHR, which moves to a hold state instead of pushing the
+word into the return buffer. The MSHR thus still holds the request when a
+fence reaches it, and re-sends it with its counter running. Keeping the word
+with the MSHR also keeps the three-place limit of the return path exact,
+because a held release occupies its MSHR and no place in the return buffer.
+
+The L1 output takes a due release first (one on time ahead of a late one),
+then the return buffer, then the hit slot, and keeps whatever it offered and
+was not taken. A release offered on time raises ``m_rsp_release``, and the
+per-core merge in ``gcr_arb`` selects that L1 unless it is holding a
+response the core has not taken. The merge tells each L1 when it is holding
+the other L1's response (``m_rsp_blocked``).
+
+.. list-table:: Signals between an L1, its neighbour and the merge
+   :header-rows: 1
+
+   * - Signal
+     - Direction at the L1
+     - Meaning
+   * - ``ct_pending``, ``ct_remain``
+     - out, to the other L1 of the core
+     - per MSHR: a paced request whose response has not been offered, and the cycles to its release
+   * - ``ct_peer_pending``, ``ct_peer_remain``
+     - in
+     - the same from the other L1
+   * - ``m_rsp_release``
+     - out, to the merge
+     - the response offered is a release in its own cycle
+   * - ``m_rsp_blocked``
+     - in, from the merge
+     - the core port holds the other L1's response, which was offered and not taken
+   * - ``overrun_valid``, ``overrun_domain``
+     - out, to the register file
+     - a release was first offered after its cycle, or while the port was blocked
+
+An MSHR records that its release was missed when its count is zero and its
+response is not being offered, which covers a walk result that arrives in or
+after the release cycle and a release kept off the port by an untaken
+response. The overrun pulse is raised, one cycle later, when such a response
+is first offered. A fence that matches a held release before it is offered
+sends the MSHR back to the request state and counts a discard for the fence
+hold; a release already offered stays and is counted by the fence drain.
+
 Keyed index
 -----------
 
@@ -204,6 +273,32 @@ domain has a quota in the walk cache, so one domain cannot evict another's
 entries. ``gcr_axi`` issues the walkers' reads round robin with ARID equal to
 the walker index and buffers read data per walker, so RREADY never waits.
 
+With hgatp Bare, a VS walk reads each first-stage PTE at its guest physical
+address and returns the leaf with every G-stage permission set. A guest-page
+fault carries the low 12 bits of its GPA in the PPN field of the result. For
+an implicit fault this is the offset of the PTE. For a final fault it is
+zero, because a shared walk has no single access offset, and the L1 takes the
+offset from its own request.
+
+A walk-cache insert is checked against every entry (duplicate, quota and
+victim) in the cycle after its grant and written in the cycle after that,
+from a registered one-hot entry enable. The enable of every entry's tag flops
+therefore comes straight from a flop, which keeps the high fan-out write off
+the compare path. The check counts the entry that is still being written as
+taken and compares the new insert with it as well. An insert in either cycle
+is dropped by any fence and by a flush of its domain, and an entry whose
+write meets such a flush is left invalid, whatever it held before.
+
+A walker counts the fences that mark it during its current walk, and after
+the second one it holds ``walk_hold`` high until its result is taken. A fence
+that finds the walker already marked adds no restart. ``gcr_walkers`` pulses
+``stat_walk`` for each walk a walker accepts and ``stat_pte`` for each read
+address handshake, with the walk's domain, one cycle after the event.
+
+L2 set-array and superpage entries record the G-stage MXR bit of the walk
+that filled them (always 0 for kind S). Such an entry hits only lookups with
+gmxr set, while a fill still treats it as a duplicate of its own page.
+
 RAMs
 ----
 
@@ -213,11 +308,117 @@ SRAM macros, which have no write mask; this is why a fill rewrites the whole
 set word. Arrays that are searched in parallel (L1 CAMs, the superpage array,
 walk caches, miss tables) are flops whatever their size.
 
+Shootdown
+---------
+
+``gcr_sdn`` holds one slot per core with the normalized filter of that core's
+fence (type, page number, ASID, VMID, domain, domain-only flag). A slot is
+idle, waits for its broadcast, runs, or shows ``done``. Fences and domain
+flushes leave through one broadcast register, so ``flush_fence_valid`` and
+``flush_domain_valid`` are flops with a single fan-out tree to every L1, the
+walkers, the walk caches, the banks and the superpage array. In cycle A the
+lowest-index fence accepted in A, or the oldest one still waiting, is chosen
+from the port inputs and registered for A+1. The ports take nothing new while
+a fence or domain flush of an earlier cycle waits, which keeps the broadcast
+in acceptance order with one-hot picks only.
+
+.. list-table:: Set-array work of a fence
+   :header-rows: 1
+
+   * - Work
+     - Where it is done
+     - Time
+   * - one-cycle clear by kind, fractured flag and domain
+     - every bank, from the broadcast filter, on the entry flops
+     - broadcast cycle
+   * - superpage clear
+     - ``gcr_l2sp``, a filter compare on every entry
+     - broadcast cycle
+   * - probe
+     - the bank of the set, S1 to S3, every way against the slot's filter
+     - one domain per cycle, then three cycles
+   * - scan read
+     - every bank, S1 to S3, every way against each joined slot's filter
+     - one set per cycle and bank
+   * - fill check
+     - every bank in S3, the filled entry against every running slot
+     - every fill while a fence runs
+
+Probes are placed by one generator. It takes the running address fences one
+after another, walks the keyed domains (or the issuing domain) at one per
+cycle through the fence lane of ``gcr_idx``, registers the lane's bank and set
+and pushes them into a four-entry probe queue of that bank. The lane is driven
+from flops and its result is registered, so the 1.9 ns lane sits alone in its
+cycle. The generator stops while any queue holds more than two probes, so the
+queues never overflow. While any probe is still to be placed, every bank holds
+its lookups, because a lookup of a domain not yet probed may be bound for the
+set of that probe.
+
+Each bank has a scan pointer, and each slot a count per bank of the reads it
+still needs, loaded with the sets per bank at the broadcast. A bank with no
+probe queued and a nonzero count issues a scan read at its pointer for every
+slot whose count is not zero and counts those slots down. Banks advance on
+their own, because a fill in flight holds its bank for two cycles. A
+maintenance op carries its slot vector through the bank pipeline. In S2 every
+way is compared against the filters of those slots (``L2_WAYS`` times
+``NCORES`` compares of one ``gcr_sdn_match`` each), and in S3 the matching
+ways' valid flops are cleared. Lookups resolve a set hit against the valid
+flop of the hit way in S3, so a probe that clears in S3 also stops a lookup
+that read the set one cycle behind it.
+
+A slot is done when its probes are placed and have passed S2, its scan counts
+are zero, two cycles have passed since its broadcast (so a fill that entered
+S1 in the broadcast cycle has written and been checked), and the L1s' drain
+indication has been low in one of the cycles since then. ``done`` is raised in
+the next cycle. The fill check uses the filters of every running slot, so a
+fill that overlaps several fences is checked against each of them. Progress
+holds from the L1s and walkers clear every fence-port ready.
+
+At the default size with every key drawn and six walks in flight, the
+top-level fence smoke test measured an address fence done 22 cycles after
+acceptance and an ASID-wide fence 67 cycles after it. A fence that only clears
+is done in 4 cycles. A fill in the way adds up to two cycles, and a core that
+holds a matching response adds the time it holds it. The targets hold for a
+fence that runs alone. Fences that run together share the probe generator and
+the bank pipelines. With one fence from each of the eight cores in one cycle
+(four address fences, one clear and three scans), the address fences were
+done 22, 39, 56 and 73 cycles after acceptance, the clear in 7, and the scans
+in 88 to 91, because probes go ahead of scan reads.
+
+Synthesized alone at the default size on the slow corner, ``gcr_sdn`` (about
+6,300 cells) and ``gcr_l2bank`` (about 54,000 cells with the maintenance
+compares) meet 320 MHz by the synthesis tool's layout estimate. The latest
+path of the bank runs from the running fences' filters through the fill check
+in S3 to the PLRU and valid flops.
+
+Register file
+-------------
+
+The APB slave decodes an access in its setup phase and registers the answer,
+so read data and PSLVERR leave from flops and the address decode, including
+the counter select of 144 words at the default size, has a whole cycle. The
+policy registers drive the L1 TLBs and the L2 directly. Way-mask writes and
+lowered quotas set bits of a pending vector for the shootdown unit. A stable
+copy is presented as one request while later requests collect beside it, so
+an APB write never waits for a flush. Rekey requests are kept per domain in
+the same way and handed to ``gcr_idx`` one at a time.
+
+Every counter event is registered on arrival. In the next cycle each event
+class is reduced per domain to an increment by a domain compare and an adder
+tree, and the increment is registered, so the 32-bit add of the third cycle
+has a cycle of its own whatever the number of events. Each L1 TLB has a
+holding register for its walk faults, because all of them can report a fault
+in the same cycle, and one holding register a cycle moves into the 16-entry
+queue in round-robin order. Dropped records are summed into a register and
+then added to the saturating overflow count. Synthesized alone at the default
+size, the register file has about 45,800 cells, 10,200 of them registers, and
+940 ps of slack at 320 MHz before buffering.
+
 Fence ordering
 --------------
 
-The shootdown unit is not yet built. Its ordering rules were settled first in
-two Murphi models, one of the messages between fence, walkers, banks and L1s
+The ordering rules of the shootdown unit were settled first in two Murphi
+models, one of the messages between fence, walkers, banks and L1s
 and one of the bank pipeline cycle by cycle, described in the model-checking
 document. Fences start when accepted, and a walk whose context matches is
 restarted rather than waited for. Holding a new fence behind every restarted

@@ -536,6 +536,22 @@ were when the fence was accepted or later: no translation returned after
 ``done`` uses a PTE matching the fence that was read before the fence was
 accepted.
 
+``s_fence_ready`` of a core is high while that core has no fence outstanding,
+no progress hold is in effect (see Latency and progress), and no fence or
+domain flush accepted in an earlier cycle still waits for its broadcast. A
+fence is outstanding from its acceptance until its ``done`` is taken, so the
+core's next fence can be accepted in the cycle after that. ``done`` stays
+valid until it is taken. Fence type 3 is treated as HFENCE.GVMA, HFENCE.GVMA
+ignores the ASID filter and SFENCE.VMA ignores the VMID filter.
+
+Each fence is broadcast once to every TLB structure, one fence per cycle, in
+the order of application. The first fence accepted in cycle A is broadcast in
+cycle A+1 and the k-th fence accepted in A in cycle A+k. The rules under
+Latency and progress are written for a fence broadcast in A+1. A fence
+broadcast later obeys them with the cycle before its broadcast in place of A,
+which can only widen what it removes. Fences never wait for each other's
+completion.
+
 Matching
 ~~~~~~~~
 
@@ -581,6 +597,23 @@ The L2 set array applies a fence as follows.
    * - HFENCE.GVMA without filters
      - clear kinds VS and G in one cycle
 
+An address fence probes one set in each domain whose key is valid when its
+probes are placed, or in the issuing domain only. A domain without a valid key
+holds no L2 entry. Probes are placed at one domain per cycle, and the address
+fences of several cores place theirs one fence after another in broadcast
+order. A scan reads one set per cycle in every bank. A fence that needs a scan
+joins it in its broadcast cycle and is finished when every bank has read each
+of its sets once after that, so the fences of several cores share one pass.
+One-cycle clears act in the broadcast cycle. The superpage array removes the
+entries that the fence matches in the broadcast cycle, whatever the fence
+type.
+
+Domain flushes (a way-mask write, a lowered quota, a rekey) are broadcast in
+the same order as fences, never in the same cycle as one. Each removes every
+entry of its domains from the L1s, the L2 set array, the superpage array and
+the walk caches in its broadcast cycle and marks no walk stale. A rekey
+switches to the new key in the cycle of its flush.
+
 Latency and progress
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -606,11 +639,17 @@ model checks described in the model-checking document.
 * Walk-cache lookups in A+1 miss, and the fence cancels the pending walk-cache
   inserts of every matching walker, busy or idle. A restarted walk looks up
   the walk cache again as a new walk.
-* Bank probes take S1 from A+1 ahead of fills and lookups. A set hit is
-  checked against the entry valid flops as they stand in S3. A fill that
-  writes between A+1 and ``done`` is checked against the fence.
-* ``done`` is raised one cycle after the last probe or scan read has left S3
-  and the held responses above have drained.
+* From A+1, lookups in every bank wait until every probe of the fence is
+  placed, and probes and scan reads take S1 ahead of fills and lookups. A set
+  hit is checked against the entry valid flops as they stand in S3. Every
+  fill that writes the set array or the superpage array between A+1 and
+  ``done`` is checked against the filter of every fence in that window and is
+  not written if one matches. Its response is delivered.
+* ``done`` is raised in the cycle after the last of these: the last probe or
+  scan read of the fence is in S3, where it clears; the cycle A+3, by which
+  every fill that entered S1 up to A+1 has written; and a cycle from A+3 on in
+  which no L1 holds a matching response undelivered (the responses above).
+  A fence that only clears is therefore done in A+4.
 
 Two holds bound the work lost to a stream of fences. The fence ports stop
 accepting while any walk has been restarted twice for its current request, or
@@ -618,22 +657,60 @@ any MSHR has discarded two responses for its current request, until that
 request has been answered. A walk then takes at most ``NCORES + 3`` attempts
 and a request at most ``NCORES + 2`` discarded responses.
 
+A fence that is outstanding when ``rst`` is asserted is abandoned, and no
+``done`` is raised for it. A fence presented in the first cycle after reset is
+accepted in that cycle. Reset clears every valid flop and key, so it has
+nothing to probe and is done in A+4 unless it needs a scan.
+
 Constant-time mode
 ------------------
 
 A domain in constant-time mode has a deadline ``D`` in cycles. A request of
 that domain whose translation came from a walk (its own or a shared one) gets
 its response at the core port exactly ``D`` cycles after acceptance, whatever
-the walk-cache contents, provided the walk finished in time. A response that
-is late goes out as soon as it is ready and counts as an overrun. L1 and L2
-hits are not paced. A walk of a constant-time domain issues the full number of
-reads for its mode (3 or 4 single-stage; 15, 19 or 24 two-stage), re-reading
-PTEs that hit in the walk cache and padding a walk that ends early with reads
-of its last PTE address. The request channel is not ready in the cycle before
-a release, and a request whose release would fall in the same cycle as another
-pending release of the same core waits one cycle at the port. A fence that
-matches a response held for its release marks it stale: the request is
-re-sent with its original release cycle.
+the walk-cache contents, provided the walk finished in time. Cycle ``D`` is
+the request's release cycle, counted as in the Timing section, and the
+response is valid on the core port in that cycle. This holds for faults from
+a walk as well as for translations. L1 hits, L2 hits and the responses that
+need no lookup are not paced. Enable and deadline are taken from ``CT_CTRL``
+of the request's domain when the request is accepted, so a later write
+changes only later requests.
+
+A walk of a constant-time domain issues the full number of reads for its
+mode (3 or 4 single-stage; 15, 19 or 24 two-stage), re-reading PTEs that hit
+in the walk cache and padding a walk that ends early with reads of its last
+PTE address. ``D`` must cover that many reads at the worst memory latency,
+plus queueing for the walker and the bank.
+
+The core port is arranged so that a release always finds it free:
+
+* the request channel of the core is not ready in the cycle before a
+  pending release of either of its L1 TLBs, so no hit response takes the
+  port in the release cycle;
+* a request of a constant-time domain whose release would fall in the same
+  cycle as a pending release of the same core waits at the port (ready is
+  low) until its release falls in a free cycle;
+* a release goes out ahead of every other response of its core, unless the
+  core did not take the response offered in the cycle before.
+
+A core has at most four pending releases, so the first two rules hold a
+request back for at most eight cycles.
+
+A response whose walk result reaches the L1 in or after its release cycle is
+offered in the next cycle, ahead of other responses, and counts as an
+overrun of its domain. A release that cannot be offered in its cycle because
+the core has not taken a response offered earlier also counts as an overrun.
+With ``D`` of 0 or 1 every paced response is an overrun.
+
+A paced request keeps its place among the three misses and undelivered
+responses of its L1 until its response has been taken, so while one waits
+for its release the L1 has at most one further miss outstanding. A fence
+whose context (kind, ASID, VMID, domain, as for requests in flight) matches
+a response still waiting for its release marks it stale: the request is
+re-sent with its original release cycle, and that discard counts towards the
+request hold of the Latency and progress section. A release that has already
+been offered is not marked; it belongs to the responses that leave the core
+port before ``done``.
 
 Registers
 ---------
@@ -656,7 +733,7 @@ on a read.
 
 The following accesses return PSLVERR and change nothing:
 
-* an access to an unmapped address;
+* an access to an unmapped or unaligned address;
 * a write to a read-only register;
 * an access to a per-domain register or counter of a domain at or above
   ``NDOMAINS``, and a ``REKEY`` write naming such a domain;
@@ -776,8 +853,9 @@ L1 TLB, the L2 set array, the superpage array and both walk caches:
 
 A requested flush is presented to the shootdown unit in the cycle after the
 write and is applied in a later cycle, never together with a fence
-broadcast. Flush requests that arrive while one is waiting are merged into one
-flush of all their domains. APB never waits for a flush.
+broadcast. While one flush waits to be taken, new requests are collected
+into the next one, except that a request for a domain that the waiting flush
+already covers adds nothing. APB never waits for a flush.
 
 Rekey
 ~~~~~
@@ -808,16 +886,17 @@ Records are collected as follows.
   register. A record is dropped if it arrives while its holding register is
   occupied and is not being moved out in the same cycle.
 * Each cycle the occupied holding register that comes first in round-robin
-  order over the L1 TLBs, starting after the one moved last, is moved into the
-  queue. It is dropped if the queue holds 16 records at the start of the cycle
-  and no ``FQ_POP`` write completes in that cycle.
+  order over the L1 TLBs, starting after the one moved last (at L1 TLB 0
+  after reset), is moved into the queue. Its record is dropped if the queue
+  holds 16 records at the start of the cycle and no ``FQ_POP`` write
+  completes in that cycle.
 * A record moved in cycle ``t`` is counted in ``COUNT`` and seen at the head
   from cycle ``t+1``.
 
-Every dropped record adds one to ``OVERFLOW``, which stops at 0xFFFF. The
-records of one L1 TLB enter the queue in the order of its faults. With at
-most one walk fault in any ``2*NCORES`` consecutive cycles and fewer than 16
-records queued, nothing is dropped. Which record is dropped in a burst, and
+Every dropped record adds one to ``OVERFLOW``, which stops at 0xFFFF, from
+the second cycle after the drop. The records of one L1 TLB enter the queue in
+the order of its faults. With at most one walk fault in any ``2*NCORES``
+consecutive cycles and fewer than 16 records queued, nothing is dropped. Which record is dropped in a burst, and
 the order of records from different L1 TLBs, depend on cycle timing inside
 the block and are free. Once no walk fault has occurred for four cycles,
 and as long as ``OVERFLOW`` has not saturated, the records popped, queued and
@@ -921,13 +1000,3 @@ Where requests meet
      - Correct translations, never cached in the L2.
    * - A request in the first cycle after reset
      - Accepted as any other when ready is high.
-
-Current build
--------------
-
-The shootdown unit, the register file and constant-time pacing are not yet
-built, so the fence and APB ports answer in a fixed idle way: ``s_fence_ready``
-and ``s_fence_done_valid`` stay low, every APB access completes at once with
-PSLVERR and read data zero, and ``irq`` stays low. The per-domain policy keeps
-its reset values. Two-stage walks (kinds VS and G) are listed in the known
-issues until the nested walker lands.
