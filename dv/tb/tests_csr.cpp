@@ -175,6 +175,14 @@ GCR_TEST(csr_errors, "PSLVERR sweep of the whole APB space: unmapped, RO writes,
     r.access(true, offset, data, 0xf, "write sweep");
     errors_expected += r.model.error(true, offset, 0xf, data);
   }
+  // unaligned addresses next to mapped registers
+  for (uint32_t base : {kRegId, kRegIrqEn, kRegFqPop, kRegRekey, reg_way_mask(0), reg_l1_quota(0),
+                        reg_ct_ctrl(Point::ndomains - 1), reg_count(0, 0)}) {
+    for (uint32_t low = 1; low < 4; low++) {
+      r.access(false, base + low, 0, 0, "unaligned read");
+      r.access(true, base + low, (uint32_t)h.random(), 0xf, "unaligned write");
+    }
+  }
   h.note("%d writes expected to return PSLVERR", errors_expected);
   expect_all(r, "after the sweep");
   // per-domain registers of the first domain past the build's range
