@@ -26,17 +26,17 @@ the known-issues list carries it.
      - A walk result handed to a bank before a fence was written after the bank's probe had passed its set, and the superpage array served new lookups from an old entry. A translation from before the fence survived ``done``.
      - high
      - A walker keeps its result under its stale mark until the fill enters S1. The superpage array is cleared in A+1, and fills in flight are checked against the fence when they write.
-     - ``make model`` runs bank_pipe and cex_r2_fill; directed test with the fence unit, not yet written
+     - ``make model`` runs bank_pipe and cex_r2_fill; top-level tests fence_r2_superpage_fill and fence_c4_valid_s3
    * - R3
      - A stale walker's walk-cache insert was granted after the invalidation, and the restarted walk used the old non-leaf PTE.
      - high
      - A stale mark cancels pending inserts, and an insert granted in the invalidation cycle is checked against the filter.
-     - ``make model`` runs fence_msg and cex_r3_insert; walker unit testbench (insert granted in the fence cycle); top-level test not yet written
+     - ``make model`` runs fence_msg and cex_r3_insert; walker unit testbench (insert granted in the fence cycle); top-level tests fence_r3_insert_a1, fence_c3_insert and fence_c5_walk_cache
    * - R4
      - An L2 response that reached an L1 in the invalidation cycle was filled after the compare, and its MSHR was marked only a cycle later.
      - high
      - A response arriving in the invalidation cycle counts as stale: it is discarded and the request re-sent.
-     - ``make model`` runs cex_r4_response; L1 unit testbench (response one cycle before, in and after the flush)
+     - ``make model`` runs cex_r4_response; L1 unit testbench (response one cycle before, in and after the flush); top-level tests fence_r4_response_a1 and fence_c2_hit_a1
    * - R5
      - A fill with many waiters needed output room for all of them and never issued, and one core holding its response channel stalled a bank for every domain.
      - high
@@ -46,12 +46,12 @@ the known-issues list carries it.
      - Fences every 23 cycles marked every walk stale before its first read returned, so no walk ever finished.
      - high
      - Only walks whose context matches are marked, and a walk restarted too often holds the fence ports until it completes (see R19).
-     - ``make model`` progress runs; RTL test not yet written (fence unit)
+     - ``make model`` progress runs; top-level tests fence_r6_progress and fence_restart_bound
    * - R7
      - Constant-time responses released at the walker collided on the fill path and were delayed by other domains' scans and fills.
      - high
      - The release is anchored at the core port with the deadline counted from acceptance; the walker only issues the full read count.
-     - not yet written (constant-time pacing)
+     - top-level tests ct_traffic, ct_spread_single, ct_spread_two_stage and ct_release_collision; the L1 checker asserts the release cycle
    * - R8
      - The L2 fell to about 3.0 lookups per cycle because the MSHR loop took eight cycles.
      - high
@@ -61,12 +61,12 @@ the known-issues list carries it.
      - A guest superpage mapped through 4 KiB G-stage pages left up to 512 entries in keyed-random sets, and an address fence probed only one of them.
      - high
      - Fractured, kind and domain flops per entry; HFENCE.VVMA by address clears fractured VS entries, HFENCE.GVMA by address clears kind VS. Entries keep the first-stage leaf size.
-     - not yet written (fence unit)
+     - top-level test fence_r9_fractured
    * - R10
      - Fences from several cores ran one after another and missed their latency targets.
      - medium
      - Wide fences join a running scan, address probes go ahead of scan reads, and domain flushes take one cycle.
-     - not yet written (fence unit)
+     - top-level tests fence_r10_all_cores (each fence's latency) and fence_latency
    * - R11
      - With the miss table full, one domain's retries starved another domain.
      - high
@@ -76,7 +76,7 @@ the known-issues list carries it.
      - Lowering an L1 quota freed nothing, so a domain that had filled an L1 kept another out of it.
      - medium
      - A quota write that lowers a domain's quota flushes that domain from every L1.
-     - L1 unit testbench (domain flush and lowered quota); the register write is not yet built
+     - L1 unit testbench (domain flush and lowered quota); top-level test part_quota_flush
    * - R13
      - The searched arrays exceed 4,096 bits but cannot be macros, and the layout point at default sizes was several times the cell budget.
      - medium
@@ -86,12 +86,12 @@ the known-issues list carries it.
      - HFENCE.GVMA with an address and no VMID could not compute the set of a kind G entry, whose index includes the VMID, and a V=0 request indexed with whatever VMID hgatp held, so an SFENCE.VMA probe looked in another set.
      - high
      - V=0 requests and SFENCE.VMA probes index with VMID 0. HFENCE.GVMA with an address but no VMID clears kinds VS and G through their flops.
-     - index unit testbench (VMID 0 for V=0 lanes); the set-array clears are not yet built (fence unit)
+     - index unit testbench (VMID 0 for V=0 lanes); L2 unit testbench (one-cycle clears); top-level test fence_r9_fractured
    * - R15
      - A constant-time response waiting in the return buffer for its deadline had no MSHR left to mark stale, so a fence accepted meanwhile did not stop it.
      - high
      - A fence marks held responses that have not been presented; they are re-sent with their original release cycle.
-     - not yet written (constant-time pacing)
+     - top-level test ct_fence; L1 unit testbench (fence re-send of a held response)
    * - R16
      - A final G-stage fault hid a first-stage permission fault, so guest user code could reach a device that the guest kernel had mapped supervisor-only.
      - high
@@ -111,4 +111,4 @@ the known-issues list carries it.
      - Holding every fence behind restarted walks missed the fence latency targets and still allowed one core's fences to starve another core's walk.
      - high
      - Fences start at once; a marked request accepts a response from a walk that began after the latest matching fence; a walk restarted twice, or a request whose response was discarded twice, holds the fence ports until it is answered.
-     - ``make model`` runs fence_msg_b, bank_pipe_b and the latency runs; RTL not yet built (fence unit)
+     - ``make model`` runs fence_msg_b, bank_pipe_b and the latency runs; top-level tests fence_c6_starve, fence_restart_bound and fence_latency
