@@ -10,11 +10,11 @@ checkers.
 
 ```
  core ports (translate, fence)            entropy      APB
-   |                                         |           |
- gcr_arb steering ----- index lanes ----- gcr_idx     (register file)
-   |
- gcr_l1tlb x 2 per core
-   |  one L2 request per MSHR, responses with waiter vectors
+   |            |                            |           |
+ gcr_arb steering ----- index lanes ----- gcr_idx ---- gcr_csr (policy, fault queue,
+   |            |                            |           |      counters, irq)
+ gcr_l1tlb x 2 per core, gcr_ctpace     gcr_sdn (fence slots, probes, scans,
+   |  one L2 request per MSHR             |     broadcast to every TLB structure)
  gcr_arb: per-bank grant (round robin over domains), response return
    |
  gcr_l2tlb: 4 banks (set RAM, entry flops, miss table), superpage array,
@@ -23,7 +23,6 @@ checkers.
    |
  AXI4 read master
 ```
-
 ## Features
 
 - Per-core translate port with tags and out-of-order responses, fence port, AXI4
@@ -39,10 +38,17 @@ checkers.
 - Walkers for Sv39 and Sv48, and for Sv39x4, Sv48x4 and two-stage walks, with
   per-domain quotas in the walk caches.
 
-The shootdown unit and constant-time pacing are not built yet. Their ports answer
-in a fixed idle way that the interface specification defines, and the
-known-issues list carries them. The register file is built, and the C header
-`sw/gcr_regs.h` gives its offsets and fields to software.
+- Shootdown of SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA across every L1, the L2
+  banks, the superpage array, the walk caches and the walkers: address probes
+  at the keyed set, shared scans for ASID- and VMID-wide fences, one-cycle
+  clears, stale marks on walks in flight, and progress holds.
+- Constant-time mode per domain: walks issue the full read count for their mode
+  and the response leaves the core port exactly at acceptance plus the domain's
+  deadline, with overruns counted.
+- APB register file with the per-domain way masks, L1 quotas, constant-time
+  controls, rekey command, a 16-record walk-fault queue with an interrupt, and
+  nine per-domain counters. The C header `sw/gcr_regs.h` gives its offsets and
+  fields to software, and the testbench builds against it.
 
 | Parameter | Default | Range |
 |---|---|---|
@@ -98,7 +104,10 @@ and `make mutants` report those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default) | `make test` (top/default/perf_l2_throughput) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.448 (default) | `make test` (top/default/perf_l2_throughput) |
+| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
+| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
+| Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
 | Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
 | Cells at the default size | none | 828,284 cells, 155,589 registers | `make synth` |
 | Worst slack at the default size, 320 MHz | 0 ps | -117 ps before buffering, +37 ps by the layout estimate | `make synth` |
