@@ -1,4 +1,5 @@
 # words: top= reset= parameters= files= sdc= libs= dont_use= threads= out=
+# optional: units= unit_paths= unit_script= (per-unit slack into units.txt)
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -12,7 +13,9 @@ foreach key {top reset parameters files sdc libs dont_use threads out} {
 }
 
 # file list with +incdir+ and nested -F lists, paths relative to the list
+set rtl_files {}
 proc read_file_list {list} {
+  global rtl_files
   set folder [file dirname $list]
   set channel [open $list]
   set words [regexp -all -inline {\S+} [regsub -all -line {//.*$} [read $channel] {}]]
@@ -30,6 +33,7 @@ proc read_file_list {list} {
       incr index
     } else {
       read_rtl [file join $folder $word]
+      lappend rtl_files [file join $folder $word]
     }
   }
 }
@@ -59,3 +63,14 @@ report_checks >> $report
 report_cell_usage >> $report
 report_memories >> $report
 report_estimate >> $report
+
+# worst slack of each unit
+if {[info exists arg(unit_script)]} {
+  set unit_top $arg(top)
+  set unit_reset $arg(reset)
+  set unit_modules $arg(units)
+  set unit_files $rtl_files
+  set unit_paths $arg(unit_paths)
+  set unit_report [file join $arg(out) units.txt]
+  source $arg(unit_script)
+}

@@ -19,6 +19,7 @@ SYNTH_LINT = $(SYNTH) lint --top $(1) --rules chip --no-latches --portable \
   -F $(3)
 
 # synthesis: $(call SYNTH_RUN,top,reset,parameters,file list,constraints,liberty files,dont-use cells,output folder)
+# with per-unit slack: three more arguments, the unit modules, the path groups and the report script
 SYNTH_THREADS ?= 2
 SYNTH_RUN = $(SYNTH) $(TOOLS_DIR)/synth.tcl \
   top=$(1) \
@@ -29,7 +30,8 @@ SYNTH_RUN = $(SYNTH) $(TOOLS_DIR)/synth.tcl \
   libs='$(6)' \
   dont_use='$(7)' \
   threads=$(SYNTH_THREADS) \
-  out=$(8)
+  out=$(8) \
+  $(if $(11),units='$(9)' unit_paths='$(10)' unit_script=$(11))
 
 # layout flow, run on the router in place of OpenROAD
 ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(ROUTER))
