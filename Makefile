@@ -32,7 +32,7 @@ DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(
 CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
-.PHONY: all versions lint test elab synth model pnr clean FORCE
+.PHONY: all versions lint test elab synth timing model pnr clean FORCE
 all: lint test elab
 
 versions:
@@ -229,13 +229,33 @@ SLOW_LIBS     = $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
 MACRO_LIBS    = $(patsubst rtl/macros/%.v,$(PLATFORM_DIR)/lib/NLDM/%.lib,$(MACRO_MODELS))
 DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# worst slack of each unit: an endpoint counts for the deepest of these modules on its
+# instance path, or for the top. the index lane runs from the core request fields into
+# the bank, set and key generation registers of the L1 MSHRs
+TIMING_UNITS  := gcr_idx gcr_arb gcr_l1tlb gcr_l2tlb gcr_l2bank gcr_l2sp gcr_walloc \
+                 gcr_walkers gcr_walk gcr_pwc gcr_axi gcr_sdn gcr_csr gcr_ctpace
+TIMING_PATHS  := {lane {s_xlat_va* s_xlat_vmid* s_xlat_virt* s_xlat_domain*} \
+                 {*mshr_bank_reg*/D *mshr_set_reg*/D *mshr_keygen_reg*/D}}
+TIMING_SCRIPT := syn/unit_slack.tcl
+TIMING_POINTS ?= default layout
+
+# the default size with sixteen cores, for the index lane at the widest key table fan-out
+VALUES_cores16 := 16 32 2048 8 6 16 128 64
+
 synth: $(foreach p,$(SYNTH_POINTS),$(BUILD)/synth/$(p)/report.txt)
 
-$(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
+timing: $(foreach p,$(TIMING_POINTS),$(BUILD)/synth/$(p)/report.txt)
+	@for point in $(TIMING_POINTS); do \
+	  echo "$$point: $$(grep -m1 '^worst slack' $(BUILD)/synth/$$point/report.txt)" && \
+	  cat $(BUILD)/synth/$$point/units.txt || exit 1; \
+	done
+
+$(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	@mkdir -p $(@D)
-	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
-	  2>&1 | tee $(@D)/synth.log
+	@rm -f $@ $(@D)/units.txt
+	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D),$(TIMING_UNITS),$(TIMING_PATHS),$(TIMING_SCRIPT)) \
+	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
 
 # model checking of the fence and walk race, outside CI
 model:
