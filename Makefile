@@ -32,7 +32,7 @@ DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(
 CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
-.PHONY: all versions lint test elab synth timing model pnr clean FORCE
+.PHONY: all versions lint test elab synth timing timing-lane model pnr clean FORCE
 all: lint test elab
 
 versions:
@@ -242,6 +242,14 @@ TIMING_POINTS ?= default layout
 # the default size with sixteen cores, for the index lane at the widest key table fan-out
 VALUES_cores16 := 16 32 2048 8 6 16 128 64
 
+# the index lanes alone under the same constraints, from the core port into capture
+# registers like those of the MSHRs, at eight and at sixteen cores
+LANE_LIST   ?= syn/lane/gcr_idx_lane.f
+LANE_CORES  := 8 16
+LANE_PATHS  := {lane {lane_va* lane_vmid* lane_virt* lane_domain*} \
+               {*bank_reg*/D *set_reg*/D *keygen_reg*/D}}
+LANE_PARAMS  = NCORES=$(1) NDOMAINS=16 SET_W=6
+
 synth: $(foreach p,$(SYNTH_POINTS),$(BUILD)/synth/$(p)/report.txt)
 
 timing: $(foreach p,$(TIMING_POINTS),$(BUILD)/synth/$(p)/report.txt)
@@ -249,6 +257,19 @@ timing: $(foreach p,$(TIMING_POINTS),$(BUILD)/synth/$(p)/report.txt)
 	  echo "$$point: $$(grep -m1 '^worst slack' $(BUILD)/synth/$$point/report.txt)" && \
 	  cat $(BUILD)/synth/$$point/units.txt || exit 1; \
 	done
+
+timing-lane: $(foreach n,$(LANE_CORES),$(BUILD)/synth/lane$(n)/report.txt)
+	@for cores in $(LANE_CORES); do \
+	  echo "$$cores cores: $$(grep -m1 '^worst slack' $(BUILD)/synth/lane$$cores/report.txt)" && \
+	  grep '^path lane' $(BUILD)/synth/lane$$cores/units.txt && \
+	  grep '^Path from lane_' $(BUILD)/synth/lane$$cores/report.txt || exit 1; \
+	done
+
+$(BUILD)/synth/lane%/report.txt: $(LANE_LIST) $(wildcard syn/lane/*.v) $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/units.txt
+	$(call SYNTH_RUN,gcr_idx_lane,$(RESET),$(call LANE_PARAMS,$*),$(LANE_LIST),$(SDC),$(SLOW_LIBS),$(DONT_USE),$(@D),gcr_idx,$(LANE_PATHS),$(TIMING_SCRIPT)) \
+	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
 
 $(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
