@@ -213,9 +213,21 @@ $(SPIKE_DIR)/probe.elf: dv/spike/probe.S dv/spike/link.ld $(SPIKE_DIR)/cases.S
 	  -T dv/spike/link.ld -o $@ dv/spike/probe.S $(SPIKE_DIR)/cases.S
 	$(RISCV_PREFIX)nm $@ > $(SPIKE_DIR)/probe.sym
 
-# structural checks of the whole design at the default point
+# structural checks of the whole design at the default point. a module of the list that
+# nothing in the list instantiates yet is checked on its own at its default parameters
+RTL_SOURCES = $(addprefix $(dir $(RTL_LIST)),$(filter %.v,$(shell cat $(RTL_LIST))))
+OPEN_PAREN := (
+ELAB_ROOTS  = $(filter-out $(TOP),$(shell awk ' \
+  /^[ \t]*module[ \t]/ { name = $$2; sub(/[^A-Za-z0-9_].*/, "", name); defined[name] = 1 } \
+  /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]*\#/ || \
+  /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]+[A-Za-z_][A-Za-z0-9_]*[ \t]*[$(OPEN_PAREN)]/ { \
+    name = $$1; sub(/[^A-Za-z0-9_].*/, "", name); used[name] = 1 } \
+  END { for (name in defined) if (!(name in used)) print name }' $(RTL_SOURCES)))
+
 elab:
+	@test -n "$(RTL_SOURCES)" || { echo "no sources found in $(RTL_LIST)"; exit 1; }
 	$(call SYNTH_LINT,$(TOP),$(call point_parameters,default),$(RTL_LIST),$(MACRO_MODELS))
+	$(foreach root,$(sort $(ELAB_ROOTS)),$(call SYNTH_LINT,$(root),,$(RTL_LIST),$(MACRO_MODELS)) && ) true
 
 # synthesis on the slow corner of the platform, the macros' Liberty last
 SYNTH_POINTS := default layout
