@@ -6,7 +6,6 @@ include tools/tools.mk
 TOP   := gcr_top
 RESET := rst
 BUILD := build
-NPROC := $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -304,13 +303,58 @@ pnr: $(BUILD)/synth/layout/report.txt
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/layout/$(TOP).v \
-	  NUM_CORES=$(NPROC) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
-	@cat $(PNR_METRICS)/5_2_route.json $(PNR_METRICS)/6_report.json | awk -F': ' ' \
-	  { key = $$1; gsub(/[\t "]/, "", key); value = $$2 + 0; } \
-	  key ~ /^finish__timing__(setup|hold)__ws$$/ { print key, value; if (value < 0) failed = 1; } \
-	  key == "detailedroute__route__drc_errors" { print key, value; if (value > 0) failed = 1; } \
-	  key == "finish__design__instance__count__stdcell" { print key, value; } \
-	  END { exit failed; }'
+	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
+	@cat $(PNR_METRICS)/5_2_route.json $(PNR_METRICS)/6_report.json | awk -F': ' '$(PNR_FIGURES)'
+
+# sign-off figures from the flow's metrics: setup and hold met, no router DRC violation
+PNR_CORES   ?= 2
+PNR_FIGURES := \
+  { key = $$1; gsub(/[\t "]/, "", key); value = $$2 + 0; } \
+  key ~ /^finish__timing__(setup|hold)__ws$$/ { print key, value; seen++; if (value < 0) failed = 1; } \
+  key == "detailedroute__route__drc_errors" { print key, value; seen++; if (value > 0) failed = 1; } \
+  key == "finish__design__instance__count__stdcell" { print key, value; } \
+  END { if (seen < 3) { print "sign-off figures missing"; failed = 1; } exit failed; }
+
+# unit-by-unit layout of the layout point. each unit is synthesized alone with the
+# parameters that its parent gives it at that point, and laid out from the same
+# configuration and constraints. the four L1 TLBs differ only in their core and TLB
+# numbers, so one is laid out for all of them. the L2 is laid out as its banks, superpage
+# array and walker allocator, because as one unit it is over 40,000 cells
+layout_param = $(patsubst $(1)=%,%,$(filter $(1)=%,$(call point_parameters,layout)))
+layout_params = $(foreach name,$(1),$(name)=$(call layout_param,$(name)))
+LAYOUT_SET_W := $(shell awk 'BEGIN { sets = $(call layout_param,L2_ENTRIES) / $(call layout_param,L2_WAYS) / 4; \
+                  while (2 ^ width < sets) width++; print width }')
+
+PNR_UNITS           := idx arb l1tlb l2bank l2sp walloc walkers
+UNIT_PARAMS_idx     := $(call layout_params,NCORES NDOMAINS) SET_W=$(LAYOUT_SET_W)
+UNIT_PARAMS_arb     := $(call layout_params,NCORES NDOMAINS)
+UNIT_PARAMS_l1tlb   := CORE=0 TLB=0 $(call layout_params,L1_ENTRIES NDOMAINS)
+UNIT_PARAMS_l2tlb   := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NWALKERS NDOMAINS SP_ENTRIES)
+UNIT_PARAMS_l2bank  := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NDOMAINS)
+UNIT_PARAMS_l2sp    := $(call layout_params,SP_ENTRIES L2_WAYS NDOMAINS)
+UNIT_PARAMS_walloc  := $(call layout_params,NWALKERS NDOMAINS)
+UNIT_PARAMS_walkers := $(call layout_params,NWALKERS NDOMAINS PWC_ENTRIES)
+
+.PHONY: pnr-units $(addprefix pnr-,$(PNR_UNITS))
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+
+$(BUILD)/synth/unit-%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@test -n "$(UNIT_PARAMS_$*)" || { echo "no unit named $*"; exit 1; }
+	@mkdir -p $(@D)
+	@rm -f $@
+	$(call SYNTH_RUN,gcr_$*,$(RESET),$(UNIT_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
+	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/synth/unit-%/report.txt
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$*
+	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/unit-$*/gcr_$*.v \
+	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
+	@cat $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/5_2_route.json \
+	  $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/6_report.json | awk -F': ' '$(PNR_FIGURES)'
 
 clean:
 	rm -rf $(BUILD)
