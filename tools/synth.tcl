@@ -1,5 +1,5 @@
 # words: top= reset= parameters= files= sdc= libs= dont_use= threads= out=
-# optional: units= unit_paths= unit_script= (per-unit slack into units.txt)
+# optional: units= unit_paths= unit_script= (per-unit slack into units.txt), free_period=
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -51,6 +51,11 @@ foreach parameter $arg(parameters) {
 read_file_list $arg(files)
 
 set_design_rules -same_polarity
+
+# built for speed: the period is found, and the SDC variable named here scales the port delays
+if {[info exists arg(free_period)]} {
+  set_free_period -variable $arg(free_period)
+}
 read_sdc $arg(sdc)
 synthesize
 

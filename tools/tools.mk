@@ -31,7 +31,14 @@ SYNTH_RUN = $(SYNTH) $(TOOLS_DIR)/synth.tcl \
   dont_use='$(7)' \
   threads=$(SYNTH_THREADS) \
   out=$(8) \
-  $(if $(11),units='$(9)' unit_paths='$(10)' unit_script=$(11))
+  $(if $(11),units='$(9)' unit_paths='$(10)' unit_script=$(11)) \
+  $(if $(SYNTH_FREE_PERIOD),free_period=$(SYNTH_FREE_PERIOD))
+
+# figures from a synthesis folder: worst slack before buffering, the layout estimate's
+# paths from the ports named, and the period found when it was free
+SYNTH_WORST         = grep -m1 '^worst slack' $(1)/report.txt
+SYNTH_ESTIMATE_FROM = grep '^Path from $(2)' $(1)/report.txt
+SYNTH_PERIOD        = grep -m1 'built for a period' $(1)/synth.log
 
 # layout flow, run on the router in place of OpenROAD
 ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(ROUTER))
