@@ -265,22 +265,35 @@ synth: $(foreach p,$(SYNTH_POINTS),$(BUILD)/synth/$(p)/report.txt)
 
 timing: $(foreach p,$(TIMING_POINTS),$(BUILD)/synth/$(p)/report.txt)
 	@for point in $(TIMING_POINTS); do \
-	  echo "$$point: $$(grep -m1 '^worst slack' $(BUILD)/synth/$$point/report.txt)" && \
+	  echo "$$point: $$($(call SYNTH_WORST,$(BUILD)/synth/$$point))" && \
 	  cat $(BUILD)/synth/$$point/units.txt || exit 1; \
 	done
 
-timing-lane: $(foreach n,$(LANE_CORES),$(BUILD)/synth/lane$(n)/report.txt)
+# a second build of each leaves the period free, with the port delays the same share of
+# it, so that the period found is what the lanes need when built for speed
+timing-lane: $(foreach n,$(LANE_CORES),$(BUILD)/synth/lane$(n)/report.txt $(BUILD)/synth/lane-speed$(n)/report.txt)
 	@for cores in $(LANE_CORES); do \
-	  echo "$$cores cores: $$(grep -m1 '^worst slack' $(BUILD)/synth/lane$$cores/report.txt)" && \
+	  echo "$$cores cores at 320 MHz: $$($(call SYNTH_WORST,$(BUILD)/synth/lane$$cores))" && \
 	  grep '^path lane' $(BUILD)/synth/lane$$cores/units.txt && \
-	  grep '^Path from lane_' $(BUILD)/synth/lane$$cores/report.txt || exit 1; \
+	  $(call SYNTH_ESTIMATE_FROM,$(BUILD)/synth/lane$$cores,lane_) && \
+	  echo "$$cores cores built for speed: $$($(call SYNTH_PERIOD,$(BUILD)/synth/lane-speed$$cores))" || exit 1; \
 	done
 
-$(BUILD)/synth/lane%/report.txt: $(LANE_LIST) $(wildcard syn/lane/*.v) $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
+LANE_DEPS = $(LANE_LIST) $(wildcard syn/lane/*.v) $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
+LANE_RUN  = $(call SYNTH_RUN,gcr_idx_lane,$(RESET),$(call LANE_PARAMS,$(1)),$(LANE_LIST),$(SDC),$(SLOW_LIBS),$(DONT_USE),$(@D),gcr_idx,$(LANE_PATHS),$(TIMING_SCRIPT)) \
+  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+
+$(BUILD)/synth/lane%/report.txt: $(LANE_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@ $(@D)/units.txt
-	$(call SYNTH_RUN,gcr_idx_lane,$(RESET),$(call LANE_PARAMS,$*),$(LANE_LIST),$(SDC),$(SLOW_LIBS),$(DONT_USE),$(@D),gcr_idx,$(LANE_PATHS),$(TIMING_SCRIPT)) \
-	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+	$(call LANE_RUN,$*)
+
+# clk_period is the constraint file's variable for the period
+$(BUILD)/synth/lane-speed%/report.txt: SYNTH_FREE_PERIOD := clk_period
+$(BUILD)/synth/lane-speed%/report.txt: $(LANE_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/units.txt
+	$(call LANE_RUN,$*)
 
 $(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
