@@ -66,6 +66,9 @@ runs. The test command is `make test`.
 | `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
 | `make pnr` | place and route of the layout point with the stock OpenROAD flow scripts |
+| `make pnr-UNIT`, `make pnr-units` | place and route of one unit, or of every unit, of the layout point |
+| `make timing` | worst slack of each unit and of the index lane after synthesis, at the default size and at the layout point |
+| `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
 | `make model` | Murphi models of the fence and walk race (needs the `rumur` package) |
 | `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike |
 
@@ -84,29 +87,78 @@ reports those tests as known rather than failed.
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
 | L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default) | `make test` (top/default/perf_l2_throughput) |
 | Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
-| Cells at the default size | none | 826,211 cells, 155,033 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -142 ps before buffering, +30 ps by the layout estimate | `make synth` |
-| Cells at the layout point | 40,000 for a whole-block layout | 144,778 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | +52 ps before buffering, +21 ps by the layout estimate | `make synth` |
+| Cells at the default size | none | 825,948 cells, 155,033 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | -243 ps before buffering, +11 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 145,375 cells | `make synth` |
+| Worst slack at the layout point | 0 ps | +257 ps before buffering, +52 ps by the layout estimate | `make timing` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +103 ps before buffering | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lanes alone, 8 and 16 cores | 0 ps | +156 ps and -7 ps before buffering, +3 ps and +61 ps by the layout estimate | `make timing-lane` |
+| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,377 ps and 1,456 ps | `make timing-lane` |
 
 The throughput, latency and coverage figures come from the top-level harness
-(`make test`, logs in `build/test/top/`). Synthesis slack rests on an ideal clock
-and estimated wires. At the default size the worst path runs from the insert
-register of the G-stage walk cache through a net of high fan-out into every
-entry's tag registers; it misses by 142 ps before buffering, and the synthesis
-tool's estimate of the layout, which buffers such nets, meets the clock with
-30 ps to spare. That path is not yet pipelined in the RTL. At the layout point
-the worst path is the index lane from the domain tag into the MSHR's set
-register.
+(`make test`, logs in `build/test/top/`). Synthesis slack before buffering rests on
+an ideal clock and on wires estimated from fan-out alone, with nets of high fan-out
+left unbuffered. The synthesis tool's estimate of the layout adds the clock tree,
+port buffers and the buffering of those nets, but it reports only the worst paths,
+so per-path figures are given before buffering. At 3.125 ns the synthesis tool gives
+slack away for area, so a slack near zero does not mean a path is near its limit.
+
+### Timing by unit
+
+`make timing` synthesizes the default size and the layout point and lists the worst
+setup slack of each unit before buffering. A path counts for the unit of its end
+point (the deepest of the listed modules on the register's instance path). Paths from
+the reset input are listed apart, because the reset net is left unbuffered until
+layout builds its tree; they are held out of the unit figures by a false path that
+applies to the report alone. Slack is in ps, depth counts the cells on the path.
+
+| Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
+|---|---|---|---|
+| reset input | -151 | +266 | `rst` to `u_arb` MSHR copy (`mshr_last_reg`), 41 |
+| `gcr_top` (output ports) | +1,095 | +1,360 | arb response state to `s_xlat_ready`, 16 |
+| `gcr_idx` | +1,831 | +1,880 | entropy port to the draw counter, 4 |
+| `gcr_arb` | +385 | +1,085 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 38 |
+| `gcr_l1tlb` | -61 | +257 | arb response return (`g_return[15].mshr_reg`) to the CAM's `referenced_reg`, 38 |
+| `gcr_l2tlb` (fill arbiter) | +1,505 | +2,240 | bank S2 valid to `fill_mask_reg`, 20 |
+| `gcr_l2bank` | -243 | +896 | miss-table state of bank 2 to the miss-table state of bank 0, 54 |
+| `gcr_l2sp` | +141 | +527 | bank S3 context to the superpage pointer, 43 |
+| `gcr_walloc` | -86 | +1,066 | miss-table state of bank 2 to `entry_mask_reg`, 48 |
+| `gcr_walk` | +1,229 | +1,441 | walker state to `s1_base_reg`, 16 |
+| `gcr_pwc` | -16 | +1,393 | S-stage walk cache insert domain (`ins_domain_reg`) to the entry domains, 39 |
+| `gcr_axi` | +1,454 | +1,693 | `m_axi_arready` to the AR arbiter, 8 |
+
+The shootdown unit, the register file and the pacing unit are listed in `make timing`
+and show as not in the design until they are instantiated. The index lane runs from
+the core request fields through the key table choice, the two keyed rounds and the
+fold into the bank, set and key generation registers of the L1 MSHRs. Its misses
+before buffering come from the domain decode, whose nets reach every key bit of a
+lane (fan-outs of 29 to 133, about 700 ps of the path at sixteen cores, in
+`build/synth/cores16/units_lane.txt`), and by the
+layout estimate it meets the clock at both core counts. With the period left free and
+the input delay kept at 20% of it, the synthesis tool builds the lanes alone for a
+period of 1,377 ps at eight cores and 1,456 ps at sixteen. The lanes can therefore be
+built well inside the 2.5 ns that the input delay leaves, and their small slack at
+320 MHz comes from the time that the synthesis tool trades for area, so the RTL of the
+lane is unchanged. The misses at the default size (the L2 miss table across banks,
+the walker allocator, the L1 CAM fill and the walk-cache insert) are in the RTL of
+those units. No layout of the default size was run.
 
 The layout flow runs the layout point (2 cores, 512-entry L2, every other
 parameter at its minimum) from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
-That point is 144,410 cells, far above 40,000, so by the sign-off rules it must be
-laid out unit by unit from the same configuration; that split is not yet built.
-A whole-block layout of an earlier netlist of the same point did route (no router
-DRC violation, setup and hold met at both corners), but it was not of the final
-RTL, and the equivalence check and the gate-level test are not yet part of
-`make pnr`.
+That point is 145,375 cells, far above 40,000, so by the sign-off rules it is laid
+out unit by unit from the same configuration and constraints. `make pnr-UNIT` takes
+one unit of that point (`idx`, `arb`, `l1tlb`, `l2bank`, `l2sp`, `walloc`,
+`walkers`), synthesizes it alone with the parameters that its parent gives it, lays
+it out and checks setup, hold and router DRC; `make pnr-units` runs them all. The L2
+is split into its banks, superpage array and walker allocator, because it is
+88,658 cells as one unit (`make build/synth/unit-l2tlb/report.txt`); its fill arbiter and the joining of the units at the top are
+not laid out yet. Of these, `make pnr-l1tlb` and `make pnr-l2bank` have been run and
+routed with no router DRC violation: the L1 TLB in 13,032 cells with setup slack
++1,233 ps and hold slack +33 ps, the L2 bank in 23,474 cells and two RAM macros with
++1,611 ps and +34 ps, as the flow reports them over both corners. The other five units
+were synthesized alone but not laid out. `make pnr` still lays out the whole block, and the equivalence check and the gate-level
+test are not yet part of any layout target.
 
 ## Layout of the repository
 
