@@ -348,6 +348,10 @@ UNIT_PARAMS_l2sp    := $(call layout_params,SP_ENTRIES L2_WAYS NDOMAINS)
 UNIT_PARAMS_walloc  := $(call layout_params,NWALKERS NDOMAINS)
 UNIT_PARAMS_walkers := $(call layout_params,NWALKERS NDOMAINS PWC_ENTRIES)
 
+# units with more ports than the edge of a die at 40% utilization can hold get a larger die
+UNIT_FLOW_arb       := CORE_UTILIZATION=10
+UNIT_FLOW_walloc    := CORE_UTILIZATION=4
+
 .PHONY: pnr-units $(addprefix pnr-,$(PNR_UNITS))
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
@@ -363,7 +367,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/synth/unit-%/report.txt
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	@mkdir -p $(PNR_DIR)/$*
 	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* $(UNIT_FLOW_$*) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/unit-$*/gcr_$*.v \
 	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
 	@cat $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/5_2_route.json \
