@@ -152,13 +152,27 @@ one unit of that point (`idx`, `arb`, `l1tlb`, `l2bank`, `l2sp`, `walloc`,
 `walkers`), synthesizes it alone with the parameters that its parent gives it, lays
 it out and checks setup, hold and router DRC; `make pnr-units` runs them all. The L2
 is split into its banks, superpage array and walker allocator, because it is
-88,658 cells as one unit (`make build/synth/unit-l2tlb/report.txt`); its fill arbiter and the joining of the units at the top are
-not laid out yet. Of these, `make pnr-l1tlb` and `make pnr-l2bank` have been run and
-routed with no router DRC violation: the L1 TLB in 13,032 cells with setup slack
-+1,233 ps and hold slack +33 ps, the L2 bank in 23,474 cells and two RAM macros with
-+1,611 ps and +34 ps, as the flow reports them over both corners. The other five units
-were synthesized alone but not laid out. `make pnr` still lays out the whole block, and the equivalence check and the gate-level
-test are not yet part of any layout target.
+88,658 cells as one unit (`make build/synth/unit-l2tlb/report.txt`); its fill
+arbiter and the joining of the units at the top are not laid out yet. The arbiter and the walker allocator have more ports than the edge
+of a die at 40% utilization holds, so they are laid out at 10% and 4%.
+
+Each unit below was laid out once by its `make pnr-UNIT` target and routed with no
+router DRC violation. Slack is the worst over both corners and the cells are the
+standard cells, both as the flow's metrics give them.
+
+| Unit | Cells | Setup slack | Hold slack |
+|---|---|---|---|
+| `idx` | 7,967 | +309 ps | +36 ps |
+| `arb` | 17,519 | +744 ps | +29 ps |
+| `l1tlb` (one of four) | 13,032 | +1,233 ps | +33 ps |
+| `l2bank` (one of four, two RAM macros) | 23,474 | +1,611 ps | +34 ps |
+| `l2sp` | 25,881 | +1,105 ps | +36 ps |
+| `walloc` | 20,434 | +785 ps | +37 ps |
+| `walkers` | 18,707 | +1,548 ps | +30 ps |
+
+Each unit is timed alone under the block's port budget, so the paths between units are
+not yet timed after layout. `make pnr` still lays out the whole block, and the
+equivalence check and the gate-level test are not yet part of any layout target.
 
 ## Layout of the repository
 
