@@ -63,7 +63,7 @@ runs. The test command is `make test`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the RTL, alone and with the checkers, at the minimum, default, maximum and mixed build points |
 | `make test` | reference-model self-test, every unit testbench in the simulator on two seeds, the top-level C++ harness at the four build points with assertions on, and the Spike cross-check; ends with `N passed, N failed` |
-| `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net |
+| `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net; a module of `rtl/gcr.f` that is not yet instantiated is checked on its own |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
 | `make pnr` | place and route of the layout point with the stock OpenROAD flow scripts |
 | `make pnr-UNIT`, `make pnr-units` | place and route of one unit, or of every unit, of the layout point |
