@@ -247,7 +247,7 @@ TIMING_UNITS  := gcr_idx gcr_arb gcr_l1tlb gcr_l2tlb gcr_l2bank gcr_l2sp gcr_wal
                  gcr_walkers gcr_walk gcr_pwc gcr_axi gcr_sdn gcr_csr gcr_ctpace
 TIMING_PATHS  := {lane {s_xlat_va* s_xlat_vmid* s_xlat_virt* s_xlat_domain*} \
                  {*mshr_bank_reg*/D *mshr_set_reg*/D *mshr_keygen_reg*/D}}
-TIMING_SCRIPT := syn/unit_slack.tcl
+TIMING_SCRIPT := tools/unit_slack.tcl
 TIMING_POINTS ?= default layout
 
 # the default size with sixteen cores, for the index lane at the widest key table fan-out
