@@ -32,7 +32,8 @@ module gcr_walloc #(
 
   // queued slots by domain
   wire [SLOTS*NDOMAINS-1:0] slot_domain;
-  reg [NDOMAINS-1:0] domain_req;
+  wire [   SLOTS*DOM_W-1:0] slot_owner;
+  reg  [      NDOMAINS-1:0] domain_req;
 
   genvar g;
   genvar h;
@@ -42,6 +43,8 @@ module gcr_walloc #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [CTX_W-1:0] ctx = entry_ctx[g*CTX_W+:CTX_W];
       /* verilator lint_on UNUSEDSIGNAL */
+
+      assign slot_owner[g*DOM_W+:DOM_W] = ctx[`GCR_CTX_DOM];
 
       for (h = 0; h < NDOMAINS; h = h + 1) begin : g_domain
         localparam [DOM_W-1:0] DOMAIN = h;
@@ -63,7 +66,7 @@ module gcr_walloc #(
     end
   end
 
-  // round robin over domains
+  // round robin over domains, one pick ahead of the bank and entry choice
   reg  [NDOMAINS-1:0] domain_mask_reg;
   wire [NDOMAINS-1:0] domain_grant;
   wire [NDOMAINS-1:0] domain_above;
@@ -81,6 +84,23 @@ module gcr_walloc #(
       .grant_above(domain_above)
   );
 
+  reg [DOM_W-1:0] domain_index;
+  integer c;
+
+  always @* begin
+    domain_index = {DOM_W{1'b0}};
+    for (c = 0; c < NDOMAINS; c = c + 1) begin
+      domain_index = domain_index | ({DOM_W{domain_grant[c]}} & c[DOM_W-1:0]);
+    end
+  end
+
+  // The domain is picked a cycle before its bank and entry, which cuts the
+  // loop from the miss tables through the allocator back into them. A pick
+  // whose domain has no queued entry left when it is used issues nothing.
+  reg                pick_valid_reg;
+  reg [NDOMAINS-1:0] pick_hot_reg;
+  reg [   DOM_W-1:0] pick_domain_reg;
+
   // then over the banks holding that domain's entries, pointer per domain
   reg [SLOTS-1:0] slot_chosen;
   reg [BANKS-1:0] bank_req;
@@ -92,14 +112,15 @@ module gcr_walloc #(
 
   always @* begin
     for (q = 0; q < SLOTS; q = q + 1) begin
-      slot_chosen[q] = |(slot_domain[q*NDOMAINS+:NDOMAINS] & domain_grant);
+      slot_chosen[q] = pick_valid_reg && entry_queued[q] &&
+          (slot_owner[q*DOM_W+:DOM_W] == pick_domain_reg);
     end
     for (b = 0; b < BANKS; b = b + 1) begin
       bank_req[b] = |slot_chosen[b*ENTRIES+:ENTRIES];
     end
     bank_mask_now = {BANKS{1'b0}};
     for (r = 0; r < NDOMAINS; r = r + 1) begin
-      bank_mask_now = bank_mask_now | ({BANKS{domain_grant[r]}} & bank_mask_reg[r*BANKS+:BANKS]);
+      bank_mask_now = bank_mask_now | ({BANKS{pick_hot_reg[r]}} & bank_mask_reg[r*BANKS+:BANKS]);
     end
   end
 
@@ -118,19 +139,23 @@ module gcr_walloc #(
   // then over that domain's entries in the bank, pointer per domain and bank
   reg [ENTRIES-1:0] entry_req;
   reg [ENTRIES-1:0] entry_mask_now;
+  reg [BANKS*ENTRIES-1:0] entry_mask_pick;
   reg [NDOMAINS*BANKS*ENTRIES-1:0] entry_mask_reg;
   integer u;
   integer v;
 
   always @* begin
+    entry_mask_pick = {BANKS * ENTRIES{1'b0}};
+    for (v = 0; v < NDOMAINS; v = v + 1) begin
+      entry_mask_pick = entry_mask_pick | ({BANKS * ENTRIES{pick_hot_reg[v]}} &
+          entry_mask_reg[v*BANKS*ENTRIES+:BANKS*ENTRIES]);
+    end
     entry_req = {ENTRIES{1'b0}};
     entry_mask_now = {ENTRIES{1'b0}};
     for (u = 0; u < BANKS; u = u + 1) begin
       entry_req = entry_req | ({ENTRIES{bank_grant[u]}} & slot_chosen[u*ENTRIES+:ENTRIES]);
-      for (v = 0; v < NDOMAINS; v = v + 1) begin
-        entry_mask_now = entry_mask_now | ({ENTRIES{bank_grant[u] && domain_grant[v]}} &
-            entry_mask_reg[(v*BANKS+u)*ENTRIES+:ENTRIES]);
-      end
+      entry_mask_now = entry_mask_now | ({ENTRIES{bank_grant[u]}} &
+          entry_mask_pick[u*ENTRIES+:ENTRIES]);
     end
   end
 
@@ -175,8 +200,11 @@ module gcr_walloc #(
       .grant_above(walker_above)
   );
 
+  // a pick is used, by an issue or by being dropped, whenever a walker can take a request
   wire load = !sel_valid_reg || accepted;
-  wire issue = load && (|walker_free) && (|domain_req);
+  wire go = load && (|walker_free);
+  wire issue = go && (|bank_req);
+  wire pick_load = !pick_valid_reg || go;
 
   // one-hot to index
   reg [WALKER_W-1:0] walker_index;
@@ -205,13 +233,27 @@ module gcr_walloc #(
 
   always @(posedge clk) begin
     if (rst) begin
+      pick_valid_reg  <= 1'b0;
+      pick_hot_reg    <= {NDOMAINS{1'b0}};
+      pick_domain_reg <= {DOM_W{1'b0}};
       domain_mask_reg <= {NDOMAINS{1'b1}};
-      bank_mask_reg   <= {NDOMAINS * BANKS{1'b1}};
-      entry_mask_reg  <= {NDOMAINS * BANKS * ENTRIES{1'b1}};
+    end else if (pick_load) begin
+      pick_valid_reg  <= |domain_req;
+      pick_hot_reg    <= domain_grant;
+      pick_domain_reg <= domain_index;
+      if (|domain_req) begin
+        domain_mask_reg <= domain_above;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bank_mask_reg  <= {NDOMAINS * BANKS{1'b1}};
+      entry_mask_reg <= {NDOMAINS * BANKS * ENTRIES{1'b1}};
     end else if (issue) begin
-      domain_mask_reg <= domain_above;
       for (y = 0; y < NDOMAINS; y = y + 1) begin
-        if (domain_grant[y]) begin
+        if (pick_hot_reg[y]) begin
           bank_mask_reg[y*BANKS+:BANKS] <= bank_above;
           for (z = 0; z < BANKS; z = z + 1) begin
             if (bank_grant[z]) begin
