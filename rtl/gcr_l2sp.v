@@ -44,7 +44,6 @@ module gcr_l2sp #(
   localparam ENTRY_W = `GCR_L2E_W;
   localparam DOMAIN_TAGS = 1 << `GCR_DOM_W;
   localparam PORTS = `GCR_NBANKS;
-  localparam integer LAST_INDEX = SP_ENTRIES - 1;
 
   // lowest vpn bit kept by each superpage size
   localparam VPN_2M_LSB = 9;
@@ -199,18 +198,18 @@ module gcr_l2sp #(
       !flush_hot[wr_domain];
   wire [SP_ENTRIES-1:0] write_hot = victim & {SP_ENTRIES{write_ok}};
 
-  reg [INDEX_W-1:0] own_index;
+  // The entry after the victim is found by rotating the one-hot pick before it is
+  // encoded, which keeps an incrementer off the path from the write's domain.
+  wire [SP_ENTRIES-1:0] step_pick = {own_pick[SP_ENTRIES-2:0], own_pick[SP_ENTRIES-1]};
+  reg [INDEX_W-1:0] pointer_step;
   integer oi;
 
   always @* begin
-    own_index = {INDEX_W{1'b0}};
+    pointer_step = {INDEX_W{1'b0}};
     for (oi = 0; oi < SP_ENTRIES; oi = oi + 1) begin
-      own_index = own_index | ({INDEX_W{own_pick[oi]}} & oi[INDEX_W-1:0]);
+      pointer_step = pointer_step | ({INDEX_W{step_pick[oi]}} & oi[INDEX_W-1:0]);
     end
   end
-
-  wire [INDEX_W-1:0] pointer_step = (own_index == LAST_INDEX[INDEX_W-1:0]) ? {INDEX_W{1'b0}} :
-      own_index + 1'b1;
 
   // entry update
   wire [SP_ENTRIES-1:0] valid_next = (valid_reg & ~flushed) | write_hot;
