@@ -277,10 +277,26 @@ module gcr_l1cam #(
     end
   end
 
+  // A fill closes its domain's round when no own entry but its target is left
+  // unmarked. That is decided from the unmarked own entries alone, without the
+  // target, to keep the placement off the path into the marks.
+  reg     [L1_ENTRIES-1:0] unreferenced_below;
+  wire                     unreferenced_several;
+  integer                  shift;
+
+  always @(*) begin
+    unreferenced_below = own_unreferenced << 1;
+    for (shift = 1; shift < L1_ENTRIES; shift = shift * 2) begin
+      unreferenced_below = unreferenced_below | (unreferenced_below << shift);
+    end
+  end
+
+  assign unreferenced_several = |(own_unreferenced & unreferenced_below);
+
   assign fill_own = own | fill_target;
   assign referenced_set = referenced_reg | touch_reg | fill_target;
   assign touch_round = (|touch_reg) & (&(referenced_set | ~touch_own));
-  assign fill_round = fill_write & (&(referenced_set | ~fill_own));
+  assign fill_round = fill_write & (use_free ? ~(|own_unreferenced) : ~unreferenced_several);
   assign referenced_clear = (({L1_ENTRIES{touch_round}} & touch_own & ~touch_reg)
                            | ({L1_ENTRIES{fill_round}} & fill_own)) & ~fill_target;
 
