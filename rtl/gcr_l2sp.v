@@ -190,26 +190,38 @@ module gcr_l2sp #(
   // victim is the lowest free entry, else the writer's next own entry from its pointer
   wire [SP_ENTRIES-1:0] own_after = own_entry & after_pointer;
   wire [SP_ENTRIES-1:0] free_pick = lowest_set(free_entry);
-  wire [SP_ENTRIES-1:0] own_pick = (|own_after) ? lowest_set(own_after) : lowest_set(own_entry);
+  wire [SP_ENTRIES-1:0] own_pick;
   wire use_free = |free_entry;
-  wire [SP_ENTRIES-1:0] victim = use_free ? free_pick : own_pick;
+  wire [SP_ENTRIES-1:0] victim;
 
   wire write_ok = wr_valid && !rst && wr_domain_ok && !(|duplicate) && (use_free || |own_entry) &&
       !flush_hot[wr_domain];
   wire [SP_ENTRIES-1:0] write_hot = victim & {SP_ENTRIES{write_ok}};
 
-  // The entry after the victim is found by rotating the one-hot pick before it is
-  // encoded, which keeps an incrementer off the path from the write's domain.
-  wire [SP_ENTRIES-1:0] step_pick = {own_pick[SP_ENTRIES-2:0], own_pick[SP_ENTRIES-1]};
-  reg [INDEX_W-1:0] pointer_step;
+  // The pointer moves to the entry after the victim. Both own picks are rotated and
+  // encoded before the choice between them, which keeps an incrementer and the
+  // wide select of the pick off the path from the write's domain.
+  wire [SP_ENTRIES-1:0] after_pick = lowest_set(own_after);
+  wire [SP_ENTRIES-1:0] first_pick = lowest_set(own_entry);
+  wire [SP_ENTRIES-1:0] after_step = {after_pick[SP_ENTRIES-2:0], after_pick[SP_ENTRIES-1]};
+  wire [SP_ENTRIES-1:0] first_step = {first_pick[SP_ENTRIES-2:0], first_pick[SP_ENTRIES-1]};
+  reg [INDEX_W-1:0] after_index;
+  reg [INDEX_W-1:0] first_index;
   integer oi;
 
   always @* begin
-    pointer_step = {INDEX_W{1'b0}};
+    after_index = {INDEX_W{1'b0}};
+    first_index = {INDEX_W{1'b0}};
     for (oi = 0; oi < SP_ENTRIES; oi = oi + 1) begin
-      pointer_step = pointer_step | ({INDEX_W{step_pick[oi]}} & oi[INDEX_W-1:0]);
+      after_index = after_index | ({INDEX_W{after_step[oi]}} & oi[INDEX_W-1:0]);
+      first_index = first_index | ({INDEX_W{first_step[oi]}} & oi[INDEX_W-1:0]);
     end
   end
+
+  wire [INDEX_W-1:0] pointer_step = (|own_after) ? after_index : first_index;
+
+  assign own_pick = (|own_after) ? after_pick : first_pick;
+  assign victim = use_free ? free_pick : own_pick;
 
   // entry update
   wire [SP_ENTRIES-1:0] valid_next = (valid_reg & ~flushed) | write_hot;
