@@ -103,11 +103,11 @@ and `make mutants` report those tests as known rather than failed.
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
 | L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.45 (default) | `make test` (top/default/perf_l2_throughput) |
 | Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
-| Cells at the default size | none | 825,948 cells, 155,033 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -243 ps before buffering, +11 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 145,375 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | +257 ps before buffering, +52 ps by the layout estimate | `make timing` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +103 ps before buffering | `make timing` (path lane) |
+| Cells at the default size | none | 1,106,845 cells, 177,463 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | +89 ps before buffering (reset input apart), +4 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
+| Worst slack at the layout point | 0 ps | +231 ps before buffering, +28 ps by the layout estimate | `make timing` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +182 ps before buffering | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +156 ps and -7 ps before buffering, +3 ps and +61 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,377 ps and 1,456 ps | `make timing-lane` |
@@ -131,21 +131,24 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
 |---|---|---|---|
-| reset input | -151 | +266 | `rst` to `u_arb` MSHR copy (`mshr_last_reg`), 41 |
-| `gcr_top` (output ports) | +1,095 | +1,360 | arb response state to `s_xlat_ready`, 16 |
-| `gcr_idx` | +1,831 | +1,880 | entropy port to the draw counter, 4 |
-| `gcr_arb` | +385 | +1,085 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 38 |
-| `gcr_l1tlb` | -61 | +257 | arb response return (`g_return[15].mshr_reg`) to the CAM's `referenced_reg`, 38 |
-| `gcr_l2tlb` (fill arbiter) | +1,505 | +2,240 | bank S2 valid to `fill_mask_reg`, 20 |
-| `gcr_l2bank` | -243 | +896 | miss-table state of bank 2 to the miss-table state of bank 0, 54 |
-| `gcr_l2sp` | +141 | +527 | bank S3 context to the superpage pointer, 43 |
-| `gcr_walloc` | -86 | +1,066 | miss-table state of bank 2 to `entry_mask_reg`, 48 |
-| `gcr_walk` | +1,229 | +1,441 | walker state to `s1_base_reg`, 16 |
-| `gcr_pwc` | -16 | +1,393 | S-stage walk cache insert domain (`ins_domain_reg`) to the entry domains, 39 |
-| `gcr_axi` | +1,454 | +1,693 | `m_axi_arready` to the AR arbiter, 8 |
+| reset input | -114 | +311 | `rst` to `u_arb` bank request copy (`bank_req_reg`), 40 |
+| `gcr_top` (output ports) | +764 | +1,079 | `s_xlat_domain` to `s_xlat_ready`, 18 |
+| `gcr_idx` | +1,655 | +1,820 | entropy port to the key table, 11 |
+| `gcr_arb` | +380 | +978 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 40 |
+| `gcr_l1tlb` | +89 | +231 | arb response return (`g_return[0].mshr_reg`) to the CAM's `referenced_reg`, 35 |
+| `gcr_l2tlb` (fill arbiter) | +1,553 | +2,050 | bank S2 valid to `fill_mask_reg`, 21 |
+| `gcr_l2bank` | +380 | +554 | walker allocator's domain pick (`pick_domain_reg`) to the miss-table state, 34 |
+| `gcr_l2sp` | +90 | +428 | shootdown fence filter to an entry's fields, 49 |
+| `gcr_walloc` | +482 | +819 | domain pick (`pick_domain_reg`) to `entry_mask_reg`, 28 |
+| `gcr_walkers` | +2,446 | +2,446 | `m_axi_arready` to `pte_reg`, 1 |
+| `gcr_walk` | +1,161 | +1,252 | walker state to `gpa_reg`, 14 |
+| `gcr_pwc` | +301 | +1,673 | walker stale mark to the G-stage walk cache insert pointer, 27 |
+| `gcr_axi` | +1,224 | +1,502 | walker state to the AR arbiter, 18 |
+| `gcr_sdn` | +797 | +595 | index key valid to the maintenance op set (`stage_set_reg`), 30 |
+| `gcr_csr` | +565 | +1,007 | shootdown fence filter to the counter drop register, 43 |
+| `gcr_ctpace` | +279 | +533 | `s_xlat_virt` to the pacing counts (`remain_reg`), 24 |
 
-The shootdown unit, the register file and the pacing unit are listed in `make timing`
-and show as not in the design until they are instantiated. The index lane runs from
+The index lane runs from
 the core request fields through the key table choice, the two keyed rounds and the
 fold into the bank, set and key generation registers of the L1 MSHRs. Its misses
 before buffering come from the domain decode, whose nets reach every key bit of a
@@ -156,13 +159,15 @@ the input delay kept at 20% of it, the synthesis tool builds the lanes alone for
 period of 1,377 ps at eight cores and 1,456 ps at sixteen. The lanes can therefore be
 built well inside the 2.5 ns that the input delay leaves, and their small slack at
 320 MHz comes from the time that the synthesis tool trades for area, so the RTL of the
-lane is unchanged. The misses at the default size (the L2 miss table across banks,
-the walker allocator, the L1 CAM fill and the walk-cache insert) are in the RTL of
-those units. No layout of the default size was run.
+lane is unchanged. Every unit meets the clock before buffering at the default size.
+Only the reset input misses there, by 114 ps, and it is left to the reset tree that
+layout builds. The walker allocator picks a domain a cycle ahead of its bank and entry,
+so that no path runs from one bank's miss table through the allocator into another's,
+and a walk starts one cycle later than it did. No layout of the default size was run.
 
 The layout flow runs the layout point (2 cores, 512-entry L2, every other
 parameter at its minimum) from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
-That point is 145,375 cells, far above 40,000, so by the sign-off rules it is laid
+That point is 193,499 cells, far above 40,000, so by the sign-off rules it is laid
 out unit by unit from the same configuration and constraints. `make pnr-UNIT` takes
 one unit of that point (`idx`, `arb`, `l1tlb`, `l2bank`, `l2sp`, `walloc`,
 `walkers`), synthesizes it alone with the parameters that its parent gives it, lays
