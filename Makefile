@@ -6,7 +6,6 @@ include tools/tools.mk
 TOP   := gcr_top
 RESET := rst
 BUILD := build
-NPROC := $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -32,7 +31,7 @@ DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(
 CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
-.PHONY: all versions lint test mutants elab synth model pnr clean FORCE
+.PHONY: all versions lint test mutants elab synth timing timing-lane model pnr clean FORCE
 all: lint test elab
 
 versions:
@@ -262,9 +261,21 @@ $(SPIKE_DIR)/probe.elf: dv/spike/probe.S dv/spike/link.ld $(SPIKE_DIR)/cases.S
 	  -T dv/spike/link.ld -o $@ dv/spike/probe.S $(SPIKE_DIR)/cases.S
 	$(RISCV_PREFIX)nm $@ > $(SPIKE_DIR)/probe.sym
 
-# structural checks of the whole design at the default point
+# structural checks of the whole design at the default point. a module of the list that
+# nothing in the list instantiates yet is checked on its own at its default parameters
+RTL_SOURCES = $(addprefix $(dir $(RTL_LIST)),$(filter %.v,$(shell cat $(RTL_LIST))))
+OPEN_PAREN := (
+ELAB_ROOTS  = $(filter-out $(TOP),$(shell awk ' \
+  /^[ \t]*module[ \t]/ { name = $$2; sub(/[^A-Za-z0-9_].*/, "", name); defined[name] = 1 } \
+  /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]*\#/ || \
+  /^[ \t]*[A-Za-z_][A-Za-z0-9_]*[ \t]+[A-Za-z_][A-Za-z0-9_]*[ \t]*[$(OPEN_PAREN)]/ { \
+    name = $$1; sub(/[^A-Za-z0-9_].*/, "", name); used[name] = 1 } \
+  END { for (name in defined) if (!(name in used)) print name }' $(RTL_SOURCES)))
+
 elab:
+	@test -n "$(RTL_SOURCES)" || { echo "no sources found in $(RTL_LIST)"; exit 1; }
 	$(call SYNTH_LINT,$(TOP),$(call point_parameters,default),$(RTL_LIST),$(MACRO_MODELS))
+	$(foreach root,$(sort $(ELAB_ROOTS)),$(call SYNTH_LINT,$(root),,$(RTL_LIST),$(MACRO_MODELS)) && ) true
 
 # synthesis on the slow corner of the platform, the macros' Liberty last
 SYNTH_POINTS := default layout
@@ -278,13 +289,67 @@ SLOW_LIBS     = $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
 MACRO_LIBS    = $(patsubst rtl/macros/%.v,$(PLATFORM_DIR)/lib/NLDM/%.lib,$(MACRO_MODELS))
 DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# worst slack of each unit: an endpoint counts for the deepest of these modules on its
+# instance path, or for the top. the index lane runs from the core request fields into
+# the bank, set and key generation registers of the L1 MSHRs
+TIMING_UNITS  := gcr_idx gcr_arb gcr_l1tlb gcr_l2tlb gcr_l2bank gcr_l2sp gcr_walloc \
+                 gcr_walkers gcr_walk gcr_pwc gcr_axi gcr_sdn gcr_csr gcr_ctpace
+TIMING_PATHS  := {lane {s_xlat_va* s_xlat_vmid* s_xlat_virt* s_xlat_domain*} \
+                 {*mshr_bank_reg*/D *mshr_set_reg*/D *mshr_keygen_reg*/D}}
+TIMING_SCRIPT := tools/unit_slack.tcl
+TIMING_POINTS ?= default layout
+
+# the default size with sixteen cores, for the index lane at the widest key table fan-out
+VALUES_cores16 := 16 32 2048 8 6 16 128 64
+
+# the index lanes alone under the same constraints, from the core port into capture
+# registers like those of the MSHRs, at eight and at sixteen cores
+LANE_LIST   ?= syn/lane/gcr_idx_lane.f
+LANE_CORES  := 8 16
+LANE_PATHS  := {lane {lane_va* lane_vmid* lane_virt* lane_domain*} \
+               {*bank_reg*/D *set_reg*/D *keygen_reg*/D}}
+LANE_PARAMS  = NCORES=$(1) NDOMAINS=16 SET_W=6
+
 synth: $(foreach p,$(SYNTH_POINTS),$(BUILD)/synth/$(p)/report.txt)
 
-$(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
+timing: $(foreach p,$(TIMING_POINTS),$(BUILD)/synth/$(p)/report.txt)
+	@for point in $(TIMING_POINTS); do \
+	  echo "$$point: $$($(call SYNTH_WORST,$(BUILD)/synth/$$point))" && \
+	  cat $(BUILD)/synth/$$point/units.txt || exit 1; \
+	done
+
+# a second build of each leaves the period free, with the port delays the same share of
+# it, so that the period found is what the lanes need when built for speed
+timing-lane: $(foreach n,$(LANE_CORES),$(BUILD)/synth/lane$(n)/report.txt $(BUILD)/synth/lane-speed$(n)/report.txt)
+	@for cores in $(LANE_CORES); do \
+	  echo "$$cores cores at 320 MHz: $$($(call SYNTH_WORST,$(BUILD)/synth/lane$$cores))" && \
+	  grep '^path lane' $(BUILD)/synth/lane$$cores/units.txt && \
+	  $(call SYNTH_ESTIMATE_FROM,$(BUILD)/synth/lane$$cores,lane_) && \
+	  echo "$$cores cores built for speed: $$($(call SYNTH_PERIOD,$(BUILD)/synth/lane-speed$$cores))" || exit 1; \
+	done
+
+LANE_DEPS = $(LANE_LIST) $(wildcard syn/lane/*.v) $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
+LANE_RUN  = $(call SYNTH_RUN,gcr_idx_lane,$(RESET),$(call LANE_PARAMS,$(1)),$(LANE_LIST),$(SDC),$(SLOW_LIBS),$(DONT_USE),$(@D),gcr_idx,$(LANE_PATHS),$(TIMING_SCRIPT)) \
+  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+
+$(BUILD)/synth/lane%/report.txt: $(LANE_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/units.txt
+	$(call LANE_RUN,$*)
+
+# clk_period is the constraint file's variable for the period
+$(BUILD)/synth/lane-speed%/report.txt: SYNTH_FREE_PERIOD := clk_period
+$(BUILD)/synth/lane-speed%/report.txt: $(LANE_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/units.txt
+	$(call LANE_RUN,$*)
+
+$(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth.tcl
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	@mkdir -p $(@D)
-	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
-	  2>&1 | tee $(@D)/synth.log
+	@rm -f $@ $(@D)/units.txt
+	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D),$(TIMING_UNITS),$(TIMING_PATHS),$(TIMING_SCRIPT)) \
+	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
 
 # model checking of the fence and walk race, outside CI
 model:
@@ -300,13 +365,62 @@ pnr: $(BUILD)/synth/layout/report.txt
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/layout/$(TOP).v \
-	  NUM_CORES=$(NPROC) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
-	@cat $(PNR_METRICS)/5_2_route.json $(PNR_METRICS)/6_report.json | awk -F': ' ' \
-	  { key = $$1; gsub(/[\t "]/, "", key); value = $$2 + 0; } \
-	  key ~ /^finish__timing__(setup|hold)__ws$$/ { print key, value; if (value < 0) failed = 1; } \
-	  key == "detailedroute__route__drc_errors" { print key, value; if (value > 0) failed = 1; } \
-	  key == "finish__design__instance__count__stdcell" { print key, value; } \
-	  END { exit failed; }'
+	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
+	@cat $(PNR_METRICS)/5_2_route.json $(PNR_METRICS)/6_report.json | awk -F': ' '$(PNR_FIGURES)'
+
+# sign-off figures from the flow's metrics: setup and hold met, no router DRC violation
+PNR_CORES   ?= 2
+PNR_FIGURES := \
+  { key = $$1; gsub(/[\t "]/, "", key); value = $$2 + 0; } \
+  key ~ /^finish__timing__(setup|hold)__ws$$/ { print key, value; seen++; if (value < 0) failed = 1; } \
+  key == "detailedroute__route__drc_errors" { print key, value; seen++; if (value > 0) failed = 1; } \
+  key == "finish__design__instance__count__stdcell" { print key, value; } \
+  END { if (seen < 3) { print "sign-off figures missing"; failed = 1; } exit failed; }
+
+# unit-by-unit layout of the layout point. each unit is synthesized alone with the
+# parameters that its parent gives it at that point, and laid out from the same
+# configuration and constraints. the four L1 TLBs differ only in their core and TLB
+# numbers, so one is laid out for all of them. the L2 is laid out as its banks, superpage
+# array and walker allocator, because as one unit it is over 40,000 cells
+layout_param = $(patsubst $(1)=%,%,$(filter $(1)=%,$(call point_parameters,layout)))
+layout_params = $(foreach name,$(1),$(name)=$(call layout_param,$(name)))
+LAYOUT_SET_W := $(shell awk 'BEGIN { sets = $(call layout_param,L2_ENTRIES) / $(call layout_param,L2_WAYS) / 4; \
+                  while (2 ^ width < sets) width++; print width }')
+
+PNR_UNITS           := idx arb l1tlb l2bank l2sp walloc walkers
+UNIT_PARAMS_idx     := $(call layout_params,NCORES NDOMAINS) SET_W=$(LAYOUT_SET_W)
+UNIT_PARAMS_arb     := $(call layout_params,NCORES NDOMAINS)
+UNIT_PARAMS_l1tlb   := CORE=0 TLB=0 $(call layout_params,L1_ENTRIES NDOMAINS)
+UNIT_PARAMS_l2tlb   := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NWALKERS NDOMAINS SP_ENTRIES)
+UNIT_PARAMS_l2bank  := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NDOMAINS)
+UNIT_PARAMS_l2sp    := $(call layout_params,SP_ENTRIES L2_WAYS NDOMAINS)
+UNIT_PARAMS_walloc  := $(call layout_params,NWALKERS NDOMAINS)
+UNIT_PARAMS_walkers := $(call layout_params,NWALKERS NDOMAINS PWC_ENTRIES)
+
+# units with more ports than the edge of a die at 40% utilization can hold get a larger die
+UNIT_FLOW_arb       := CORE_UTILIZATION=10
+UNIT_FLOW_walloc    := CORE_UTILIZATION=4
+
+.PHONY: pnr-units $(addprefix pnr-,$(PNR_UNITS))
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+
+$(BUILD)/synth/unit-%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@test -n "$(UNIT_PARAMS_$*)" || { echo "no unit named $*"; exit 1; }
+	@mkdir -p $(@D)
+	@rm -f $@
+	$(call SYNTH_RUN,gcr_$*,$(RESET),$(UNIT_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
+	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/synth/unit-%/report.txt
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$*
+	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* $(UNIT_FLOW_$*) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/unit-$*/gcr_$*.v \
+	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
+	@cat $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/5_2_route.json \
+	  $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/6_report.json | awk -F': ' '$(PNR_FIGURES)'
 
 clean:
 	rm -rf $(BUILD)

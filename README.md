@@ -72,9 +72,12 @@ the cores. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on the RTL, alone and with the checkers, at the minimum, default, maximum and mixed build points |
 | `make test` | reference-model self-test, every unit testbench in the simulator on two seeds, the top-level C++ harness with assertions on, and the Spike cross-check; ends with `N passed, N failed` |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the RTL against its unit testbench (see `doc/mutants.rst`); ends with `N passed, N failed` |
-| `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net |
+| `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net; a module of `rtl/gcr.f` that is not yet instantiated is checked on its own |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
 | `make pnr` | place and route of the layout point with the stock OpenROAD flow scripts |
+| `make pnr-UNIT`, `make pnr-units` | place and route of one unit, or of every unit, of the layout point |
+| `make timing` | worst slack of each unit and of the index lane after synthesis, at the default size and at the layout point |
+| `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
 | `make model` | Murphi models of the fence and walk race (needs the `rumur` package) |
 | `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike |
 
@@ -109,31 +112,97 @@ and `make mutants` report those tests as known rather than failed.
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
 | Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
-| Cells at the default size | none | 828,284 cells, 155,589 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -117 ps before buffering, +37 ps by the layout estimate | `make synth` |
-| Cells at the layout point | 40,000 for a whole-block layout | 146,505 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | +302 ps before buffering, +21 ps by the layout estimate | `make synth` |
+| Cells at the default size | none | 1,106,845 cells, 177,463 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | +89 ps before buffering (reset input apart), +4 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
+| Worst slack at the layout point | 0 ps | +231 ps before buffering, +28 ps by the layout estimate | `make timing` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +182 ps before buffering | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lanes alone, 8 and 16 cores | 0 ps | +156 ps and -7 ps before buffering, +3 ps and +61 ps by the layout estimate | `make timing-lane` |
+| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,377 ps and 1,456 ps | `make timing-lane` |
 
 The throughput, latency and coverage figures come from the top-level harness
-(`make test`, logs in `build/test/top/`). Synthesis slack rests on an ideal clock
-and estimated wires. At the default size the worst path runs between the miss
-tables of two L2 banks and misses by 117 ps before buffering, followed by the
-index lane from the domain tag into the MSHR's set register (99 ps). The
-synthesis tool's estimate of the layout meets the clock with 37 ps to spare.
-The walk-cache insert, which used to be the worst path, now writes its entry
-from a registered one-hot enable a cycle after its checks, and no path of the
-walkers is within 150 ps of the clock before buffering. At the layout point
-the worst path is the index lane from the domain tag into the MSHR's set
-register.
+(`make test`, logs in `build/test/top/`). Synthesis slack before buffering rests on
+an ideal clock and on wires estimated from fan-out alone, with nets of high fan-out
+left unbuffered. The synthesis tool's estimate of the layout adds the clock tree,
+port buffers and the buffering of those nets, but it reports only the worst paths,
+so per-path figures are given before buffering. At 3.125 ns the synthesis tool gives
+slack away for area, so a slack near zero does not mean a path is near its limit.
+
+### Timing by unit
+
+`make timing` synthesizes the default size and the layout point and lists the worst
+setup slack of each unit before buffering. A path counts for the unit of its end
+point (the deepest of the listed modules on the register's instance path). Paths from
+the reset input are listed apart, because the reset net is left unbuffered until
+layout builds its tree; they are held out of the unit figures by a false path that
+applies to the report alone. Slack is in ps, depth counts the cells on the path.
+
+| Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
+|---|---|---|---|
+| reset input | -114 | +311 | `rst` to `u_arb` bank request copy (`bank_req_reg`), 40 |
+| `gcr_top` (output ports) | +764 | +1,079 | `s_xlat_domain` to `s_xlat_ready`, 18 |
+| `gcr_idx` | +1,655 | +1,820 | entropy port to the key table, 11 |
+| `gcr_arb` | +380 | +978 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 40 |
+| `gcr_l1tlb` | +89 | +231 | arb response return (`g_return[0].mshr_reg`) to the CAM's `referenced_reg`, 35 |
+| `gcr_l2tlb` (fill arbiter) | +1,553 | +2,050 | bank S2 valid to `fill_mask_reg`, 21 |
+| `gcr_l2bank` | +380 | +554 | walker allocator's domain pick (`pick_domain_reg`) to the miss-table state, 34 |
+| `gcr_l2sp` | +90 | +428 | shootdown fence filter to an entry's fields, 49 |
+| `gcr_walloc` | +482 | +819 | domain pick (`pick_domain_reg`) to `entry_mask_reg`, 28 |
+| `gcr_walkers` | +2,446 | +2,446 | `m_axi_arready` to `pte_reg`, 1 |
+| `gcr_walk` | +1,161 | +1,252 | walker state to `gpa_reg`, 14 |
+| `gcr_pwc` | +301 | +1,673 | walker stale mark to the G-stage walk cache insert pointer, 27 |
+| `gcr_axi` | +1,224 | +1,502 | walker state to the AR arbiter, 18 |
+| `gcr_sdn` | +797 | +595 | index key valid to the maintenance op set (`stage_set_reg`), 30 |
+| `gcr_csr` | +565 | +1,007 | shootdown fence filter to the counter drop register, 43 |
+| `gcr_ctpace` | +279 | +533 | `s_xlat_virt` to the pacing counts (`remain_reg`), 24 |
+
+The index lane runs from
+the core request fields through the key table choice, the two keyed rounds and the
+fold into the bank, set and key generation registers of the L1 MSHRs. Its misses
+before buffering come from the domain decode, whose nets reach every key bit of a
+lane (fan-outs of 29 to 133, about 700 ps of the path at sixteen cores, in
+`build/synth/cores16/units_lane.txt`), and by the
+layout estimate it meets the clock at both core counts. With the period left free and
+the input delay kept at 20% of it, the synthesis tool builds the lanes alone for a
+period of 1,377 ps at eight cores and 1,456 ps at sixteen. The lanes can therefore be
+built well inside the 2.5 ns that the input delay leaves, and their small slack at
+320 MHz comes from the time that the synthesis tool trades for area, so the RTL of the
+lane is unchanged. Every unit meets the clock before buffering at the default size.
+Only the reset input misses there, by 114 ps, and it is left to the reset tree that
+layout builds. The walker allocator picks a domain a cycle ahead of its bank and entry,
+so that no path runs from one bank's miss table through the allocator into another's,
+and a walk starts one cycle later than it did. No layout of the default size was run.
 
 The layout flow runs the layout point (2 cores, 512-entry L2, every other
 parameter at its minimum) from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
-That point is 146,505 cells, far above 40,000, so by the sign-off rules it must be
-laid out unit by unit from the same configuration; that split is not yet built.
-A whole-block layout of an earlier netlist of the same point did route (no router
-DRC violation, setup and hold met at both corners), but it was not of the final
-RTL, and the equivalence check and the gate-level test are not yet part of
-`make pnr`.
+That point is 193,499 cells, far above 40,000, so by the sign-off rules it is laid
+out unit by unit from the same configuration and constraints. `make pnr-UNIT` takes
+one unit of that point (`idx`, `arb`, `l1tlb`, `l2bank`, `l2sp`, `walloc`,
+`walkers`), synthesizes it alone with the parameters that its parent gives it, lays
+it out and checks setup, hold and router DRC; `make pnr-units` runs them all. The L2
+is split into its banks, superpage array and walker allocator, because it is
+88,658 cells as one unit (`make build/synth/unit-l2tlb/report.txt`); its fill
+arbiter and the joining of the units at the top are not laid out yet. The arbiter and the walker allocator have more ports than the edge
+of a die at 40% utilization holds, so they are laid out at 10% and 4%.
+
+Each unit below was laid out once by its `make pnr-UNIT` target and routed with no
+router DRC violation. Slack is the worst over both corners and the cells are the
+standard cells, both as the flow's metrics give them.
+
+| Unit | Cells | Setup slack | Hold slack |
+|---|---|---|---|
+| `idx` | 7,967 | +309 ps | +36 ps |
+| `arb` | 17,519 | +744 ps | +29 ps |
+| `l1tlb` (one of four) | 13,032 | +1,233 ps | +33 ps |
+| `l2bank` (one of four, two RAM macros) | 23,474 | +1,611 ps | +34 ps |
+| `l2sp` | 25,881 | +1,105 ps | +36 ps |
+| `walloc` | 20,434 | +785 ps | +37 ps |
+| `walkers` | 18,707 | +1,548 ps | +30 ps |
+
+Each unit is timed alone under the block's port budget, so the paths between units are
+not yet timed after layout. `make pnr` still lays out the whole block, and the
+equivalence check and the gate-level test are not yet part of any layout target.
 
 ## Layout of the repository
 
