@@ -410,6 +410,8 @@ module gcr_csr #(
   wire                rekey_fire = rekey_valid_reg && rekey_ready;
   wire                switch_fire = switch_valid && switch_ready;
 
+  // A rekey waits for every initial key, because the key table takes no request while it
+  // draws them and a domain picked earlier would pass over lower domains written meanwhile.
   reg     [DOM_W-1:0] rekey_first;
   integer             rk_d;
   always @* begin
@@ -420,6 +422,8 @@ module gcr_csr #(
       end
     end
   end
+
+  wire rekey_start = !rekey_valid_reg && !rekey_busy_reg && &key_valid && |rekey_pending_reg;
 
   wire [NDOMAINS-1:0] switch_clear;
 
@@ -441,7 +445,7 @@ module gcr_csr #(
       if (rekey_fire) begin
         rekey_valid_reg <= 1'b0;
         rekey_busy_reg  <= 1'b1;
-      end else if (!rekey_valid_reg && !rekey_busy_reg && |rekey_pending_reg) begin
+      end else if (rekey_start) begin
         rekey_valid_reg  <= 1'b1;
         rekey_domain_reg <= rekey_first;
       end
