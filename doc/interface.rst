@@ -864,7 +864,11 @@ A write of ``REKEY`` sets the domain's ``PENDING`` bit. Pending rekeys are
 started one at a time, the lowest-numbered pending domain first, once every
 initial key has been drawn. A rekey draws three entropy words into a shadow
 key, then switches the shadow key in together with a flush of the domain,
-and the domain's ``PENDING`` bit clears in the cycle of that switch. A
+and the domain's ``PENDING`` bit clears in the cycle of that switch. The
+domain of a rekey is the lowest-numbered one whose ``PENDING`` bit is set two
+cycles before ``s_entropy_ready`` rises for the first word of its draw, so a
+``REKEY`` write that completes in either of the last two cycles before that
+waits for the next rekey, whatever its domain. A
 ``REKEY`` write for a domain whose rekey is already pending is accepted and
 has no further effect: the key switched in is drawn after the first write,
 and it also serves the later one. Keys are never readable.
