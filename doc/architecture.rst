@@ -293,7 +293,7 @@ A walker counts the fences that mark it during its current walk, and after
 the second one it holds ``walk_hold`` high until its result is taken. A fence
 that finds the walker already marked adds no restart. ``gcr_walkers`` pulses
 ``stat_walk`` for each walk a walker accepts and ``stat_pte`` for each read
-address handshake, with the walk's domain, one cycle after the event.
+address handshake, with the walk's domain, in the cycle of the event.
 
 L2 set-array and superpage entries record the G-stage MXR bit of the walk
 that filled them (always 0 for kind S). Such an entry hits only lookups with

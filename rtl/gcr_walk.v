@@ -23,7 +23,6 @@ module gcr_walk (
 
     // progress and events
     output wire                   m_hold,
-    output wire                   m_accepted,
 
     // first-stage walk cache
     output wire                   m_slook_valid,
@@ -119,10 +118,9 @@ module gcr_walk (
   reg [  `GCR_BANK_W-1:0] bank_reg;
   reg [`GCR_MENTRY_W-1:0] entry_reg;
 
-  // restarts of the current walk, and the event pulse
+  // restarts of the current walk
   reg [              1:0] restarts_reg;
   reg                     hold_reg;
-  reg                     accepted_reg;
 
   // walk state
   reg [      STATE_W-1:0] state_reg;
@@ -619,11 +617,9 @@ module gcr_walk (
     if (rst) begin
       restarts_reg <= 2'd0;
       hold_reg     <= 1'b0;
-      accepted_reg <= 1'b0;
     end else begin
       restarts_reg <= restarts_next;
       hold_reg     <= (restarts_next == 2'd2) && (state_next != ST_IDLE);
-      accepted_reg <= accept;
     end
   end
 
@@ -703,7 +699,6 @@ module gcr_walk (
   assign m_ctx_gwide = gwide_reg;
   assign m_ctx_gmxr = gmxr_reg;
   assign m_hold = hold_reg;
-  assign m_accepted = accepted_reg;
 
   assign m_slook_valid = (state_reg == ST_S1_LOOKUP) && !stale_reg;
   assign m_slook_prefix = vpn_reg[`GCR_VPN_W-1:9];

@@ -57,7 +57,6 @@ module gcr_walkers #(
   wire [               NWALKERS-1:0] ctx_gwide;
   wire [               NWALKERS-1:0] ctx_gmxr;
   wire [               NWALKERS-1:0] hold;
-  wire [               NWALKERS-1:0] accepted;
 
   // first-stage walk cache ports
   wire [               NWALKERS-1:0] slook_valid;
@@ -133,7 +132,6 @@ module gcr_walkers #(
           .m_ctx_gwide      (ctx_gwide[w]),
           .m_ctx_gmxr       (ctx_gmxr[w]),
           .m_hold           (hold[w]),
-          .m_accepted       (accepted[w]),
           .m_slook_valid    (slook_valid[w]),
           .m_slook_ready    (slook_ready[w]),
           .m_slook_prefix   (slook_prefix[w*PREFIX_W+:PREFIX_W]),
@@ -279,10 +277,8 @@ module gcr_walkers #(
 
   // A read's walker keeps its domain until the data returns, so the domain
   // is taken from the walker at the address handshake.
-  reg                  pte_reg;
-  reg [`GCR_DOM_W-1:0] pte_domain_reg;
-  reg [`GCR_DOM_W-1:0] ar_domain;
-  integer              a;
+  reg     [`GCR_DOM_W-1:0] ar_domain;
+  integer                  a;
 
   always @* begin
     ar_domain = {`GCR_DOM_W{1'b0}};
@@ -293,23 +289,26 @@ module gcr_walkers #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      pte_reg <= 1'b0;
-    end else begin
-      pte_reg <= m_axi_arvalid && m_axi_arready;
-    end
-  end
+  // accepted walks take their domain from the request
+  wire [NWALKERS*`GCR_DOM_W-1:0] walk_domain;
 
-  always @(posedge clk) begin
-    pte_domain_reg <= ar_domain;
-  end
+  generate
+    for (w = 0; w < NWALKERS; w = w + 1) begin : g_walk_domain
+      // only the domain field is used here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`GCR_WREQ_W-1:0] request = s_walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign walk_domain[w*`GCR_DOM_W+:`GCR_DOM_W] = request[`GCR_CTX_DOM];
+    end
+  endgenerate
 
   // events
   assign walk_hold        = |hold;
-  assign stat_walk        = accepted;
-  assign stat_walk_domain = ctx_domain;
-  assign stat_pte         = pte_reg;
-  assign stat_pte_domain  = pte_domain_reg;
+  // The register file registers every event on arrival, so the pulses leave in the
+  // cycle of the event to keep the walk and PTE counters at the stated delay.
+  assign stat_walk        = s_walk_valid & s_walk_ready;
+  assign stat_walk_domain = walk_domain;
+  assign stat_pte         = m_axi_arvalid & m_axi_arready;
+  assign stat_pte_domain  = ar_domain;
 
 endmodule
