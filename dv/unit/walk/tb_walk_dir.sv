@@ -443,19 +443,6 @@ module tb_walk_dir #(
   always @(posedge clk) begin
     if (start && !done) begin
       cycle++;
-      // events of the previous edge
-      if (!rst) begin
-        for (int i = 0; i < NW; i++) begin
-          if (stat_walk[i] !== exp_walk[i] ||
-              (exp_walk[i] && stat_walk_domain[i*`GCR_DOM_W+:`GCR_DOM_W] !== exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W]))
-            fail($sformatf("walker %0d: stat_walk %0b domain %0d, expected %0b domain %0d", i, stat_walk[i],
-                           stat_walk_domain[i*`GCR_DOM_W+:`GCR_DOM_W], exp_walk[i],
-                           exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W]));
-        end
-        if (stat_pte !== exp_pte || (exp_pte && stat_pte_domain !== exp_pte_dom))
-          fail($sformatf("stat_pte %0b domain %0d, expected %0b domain %0d", stat_pte, stat_pte_domain, exp_pte,
-                         exp_pte_dom));
-      end
       exp_walk = '0;
       exp_pte = 0;
       for (int i = 0; i < NW; i++) begin
@@ -478,6 +465,19 @@ module tb_walk_dir #(
         exp_pte = 1;
         exp_pte_dom = 4'(cur_dom[arid]);
         pte_events++;
+      end
+      // events of this cycle, pulsed with their handshakes
+      if (!rst) begin
+        for (int i = 0; i < NW; i++) begin
+          if (stat_walk[i] !== exp_walk[i] ||
+              (exp_walk[i] && stat_walk_domain[i*`GCR_DOM_W+:`GCR_DOM_W] !== exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W]))
+            fail($sformatf("walker %0d: stat_walk %0b domain %0d, expected %0b domain %0d", i, stat_walk[i],
+                           stat_walk_domain[i*`GCR_DOM_W+:`GCR_DOM_W], exp_walk[i],
+                           exp_walk_dom[i*`GCR_DOM_W+:`GCR_DOM_W]));
+        end
+        if (stat_pte !== exp_pte || (exp_pte && stat_pte_domain !== exp_pte_dom))
+          fail($sformatf("stat_pte %0b domain %0d, expected %0b domain %0d", stat_pte, stat_pte_domain, exp_pte,
+                         exp_pte_dom));
       end
       rvalid <= 0;
       if (!rst && pend.size() > 0 && pend[0].due <= cycle) begin
