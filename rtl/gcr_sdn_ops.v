@@ -198,17 +198,22 @@ module gcr_sdn_ops #(
       reg [NCORES-1:0] queued;
       integer qe;
 
+      reg scan_wait_reg;
+
+      // A scan read offered and not taken stays ahead of a newly queued probe, so that an
+      // op never changes before the bank takes it. Only fences that join may widen it.
       wire has_probe = (count_reg != {QCOUNT_W{1'b0}});
+      wire probe_op = has_probe && !scan_wait_reg;
       wire fire = mop_valid[b] && mop_ready[b];
       wire push = stage_valid_reg && (stage_bank_reg == b);
-      wire pop = fire && has_probe;
+      wire pop = fire && probe_op;
 
-      assign scan_fire[b] = fire && !has_probe;
+      assign scan_fire[b] = fire && !probe_op;
 
       assign queue_room[b] = (count_reg <= QROOM);
       assign mop_valid[b] = has_probe || (|scan_slots[b*NCORES+:NCORES]);
-      assign mop_set[b*SET_W+:SET_W] = has_probe ? set_reg[head_reg] : scan_set_reg;
-      assign mop_slots[b*NCORES+:NCORES] = has_probe ? slot_reg[head_reg] :
+      assign mop_set[b*SET_W+:SET_W] = probe_op ? set_reg[head_reg] : scan_set_reg;
+      assign mop_slots[b*NCORES+:NCORES] = probe_op ? slot_reg[head_reg] :
           scan_slots[b*NCORES+:NCORES];
 
       always @* begin
@@ -227,7 +232,9 @@ module gcr_sdn_ops #(
           tail_reg     <= {QPTR_W{1'b0}};
           count_reg    <= {QCOUNT_W{1'b0}};
           scan_set_reg <= {SET_W{1'b0}};
+          scan_wait_reg <= 1'b0;
         end else begin
+          scan_wait_reg <= mop_valid[b] && !mop_ready[b] && !probe_op;
           if (push) begin
             valid_reg[tail_reg] <= 1'b1;
             tail_reg <= tail_reg + 1'b1;

@@ -83,8 +83,11 @@ module gcr_l2bank_fence_chk #(
   endfunction
 
   // op handshake
+  // A fence that joins a scan in its broadcast cycle adds its slot to a scan read that waits,
+  // so the slot vector of an op not yet taken may gain slots but never lose one.
   assert property (@(posedge clk) disable iff (rst)
-    mop_valid && !mop_ready |=> mop_valid && $stable(mop_set) && $stable(mop_slots))
+    mop_valid && !mop_ready |=> mop_valid && $stable(mop_set) &&
+        ((mop_slots & $past(mop_slots)) == $past(mop_slots)))
   else $error("l2bank: maintenance op changed before it was taken");
 
   assert property (@(posedge clk) rst |-> !mop_ready)
