@@ -372,7 +372,9 @@ S1 in the broadcast cycle has written and been checked), and the L1s' drain
 indication has been low in one of the cycles since then. ``done`` is raised in
 the next cycle. The fill check uses the filters of every running slot, so a
 fill that overlaps several fences is checked against each of them. Progress
-holds from the L1s and walkers clear every fence-port ready.
+holds from the L1s and walkers clear every fence-port ready, and so does a
+bank whose lookup or fill has waited behind maintenance ops for two scan passes,
+which a stream of fences joining one scan would otherwise cause.
 
 At the default size with every key drawn and six walks in flight, the
 top-level fence smoke test measured an address fence done 22 cycles after

@@ -657,6 +657,12 @@ any MSHR has discarded two responses for its current request, until that
 request has been answered. A walk then takes at most ``NCORES + 3`` attempts
 and a request at most ``NCORES + 2`` discarded responses.
 
+A third hold keeps lookups and fills from waiting for good behind scans that
+new fences keep joining. The fence ports also stop accepting while a lookup or
+fill has waited at the input of a bank for two scan passes (twice the sets per
+bank, in cycles) behind probes, scan reads and the placing of probes, until it
+has entered S1.
+
 A fence that is outstanding when ``rst`` is asserted is abandoned, and no
 ``done`` is raised for it. A fence presented in the first cycle after reset is
 accepted in that cycle. Reset clears every valid flop and key, so it has

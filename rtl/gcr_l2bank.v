@@ -82,6 +82,7 @@ module gcr_l2bank #(
     input  wire [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
     input  wire [                       NCORES-1:0] mop_slots,
     output wire [                       NCORES-1:0] mop_busy,
+    output wire                                   mop_starve,
 
     // filters of running fences, which every fill write is checked against
     input wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
@@ -242,6 +243,23 @@ module gcr_l2bank #(
   wire mop_issue = mop_valid && mop_ready;
   wire lookup_issue = s_req_valid && s_req_ready;
   wire fill_issue = fill_valid && fill_ready;
+
+  // Scans that fences keep joining can hold S1 for good, so a lookup or fill that has
+  // waited behind ops for two passes asks for the fence ports to be closed until it issues.
+  localparam STARVE_W = SET_W + 2;
+  reg [STARVE_W-1:0] starve_count_reg;
+  wire starve_wait = (s_req_valid || fill_valid) && (mop_valid || lookup_block) &&
+      !lookup_issue && !fill_issue;
+
+  always @(posedge clk) begin
+    if (rst || !starve_wait) begin
+      starve_count_reg <= {STARVE_W{1'b0}};
+    end else if (!starve_count_reg[STARVE_W-1]) begin
+      starve_count_reg <= starve_count_reg + 1'b1;
+    end
+  end
+
+  assign mop_starve = starve_count_reg[STARVE_W-1];
   wire s1_valid = lookup_issue || fill_issue || mop_issue;
 
   // op fields, a fill takes its context from its miss entry

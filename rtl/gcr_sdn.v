@@ -60,6 +60,7 @@ module gcr_sdn #(
     output wire [ `GCR_NBANKS*SET_W-1:0] mop_set,
     output wire [`GCR_NBANKS*NCORES-1:0] mop_slots,
     input  wire [`GCR_NBANKS*NCORES-1:0] mop_busy,
+    input  wire [       `GCR_NBANKS-1:0] mop_starve,
     output wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
     output wire [             NCORES-1:0] fence_active,
     output wire                           lookup_block,
@@ -156,7 +157,7 @@ module gcr_sdn #(
   reg bc_switch_reg;
 
   wire nothing_waits = !(|queued) && !dq_valid_reg;
-  wire hold = (|fence_hold) || walk_hold;
+  wire hold = (|fence_hold) || walk_hold || (|mop_starve);
   wire switch_taken = dq_switch_reg || bc_switch_reg;
   wire switch_accept = !rst && switch_valid && nothing_waits && !switch_taken;
 

@@ -319,6 +319,7 @@ module gcr_top #(
   wire [`GCR_NBANKS*SET_W-1:0]     mop_set;
   wire [`GCR_NBANKS*NCORES-1:0]    mop_slots;
   wire [`GCR_NBANKS*NCORES-1:0]    mop_busy;
+  wire [`GCR_NBANKS-1:0]           mop_starve;
   wire [NCORES*`GCR_FENCE_W-1:0]   fence_filters;
   wire [NCORES-1:0]                fence_active;
   wire                             lookup_block;
@@ -373,6 +374,7 @@ module gcr_top #(
     .mop_set            (mop_set),
     .mop_slots          (mop_slots),
     .mop_busy           (mop_busy),
+    .mop_starve         (mop_starve),
     .fence_filters      (fence_filters),
     .fence_active       (fence_active),
     .lookup_block       (lookup_block),
@@ -480,6 +482,7 @@ module gcr_top #(
     .mop_set           (mop_set),
     .mop_slots         (mop_slots),
     .mop_busy          (mop_busy),
+    .mop_starve        (mop_starve),
     .fence_filters     (fence_filters),
     .fence_active      (fence_active),
     .lookup_block      (lookup_block),

@@ -25,6 +25,7 @@ module gcr_sdn_chk #(
     // holds and drain
     input logic [2*NCORES-1:0] fence_hold,
     input logic                walk_hold,
+    input logic [`GCR_NBANKS-1:0] mop_starve,
     input logic [2*NCORES-1:0] fence_drain,
 
     // domain flushes
@@ -127,7 +128,7 @@ module gcr_sdn_chk #(
 
   // progress holds
   assert property (@(posedge clk) disable iff (rst)
-    ((fence_hold != '0) || walk_hold) |-> s_fence_ready == '0)
+    ((fence_hold != '0) || walk_hold || (mop_starve != '0)) |-> s_fence_ready == '0)
   else $error("sdn: fence port ready during a progress hold");
 
   // broadcast: one a cycle, and the first fence of a quiet cycle goes out next
@@ -180,6 +181,7 @@ bind gcr_sdn gcr_sdn_chk #(
     .s_fence_done_ready (s_fence_done_ready),
     .fence_hold         (fence_hold),
     .walk_hold          (walk_hold),
+    .mop_starve         (mop_starve),
     .fence_drain        (fence_drain),
     .dflush_valid       (dflush_valid),
     .dflush_ready       (dflush_ready),
