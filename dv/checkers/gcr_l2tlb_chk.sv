@@ -14,6 +14,7 @@ module gcr_l2tlb_chk #(
     input logic [            NWALKERS-1:0] s_wres_valid,
     input logic [            NWALKERS-1:0] s_wres_ready,
     input logic [NWALKERS*`GCR_WRES_W-1:0] s_wres,
+    input logic                            flush_fence_valid,
 
     // fills, superpage writes and walker grants inside
     input logic [                  `GCR_NBANKS-1:0] fill_valid,
@@ -39,11 +40,18 @@ module gcr_l2tlb_chk #(
     ))
     else $error("l2tlb: walk request %0d dropped or changed before it was taken", w);
 
+    // a fence that marks the walker withdraws its result, which is then never filled
     assert property (@(posedge clk) disable iff (rst)
-      s_wres_valid[w] && !s_wres_ready[w] |=> s_wres_valid[w] && $stable(
+      s_wres_valid[w] && !s_wres_ready[w] && !flush_fence_valid |=> s_wres_valid[w] && $stable(
         s_wres[w*`GCR_WRES_W+:`GCR_WRES_W]
     ))
     else $error("l2tlb: walk result %0d dropped or changed before it was taken", w);
+
+    assert property (@(posedge clk) disable iff (rst)
+      s_wres_valid[w] && !s_wres_ready[w] |=> !s_wres_valid[w] || $stable(
+        s_wres[w*`GCR_WRES_W+:`GCR_WRES_W]
+    ))
+    else $error("l2tlb: walk result %0d changed before it was taken", w);
   end
 
   // registered outputs are known from the second reset cycle on
@@ -114,6 +122,7 @@ bind gcr_l2tlb gcr_l2tlb_chk #(
     .s_wres_valid    (s_wres_valid),
     .s_wres_ready    (s_wres_ready),
     .s_wres          (s_wres),
+    .flush_fence_valid(flush_fence_valid),
     .fill_valid      (fill_valid),
     .sp_wr_valid     (bank_wr_valid),
     .walk_grant_valid(walk_grant_valid),
