@@ -33,6 +33,10 @@ UNIT_OF_MODULE = {
     "gcr_l2sp": "l2sp",
     "gcr_ram": "ram", "gcr_ram_macro": "ram",
     "gcr_walkers": "walk", "gcr_pwc": "walk", "gcr_axi": "walk",
+    "gcr_ctpace": "l1tlb", "gcr_l1ret": "l1tlb", "gcr_l1rsp": "l1tlb",
+    "gcr_sdn": "sdn", "gcr_sdn_ops": "sdn", "gcr_sdn_match": "l2tlb",
+    "gcr_csr": "csr", "gcr_csr_cnt": "csr", "gcr_csr_fq": "csr", "gcr_csr_evinc": "csr",
+    "gcr_csr_popcount": "csr",
 }
 
 # a line is datapath when the signal it drives carries one of these, and control otherwise
@@ -539,7 +543,13 @@ def draw(args):
     table = read_table(args.table)
     taken = {(r["file"], " ".join(r["old"].split())) for r in table}
     candidates, lines_of, regs = [], {}, {}
+    # a draw may be restricted to groups of files, each given an equal share of the rows
+    groups = [g.split(",") for g in args.group]
+    group_of = {os.path.join("rtl", f): k for k, g in enumerate(groups) for f in g}
+    share = {k: args.count // len(groups) for k in range(len(groups))}
     for rel in rtl_files(root):
+        if groups and rel not in group_of:
+            continue
         unit_of(rel)
         lines_of[rel] = logic_lines(os.path.join(root, rel))
         with open(os.path.join(root, rel)) as f:
@@ -564,6 +574,8 @@ def draw(args):
         kind = classify(line)
         if want[kind] == 0 or (rel, " ".join(line.text.split())) in taken:
             continue
+        if groups and share[group_of[rel]] == 0:
+            continue
         rng = random.Random("%s:%s:%d" % (args.seed, rel, number))
         choices = [(op, s) for op in OPERATORS for s in [sites(line, op, regs[rel])] if s]
         if not choices:
@@ -579,6 +591,8 @@ def draw(args):
                      "new": new.strip(), "test": "unit/" + unit, "waiver": ""})
         next_id += 1
         want[kind] -= 1
+        if groups:
+            share[group_of[rel]] -= 1
         taken.add((rel, " ".join(line.text.split())))
     shutil.rmtree(scratch, ignore_errors=True)
     if any(want.values()):
@@ -588,8 +602,9 @@ def draw(args):
     with open(args.table, "a") as f:
         if fresh:
             f.write("\n".join(TABLE_NOTE) + "\n" + "\t".join(COLUMNS) + "\n")
-        f.write("# draw with seed %s, %d control and %d data lines\n"
-                % (args.seed, args.control, args.count - args.control))
+        f.write("# draw with seed %s, %d control and %d data lines%s\n"
+                % (args.seed, args.control, args.count - args.control,
+                   "".join(", %d from %s" % (args.count // len(groups), " ".join(g)) for g in groups)))
         for r in rows:
             f.write("\t".join(r[c] for c in COLUMNS) + "\n")
     for r in rows:
@@ -601,6 +616,8 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--control", type=int, default=15)
+    parser.add_argument("--group", action="append", default=[],
+                        help="comma-separated files of rtl/ that share the rows equally with the other groups")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
