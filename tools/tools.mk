@@ -12,6 +12,9 @@ TOOL_VERSIONS = $(SIM) --version; $(SYNTH) --version; $(ROUTER) --version; $(EQU
 # unit testbench: $(call SIM_RUN,file list,top,seed)
 SIM_RUN = $(SIM) sim -F $(1) --top $(2) --seed $(3) +seed=$(3)
 
+# mutant run: the first error ends the run, so an error flood is not taken for a time-out
+SIM_MUTANT_RUN = $(call SIM_RUN,$(1),$(2),$(3)) --stop-after-errors 1
+
 # structural lint: $(call SYNTH_LINT,top,parameters,file list,macro models)
 SYNTH_LINT = $(SYNTH) lint --top $(1) --rules chip --no-latches --portable \
   $(addprefix -G,$(2)) \
