@@ -206,7 +206,7 @@ MUTANT_DIR   := $(BUILD)/mutants
 mutants: FORCE
 	@mkdir -p $(MUTANT_DIR)
 	@rm -f $(MUTANT_DIR)/mutants.result
-	@python3 dv/mutants/run.py --sim '$(call SIM_RUN,{filelist},{top},{seed})' \
+	@python3 dv/mutants/run.py --sim '$(call SIM_MUTANT_RUN,{filelist},{top},{seed})' \
 	  --seeds '$(MUTANT_SEEDS)' --jobs $(MUTANT_JOBS) --work $(MUTANT_DIR) \
 	  --results $(MUTANT_DIR)/mutants.result > $(MUTANT_DIR)/run.log 2>&1 || true
 	@cat $(MUTANT_DIR)/run.log
