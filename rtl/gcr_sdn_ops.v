@@ -52,23 +52,7 @@ module gcr_sdn_ops #(
   localparam QCOUNT_W = 3;
   localparam [QCOUNT_W-1:0] QROOM = 3'd2;
 
-  // lowest set bit as a one-hot, and as an index
-  function [NCORES-1:0] lowest_slot;
-    input [NCORES-1:0] bits;
-    integer i;
-    reg found;
-    begin
-      lowest_slot = {NCORES{1'b0}};
-      found = 1'b0;
-      for (i = 0; i < NCORES; i = i + 1) begin
-        if (bits[i] && !found) begin
-          lowest_slot[i] = 1'b1;
-          found = 1'b1;
-        end
-      end
-    end
-  endfunction
-
+  // lowest set bit as an index
   function [DOM_W-1:0] lowest_domain;
     input [NDOMAINS-1:0] bits;
     integer i;
@@ -100,8 +84,35 @@ module gcr_sdn_ops #(
   reg [SET_W-1:0] stage_set_reg;
   reg [NCORES-1:0] stage_slot_reg;
 
+  // pending fences are taken in broadcast order. one whose domains hold no
+  // key has nothing to place and leaves at once, so it never waits for others
+  reg [NCORES*NCORES-1:0] older_reg;
+  reg [NCORES-1:0] keyed;
+  reg [NCORES-1:0] oldest;
+  // only the domain fields of a slot's filter are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FENCE_W-1:0] slot_filter;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer ks;
+  integer kd;
+
+  always @* begin
+    for (ks = 0; ks < NCORES; ks = ks + 1) begin
+      slot_filter = filters[ks*FENCE_W+:FENCE_W];
+      keyed[ks] = 1'b0;
+      for (kd = 0; kd < NDOMAINS; kd = kd + 1) begin
+        keyed[ks] = keyed[ks] | (key_valid[kd] && (!slot_filter[`GCR_FENCE_DONLY] ||
+            slot_filter[`GCR_FENCE_DOM] == kd[DOM_W-1:0]));
+      end
+    end
+    for (ks = 0; ks < NCORES; ks = ks + 1) begin
+      oldest[ks] = gen_pending_reg[ks] && keyed[ks] &&
+          !(|(older_reg[ks*NCORES+:NCORES] & gen_pending_reg & keyed));
+    end
+  end
+
   // next fence to generate, with the domains that hold entries for it
-  wire [NCORES-1:0] load_slot = lowest_slot(gen_pending_reg);
+  wire [NCORES-1:0] load_slot = oldest;
   wire load = !gen_active_reg && (|gen_pending_reg);
   reg [FENCE_W-1:0] load_filter;
   reg [NDOMAINS-1:0] load_domains;
@@ -113,7 +124,7 @@ module gcr_sdn_ops #(
       load_filter = load_filter | ({FENCE_W{load_slot[lf]}} & filters[lf*FENCE_W+:FENCE_W]);
     end
     for (lf = 0; lf < NDOMAINS; lf = lf + 1) begin
-      load_domains[lf] = key_valid[lf] && (!load_filter[`GCR_FENCE_DONLY] ||
+      load_domains[lf] = key_valid[lf] && (|load_slot) && (!load_filter[`GCR_FENCE_DONLY] ||
           load_filter[`GCR_FENCE_DOM] == lf[DOM_W-1:0]);
     end
   end
@@ -139,7 +150,7 @@ module gcr_sdn_ops #(
       gen_active_reg  <= 1'b0;
       stage_valid_reg <= 1'b0;
     end else begin
-      gen_pending_reg <= (gen_pending_reg & ~({NCORES{load}} & load_slot)) |
+      gen_pending_reg <= (gen_pending_reg & keyed & ~({NCORES{load}} & load_slot)) |
           ({NCORES{start_valid && start_probe}} & start_slot);
       if (load) begin
         gen_active_reg <= |load_domains;
@@ -147,6 +158,23 @@ module gcr_sdn_ops #(
         gen_active_reg <= |gen_left_next;
       end
       stage_valid_reg <= issue;
+    end
+  end
+
+  // older_reg[s*NCORES+o] is set when fence o started before fence s
+  always @(posedge clk) begin
+    if (rst) begin
+      older_reg <= {(NCORES * NCORES) {1'b0}};
+    end else if (start_valid && start_probe) begin
+      for (ks = 0; ks < NCORES; ks = ks + 1) begin
+        for (kd = 0; kd < NCORES; kd = kd + 1) begin
+          if (start_slot[ks]) begin
+            older_reg[ks*NCORES+kd] <= (kd != ks);
+          end else if (start_slot[kd]) begin
+            older_reg[ks*NCORES+kd] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
