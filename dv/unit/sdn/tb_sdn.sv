@@ -1,0 +1,658 @@
+`include "gcr_defs.vh"
+
+// one shootdown unit with stub banks and index lane, checked against a model of the fence port
+module sdn_env #(
+    parameter int NCORES   = 3,
+    parameter int NDOMAINS = 4,
+    parameter int SET_W    = 3,
+    parameter int ENV_ID   = 0
+) (
+    input  logic        clk,
+    input  int unsigned seed,
+    output logic        done,
+    output int          errors
+);
+
+  localparam int NBANKS = `GCR_NBANKS;
+  localparam int SETS = 1 << SET_W;
+  localparam int FENCE_W = `GCR_FENCE_W;
+  localparam int DOM_W = `GCR_DOM_W;
+  localparam int VA_W = `GCR_VA_W;
+  localparam int ASID_W = `GCR_ASID_W;
+  localparam int VMID_W = `GCR_VMID_W;
+  localparam int VPN_W = `GCR_VPN_W;
+  localparam int CYCLES = 6000;
+  localparam int PHASE = 400;
+  localparam int RESET_AT = 3100;
+  localparam int MAX_REPORTS = 20;
+
+  localparam int ST_IDLE = 0;
+  localparam int ST_QUEUED = 1;
+  localparam int ST_RUN = 2;
+  localparam int ST_DONE = 3;
+  localparam int ST_TAKEN = 4;
+
+  localparam int K_CLEAR = 0;
+  localparam int K_PROBE = 1;
+  localparam int K_SCAN = 2;
+
+  localparam int I_FENCE = 0;
+  localparam int I_FLUSH = 1;
+  localparam int I_SWITCH = 2;
+
+  // dut ports
+  logic                         rst;
+  logic [           NCORES-1:0] s_fence_valid;
+  logic [           NCORES-1:0] s_fence_ready;
+  logic [         NCORES*2-1:0] s_fence_type;
+  logic [      NCORES*VA_W-1:0] s_fence_addr;
+  logic [           NCORES-1:0] s_fence_addr_valid;
+  logic [    NCORES*ASID_W-1:0] s_fence_asid;
+  logic [           NCORES-1:0] s_fence_asid_valid;
+  logic [    NCORES*VMID_W-1:0] s_fence_vmid;
+  logic [           NCORES-1:0] s_fence_vmid_valid;
+  logic [     NCORES*DOM_W-1:0] s_fence_domain;
+  logic [           NCORES-1:0] s_fence_domain_only;
+  logic [           NCORES-1:0] s_fence_done_valid;
+  logic [           NCORES-1:0] s_fence_done_ready;
+  logic [         2*NCORES-1:0] fence_hold;
+  logic                         walk_hold;
+  logic [         2*NCORES-1:0] fence_drain;
+  logic                         dflush_valid;
+  logic                         dflush_ready;
+  logic [         NDOMAINS-1:0] dflush_domains;
+  logic                         switch_valid;
+  logic                         switch_ready;
+  logic [            DOM_W-1:0] switch_domain;
+  logic [         NDOMAINS-1:0] key_valid;
+  logic [            VPN_W-1:0] lane_vpn;
+  logic                         lane_virt;
+  logic [           VMID_W-1:0] lane_vmid;
+  logic [            DOM_W-1:0] lane_domain;
+  logic [      `GCR_BANK_W-1:0] lane_bank;
+  logic [   `GCR_SET_W_MAX-1:0] lane_set;
+  logic                         flush_fence_valid;
+  logic [          FENCE_W-1:0] flush_fence;
+  logic                         flush_domain_valid;
+  logic [         NDOMAINS-1:0] flush_domains;
+  logic [           NBANKS-1:0] mop_valid;
+  logic [           NBANKS-1:0] mop_ready;
+  logic [     NBANKS*SET_W-1:0] mop_set;
+  logic [    NBANKS*NCORES-1:0] mop_slots;
+  logic [    NBANKS*NCORES-1:0] mop_busy;
+  logic [   NCORES*FENCE_W-1:0] fence_filters;
+  logic [           NCORES-1:0] fence_active;
+  logic                         lookup_block;
+  logic [           NCORES-1:0] stat_fence;
+
+  gcr_sdn #(
+      .NCORES  (NCORES),
+      .NDOMAINS(NDOMAINS),
+      .SET_W   (SET_W)
+  ) u_dut (
+      .clk                (clk),
+      .rst                (rst),
+      .s_fence_valid      (s_fence_valid),
+      .s_fence_ready      (s_fence_ready),
+      .s_fence_type       (s_fence_type),
+      .s_fence_addr       (s_fence_addr),
+      .s_fence_addr_valid (s_fence_addr_valid),
+      .s_fence_asid       (s_fence_asid),
+      .s_fence_asid_valid (s_fence_asid_valid),
+      .s_fence_vmid       (s_fence_vmid),
+      .s_fence_vmid_valid (s_fence_vmid_valid),
+      .s_fence_domain     (s_fence_domain),
+      .s_fence_domain_only(s_fence_domain_only),
+      .s_fence_done_valid (s_fence_done_valid),
+      .s_fence_done_ready (s_fence_done_ready),
+      .fence_hold         (fence_hold),
+      .walk_hold          (walk_hold),
+      .fence_drain        (fence_drain),
+      .dflush_valid       (dflush_valid),
+      .dflush_ready       (dflush_ready),
+      .dflush_domains     (dflush_domains),
+      .switch_valid       (switch_valid),
+      .switch_ready       (switch_ready),
+      .switch_domain      (switch_domain),
+      .key_valid          (key_valid),
+      .lane_vpn           (lane_vpn),
+      .lane_virt          (lane_virt),
+      .lane_vmid          (lane_vmid),
+      .lane_domain        (lane_domain),
+      .lane_bank          (lane_bank),
+      .lane_set           (lane_set),
+      .flush_fence_valid  (flush_fence_valid),
+      .flush_fence        (flush_fence),
+      .flush_domain_valid (flush_domain_valid),
+      .flush_domains      (flush_domains),
+      .mop_valid          (mop_valid),
+      .mop_ready          (mop_ready),
+      .mop_set            (mop_set),
+      .mop_slots          (mop_slots),
+      .mop_busy           (mop_busy),
+      .fence_filters      (fence_filters),
+      .fence_active       (fence_active),
+      .lookup_block       (lookup_block),
+      .stat_fence         (stat_fence)
+  );
+
+  // index lane stub: its own placement function of page, indexing vmid and domain
+  function automatic logic [`GCR_BANK_W+SET_W-1:0] place(logic [VPN_W-1:0] vpn, logic virt,
+                                                         logic [VMID_W-1:0] vmid, int domain);
+    logic [VPN_W-1:0] x;
+    logic [VMID_W-1:0] vmid_idx;
+    vmid_idx = virt ? vmid : '0;
+    x = vpn ^ (VPN_W'(vmid_idx) << 7) ^ VPN_W'(domain * 37);
+    x = x ^ (x >> 11) ^ (x >> 23);
+    return (`GCR_BANK_W+SET_W)'(x);
+  endfunction
+
+  always_comb begin
+    logic [`GCR_BANK_W+SET_W-1:0] p;
+    p = place(lane_vpn, lane_virt, lane_vmid, int'(lane_domain));
+    lane_bank = p[`GCR_BANK_W-1:0];
+    lane_set = '0;
+    lane_set[SET_W-1:0] = p[`GCR_BANK_W+:SET_W];
+  end
+
+  // bank stub: an op taken in cycle t is in s1 in t+1, s2 in t+2 and clears in s3 in t+3
+  logic [NBANKS*NCORES-1:0] s1_slots_reg;
+  logic [NBANKS*NCORES-1:0] s2_slots_reg;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NBANKS; b++) begin
+      s1_slots_reg[b*NCORES+:NCORES] <= (mop_valid[b] && mop_ready[b] && !rst) ?
+          mop_slots[b*NCORES+:NCORES] : '0;
+    end
+    s2_slots_reg <= rst ? '0 : s1_slots_reg;
+  end
+
+  assign mop_busy = s1_slots_reg | s2_slots_reg;
+
+  // model of the fence ports
+  int          st          [NCORES];
+  logic [ 1:0] f_type      [NCORES];
+  logic        f_av        [NCORES];
+  logic [VPN_W-1:0] f_vpn  [NCORES];
+  logic        f_asv       [NCORES];
+  logic [ASID_W-1:0] f_asid[NCORES];
+  logic        f_vmv       [NCORES];
+  logic [VMID_W-1:0] f_vmid[NCORES];
+  logic [DOM_W-1:0] f_dom  [NCORES];
+  logic        f_donly     [NCORES];
+  int          f_kind      [NCORES];
+  int          f_bcast     [NCORES];
+  int          f_left      [NCORES];
+  int          f_last      [NCORES];
+  int          f_drained   [NCORES];
+  int          f_expect    [NCORES];
+  int          need        [NCORES][NBANKS][SETS];
+  int          bank_order  [NBANKS];
+  int          q_item      [$];
+  int          q_core      [$];
+  logic [NDOMAINS-1:0] q_domains[$];
+  int          bc_item;
+  int          bc_core;
+  logic [NDOMAINS-1:0] bc_domains;
+  logic        switch_taken;
+  logic        bc_delayed;
+  int          cycle;
+  int          fences_done;
+  int          probes_seen;
+  int          scans_seen;
+  int          reports;
+  logic        quiesce;
+  logic        idle_all;
+
+  task automatic fail(string text);
+    errors++;
+    if (reports < MAX_REPORTS) begin
+      $error("sdn env %0d (NCORES %0d NDOMAINS %0d) cycle %0d: %s", ENV_ID, NCORES, NDOMAINS,
+             cycle, text);
+      reports++;
+    end
+  endtask
+
+  task automatic model_reset();
+    for (int c = 0; c < NCORES; c++) st[c] = ST_IDLE;
+    for (int b = 0; b < NBANKS; b++) bank_order[b] = -1;
+    q_item.delete();
+    q_core.delete();
+    q_domains.delete();
+    bc_item = -1;
+    bc_delayed = 1'b0;
+    switch_taken = 1'b0;
+  endtask
+
+  // normalized filter of a port request, as the fence table and port rules give it
+  task automatic take_fence(int c);
+    logic [1:0] raw;
+    raw = s_fence_type[c*2+:2];
+    f_type[c] = raw[1] ? `GCR_FENCE_GVMA : raw;
+    f_av[c] = s_fence_addr_valid[c];
+    f_vpn[c] = s_fence_addr[c*VA_W+12+:VPN_W];
+    f_asv[c] = s_fence_asid_valid[c] && f_type[c] != `GCR_FENCE_GVMA;
+    f_asid[c] = s_fence_asid[c*ASID_W+:ASID_W];
+    f_vmv[c] = f_type[c] == `GCR_FENCE_VVMA ||
+        (f_type[c] == `GCR_FENCE_GVMA && s_fence_vmid_valid[c]);
+    f_vmid[c] = s_fence_vmid[c*VMID_W+:VMID_W];
+    f_dom[c] = s_fence_domain[c*DOM_W+:DOM_W];
+    f_donly[c] = s_fence_domain_only[c];
+    case (f_type[c])
+      `GCR_FENCE_SFENCE: f_kind[c] = f_av[c] ? K_PROBE : (f_asv[c] ? K_SCAN : K_CLEAR);
+      `GCR_FENCE_VVMA: f_kind[c] = f_av[c] ? K_PROBE : K_SCAN;
+      default: f_kind[c] = (f_av[c] && f_vmv[c]) ? K_PROBE : (!f_av[c] && f_vmv[c]) ? K_SCAN : K_CLEAR;
+    endcase
+  endtask
+
+  function automatic string filter_diff(int c, logic [FENCE_W-1:0] filter);
+    string text = "";
+    if (filter[`GCR_FENCE_TYPE] != f_type[c]) text = {text, " type"};
+    if (filter[`GCR_FENCE_AV] != f_av[c]) text = {text, " addr_valid"};
+    if (f_av[c] && filter[`GCR_FENCE_VPN] != f_vpn[c]) text = {text, " vpn"};
+    if (filter[`GCR_FENCE_ASV] != f_asv[c]) text = {text, " asid_valid"};
+    if (f_asv[c] && filter[`GCR_FENCE_ASID] != f_asid[c]) text = {text, " asid"};
+    if (filter[`GCR_FENCE_VMV] != f_vmv[c]) text = {text, " vmid_valid"};
+    if (f_vmv[c] && filter[`GCR_FENCE_VMID] != f_vmid[c]) text = {text, " vmid"};
+    if (filter[`GCR_FENCE_DOM] != f_dom[c]) text = {text, " domain"};
+    if (filter[`GCR_FENCE_DONLY] != f_donly[c]) text = {text, " domain_only"};
+    return text;
+  endfunction
+
+  // set-array work of a fence at its broadcast
+  task automatic start_fence(int c);
+    logic [`GCR_BANK_W+SET_W-1:0] p;
+    f_left[c] = 0;
+    f_last[c] = -1000;
+    f_drained[c] = -1;
+    f_expect[c] = -1;
+    for (int b = 0; b < NBANKS; b++) for (int s = 0; s < SETS; s++) need[c][b][s] = 0;
+    if (f_kind[c] == K_PROBE) begin
+      for (int d = 0; d < NDOMAINS; d++) begin
+        if (key_valid[d] && (!f_donly[c] || int'(f_dom[c]) == d)) begin
+          p = place(f_vpn[c], f_type[c] != `GCR_FENCE_SFENCE, f_vmv[c] ? f_vmid[c] : '0, d);
+          need[c][p[`GCR_BANK_W-1:0]][p[`GCR_BANK_W+:SET_W]]++;
+          f_left[c]++;
+        end
+      end
+      if (f_left[c] > 0 && !lookup_block) fail($sformatf("lookups not held in the broadcast cycle of core %0d's probes", c));
+    end else if (f_kind[c] == K_SCAN) begin
+      for (int b = 0; b < NBANKS; b++) for (int s = 0; s < SETS; s++) need[c][b][s] = 1;
+      f_left[c] = NBANKS * SETS;
+    end
+  endtask
+
+  // the monitor runs on the values of the cycle that ends at this edge
+  always @(posedge clk) begin
+    logic [NCORES-1:0] exp_ready;
+    logic [NCORES-1:0] accepted;
+    logic exp_dflush_ready;
+    logic nothing_waits;
+    logic probes_open;
+    logic [NCORES-1:0] slots;
+    int probe_slot;
+    string diff;
+    logic held;
+
+    cycle <= cycle + 1;
+    if (rst) begin
+      if (s_fence_ready != '0 || s_fence_done_valid != '0) fail("ready or done during reset");
+      model_reset();
+    end else begin
+      // a done taken in the cycle before frees the port in this one
+      for (int c = 0; c < NCORES; c++) if (st[c] == ST_TAKEN) st[c] = ST_IDLE;
+
+      // broadcast of the item chosen in the cycle before. a domain flush has no stated
+      // broadcast cycle, so it may go out one cycle later than a fence would
+      held = (bc_item == I_FLUSH || bc_item == I_SWITCH) && !flush_domain_valid &&
+          !flush_fence_valid && !bc_delayed;
+      bc_delayed = held;
+      if (held) begin
+        if (switch_ready) fail("rekey switch taken before its flush");
+      end else begin
+      if (flush_fence_valid && flush_domain_valid) fail("fence and domain flush broadcast together");
+      if (flush_fence_valid != (bc_item == I_FENCE)) begin
+        fail($sformatf("fence broadcast %0d, expected %0d", flush_fence_valid, bc_item == I_FENCE));
+      end else if (bc_item == I_FENCE) begin
+        diff = filter_diff(bc_core, flush_fence);
+        if (diff != "") fail($sformatf("broadcast filter of core %0d differs in%s", bc_core, diff));
+      end
+      if (flush_domain_valid != (bc_item == I_FLUSH || bc_item == I_SWITCH)) begin
+        fail($sformatf("domain flush broadcast %0d, expected %0d", flush_domain_valid,
+                       bc_item == I_FLUSH || bc_item == I_SWITCH));
+      end else if (flush_domain_valid && flush_domains != bc_domains) begin
+        fail($sformatf("domain flush of %b, expected %b", flush_domains, bc_domains));
+      end
+      if (switch_ready != (bc_item == I_SWITCH)) fail("rekey switch not taken with its flush");
+      if (bc_item == I_SWITCH) switch_taken = 1'b0;
+      if (bc_item == I_FENCE) begin
+        st[bc_core] = ST_RUN;
+        f_bcast[bc_core] = cycle;
+        start_fence(bc_core);
+      end
+      end
+
+      // maintenance ops taken by the banks
+      for (int b = 0; b < NBANKS; b++) begin
+        if (mop_valid[b] && mop_ready[b]) begin
+          slots = mop_slots[b*NCORES+:NCORES];
+          probe_slot = -1;
+          if (slots == '0) fail($sformatf("bank %0d op without a slot", b));
+          for (int c = 0; c < NCORES; c++) begin
+            if (!slots[c]) continue;
+            if (st[c] != ST_RUN || f_kind[c] == K_CLEAR) begin
+              fail($sformatf("bank %0d op for core %0d, which runs no probe or scan", b, c));
+            end else if (need[c][b][mop_set[b*SET_W+:SET_W]] == 0) begin
+              fail($sformatf("bank %0d op at set %0d for core %0d not needed", b,
+                             mop_set[b*SET_W+:SET_W], c));
+            end else begin
+              need[c][b][mop_set[b*SET_W+:SET_W]]--;
+              f_left[c]--;
+              f_last[c] = cycle;
+              if (f_kind[c] == K_PROBE) probe_slot = c;
+            end
+          end
+          if (probe_slot >= 0) begin
+            probes_seen++;
+            if ($countones(slots) != 1) fail($sformatf("bank %0d probe shares an op: %b", b, slots));
+            if (f_bcast[probe_slot] < bank_order[b]) begin
+              fail($sformatf("bank %0d probe of core %0d (b %0d) after a later fence's probe (b %0d)", b, probe_slot, f_bcast[probe_slot], bank_order[b]));
+            end
+            bank_order[b] = f_bcast[probe_slot];
+          end else if (slots != '0) begin
+            scans_seen++;
+          end
+        end
+      end
+
+      // completion: the cycle after the last op clears in s3, the broadcast's A+3 and a drain-low cycle
+      probes_open = 1'b0;
+      for (int c = 0; c < NCORES; c++) begin
+        if (st[c] == ST_RUN) begin
+          if (f_drained[c] < 0 && cycle >= f_bcast[c] + 2 && fence_drain == '0) f_drained[c] = cycle;
+          if (f_expect[c] < 0 && f_left[c] == 0 && f_drained[c] >= 0) begin
+            f_expect[c] = 1 + (f_last[c] + 3 > f_bcast[c] + 2 ? f_last[c] + 3 : f_bcast[c] + 2);
+            if (f_drained[c] + 1 > f_expect[c]) f_expect[c] = f_drained[c] + 1;
+          end
+          if (f_kind[c] == K_PROBE && (f_left[c] > 0 || cycle <= f_bcast[c] + 1)) probes_open = 1'b1;
+        end
+      end
+      if (lookup_block && !probes_open) fail("lookups held with no probe to place");
+
+      for (int c = 0; c < NCORES; c++) begin
+        if (st[c] == ST_RUN && f_expect[c] >= 0 && cycle >= f_expect[c]) begin
+          if (!s_fence_done_valid[c]) fail($sformatf("core %0d done missing b %0d last %0d drained %0d kind %0d", c, f_bcast[c], f_last[c], f_drained[c], f_kind[c]));
+          st[c] = ST_DONE;
+          fences_done++;
+        end else if (st[c] != ST_DONE && s_fence_done_valid[c]) begin
+          fail($sformatf("core %0d done early (expected in cycle %0d, %0d ops left)", c,
+                         f_expect[c], st[c] == ST_RUN ? f_left[c] : -1));
+          if (st[c] == ST_RUN) begin
+            st[c] = ST_DONE;
+            fences_done++;
+          end
+        end
+        if (st[c] == ST_DONE) begin
+          if (!s_fence_done_valid[c]) fail($sformatf("core %0d done dropped before it was taken", c));
+          if (s_fence_done_ready[c] || !s_fence_done_valid[c]) st[c] = ST_TAKEN;
+        end
+      end
+
+      // a running fence's filter is offered to the fill checks until its done
+      for (int c = 0; c < NCORES; c++) begin
+        if (st[c] == ST_RUN) begin
+          if (!fence_active[c]) fail($sformatf("core %0d fence not active while it runs", c));
+          else if (filter_diff(c, fence_filters[c*FENCE_W+:FENCE_W]) != "") begin
+            fail($sformatf("running filter of core %0d differs in%s", c,
+                           filter_diff(c, fence_filters[c*FENCE_W+:FENCE_W])));
+          end
+        end else if (fence_active[c]) begin
+          fail($sformatf("core %0d fence active while it does not run", c));
+        end
+      end
+
+      // acceptance: no fence outstanding, no hold, nothing older waiting
+      nothing_waits = (q_item.size() == 0) && !held;
+      for (int c = 0; c < NCORES; c++) begin
+        exp_ready[c] = (st[c] == ST_IDLE) && fence_hold == '0 && !walk_hold && nothing_waits;
+      end
+      exp_dflush_ready = nothing_waits;
+      if (s_fence_ready != exp_ready) begin
+        fail($sformatf("fence ready %b, expected %b", s_fence_ready, exp_ready));
+      end
+      if (dflush_ready != exp_dflush_ready) fail($sformatf("flush ready %0d, expected %0d",
+                                                          dflush_ready, exp_dflush_ready));
+      accepted = s_fence_valid & exp_ready;
+      if (stat_fence != accepted) fail($sformatf("fence event %b, expected %b", stat_fence, accepted));
+      for (int c = 0; c < NCORES; c++) begin
+        if (accepted[c]) begin
+          take_fence(c);
+          st[c] = ST_QUEUED;
+          q_item.push_back(I_FENCE);
+          q_core.push_back(c);
+          q_domains.push_back('0);
+        end
+      end
+      if (dflush_valid && exp_dflush_ready) begin
+        q_item.push_back(I_FLUSH);
+        q_core.push_back(-1);
+        q_domains.push_back(dflush_domains);
+      end
+      if (switch_valid && !switch_ready && !switch_taken && nothing_waits) begin
+        switch_taken = 1'b1;
+        q_item.push_back(I_SWITCH);
+        q_core.push_back(-1);
+        q_domains.push_back(NDOMAINS'(1) << switch_domain);
+      end
+
+      // one broadcast a cycle, in order
+      if (!held) bc_item = -1;
+      if (!held && q_item.size() != 0) begin
+        bc_item = q_item.pop_front();
+        bc_core = q_core.pop_front();
+        bc_domains = q_domains.pop_front();
+      end
+    end
+
+    idle_all = !rst && !(|s_fence_valid) && !dflush_valid && !switch_valid && q_item.size() == 0 &&
+        bc_item < 0;
+    for (int c = 0; c < NCORES; c++) if (st[c] != ST_IDLE) idle_all = 1'b0;
+  end
+
+  // stimulus
+  logic [NCORES-1:0] taken;
+  assign taken = s_fence_valid & s_fence_ready;
+
+  function automatic logic [VA_W-1:0] random_addr();
+    logic [VA_W-1:0] addr;
+    addr = {$urandom, $urandom};
+    // few pages, so that fences of different cores share sets
+    if ($urandom_range(0, 1)) addr[49:12] = 38'($urandom_range(0, 15));
+    return addr;
+  endfunction
+
+  always @(posedge clk) begin
+    logic start_flush;
+    if (rst) begin
+      // a fence presented in the first cycle after reset
+      s_fence_valid <= NCORES'(1);
+      s_fence_type[1:0] <= `GCR_FENCE_SFENCE;
+      s_fence_addr_valid[0] <= 1'b1;
+      dflush_valid <= 1'b0;
+      switch_valid <= 1'b0;
+      fence_hold <= '0;
+      walk_hold <= 1'b0;
+      fence_drain <= '0;
+    end else begin
+      for (int c = 0; c < NCORES; c++) begin
+        if (!s_fence_valid[c] || taken[c]) begin
+          s_fence_valid[c] <= !quiesce && ($urandom_range(0, 99) < 20);
+          s_fence_type[c*2+:2] <= 2'($urandom_range(0, 3));
+          s_fence_addr[c*VA_W+:VA_W] <= random_addr();
+          s_fence_addr_valid[c] <= $urandom_range(0, 1);
+          s_fence_asid[c*ASID_W+:ASID_W] <= 16'($urandom_range(0, 3));
+          s_fence_asid_valid[c] <= $urandom_range(0, 1);
+          s_fence_vmid[c*VMID_W+:VMID_W] <= 14'($urandom);
+          s_fence_vmid_valid[c] <= $urandom_range(0, 1);
+          s_fence_domain[c*DOM_W+:DOM_W] <= DOM_W'($urandom_range(0, NDOMAINS - 1));
+          s_fence_domain_only[c] <= ($urandom_range(0, 9) < 3);
+        end
+        s_fence_done_ready[c] <= ($urandom_range(0, 9) < 6);
+      end
+      for (int l = 0; l < 2 * NCORES; l++) begin
+        fence_hold[l] <= ($urandom_range(0, 199) == 0);
+        fence_drain[l] <= ($urandom_range(0, 29) == 0);
+      end
+      walk_hold <= ($urandom_range(0, 49) == 0);
+      // a flush request and a rekey switch are never raised in one cycle
+      start_flush = !switch_valid && !quiesce && $urandom_range(0, 39) == 0;
+      if (dflush_valid && !dflush_ready) begin
+        dflush_valid <= 1'b1;
+      end else if (start_flush) begin
+        dflush_valid <= 1'b1;
+        dflush_domains <= NDOMAINS'($urandom_range(1, (1 << NDOMAINS) - 1));
+      end else begin
+        dflush_valid <= 1'b0;
+      end
+      if (switch_valid && !switch_ready) begin
+        switch_valid <= 1'b1;
+      end else if (!switch_valid && !dflush_valid && !start_flush && !quiesce &&
+                   $urandom_range(0, 59) == 0) begin
+        switch_valid <= 1'b1;
+        switch_domain <= DOM_W'($urandom_range(0, NDOMAINS - 1));
+      end else begin
+        switch_valid <= 1'b0;
+      end
+      mop_ready <= NBANKS'($urandom);
+    end
+  end
+
+  // phases: keys change only between fences, and one reset lands in the middle of traffic
+  initial begin
+    int next_phase;
+    logic reset_done;
+    void'($urandom(seed * 1000 + ENV_ID));
+    errors = 0;
+    reports = 0;
+    cycle = 0;
+    fences_done = 0;
+    probes_seen = 0;
+    scans_seen = 0;
+    done = 1'b0;
+    quiesce = 1'b0;
+    s_fence_type = '0;
+    s_fence_addr = '0;
+    s_fence_addr_valid = '0;
+    s_fence_asid = '0;
+    s_fence_asid_valid = '0;
+    s_fence_vmid = '0;
+    s_fence_vmid_valid = '0;
+    s_fence_domain = '0;
+    s_fence_domain_only = '0;
+    s_fence_done_ready = '0;
+    dflush_domains = '0;
+    switch_domain = '0;
+    mop_ready = '0;
+    key_valid = '0;
+    model_reset();
+
+    idle_all = 1'b0;
+    rst = 1'b1;
+    repeat (3) @(posedge clk);
+    rst <= 1'b0;
+
+    next_phase = PHASE;
+    reset_done = 1'b0;
+    while (cycle < CYCLES) begin
+      @(posedge clk);
+      if (!reset_done && cycle >= RESET_AT) begin
+        // keys are cleared by reset too
+        reset_done = 1'b1;
+        rst <= 1'b1;
+        key_valid <= '0;
+        repeat (2) @(posedge clk);
+        rst <= 1'b0;
+      end else if (cycle >= next_phase) begin
+        next_phase += PHASE;
+        quiesce <= 1'b1;
+        wait (idle_all);
+        @(posedge clk);
+        key_valid <= ($urandom_range(0, 3) == 0) ? '0 :
+            ($urandom_range(0, 1) ? {NDOMAINS{1'b1}} : NDOMAINS'($urandom));
+        @(posedge clk);
+        quiesce <= 1'b0;
+      end
+    end
+    quiesce <= 1'b1;
+    wait (idle_all);
+    repeat (4) @(posedge clk);
+    if (fences_done < 100 || probes_seen < 50 || scans_seen < 50) begin
+      fail($sformatf("too little traffic: %0d fences done, %0d probes, %0d scan reads",
+                     fences_done, probes_seen, scans_seen));
+    end
+    $display("sdn env %0d: %0d fences done, %0d probes, %0d scan reads, %0d errors", ENV_ID,
+             fences_done, probes_seen, scans_seen, errors);
+    done = 1'b1;
+  end
+
+endmodule
+
+module tb_sdn;
+
+  localparam int NENVS = 2;
+  localparam int WATCHDOG_CYCLES = 100000;
+
+  logic        clk;
+  int unsigned seed;
+  logic        done   [NENVS];
+  int          errors [NENVS];
+  int          cycles;
+
+  initial begin
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  sdn_env #(
+      .NCORES  (3),
+      .NDOMAINS(4),
+      .SET_W   (3),
+      .ENV_ID  (0)
+  ) u_env0 (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  sdn_env #(
+      .NCORES  (4),
+      .NDOMAINS(5),
+      .SET_W   (2),
+      .ENV_ID  (1)
+  ) u_env1 (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  initial begin
+    int total;
+    cycles = 0;
+    wait (done[0] && done[1]);
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total == 0) $display("TEST PASSED");
+    else $error("TEST FAILED: %0d errors", total);
+    $finish;
+  end
+
+endmodule
