@@ -1,8 +1,8 @@
 Mutation testing
 ================
 
-The unit testbenches are measured by the faults they catch. Thirty one-line
-faults are planted in the RTL, one at a time, each in a copy of ``rtl/`` that is
+The unit testbenches are measured by the faults they catch. One-line faults
+are planted in the RTL, one at a time, each in a copy of ``rtl/`` that is
 built only for that run. They are deliberate test bugs and never part of the
 product: no switch, define or parameter in the design selects them. Each fault
 must be caught by the unit testbench of the module it changes.
@@ -34,6 +34,32 @@ a line is skipped when no operator applies to it or when its mutant fails to
 elaborate in the linter. The operator for a line, and the place on the line, are
 chosen by a random generator seeded with the draw's seed, the file and the line
 number. The first draw used the seed ``goldcrest-1``.
+
+A later draw may be restricted to groups of files (``--group``, the files of
+one group separated by commas), each group getting an equal share of the rows.
+Only the lines of those files are shuffled, and the rest of the procedure is
+unchanged. The second draw covers the units added after the first, with the
+seed ``goldcrest-2``: 12 rows, 6 control and 6 datapath, 4 from each group.
+
+.. list-table:: Groups of the second draw
+   :header-rows: 1
+
+   * - Group
+     - Files
+   * - shootdown
+     - ``gcr_sdn``, ``gcr_sdn_ops``, ``gcr_sdn_match``
+   * - register file
+     - ``gcr_csr``, ``gcr_csr_cnt``, ``gcr_csr_fq``, ``gcr_csr_evinc``,
+       ``gcr_csr_popcount``
+   * - L1 pacing and response
+     - ``gcr_ctpace``, ``gcr_l1ret``, ``gcr_l1rsp``
+
+The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-2 --count 12 --control 6 \
+     --group gcr_sdn.v,gcr_sdn_ops.v,gcr_sdn_match.v \
+     --group gcr_csr.v,gcr_csr_cnt.v,gcr_csr_fq.v,gcr_csr_evinc.v,gcr_csr_popcount.v \
+     --group gcr_ctpace.v,gcr_l1ret.v,gcr_l1rsp.v
 
 .. list-table:: Operators
    :header-rows: 1
@@ -80,13 +106,15 @@ copy is run on each seed in turn until one fails.
 
    * - Modules
      - Testbench
-   * - ``gcr_l1tlb``, ``gcr_l1cam``, ``gcr_l1perm``
+   * - ``gcr_l1tlb``, ``gcr_l1cam``, ``gcr_l1perm``, ``gcr_ctpace``,
+       ``gcr_l1ret``, ``gcr_l1rsp``
      - ``dv/unit/l1tlb``
    * - ``gcr_arb``, ``gcr_rr``
      - ``dv/unit/arb``
    * - ``gcr_idx``, ``gcr_idx_fn``
      - ``dv/unit/idx``
-   * - ``gcr_l2tlb``, ``gcr_l2bank``, ``gcr_l2mt``, ``gcr_l2oq``, ``gcr_walloc``
+   * - ``gcr_l2tlb``, ``gcr_l2bank``, ``gcr_l2mt``, ``gcr_l2oq``, ``gcr_walloc``,
+       ``gcr_sdn_match``
      - ``dv/unit/l2tlb``
    * - ``gcr_repl``
      - ``dv/unit/repl``
@@ -97,10 +125,31 @@ copy is run on each seed in turn until one fails.
    * - ``gcr_walkers``, ``gcr_walk``, ``gcr_walk_rr``, ``gcr_walk_fctx``,
        ``gcr_pwc``, ``gcr_axi``
      - ``dv/unit/walk``
+   * - ``gcr_sdn``, ``gcr_sdn_ops``
+     - ``dv/unit/sdn``
+   * - ``gcr_csr``, ``gcr_csr_cnt``, ``gcr_csr_fq``, ``gcr_csr_evinc``,
+       ``gcr_csr_popcount``
+     - ``dv/unit/csr``
 
+``gcr_sdn_match`` is instantiated only by the L2 banks and the superpage
+array, so its faults are run against the L2 testbench.
+
+The shootdown testbench drives ``gcr_sdn`` with stub banks and a stub index
+lane of its own placement function, and checks it against a model of the fence
+rules of the interface specification: fence-port ready (one fence outstanding
+per core, progress holds, nothing older waiting), the broadcast of the k-th
+fence of a cycle in A+k with its filter normalized by type, domain flushes and
+rekey switches in the same order and never with a fence, the probe of every
+keyed domain (or the issuing domain only) at the lane's bank and set, probes
+placed in broadcast order, one scan read of every set in every bank for each
+joined fence, lookups held in the broadcast cycle of a probe fence, the
+running filters offered to the fill checks, and ``done`` in exactly the cycle
+the specification gives. It runs two parameter sets with a reset in the middle
+of traffic and a cycle watchdog.
 A mutant is killed when a run fails: a check of the testbench, a bound
 assertion or the testbench's cycle watchdog. The simulator stops a mutant's run
-at its first error. A run that does not build kills nothing, and neither does a
+at its first error (``SIM_MUTANT_RUN`` in the tools make include), so that a
+flood of errors is not taken for a time-out. A run that does not build kills nothing, and neither does a
 run stopped by the wall-clock limit (four times the unchanged run, at least five
 minutes) or by the 64 MiB log limit. The copy binds a small probe module into the
 testbench top that prints one line at time zero, so that a build failure is told
@@ -221,3 +270,60 @@ known issues until the walker testbench catches them.
        ``SP_ENTRIES`` 16, ``L2_WAYS`` 4 and ``NDOMAINS`` 2, with writes assumed
        below ``NDOMAINS``, was undecided after 400 s of ``abc pdr``.
      - Waived, with that reason in the table.
+
+The second draw (seed ``goldcrest-2``) was run with the unit seeds 1 and 2 and
+the stop at the first error, in two parts on a shared machine: the register
+file and L1 rows first, then the shootdown rows once the shootdown testbench
+had passed on the unchanged copy. Eleven of the 12 mutants were killed, all by
+their first seed. m41 survived.
+
+.. list-table:: Mutants of the second draw by unit (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Not killed
+   * - ``l1tlb``
+     - 4
+     - 4
+     - none
+   * - ``csr``
+     - 4
+     - 4
+     - none
+   * - ``sdn``
+     - 4
+     - 3
+     - m41
+
+No line of ``gcr_sdn``, ``gcr_sdn_match``, ``gcr_csr_fq``, ``gcr_csr_evinc`` or
+``gcr_csr_popcount`` was drawn.
+
+.. list-table:: Mutant of the second draw that was not killed (deliberate test bug, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Finding
+     - Disposition
+   * - m41
+     - ``gcr_sdn_ops`` resets the scan pointer of every bank to the last set.
+     - Not equivalent at the module's ports, and not visible in the fence
+       rules. A scan still reads every set of every bank once for each joined
+       fence and finishes in the same cycle, and only the order of its reads
+       changes, which the specification leaves open. The miter proof of
+       ``prove.py`` at ``NCORES`` 2, ``NDOMAINS`` 2 and ``SET_W`` 2, with the
+       op set compared only while an op is valid, failed, because the first
+       scan read goes to another set.
+     - Listed as a known issue. It needs a test of a rule that fixes the
+       order of scan reads, or a proof of equivalence at a level that
+       includes the banks, and it cannot take a third waiver.
+
+Writing the shootdown testbench found two departures of ``gcr_sdn_ops`` from
+the fence rules, and the RTL was changed to follow them. The probe generator
+took the pending address fence of the lowest core, not the oldest, so the
+probes of several cores were not placed in broadcast order. A fence whose
+domains held no key waited behind the probes of other fences, so it was done
+later than A+4. Pending fences are now taken by age, and a fence with nothing
+to probe leaves the generator at once.
