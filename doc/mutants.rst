@@ -320,6 +320,35 @@ No line of ``gcr_sdn``, ``gcr_sdn_match``, ``gcr_csr_fq``, ``gcr_csr_evinc`` or
        order of scan reads, or a proof of equivalence at a level that
        includes the banks, and it cannot take a third waiver.
 
+The full ``make mutants`` run after the second draw found the line of m21 gone,
+because the L1 now frees an MSHR on the push of its return path, so m21 left the
+table. A draw with the seed ``goldcrest-3`` restricted to ``gcr_l1tlb`` added
+one control row in its place, m43. That run killed every other row of both
+draws except m41 and m43, m03 and m27 being waived. m43 survived the L1
+testbench.
+
+.. list-table:: Replacement row (deliberate test bug, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Finding
+     - Disposition
+   * - m43
+     - ``gcr_l1tlb`` counts an MSHR whose constant-time release has already
+       been offered as still open for the pacing unit.
+     - Argued equivalent. Such an MSHR has a release count of zero, and the
+       pacing unit blocks requests only for open MSHRs with a nonzero count,
+       so the extra open bit is never used, in this L1 or in the other L1 of
+       the core. It is not equivalent at the ports of ``gcr_l1tlb``, because
+       the pending-release output to the other L1 changes with it. The miter
+       of ``prove.py`` at ``L1_ENTRIES`` 8 and ``NDOMAINS`` 2 failed within a
+       minute, with the response, L2 request and fault record payloads
+       compared only while valid or not, so a proof must take both L1s of a
+       core together.
+     - Listed as a known issue until a test or a proof over both L1s of a
+       core settles it.
+
 Writing the shootdown testbench found two departures of ``gcr_sdn_ops`` from
 the fence rules, and the RTL was changed to follow them. The probe generator
 took the pending address fence of the lowest core, not the oldest, so the
