@@ -324,8 +324,8 @@ The full ``make mutants`` run after the second draw found the line of m21 gone,
 because the L1 now frees an MSHR on the push of its return path, so m21 left the
 table. A draw with the seed ``goldcrest-3`` restricted to ``gcr_l1tlb`` added
 one control row in its place, m43. That run killed every other row of both
-draws except m41 and m43, m03 and m27 being waived. m43 survived the L1
-testbench.
+draws except m41, with m03 and m27 waived. m43, run alone afterwards, survived
+the L1 testbench on both seeds.
 
 .. list-table:: Replacement row (deliberate test bug, never part of the product)
    :header-rows: 1
@@ -343,9 +343,11 @@ testbench.
        the core. It is not equivalent at the ports of ``gcr_l1tlb``, because
        the pending-release output to the other L1 changes with it. The miter
        of ``prove.py`` at ``L1_ENTRIES`` 8 and ``NDOMAINS`` 2 failed within a
-       minute, with the response, L2 request and fault record payloads
-       compared only while valid or not, so a proof must take both L1s of a
-       core together.
+       minute on payload outputs of registers that are not reset, and again
+       with the response and L2 request payloads masked by their valid bits,
+       on the fault record. No run with every payload masked was made, and
+       it would fail on the pending-release output, so a proof must take both
+       L1s of a core together.
      - Listed as a known issue until a test or a proof over both L1s of a
        core settles it.
 
