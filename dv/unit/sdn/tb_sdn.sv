@@ -57,6 +57,7 @@ module sdn_env #(
   logic [           NCORES-1:0] s_fence_done_ready;
   logic [         2*NCORES-1:0] fence_hold;
   logic                         walk_hold;
+  logic [`GCR_NBANKS-1:0]       mop_starve;
   logic [         2*NCORES-1:0] fence_drain;
   logic                         dflush_valid;
   logic                         dflush_ready;
@@ -107,6 +108,7 @@ module sdn_env #(
       .s_fence_done_ready (s_fence_done_ready),
       .fence_hold         (fence_hold),
       .walk_hold          (walk_hold),
+      .mop_starve         (mop_starve),
       .fence_drain        (fence_drain),
       .dflush_valid       (dflush_valid),
       .dflush_ready       (dflush_ready),
@@ -414,7 +416,8 @@ module sdn_env #(
       // acceptance: no fence outstanding, no hold, nothing older waiting
       nothing_waits = (q_item.size() == 0) && !held;
       for (int c = 0; c < NCORES; c++) begin
-        exp_ready[c] = (st[c] == ST_IDLE) && fence_hold == '0 && !walk_hold && nothing_waits;
+        exp_ready[c] = (st[c] == ST_IDLE) && fence_hold == '0 && !walk_hold && mop_starve == '0 &&
+            nothing_waits;
       end
       exp_dflush_ready = nothing_waits;
       if (s_fence_ready != exp_ready) begin
@@ -482,6 +485,7 @@ module sdn_env #(
       switch_valid <= 1'b0;
       fence_hold <= '0;
       walk_hold <= 1'b0;
+      mop_starve <= '0;
       fence_drain <= '0;
     end else begin
       for (int c = 0; c < NCORES; c++) begin
@@ -504,6 +508,7 @@ module sdn_env #(
         fence_drain[l] <= ($urandom_range(0, 29) == 0);
       end
       walk_hold <= ($urandom_range(0, 49) == 0);
+      for (int b = 0; b < `GCR_NBANKS; b++) mop_starve[b] <= ($urandom_range(0, 199) == 0);
       // a flush request and a rekey switch are never raised in one cycle
       start_flush = !switch_valid && !quiesce && $urandom_range(0, 39) == 0;
       if (dflush_valid && !dflush_ready) begin
