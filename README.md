@@ -111,7 +111,7 @@ and `make mutants` report those tests as known rather than failed.
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
-| Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.7% lines, 92.4% branches | `make test` (coverage summary, RTL and checkers together) |
+| Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.1% lines, 91.5% branches | `make test` (coverage summary, RTL and checkers together) |
 | Cells at the default size | none | 1,106,845 cells, 177,463 registers | `make synth` |
 | Worst slack at the default size, 320 MHz | 0 ps | +89 ps before buffering (reset input apart), +4 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
