@@ -31,7 +31,7 @@ DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(
 CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
-.PHONY: all versions lint test mutants elab synth timing timing-lane model pnr clean FORCE
+.PHONY: all versions lint test mutants formal elab synth timing timing-lane model pnr clean FORCE
 all: lint test elab
 
 versions:
@@ -212,6 +212,27 @@ mutants: FORCE
 	@test -s $(MUTANT_DIR)/mutants.result || \
 	  echo "mutants/run fail 0 $(MUTANT_DIR)/run.log" > $(MUTANT_DIR)/mutants.result
 	@$(SUMMARIZE) $(MUTANT_DIR)/mutants.result
+
+# formal proofs: every dv/formal/*.sby job runs in its own folder and passes only if the
+# solver reports a pass. a job that cannot run, errors or ends undecided fails.
+FORMAL_DIR  := $(BUILD)/formal
+FORMAL_JOBS := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+SBY         ?= sby
+
+formal: $(if $(FORMAL_JOBS),$(foreach j,$(FORMAL_JOBS),$(FORMAL_DIR)/$(j).result),$(FORMAL_DIR)/none.result)
+	@cat $^ | $(SUMMARIZE)
+
+$(FORMAL_DIR)/none.result: FORCE
+	@mkdir -p $(@D)
+	@echo "formal/jobs fail 0 no proof jobs in dv/formal" > $@
+
+$(FORMAL_DIR)/%.result: dv/formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@rm -rf $(FORMAL_DIR)/$*
+	@begin=$$SECONDS; \
+	  if $(SBY) -f -d $(FORMAL_DIR)/$* $< > $(FORMAL_DIR)/$*.log 2>&1 && \
+	    grep -q "DONE (PASS, rc=0)" $(FORMAL_DIR)/$*.log; then status=pass; else status=fail; fi; \
+	  echo "formal/$* $$status $$((SECONDS - begin)) $(FORMAL_DIR)/$*.log" > $@
 
 # self-test of the reference model
 $(TEST_DIR)/refmodel.result: FORCE
