@@ -810,6 +810,11 @@ Map
      - RO
      - 0
      - head record GPA, bits 31:0 and (in [17:0]) 49:32
+   * - 0x030
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.0
    * - 0x040
      - ``KEY_STATUS``
      - RO

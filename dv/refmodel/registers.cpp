@@ -45,6 +45,7 @@ RegisterModel::RegisterModel(const RegisterParams& params) : params_(params) {
   fixed("PARAM0", kRegParam0, param0());
   fixed("PARAM1", kRegParam1, param1());
   fixed("PARAM2", kRegParam2, param2());
+  fixed("VERSION", kRegVersion, kVersionValue);
   RegisterInfo irq;
   irq.name = "IRQ_EN";
   irq.offset = kRegIrqEn;

@@ -118,10 +118,10 @@ void expect_irq(Harness& h, bool level, const char* what) {
 
 }  // namespace
 
-GCR_TEST(csr_id_param, "ID and PARAM0 to PARAM2 against the build's parameters") {
+GCR_TEST(csr_id_param, "ID, VERSION and PARAM0 to PARAM2 against the build's parameters") {
   start(h);
   Registers r(h);
-  for (uint32_t offset : {kRegId, kRegParam0, kRegParam1, kRegParam2}) r.expect(offset, "identity");
+  for (uint32_t offset : {kRegId, kRegVersion, kRegParam0, kRegParam1, kRegParam2}) r.expect(offset, "identity");
   // read twice more, back to back
   r.expect(kRegParam0, "identity repeated");
   r.expect(kRegId, "identity repeated");
@@ -146,7 +146,7 @@ GCR_TEST(csr_rw_reset, "reset values of every register, read and write of every 
     r.expect(info->offset, "after a partial-strobe write");
   }
   // read-only registers keep their value under writes
-  for (uint32_t offset : {kRegId, kRegParam0, kRegParam1, kRegParam2, kRegFqStatus, kRegKeyStatus}) {
+  for (uint32_t offset : {kRegId, kRegVersion, kRegParam0, kRegParam1, kRegParam2, kRegFqStatus, kRegKeyStatus}) {
     r.access(true, offset, (uint32_t)h.random(), 0xf, "write to RO");
     r.expect(offset, "RO after write");
   }

@@ -249,4 +249,8 @@
 `define GCR_CNT_FENCE    4'd8
 `define GCR_NCOUNTERS    9
 
+// release, read from VERSION
+`define GCR_VERSION_MAJOR 8'd1
+`define GCR_VERSION_MINOR 8'd0
+
 `endif

@@ -43,6 +43,7 @@ module csr_env #(
   localparam logic [11:0] A_FQ_VA_HI = 12'h024;
   localparam logic [11:0] A_FQ_GPA_LO = 12'h028;
   localparam logic [11:0] A_FQ_GPA_HI = 12'h02C;
+  localparam logic [11:0] A_VERSION = 12'h030;
   localparam logic [11:0] A_KEY_STATUS = 12'h040;
   localparam logic [11:0] A_REKEY = 12'h044;
 
@@ -261,6 +262,7 @@ module csr_env #(
   typedef enum int {
     R_NONE,
     R_ID,
+    R_VERSION,
     R_PARAM0,
     R_PARAM1,
     R_PARAM2,
@@ -299,6 +301,7 @@ module csr_env #(
       'h024: return R_FQ_VA_HI;
       'h028: return R_FQ_GPA_LO;
       'h02C: return R_FQ_GPA_HI;
+      'h030: return R_VERSION;
       'h040: return R_KEY_STATUS;
       'h044: return R_REKEY;
       default: ;
@@ -355,6 +358,7 @@ module csr_env #(
     value = '0;
     case (r)
       R_ID: value = 32'h47435442;
+      R_VERSION: value = 32'h00000100;
       R_PARAM0: begin
         value[4:0] = 5'(NCORES);
         value[12:8] = 5'(NDOMAINS);
