@@ -87,6 +87,7 @@ HARNESS_TESTS += csr_id_param csr_rw_reset csr_errors csr_first_cycle csr_reset_
   csr_key_status fq_records fq_guest fq_overflow
 HARNESS_TESTS += count_kinds count_four_lookups count_retry count_fence count_timing
 HARNESS_TESTS += part_mask_zero part_quota_flush part_rekey part_disjoint
+HARNESS_TESTS += gate_smoke
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
@@ -371,6 +372,49 @@ $(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth
 	@rm -f $@ $(@D)/units.txt
 	$(call SYNTH_RUN,$(TOP),$(RESET),$(call point_parameters,$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D),$(TIMING_UNITS),$(TIMING_PATHS),$(TIMING_SCRIPT)) \
 	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+
+# gate-level checks of the layout point's synthesized netlist, outside CI: one harness test
+# that runs an APB access, a two-stage walk, an L2 hit and a fence, and a run from unknown
+# state through reset with the cell models, which must leave every control output known
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/synth/layout/$(TOP).v
+GATE_TEST    ?= gate_smoke
+CELL_MODELS   = $(addprefix $(PLATFORM_DIR)/verilog/stdcell/, \
+                  asap7sc7p5t_AO_RVT_TT_201020.v \
+                  asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+                  asap7sc7p5t_OA_RVT_TT_201020.v \
+                  asap7sc7p5t_SEQ_RVT_TT_220101.v \
+                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_SOURCES  = $(CELL_MODELS) $(abspath $(MACRO_MODELS) $(GATE_NETLIST))
+
+.PHONY: gate
+gate: $(GATE_DIR)/harness.result $(GATE_DIR)/reset.result
+	@cat $^ | $(SUMMARIZE)
+
+# the cell models' timing blocks are not simulated, and their style warnings are many
+$(GATE_DIR)/obj/$(HARNESS_BIN): $(BUILD)/synth/layout/report.txt $(HARNESS_SRCS) $(HARNESS_DEPS)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-SPECIFYIGN --top-module $(TOP) -Mdir $(@D) -o $(HARNESS_BIN) \
+	  $(foreach p,$(call point_parameters,layout),-CFLAGS -DGCR_$(p)) \
+	  $(HARNESS_FLAGS) $(GATE_SOURCES) $(abspath $(HARNESS_SRCS)) > $(GATE_DIR)/build.log 2>&1
+
+$(GATE_DIR)/harness.result: FORCE
+	@mkdir -p $(@D)
+	@if $(MAKE) --no-print-directory $(GATE_DIR)/obj/$(HARNESS_BIN) && \
+	  (cd $(@D) && obj/$(HARNESS_BIN) +test=$(GATE_TEST) $(HARNESS_ARGS)) > $(@D)/harness.log 2>&1 && \
+	  grep -q "^PASS $(GATE_TEST) " $(@D)/harness.log; \
+	  then echo "gate/$(GATE_TEST) pass $$SECONDS $(@D)/harness.log"; \
+	  else echo "gate/$(GATE_TEST) fail $$SECONDS $(@D)/harness.log"; fi > $@
+
+$(GATE_DIR)/reset.result: $(BUILD)/synth/layout/report.txt dv/gate/tb_gate_reset.sv FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' +incdir+$(CURDIR)/rtl/include $(GATE_SOURCES) $(CURDIR)/dv/gate/tb_gate_reset.sv > $(@D)/reset.f
+	@if (cd $(@D) && $(call SIM_GATE_RUN,reset.f,tb_gate_reset,1)) > $(@D)/reset.log 2>&1 && \
+	  grep -q "TEST PASSED" $(@D)/reset.log; \
+	  then echo "gate/reset_from_x pass $$SECONDS $(@D)/reset.log"; \
+	  else echo "gate/reset_from_x fail $$SECONDS $(@D)/reset.log"; fi > $@
 
 # model checking of the fence and walk race, outside CI
 model:
