@@ -45,3 +45,6 @@ SYNTH_PERIOD        = grep -m1 'built for a period' $(1)/synth.log
 
 # layout flow, run on the router in place of OpenROAD
 ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(ROUTER))
+
+# netlist run with the cell models' timing blocks off
+SIM_GATE_RUN = $(call SIM_RUN,$(1),$(2),$(3)) -nospecify
