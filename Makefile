@@ -391,18 +391,19 @@ GATE_SOURCES  = $(CELL_MODELS) $(abspath $(MACRO_MODELS) $(GATE_NETLIST))
 gate: $(GATE_DIR)/harness.result $(GATE_DIR)/reset.result
 	@cat $^ | $(SUMMARIZE)
 
-# the cell models' timing blocks are not simulated, and their style warnings are many
+# the simulator builds the harness on the netlist, because Verilator's own build of the
+# flattened netlist had not finished its front end after ten minutes
 $(GATE_DIR)/obj/$(HARNESS_BIN): $(BUILD)/synth/layout/report.txt $(HARNESS_SRCS) $(HARNESS_DEPS)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal -Wno-lint \
-	  -Wno-style -Wno-SPECIFYIGN --top-module $(TOP) -Mdir $(@D) -o $(HARNESS_BIN) \
+	$(SIM_VERILATE) --cc --exe --build -j $(HARNESS_JOBS) -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal -Wno-lint \
+	  -Wno-style --top-module $(TOP) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,layout),-CFLAGS -DGCR_$(p)) \
 	  $(HARNESS_FLAGS) $(GATE_SOURCES) $(abspath $(HARNESS_SRCS)) > $(GATE_DIR)/build.log 2>&1
 
 $(GATE_DIR)/harness.result: FORCE
 	@mkdir -p $(@D)
-	@if $(MAKE) --no-print-directory $(GATE_DIR)/obj/$(HARNESS_BIN) && \
+	@if $(MAKE) --no-print-directory $(GATE_DIR)/obj/$(HARNESS_BIN) > $(@D)/make.log 2>&1 && \
 	  (cd $(@D) && obj/$(HARNESS_BIN) +test=$(GATE_TEST) $(HARNESS_ARGS)) > $(@D)/harness.log 2>&1 && \
 	  grep -q "^PASS $(GATE_TEST) " $(@D)/harness.log; \
 	  then echo "gate/$(GATE_TEST) pass $$SECONDS $(@D)/harness.log"; \
