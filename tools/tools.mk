@@ -48,3 +48,6 @@ ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(ROUTER))
 
 # netlist run with the cell models' timing blocks off
 SIM_GATE_RUN = $(call SIM_RUN,$(1),$(2),$(3)) -nospecify
+
+# harness build on a netlist, with Verilator's options
+SIM_VERILATE = $(SIM) verilate
