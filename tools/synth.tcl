@@ -1,5 +1,6 @@
 # words: top= reset= parameters= files= sdc= libs= dont_use= threads= out=
-# optional: units= unit_paths= unit_script= (per-unit slack into units.txt), free_period=
+# optional: units= unit_paths= unit_script= (per-unit slack into units.txt), free_period=,
+# boxes= (modules kept as black boxes), stages= (inner stages for the equivalence checker)
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected key=value, got '$word'"
@@ -44,6 +45,11 @@ set_thread_count $arg(threads)
 read_liberty -dont_use $arg(dont_use) {*}$arg(libs)
 
 read_rtl -top $arg(top)
+if {[info exists arg(boxes)]} {
+  foreach module $arg(boxes) {
+    read_rtl -blackbox $module
+  }
+}
 set_reset_inputs $arg(reset)
 foreach parameter $arg(parameters) {
   read_rtl -parameter $parameter
@@ -57,7 +63,11 @@ if {[info exists arg(free_period)]} {
   set_free_period -variable $arg(free_period)
 }
 read_sdc $arg(sdc)
-synthesize
+if {[info exists arg(stages)]} {
+  synthesize -stages $arg(stages)
+} else {
+  synthesize
+}
 
 file mkdir $arg(out)
 set report [file join $arg(out) report.txt]

@@ -35,13 +35,22 @@ SYNTH_RUN = $(SYNTH) $(TOOLS_DIR)/synth.tcl \
   threads=$(SYNTH_THREADS) \
   out=$(8) \
   $(if $(11),units='$(9)' unit_paths='$(10)' unit_script=$(11)) \
-  $(if $(SYNTH_FREE_PERIOD),free_period=$(SYNTH_FREE_PERIOD))
+  $(if $(SYNTH_FREE_PERIOD),free_period=$(SYNTH_FREE_PERIOD)) \
+  $(if $(SYNTH_STAGES),stages=$(SYNTH_STAGES)) \
+  $(if $(strip $(SYNTH_BOXES)),boxes='$(strip $(SYNTH_BOXES))')
 
 # figures from a synthesis folder: worst slack before buffering, the layout estimate's
 # paths from the ports named, and the period found when it was free
 SYNTH_WORST         = grep -m1 '^worst slack' $(1)/report.txt
 SYNTH_ESTIMATE_FROM = grep '^Path from $(2)' $(1)/report.txt
 SYNTH_PERIOD        = grep -m1 'built for a period' $(1)/synth.log
+
+# equivalence of a netlist with its RTL, black boxes compared at their pins:
+# $(call EQUIV_RUN,top,parameters,file list,liberty files,boxes,stages folder,netlist,work folder,result file)
+# the result file gets one line, proved or failed with the checker's exit code
+EQUIV_WALL ?= 1800
+EQUIV_RUN = sh $(TOOLS_DIR)/equiv.sh '$(1)' '$(2)' '$(3)' '$(4)' '$(strip $(5))' '$(6)' '$(7)' '$(8)' '$(9)' \
+  $(EQUIV_WALL) $(SYNTH_THREADS)
 
 # layout flow, run on the router in place of OpenROAD
 ROUTER_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(ROUTER))
