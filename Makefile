@@ -376,72 +376,95 @@ $(BUILD)/synth/%/report.txt: $(DESIGN_FILES) $(SDC) $(TIMING_SCRIPT) tools/synth
 model:
 	sh dv/model/check.sh $(BUILD)/model
 
-# place and route of the layout point with the stock flow, then its sign-off figures
+# layout of the layout point, unit by unit. each unit is synthesized alone with the
+# parameters that its parent gives it at that point, laid out from the same configuration
+# and constraints, and its routed netlist is proved equal to its RTL. the four L1 TLBs
+# differ only in their core and TLB numbers, so one is laid out for all of them. the L2
+# is laid out as its banks, superpage array and walker allocator, and as its own logic
+# (fill arbiter and superpage write merge) with those three as black boxes
 PNR_DIR     := $(BUILD)/pnr
-PNR_METRICS := $(PNR_DIR)/logs/asap7/$(TOP)/base
+PNR_CORES   ?= 3
+PNR_JOBS    ?= $(PNR_CORES)
+PNR_UNIT_CORES ?= 1
+PNR_REPORT  := syn/pnr_report.py
 
-pnr: $(BUILD)/synth/layout/report.txt
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
-	@mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/layout/$(TOP).v \
-	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
-	@cat $(PNR_METRICS)/5_2_route.json $(PNR_METRICS)/6_report.json | awk -F': ' '$(PNR_FIGURES)'
-
-# sign-off figures from the flow's metrics: setup and hold met, no router DRC violation
-PNR_CORES   ?= 2
-PNR_FIGURES := \
-  { key = $$1; gsub(/[\t "]/, "", key); value = $$2 + 0; } \
-  key ~ /^finish__timing__(setup|hold)__ws$$/ { print key, value; seen++; if (value < 0) failed = 1; } \
-  key == "detailedroute__route__drc_errors" { print key, value; seen++; if (value > 0) failed = 1; } \
-  key == "finish__design__instance__count__stdcell" { print key, value; } \
-  END { if (seen < 3) { print "sign-off figures missing"; failed = 1; } exit failed; }
-
-# unit-by-unit layout of the layout point. each unit is synthesized alone with the
-# parameters that its parent gives it at that point, and laid out from the same
-# configuration and constraints. the four L1 TLBs differ only in their core and TLB
-# numbers, so one is laid out for all of them. the L2 is laid out as its banks, superpage
-# array and walker allocator, because as one unit it is over 40,000 cells
 layout_param = $(patsubst $(1)=%,%,$(filter $(1)=%,$(call point_parameters,layout)))
 layout_params = $(foreach name,$(1),$(name)=$(call layout_param,$(name)))
 LAYOUT_SET_W := $(shell awk 'BEGIN { sets = $(call layout_param,L2_ENTRIES) / $(call layout_param,L2_WAYS) / 4; \
                   while (2 ^ width < sets) width++; print width }')
 
-PNR_UNITS           := idx arb l1tlb l2bank l2sp walloc walkers
+PNR_UNITS           := idx arb sdn l1tlb l2tlb l2bank l2sp walloc walkers csr
 UNIT_PARAMS_idx     := $(call layout_params,NCORES NDOMAINS) SET_W=$(LAYOUT_SET_W)
 UNIT_PARAMS_arb     := $(call layout_params,NCORES NDOMAINS)
+UNIT_PARAMS_sdn     := $(call layout_params,NCORES NDOMAINS) SET_W=$(LAYOUT_SET_W)
 UNIT_PARAMS_l1tlb   := CORE=0 TLB=0 $(call layout_params,L1_ENTRIES NDOMAINS)
 UNIT_PARAMS_l2tlb   := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NWALKERS NDOMAINS SP_ENTRIES)
 UNIT_PARAMS_l2bank  := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NDOMAINS)
 UNIT_PARAMS_l2sp    := $(call layout_params,SP_ENTRIES L2_WAYS NDOMAINS)
 UNIT_PARAMS_walloc  := $(call layout_params,NWALKERS NDOMAINS)
 UNIT_PARAMS_walkers := $(call layout_params,NWALKERS NDOMAINS PWC_ENTRIES)
+UNIT_PARAMS_csr     := $(call point_parameters,layout)
+UNIT_PARAMS_top     := $(call point_parameters,layout)
+
+# children kept as black boxes: their pins become ports of the unit for the layout and
+# come back as instances for the equivalence check
+UNIT_BOXES_l2tlb    := gcr_l2bank gcr_l2sp gcr_walloc
+UNIT_BOXES_top      := gcr_idx gcr_arb gcr_sdn gcr_l1tlb gcr_l2tlb gcr_walkers gcr_csr
+BOX_NETLIST         := syn/boxes.py
 
 # units with more ports than the edge of a die at 40% utilization can hold get a larger die
 UNIT_FLOW_arb       := CORE_UTILIZATION=10
 UNIT_FLOW_walloc    := CORE_UTILIZATION=4
+UNIT_FLOW_l2tlb     := CORE_UTILIZATION=1
 
-.PHONY: pnr-units $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr-units pnr-top $(addprefix pnr-,$(PNR_UNITS))
+.PRECIOUS: $(BUILD)/synth/unit-%/layout.v $(PNR_DIR)/%/routed.v
+
+# every unit, as many at once as PNR_JOBS allows, then the figures of all of them. a
+# unit that fails still leaves the others to run, and the report fails on its gaps
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
+	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) SYNTH_THREADS=$(PNR_UNIT_CORES) pnr-units pnr-top
+	python3 $(PNR_REPORT) $(PNR_DIR) $(BUILD)/synth/unit-top/report.txt $(PNR_UNITS)
+
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/%/equiv.result
+
+$(BUILD)/synth/unit-%/report.txt: SYNTH_STAGES = $(@D)/stages
+$(BUILD)/synth/unit-%/report.txt: SYNTH_BOXES = $(UNIT_BOXES_$*)
 $(BUILD)/synth/unit-%/report.txt: $(DESIGN_FILES) $(SDC) tools/synth.tcl
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	@test -n "$(UNIT_PARAMS_$*)" || { echo "no unit named $*"; exit 1; }
 	@mkdir -p $(@D)
-	@rm -f $@
+	@rm -rf $@ $(@D)/stages
 	$(call SYNTH_RUN,gcr_$*,$(RESET),$(UNIT_PARAMS_$*),$(RTL_LIST),$(SDC),$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(@D)) \
-	  2>&1 | tee $(@D)/synth.log || { rm -f $@; exit 1; }
+	  > $(@D)/synth.log 2>&1 || { rm -f $@; exit 1; }
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD)/synth/unit-%/report.txt
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
-	@mkdir -p $(PNR_DIR)/$*
-	cd $(PNR_DIR)/$* && $(MAKE) -f $(FLOW_HOME)/Makefile \
+# the netlist that the layout takes: the unit's own, or its black boxes opened into ports
+$(BUILD)/synth/unit-%/layout.v: $(BUILD)/synth/unit-%/report.txt $(BOX_NETLIST)
+	$(if $(UNIT_BOXES_$*),python3 $(BOX_NETLIST) open gcr_$* $(@D)/gcr_$*.v $@ $(UNIT_BOXES_$*),cp $(@D)/gcr_$*.v $@)
+
+# the stock flow to the routed netlist, with the sign-off report of every corner. its own
+# steps run one after another, since some of its files have no rule of their own
+$(PNR_DIR)/%/routed.v: $(BUILD)/synth/unit-%/layout.v syn/config.mk syn/signoff.tcl $(SDC)
+	@mkdir -p $(@D)
+	@rm -rf $@ $(@D)/results $(@D)/logs $(@D)/reports $(@D)/objects
+	cd $(@D) && MAKEFLAGS= $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* $(UNIT_FLOW_$*) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/unit-$*/gcr_$*.v \
-	  NUM_CORES=$(PNR_CORES) $(ROUTER_FLOW_VARS) finish 2>&1 | tee flow.log
-	@cat $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/5_2_route.json \
-	  $(PNR_DIR)/$*/logs/asap7/gcr_$*/base/6_report.json | awk -F': ' '$(PNR_FIGURES)'
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$< \
+	  NUM_CORES=$(PNR_UNIT_CORES) $(ROUTER_FLOW_VARS) finish > flow.log 2>&1
+	$(if $(UNIT_BOXES_$*),python3 $(BOX_NETLIST) close gcr_$* $(BUILD)/synth/unit-$*/gcr_$*.v \
+	    $(@D)/results/asap7/gcr_$*/base/6_final.v $@ $(UNIT_BOXES_$*), \
+	  cp $(@D)/results/asap7/gcr_$*/base/6_final.v $@)
+
+# the routed netlist against the unit's RTL, boxes compared at their pins
+$(PNR_DIR)/%/equiv.result: $(PNR_DIR)/%/routed.v
+	@rm -f $@
+	$(call EQUIV_RUN,gcr_$*,$(UNIT_PARAMS_$*),$(RTL_LIST),$(SLOW_LIBS) $(MACRO_LIBS),$(UNIT_BOXES_$*),$(BUILD)/synth/unit-$*/stages,$<,$(@D)/equiv,$@)
+
+# the top holds wiring alone: with every child a black box it must synthesize to no cell
+pnr-top: $(BUILD)/synth/unit-top/report.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -24,3 +24,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# sign-off figures of each corner, read by the layout report
+export POST_FINAL_REPORT_TCL = $(GCR_ROOT)/syn/signoff.tcl

@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Sign-off figures of every laid-out unit.
+
+pnr_report.py PNR_DIR TOP_REPORT UNIT..
+
+Fails on a missing report or section, a figure that does not parse, a negative slack, a
+router DRC violation, an unrouted net, an equivalence result other than a proof, or a
+top that holds cells of its own.
+"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+problems = []
+
+
+def fail(unit, text):
+    problems.append(f"{unit}: {text}")
+
+
+def read(unit, path):
+    if not path.is_file():
+        fail(unit, f"missing {path}")
+        return None
+    return path.read_text()
+
+
+def number(unit, what, text):
+    try:
+        return float(text)
+    except (TypeError, ValueError):
+        fail(unit, f"{what} does not parse: {text!r}")
+        return None
+
+
+def metric(unit, metrics, key):
+    if metrics is None:
+        return None
+    if key not in metrics:
+        fail(unit, f"metric {key} missing")
+        return None
+    return number(unit, key, metrics[key])
+
+
+def signoff(unit, text):
+    figures = {}
+    if text is None:
+        return figures
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            match = re.search(rf"^corner {corner} {check}\n(?:.*\n)*?worst slack (\S+)", text, re.M)
+            if not match:
+                fail(unit, f"no {check} slack at corner {corner}")
+                continue
+            figures[(corner, check)] = number(unit, f"{check} slack at {corner}", match.group(1))
+    for key in ("nets", "routed nets"):
+        match = re.search(rf"^{key} (\S+)$", text, re.M)
+        if not match:
+            fail(unit, f"no line '{key}' in the sign-off report")
+            continue
+        figures[key] = number(unit, key, match.group(1))
+    return figures
+
+
+def unit_row(base, unit):
+    folder = base / unit
+    logs = folder / "logs" / "asap7" / f"gcr_{unit}" / "base"
+    finish = read(unit, logs / "6_report.json")
+    route = read(unit, logs / "5_2_route.json")
+    finish = json.loads(finish) if finish else None
+    route = json.loads(route) if route else None
+    cells = metric(unit, finish, "finish__design__instance__count__stdcell")
+    area = metric(unit, finish, "finish__design__instance__area__stdcell")
+    drc = metric(unit, route, "detailedroute__route__drc_errors")
+    figures = signoff(unit, read(unit, folder / "reports" / "asap7" / f"gcr_{unit}" / "base" / "6_signoff.rpt"))
+    equivalence = read(unit, folder / "equiv.result")
+    equivalence = equivalence.strip() if equivalence else "missing"
+
+    for (corner, check), slack in ((k, v) for k, v in figures.items() if isinstance(k, tuple)):
+        if slack is not None and slack < 0:
+            fail(unit, f"{check} slack {slack:+.1f} ps at corner {corner}")
+    if drc is not None and drc > 0:
+        fail(unit, f"{drc:.0f} router DRC violations")
+    nets, routed = figures.get("nets"), figures.get("routed nets")
+    if nets is not None and routed is not None and routed < nets:
+        fail(unit, f"{nets - routed:.0f} of {nets:.0f} nets unrouted")
+    if equivalence != "proved":
+        fail(unit, f"equivalence {equivalence}")
+
+    def show(value, form):
+        return "-" if value is None else format(value, form)
+
+    slacks = [show(figures.get((corner, check)), "+.1f") for corner in CORNERS for check in ("setup", "hold")]
+    return [unit, show(cells, ".0f"), show(area, ".1f"), *slacks, show(drc, ".0f"),
+            f"{show(routed, '.0f')}/{show(nets, '.0f')}", equivalence]
+
+
+def top_row(path):
+    text = read("top", path)
+    if text is None:
+        return
+    figures = {}
+    for key in ("area", "registers"):
+        match = re.search(rf"^{key} (\S+)$", text, re.M)
+        figures[key] = number("top", key, match.group(1) if match else None)
+    if figures["area"] is not None and figures["area"] > 0:
+        fail("top", f"cells of its own, area {figures['area']}")
+    if figures["registers"] is not None and figures["registers"] > 0:
+        fail("top", f"{figures['registers']:.0f} registers of its own")
+    print(f"top with every child a black box: area {figures['area']}, registers {figures['registers']}")
+
+
+def main():
+    if len(sys.argv) < 4:
+        sys.exit(__doc__)
+    base, units = Path(sys.argv[1]), sys.argv[3:]
+    head = ["unit", "cells", "area um2"] + [f"{check} {corner} ps" for corner in CORNERS
+                                            for check in ("setup", "hold")] + ["DRC", "routed", "equivalence"]
+    rows = [head] + [unit_row(base, unit) for unit in units]
+    widths = [max(len(row[i]) for row in rows) for i in range(len(head))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    top_row(Path(sys.argv[2]))
+    for problem in problems:
+        print(f"FAIL {problem}")
+    print("layout sign-off " + ("failed" if problems else "passed"))
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
