@@ -73,7 +73,8 @@ def unit_row(base, unit):
     finish = json.loads(finish) if finish else None
     route = json.loads(route) if route else None
     cells = metric(unit, finish, "finish__design__instance__count__stdcell")
-    area = metric(unit, finish, "finish__design__instance__area__stdcell")
+    macros = metric(unit, finish, "finish__design__instance__count__macros")
+    area = metric(unit, finish, "finish__design__instance__area")
     drc = metric(unit, route, "detailedroute__route__drc_errors")
     figures = signoff(unit, read(unit, folder / "reports" / "asap7" / f"gcr_{unit}" / "base" / "6_signoff.rpt"))
     equivalence = read(unit, folder / "equiv.result")
@@ -94,7 +95,7 @@ def unit_row(base, unit):
         return "-" if value is None else format(value, form)
 
     slacks = [show(figures.get((corner, check)), "+.1f") for corner in CORNERS for check in ("setup", "hold")]
-    return [unit, show(cells, ".0f"), show(area, ".1f"), *slacks, show(drc, ".0f"),
+    return [unit, show(cells, ".0f"), show(macros, ".0f"), show(area, ".1f"), *slacks, show(drc, ".0f"),
             f"{show(routed, '.0f')}/{show(nets, '.0f')}", equivalence]
 
 
@@ -117,7 +118,7 @@ def main():
     if len(sys.argv) < 4:
         sys.exit(__doc__)
     base, units = Path(sys.argv[1]), sys.argv[3:]
-    head = ["unit", "cells", "area um2"] + [f"{check} {corner} ps" for corner in CORNERS
+    head = ["unit", "cells", "macros", "area um2"] + [f"{check} {corner} ps" for corner in CORNERS
                                             for check in ("setup", "hold")] + ["DRC", "routed", "equivalence"]
     rows = [head] + [unit_row(base, unit) for unit in units]
     widths = [max(len(row[i]) for row in rows) for i in range(len(head))]
