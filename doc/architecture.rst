@@ -308,6 +308,101 @@ SRAM macros, which have no write mask; this is why a fill rewrites the whole
 set word. Arrays that are searched in parallel (L1 CAMs, the superpage array,
 walk caches, miss tables) are flops whatever their size.
 
+Size at the layout point
+------------------------
+
+The layout point has two cores, a 512-entry L2 and every other parameter at
+its minimum. Each unit is synthesized alone for ``make pnr`` with the
+parameters that its parent gives it, and the table gives those figures before
+layout. The sum, 208,231 cells, is larger than the 193,499 of the whole block
+(``make synth``), because no logic is shared or removed across unit borders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+     - Cells each
+     - Registers each
+     - Share of the point
+   * - ``gcr_l2bank``
+     - 4
+     - 19,628
+     - 3,771
+     - 37.7%
+   * - ``gcr_l1tlb``
+     - 4
+     - 11,810
+     - 2,453
+     - 22.7%
+   * - ``gcr_l2sp``
+     - 1
+     - 23,590
+     - 2,724
+     - 11.3%
+   * - ``gcr_walkers``
+     - 1
+     - 16,630
+     - 3,809
+     - 8.0%
+   * - ``gcr_csr``
+     - 1
+     - 13,358
+     - 3,466
+     - 6.4%
+   * - ``gcr_walloc``
+     - 1
+     - 11,181
+     - 85
+     - 5.4%
+   * - ``gcr_arb``
+     - 1
+     - 8,253
+     - 1,258
+     - 4.0%
+   * - ``gcr_idx``
+     - 1
+     - 6,813
+     - 594
+     - 3.3%
+   * - ``gcr_sdn``
+     - 1
+     - 2,207
+     - 554
+     - 1.1%
+   * - ``gcr_l2tlb`` (own logic)
+     - 1
+     - 447
+     - 2
+     - 0.2%
+   * - ``gcr_top`` (own logic)
+     - 1
+     - 0
+     - 0
+     - 0
+
+The L2 banks and the L1 TLBs together make up 60% of the point. In a bank,
+the set array itself is in two RAM macros, and the cells are the flops beside
+it and the logic that reads them: the miss table (8 contexts of 171 bits,
+1,368 flops), the valid, kind, fractured and domain flops of all 128 entries
+(1,024 flops), the S2 and S3 copies of a context and the output queue, and the
+compare and select of a 4-way, 508-bit set word. An L1 TLB is a fully
+associative CAM of flops with its MSHR and return buffers (the held and hit
+responses alone are 483 flops). The superpage array is the largest single
+unit although it holds only 16 entries, because each of its four compare ports
+compares every entry and selects a 128-bit entry out of 16, and its write port
+checks every entry again. The walker allocator has almost no registers; its
+cells are the read of one 171-bit walk context out of the 32 miss-table
+entries of the four banks.
+
+Two structures at this point are larger than their job needs. The set array
+of a bank is 32 sets of 508 bits (16,256 bits), but the smallest ASAP7 macro
+is 64 words deep, so it sits in two 64 x 256 macros of which half the words
+are never used (1,517 um2 each, 12,139 um2 over the four banks, 54% of a
+bank's area). Domain tags are ``GCR_DOM_W`` (4) bits whatever ``NDOMAINS``
+is, so at two domains a bank keeps 512 domain flops where 128 would do (1,536
+over the four banks) and the superpage array 64 where 16 would do.
+
 Shootdown
 ---------
 

@@ -74,8 +74,8 @@ the cores. The test command is `make test`.
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the RTL against its unit testbench (see `doc/mutants.rst`); ends with `N passed, N failed` |
 | `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net; a module of `rtl/gcr.f` that is not yet instantiated is checked on its own |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
-| `make pnr` | place and route of the layout point with the stock OpenROAD flow scripts |
-| `make pnr-UNIT`, `make pnr-units` | place and route of one unit, or of every unit, of the layout point |
+| `make pnr` | place and route of every unit of the layout point with the stock OpenROAD flow scripts, the equivalence proof of each routed netlist, and the sign-off report (outside CI) |
+| `make pnr-UNIT` | the same for one unit |
 | `make timing` | worst slack of each unit and of the index lane after synthesis, at the default size and at the layout point |
 | `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
 | `make model` | Murphi models of the fence and walk race (needs the `rumur` package) |
@@ -116,6 +116,7 @@ and `make mutants` report those tests as known rather than failed.
 | Worst slack at the default size, 320 MHz | 0 ps | +89 ps before buffering (reset input apart), +4 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
 | Worst slack at the layout point | 0 ps | +231 ps before buffering, +28 ps by the layout estimate | `make timing` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +309.3 ps, hold at least +17.4 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
 | Index lane slack from the core port, 8 cores (default size) | 0 ps | +182 ps before buffering | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +156 ps and -7 ps before buffering, +3 ps and +61 ps by the layout estimate | `make timing-lane` |
@@ -174,35 +175,67 @@ layout builds. The walker allocator picks a domain a cycle ahead of its bank and
 so that no path runs from one bank's miss table through the allocator into another's,
 and a walk starts one cycle later than it did. No layout of the default size was run.
 
-The layout flow runs the layout point (2 cores, 512-entry L2, every other
-parameter at its minimum) from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
-That point is 193,499 cells, far above 40,000, so by the sign-off rules it is laid
-out unit by unit from the same configuration and constraints. `make pnr-UNIT` takes
-one unit of that point (`idx`, `arb`, `l1tlb`, `l2bank`, `l2sp`, `walloc`,
-`walkers`), synthesizes it alone with the parameters that its parent gives it, lays
-it out and checks setup, hold and router DRC; `make pnr-units` runs them all. The L2
-is split into its banks, superpage array and walker allocator, because it is
-88,658 cells as one unit (`make build/synth/unit-l2tlb/report.txt`); its fill
-arbiter and the joining of the units at the top are not laid out yet. The arbiter and the walker allocator have more ports than the edge
-of a die at 40% utilization holds, so they are laid out at 10% and 4%.
+### Layout by unit
 
-Each unit below was laid out once by its `make pnr-UNIT` target and routed with no
-router DRC violation. Slack is the worst over both corners and the cells are the
-standard cells, both as the flow's metrics give them.
+The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
+193,499 cells as one block, far above the 40,000 of a whole-block layout, so it is
+laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
+`make pnr` synthesizes every unit alone with the parameters that its parent gives it
+at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
+and proves the routed netlist equal to the unit's RTL with the equivalence checker.
+It then runs `syn/pnr_report.py`, which reads the flow's reports and the proof
+results, prints the table below and fails on a missing report or section, a figure
+that does not parse, a negative slack, a router DRC violation, an unrouted net or a
+result other than a proof. `PNR_JOBS` units (3) run at once, each on
+`PNR_UNIT_CORES` cores (1), and `make pnr-UNIT` runs one unit. The target runs
+outside CI.
 
-| Unit | Cells | Setup slack | Hold slack |
-|---|---|---|---|
-| `idx` | 7,967 | +309 ps | +36 ps |
-| `arb` | 17,519 | +744 ps | +29 ps |
-| `l1tlb` (one of four) | 13,032 | +1,233 ps | +33 ps |
-| `l2bank` (one of four, two RAM macros) | 23,474 | +1,611 ps | +34 ps |
-| `l2sp` | 25,881 | +1,105 ps | +36 ps |
-| `walloc` | 20,434 | +785 ps | +37 ps |
-| `walkers` | 18,707 | +1,548 ps | +30 ps |
+The units hold every module with logic of its own. The four L1 TLBs differ only in
+their core and TLB numbers and the four L2 banks not at all, so one of each is laid
+out. `gcr_l2tlb` is laid out as its own logic (the fill arbiter, the superpage write
+merge and the drop events) with its banks, superpage array and walker allocator as
+black boxes. `syn/boxes.py` turns the box pins that meet the unit's own nets into
+ports for the layout, and puts the boxes back into the routed netlist for the proof,
+which compares them at their pins. `gcr_top` holds wiring alone: with every child a
+black box it synthesizes to no cell of its own, which `make pnr` checks. The
+arbiter, the walker allocator and the L2's own logic have more ports than the edge of
+a die at 40% utilization holds, so they are laid out at 10%, 4% and 1%.
 
-Each unit is timed alone under the block's port budget, so the paths between units are
-not yet timed after layout. `make pnr` still lays out the whole block, and the
-equivalence check and the gate-level test are not yet part of any layout target.
+Every port of every unit has a minimum and a maximum delay, written once in the
+constraint file as shares of the period. Inputs arrive at most 20% (625 ps) and at
+least 2% (62.5 ps) after the edge, and outputs are due 20% before the next edge and
+must hold for 2% after it. These delays are the budget between units, and paths
+between units are timed only through those budgets: no layout times a path from one
+unit into another. Each side of a crossing may use up to 80% of the period, so the
+budgets alone do not bound a path that crosses two units to one period
+(`dv/known_issues.txt`). The figures of how the cell count of the point splits over
+the units are in the architecture document, section "Size at the layout point".
+
+Each unit below was laid out by `make pnr`. Cells are the standard cells after layout
+(tap cells and the buffers of the flow included, fill cells not), area is that of
+the standard cells and macros in um2, slack is in ps, and routed nets count the nets
+of two or more pins that have wires.
+
+| Unit | Copies | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed nets | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `idx` | 1 | 7,967 | 0 | 918.1 | +309.3 | +35.5 | +1,124.0 | +35.6 | 0 | 7,785 of 7,785 | proved |
+| `arb` | 1 | 17,075 | 0 | 1,765.3 | +698.0 | +34.9 | +1,305.1 | +24.8 | 0 | 18,013 of 18,013 | proved |
+| `sdn` | 1 | 3,207 | 0 | 378.0 | +1,514.5 | +17.4 | +1,707.4 | +30.1 | 0 | 3,161 of 3,161 | proved |
+| `l1tlb` | 4 | 15,022 | 0 | 1,848.4 | +1,130.4 | +30.2 | +1,523.2 | +28.0 | 0 | 14,845 of 14,845 | proved |
+| `l2tlb` (own logic) | 1 | 2,332 | 0 | 157.1 | +1,439.8 | +63.3 | +1,655.9 | +31.4 | 0 | 2,320 of 2,320 | proved |
+| `l2bank` | 4 | 27,919 | 2 | 6,324.9 | +1,250.9 | +72.7 | +1,576.5 | +34.3 | 0 | 27,134 of 27,134 | proved |
+| `l2sp` | 1 | 27,796 | 0 | 3,340.5 | +1,058.2 | +30.4 | +1,486.5 | +33.1 | 0 | 27,188 of 27,188 | proved |
+| `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
+| `walkers` | 1 | 20,667 | 0 | 2,662.6 | +1,556.8 | +39.1 | +1,716.1 | +32.7 | 0 | 20,149 of 20,149 | proved |
+| `csr` | 1 | 17,672 | 0 | 2,244.2 | +1,761.8 | +33.8 | +1,819.4 | +32.3 | 0 | 17,611 of 17,611 | proved |
+
+No path fails at either corner. The smallest setup slack is that of the index unit at
+the slow corner (+309.3 ps) and the smallest hold slack that of the shootdown unit at
+the slow corner (+17.4 ps). The equivalence checker proved every routed netlist in
+mode replace with registers free (not paired one to one), the RTL's unknown values
+not taken as don't-cares, and the L2's banks, superpage array and walker allocator
+compared at their pins. With 3 units at once on 1 core each, `make pnr` took about
+45 minutes on a loaded machine.
 
 ## Layout of the repository
 
