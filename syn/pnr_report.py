@@ -14,7 +14,10 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+PORT_CORNER = "WC"
+PORT_PATHS = ("input_register", "register_output", "input_output")
 problems = []
+port_times = {}
 
 
 def fail(unit, text):
@@ -56,6 +59,21 @@ def signoff(unit, text):
                 fail(unit, f"no {check} slack at corner {corner}")
                 continue
             figures[(corner, check)] = number(unit, f"{check} slack at {corner}", match.group(1))
+    period = re.search(r"^clock period (\S+)$", text, re.M)
+    budget = re.search(r"^budget input (\S+) output (\S+)$", text, re.M)
+    if not period or not budget:
+        fail(unit, "no clock period or port budget in the sign-off report")
+    else:
+        figures["period"] = number(unit, "clock period", period.group(1))
+        figures["input delay"] = number(unit, "input delay", budget.group(1))
+        figures["output delay"] = number(unit, "output delay", budget.group(2))
+    for kind in PORT_PATHS:
+        match = re.search(rf"^ports {PORT_CORNER} {kind}\n(?:Group +Slack\n-+\n\S+ +(\S+)|(No paths found\.))",
+                          text, re.M)
+        if not match:
+            fail(unit, f"no {kind} paths at corner {PORT_CORNER}")
+        elif match.group(1) is not None:
+            figures[kind] = number(unit, f"{kind} slack", match.group(1))
     for key in ("nets", "routed nets"):
         match = re.search(rf"^{key} (\S+)$", text, re.M)
         if not match:
@@ -94,6 +112,18 @@ def unit_row(base, unit):
     def show(value, form):
         return "-" if value is None else format(value, form)
 
+    # time that each kind of port path uses of the period at the slow corner: the budget
+    # left to it less its slack
+    times = {}
+    if None not in (figures.get("period"), figures.get("input delay"), figures.get("output delay")):
+        spare = {"input_register": figures["period"] - figures["input delay"],
+                 "register_output": figures["period"] - figures["output delay"],
+                 "input_output": figures["period"] - figures["input delay"] - figures["output delay"]}
+        for kind in PORT_PATHS:
+            if figures.get(kind) is not None:
+                times[kind] = spare[kind] - figures[kind]
+    port_times[unit] = (times, figures.get("period"))
+
     slacks = [show(figures.get((corner, check)), "+.1f") for corner in CORNERS for check in ("setup", "hold")]
     return [unit, show(cells, ".0f"), show(macros, ".0f"), show(area, ".1f"), *slacks, show(drc, ".0f"),
             f"{show(routed, '.0f')}/{show(nets, '.0f')}", equivalence]
@@ -114,6 +144,23 @@ def top_row(path):
     print(f"top with every child a black box: area {figures['area']}, registers {figures['registers']}")
 
 
+def crossings():
+    """Port path times at the slow corner, and the worst pairing of one unit's output
+    time with another's input time, which bounds a direct crossing whatever joins them."""
+    print(f"port path times at corner {PORT_CORNER}, ps (input to register, register to output, input to output):")
+    for unit, (times, _) in port_times.items():
+        print(f"  {unit:8s} " + "  ".join(
+            f"{times[kind]:7.1f}" if kind in times else "      -" for kind in PORT_PATHS))
+    outputs = [(t["register_output"], u) for u, (t, _) in port_times.items() if "register_output" in t]
+    inputs = [(t["input_register"], u) for u, (t, _) in port_times.items() if "input_register" in t]
+    periods = {p for _, p in port_times.values() if p is not None}
+    if outputs and inputs and len(periods) == 1:
+        out_time, out_unit = max(outputs)
+        in_time, in_unit = max(inputs)
+        print(f"worst pairing: {out_unit} output {out_time:.1f} + {in_unit} input {in_time:.1f} = "
+              f"{out_time + in_time:.1f} of {periods.pop():.1f}")
+
+
 def main():
     if len(sys.argv) < 4:
         sys.exit(__doc__)
@@ -125,6 +172,7 @@ def main():
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     top_row(Path(sys.argv[2]))
+    crossings()
     for problem in problems:
         print(f"FAIL {problem}")
     print("layout sign-off " + ("failed" if problems else "passed"))

@@ -14,6 +14,34 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# the port budget as the constraint file sets it (the flow keeps a copy), read with its
+# commands left out
+set budget [interp create]
+foreach command {create_clock set_input_delay set_output_delay get_ports all_inputs all_outputs
+                 delete_from_list get_clocks set_false_path set_load set_driving_cell} {
+  $budget alias $command list
+}
+$budget eval [list source [file join $::env(RESULTS_DIR) 1_2_yosys.sdc]]
+set signoff [open $signoff_file a]
+puts $signoff "budget input [$budget eval {set input_delay_max}] output [$budget eval {set output_delay_max}]"
+close $signoff
+interp delete $budget
+
+# setup slack of the paths that use the port budgets, from inputs to registers, from
+# registers to outputs and from inputs straight to outputs
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+foreach corner $::env(CORNERS) {
+  foreach {kind from to} [list \
+      input_register $data_inputs [all_registers -data_pins] \
+      register_output [all_registers -clock_pins] [all_outputs] \
+      input_output $data_inputs [all_outputs]] {
+    set signoff [open $signoff_file a]
+    puts $signoff "ports $corner $kind"
+    close $signoff
+    report_checks -from $from -to $to -path_delay max -corner $corner -format slack_only >> $signoff_file
+  }
+}
+
 # a net with two or more pins needs a wire
 set nets 0
 set routed 0
