@@ -449,7 +449,7 @@ $(BUILD)/synth/unit-%/layout.v: $(BUILD)/synth/unit-%/report.txt $(BOX_NETLIST)
 # steps run one after another, since some of its files have no rule of their own
 $(PNR_DIR)/%/routed.v: $(BUILD)/synth/unit-%/layout.v syn/config.mk syn/signoff.tcl $(SDC)
 	@mkdir -p $(@D)
-	@rm -rf $@ $(@D)/results $(@D)/logs $(@D)/reports $(@D)/objects
+	@rm -rf $@ $(@D)/results $(@D)/logs $(@D)/reports $(@D)/objects $(@D)/equiv $(@D)/equiv.result
 	cd $(@D) && MAKEFLAGS= $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* $(UNIT_FLOW_$*) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$< \
