@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Sign-off figures of every laid-out unit.
 
-pnr_report.py PNR_DIR TOP_REPORT UNIT..
+pnr_report.py PNR_DIR SYNTH_DIR UNIT..
 
 Fails on a missing report or section, a figure that does not parse, a negative slack, a
 router DRC violation, an unrouted net, an equivalence result other than a proof, or a
@@ -12,6 +12,8 @@ import json
 import re
 import sys
 from pathlib import Path
+
+import boxes
 
 CORNERS = ("WC", "BC")
 PORT_CORNER = "WC"
@@ -144,21 +146,50 @@ def top_row(path):
     print(f"top with every child a black box: area {figures['area']}, registers {figures['registers']}")
 
 
-def crossings():
+def joined(synth):
+    """Pairs of units (driver, reader) that share a net, from the netlists of the top and
+    of the L2 with their children as black boxes. A pair through the L2's ports counts
+    for the L2's own logic and every child of it."""
+    def pairs(netlist, top):
+        text = netlist.read_text()
+        modules = sorted(set(re.findall(r"^  (gcr_\w+)\s", text, re.M)))
+        drivers, readers = {}, {}
+        for found in boxes.instances(text, modules):
+            module, _, _, body = found.groups()
+            kinds = boxes.directions(module)
+            for pin, bits in boxes.connections(body):
+                for bit in bits:
+                    side = drivers if kinds[pin] == "output" else readers
+                    side.setdefault(re.sub(r"\s", "", bit), set()).add(module[4:])
+        return {(a, b) for net, units in drivers.items() for a in units for b in readers.get(net, ())}
+
+    inner = pairs(synth / "unit-l2tlb" / "gcr_l2tlb.v", "gcr_l2tlb")
+    l2 = {"l2tlb"} | {unit for pair in inner for unit in pair}
+    found = set(inner) | {(a, "l2tlb") for a in l2 - {"l2tlb"}} | {("l2tlb", b) for b in l2 - {"l2tlb"}}
+    for a, b in pairs(synth / "unit-top" / "gcr_top.v", "gcr_top"):
+        found |= {(x, y) for x in (l2 if a == "l2tlb" else {a}) for y in (l2 if b == "l2tlb" else {b})}
+    return found
+
+
+def crossings(synth):
     """Port path times at the slow corner, and the worst pairing of one unit's output
-    time with another's input time, which bounds a direct crossing whatever joins them."""
+    time with the input time of a unit that it drives."""
     print(f"port path times at corner {PORT_CORNER}, ps (input to register, register to output, input to output):")
     for unit, (times, _) in port_times.items():
         print(f"  {unit:8s} " + "  ".join(
             f"{times[kind]:7.1f}" if kind in times else "      -" for kind in PORT_PATHS))
-    outputs = [(t["register_output"], u) for u, (t, _) in port_times.items() if "register_output" in t]
-    inputs = [(t["input_register"], u) for u, (t, _) in port_times.items() if "input_register" in t]
     periods = {p for _, p in port_times.values() if p is not None}
-    if outputs and inputs and len(periods) == 1:
-        out_time, out_unit = max(outputs)
-        in_time, in_unit = max(inputs)
-        print(f"worst pairing: {out_unit} output {out_time:.1f} + {in_unit} input {in_time:.1f} = "
-              f"{out_time + in_time:.1f} of {periods.pop():.1f}")
+    if len(periods) != 1:
+        return
+    period = periods.pop()
+    sums = []
+    for a, b in sorted(joined(synth)):
+        out_time = port_times.get(a, ({}, None))[0].get("register_output")
+        in_time = port_times.get(b, ({}, None))[0].get("input_register")
+        if out_time is not None and in_time is not None:
+            sums.append((out_time + in_time, a, b, out_time, in_time))
+    for total, a, b, out_time, in_time in sorted(sums, reverse=True)[:3]:
+        print(f"pairing {a} output {out_time:.1f} + {b} input {in_time:.1f} = {total:.1f} of {period:.1f}")
 
 
 def main():
@@ -171,8 +202,9 @@ def main():
     widths = [max(len(row[i]) for row in rows) for i in range(len(head))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    top_row(Path(sys.argv[2]))
-    crossings()
+    synth = Path(sys.argv[2])
+    top_row(synth / "unit-top" / "report.txt")
+    crossings(synth)
     for problem in problems:
         print(f"FAIL {problem}")
     print("layout sign-off " + ("failed" if problems else "passed"))
