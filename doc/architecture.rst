@@ -391,7 +391,7 @@ associative CAM of flops with its MSHR and return buffers (the held and hit
 responses alone are 483 flops). The superpage array is the largest single
 unit although it holds only 16 entries, because each of its four compare ports
 compares every entry and selects a 128-bit entry out of 16, and its write port
-checks every entry again. The walker allocator has almost no registers; its
+checks every entry again. The walker allocator has almost no registers, and its
 cells are the read of one 171-bit walk context out of the 32 miss-table
 entries of the four banks.
 

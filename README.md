@@ -183,8 +183,8 @@ laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
 and proves the routed netlist equal to the unit's RTL with the equivalence checker.
-It then runs `syn/pnr_report.py`, which reads the flow's reports and the proof
-results, prints the table below and fails on a missing report or section, a figure
+It then runs `syn/pnr_report.py`, which reads the flow's reports, the proof
+results and the synthesized netlists of the top and the L2, prints the tables below and fails on a missing report or section, a figure
 that does not parse, a negative slack, a router DRC violation, an unrouted net or a
 result other than a proof. `PNR_JOBS` units (3) run at once, each on
 `PNR_UNIT_CORES` cores (1), and `make pnr-UNIT` runs one unit. The target runs
@@ -196,7 +196,7 @@ out. `gcr_l2tlb` is laid out as its own logic (the fill arbiter, the superpage w
 merge and the drop events) with its banks, superpage array and walker allocator as
 black boxes. `syn/boxes.py` turns the box pins that meet the unit's own nets into
 ports for the layout, and puts the boxes back into the routed netlist for the proof,
-which compares them at their pins. `gcr_top` holds wiring alone: with every child a
+which compares them at their pins. `gcr_top` holds wiring alone. With every child a
 black box it synthesizes to no cell of its own, which `make pnr` checks. The
 arbiter, the walker allocator and the L2's own logic have more ports than the edge of
 a die at 40% utilization holds, so they are laid out at 10%, 4% and 1%.
@@ -205,11 +205,14 @@ Every port of every unit has a minimum and a maximum delay, written once in the
 constraint file as shares of the period. Inputs arrive at most 20% (625 ps) and at
 least 2% (62.5 ps) after the edge, and outputs are due 20% before the next edge and
 must hold for 2% after it. These delays are the budget between units, and paths
-between units are timed only through those budgets: no layout times a path from one
+between units are timed only through those budgets. No layout times a path from one
 unit into another. Each side of a crossing may use up to 80% of the period, so the
-budgets alone do not bound a path that crosses two units to one period
-(`dv/known_issues.txt`). The figures of how the cell count of the point splits over
-the units are in the architecture document, section "Size at the layout point".
+budgets alone do not bound a path that crosses two units to one period. The report
+therefore also gives the time that each unit's port paths use at the slow corner, and
+adds the output time of every unit to the input time of each unit that it drives, as
+the netlists of the top and of the L2 with their children as black boxes connect
+them. The figures of how the cell count of the point splits over the units are in the
+architecture document, section "Size at the layout point".
 
 Each unit below was laid out by `make pnr`. Cells are the standard cells after layout
 (tap cells and the buffers of the flow included, fill cells not), area is that of
@@ -228,6 +231,31 @@ of two or more pins that have wires.
 | `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
 | `walkers` | 1 | 20,667 | 0 | 2,662.6 | +1,556.8 | +39.1 | +1,716.1 | +32.7 | 0 | 20,149 of 20,149 | proved |
 | `csr` | 1 | 17,672 | 0 | 2,244.2 | +1,761.8 | +33.8 | +1,819.4 | +32.3 | 0 | 17,611 of 17,611 | proved |
+
+Port path times at the slow corner, in ps, from the same run (the input time runs
+from the input port to the capturing register and includes its setup time, the output
+time from the clock to the output port):
+
+| Unit | Input to register | Register to output | Input to output |
+|---|---|---|---|
+| `idx` | 693.1 | 1,749.5 | 1,565.7 |
+| `arb` | 1,434.5 | 1,163.5 | 1,177.0 |
+| `sdn` | 764.8 | 756.4 | 360.5 |
+| `l1tlb` | 1,369.6 | 1,114.0 | 738.5 |
+| `l2tlb` (own logic) | 404.1 | 379.5 | 435.2 |
+| `l2bank` | 1,249.1 | 1,120.3 | 623.8 |
+| `l2sp` | 1,305.8 | 1,139.7 | 816.8 |
+| `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
+| `walkers` | 940.5 | 806.4 | 318.2 |
+| `csr` | 685.9 | 461.2 | 113.2 |
+
+The largest sum over connected units is the index unit's output time and the L1
+TLB's input time, 3,119.0 ps of the 3,125 ps period, followed by the index unit into
+the superpage array (3,055.3 ps) and the walker allocator into the arbiter
+(3,054.4 ps). These sums pair the worst output of one unit with the worst input of
+the other whether or not those two ports are joined, and count no wire between the
+units and no clock skew between them. A path that also passes through a third unit's
+input-to-output path is not covered by them (`dv/known_issues.txt`).
 
 No path fails at either corner. The smallest setup slack is that of the index unit at
 the slow corner (+309.3 ps) and the smallest hold slack that of the shootdown unit at
