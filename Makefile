@@ -425,7 +425,7 @@ UNIT_FLOW_l2tlb     := CORE_UTILIZATION=1
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) SYNTH_THREADS=$(PNR_UNIT_CORES) pnr-units pnr-top
-	python3 $(PNR_REPORT) $(PNR_DIR) $(BUILD)/synth $(PNR_UNITS)
+	python3 -B $(PNR_REPORT) $(PNR_DIR) $(BUILD)/synth $(PNR_UNITS)
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
