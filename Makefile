@@ -465,12 +465,14 @@ UNIT_FLOW_l2tlb     := CORE_UTILIZATION=1
 .PHONY: pnr-units pnr-top $(addprefix pnr-,$(PNR_UNITS))
 .PRECIOUS: $(BUILD)/synth/unit-%/layout.v $(PNR_DIR)/%/routed.v
 
-# every unit, as many at once as PNR_JOBS allows, then the figures of all of them. a
-# unit that fails still leaves the others to run, and the report fails on its gaps
+# every unit, as many at once as PNR_JOBS allows, then the figures of all of them, then the
+# gate-level checks of the whole netlist. a unit that fails still leaves the others to run,
+# and the report fails on its gaps
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts' flow folder"; exit 1; }
 	-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) SYNTH_THREADS=$(PNR_UNIT_CORES) pnr-units pnr-top
 	python3 -B $(PNR_REPORT) $(PNR_DIR) $(BUILD)/synth $(PNR_UNITS)
+	$(MAKE) --no-print-directory gate
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
