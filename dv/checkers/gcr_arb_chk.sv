@@ -236,6 +236,70 @@ module gcr_arb_chk #(
     ));
   end
 
+  // Grant fairness per bank. A domain with a request waiting sees at most NDOMAINS-1 grants
+  // to other domains before one of its own, and a waiting MSHR at most NREQ-1 grants to
+  // other MSHRs of its domain. Requests are held until granted, so a count only restarts
+  // at a grant.
+  localparam FAIR_W = 8;
+
+  for (genvar bank = 0; bank < NBANKS; bank++) begin : g_fair
+    logic [NREQ-1:0] member;
+    logic [NREQ-1:0] granted;
+    logic [NREQ*DOM_W-1:0] domains;
+
+    for (genvar requester = 0; requester < NREQ; requester++) begin : g_member
+      // only the domain and bank fields are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [REQ_W-1:0] req = s_l2req[requester*REQ_W+:REQ_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign member[requester] = s_l2req_valid[requester] && int'(bank_of(req)) == bank;
+      assign granted[requester] = member[requester] && s_l2req_ready[requester];
+      assign domains[requester*DOM_W+:DOM_W] = req[`GCR_CTX_DOM];
+    end
+
+    for (genvar domain = 0; domain < NDOMAINS; domain++) begin : g_domain
+      logic [NREQ-1:0] own;
+      logic [FAIR_W-1:0] passed;
+
+      for (genvar requester = 0; requester < NREQ; requester++) begin : g_own
+        assign own[requester] = member[requester] && int'(domains[requester*DOM_W+:DOM_W]) == domain;
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst || own == '0 || (granted & own) != '0) begin
+          passed <= '0;
+        end else if (granted != '0) begin
+          passed <= passed + 1'b1;
+        end
+      end
+
+      a_domain_fair :
+      assert property (@(posedge clk) disable iff (rst) int'(passed) <= NDOMAINS - 1);
+    end
+
+    for (genvar requester = 0; requester < NREQ; requester++) begin : g_mshr
+      logic [NREQ-1:0] same;
+      logic [FAIR_W-1:0] passed;
+
+      for (genvar other = 0; other < NREQ; other++) begin : g_same
+        assign same[other] = member[other] &&
+            domains[other*DOM_W+:DOM_W] == domains[requester*DOM_W+:DOM_W];
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst || !member[requester] || granted[requester]) begin
+          passed <= '0;
+        end else if ((granted & same) != '0) begin
+          passed <= passed + 1'b1;
+        end
+      end
+
+      a_mshr_fair :
+      assert property (@(posedge clk) disable iff (rst) int'(passed) <= NREQ - 1);
+    end
+  end
+
   // at most one response per l1 and cycle, and only for a taken bit
   for (genvar l1 = 0; l1 < NL1; l1++) begin : g_l1
     wire [2*NBANKS-1:0] l1_taken;

@@ -70,6 +70,10 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_DOM_W-1:0]               mshr_domain  [`GCR_MSHRS],
   input logic [`GCR_MSHRS-1:0]               mshr_discarded,
   input logic [`GCR_MSHRS-1:0]               mshr_allocate,
+  input logic                                rsp_hold,
+  input logic                                rsp_index,
+  input logic [`GCR_XRSP_W-1:0]              rsp_word,
+  input logic [`GCR_MSHRS-1:0]               release_refetch,
   input logic [`GCR_MSHRS-1:0]               mshr_busy_next
 );
 
@@ -285,6 +289,55 @@ module gcr_l1tlb_chk #(
   release_overrun_domain: assert property (@(posedge clk) disable iff (rst)
     overrun_valid |-> overrun_domain == expect_overrun_domain);
 
+  // A paced walk result held before its release cycle is offered exactly in that cycle
+  // (deadline two or more), unless the core left the previous offer standing. Age counts the
+  // cycles since acceptance and stops at the deadline.
+  logic offer_kept;
+
+  always_ff @(posedge clk) begin
+    offer_kept <= !rst && m_rsp_valid && !m_rsp_ready;
+  end
+
+  for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_pace
+    logic paced;
+    logic [`GCR_CT_DL_W-1:0] deadline;
+    logic [`GCR_CT_DL_W-1:0] age;
+    logic past;
+    logic in_time;
+    logic [`GCR_XRSP_W-1:0] word;
+    logic release_cycle;
+
+    assign release_cycle = paced && age == deadline && !past;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        paced <= 1'b0;
+        in_time <= 1'b0;
+      end else if (mshr_allocate[m]) begin
+        paced <= req_paced && req_deadline >= 2;
+        deadline <= req_deadline;
+        age <= 1;
+        past <= 1'b0;
+        in_time <= 1'b0;
+      end else begin
+        if (age != deadline) age <= age + 1'b1;
+        else past <= 1'b1;
+        if (!mshr_busy[m]) paced <= 1'b0;
+        if (rsp_hold && rsp_index == m[0] && age != deadline) begin
+          in_time <= 1'b1;
+          word <= rsp_word;
+        end
+        if (release_refetch[m]) in_time <= 1'b0;
+      end
+    end
+
+    release_not_before: assert property (@(posedge clk) disable iff (rst)
+      paced && mshr_busy[m] && age != deadline |-> !release_show[m]);
+    release_in_its_cycle: assert property (@(posedge clk) disable iff (rst)
+      paced && mshr_busy[m] && release_cycle && in_time && !offer_kept |->
+        release_show[m] && m_rsp_valid && m_rsp_release && m_rsp == word);
+  end
+
   // Fence drain: every response produced for the core (hit slot, return buffer, or a release
   // offered) at a broadcast is marked until the core takes it.
   logic [255:0] produced;
@@ -421,5 +474,9 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .mshr_domain      (mshr_domain_reg),
   .mshr_discarded   (discarded),
   .mshr_allocate    (mshr_allocate),
+  .rsp_hold         (rsp_hold),
+  .rsp_index        (rsp_index),
+  .rsp_word         (rsp_word),
+  .release_refetch  (release_refetch),
   .mshr_busy_next   ({state_next[1] != MSHR_IDLE, state_next[0] != MSHR_IDLE})
 );

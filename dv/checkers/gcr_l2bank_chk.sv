@@ -37,6 +37,15 @@ module gcr_l2bank_chk #(
     input logic [    L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
     input logic [     L2_ENTRIES/4*`GCR_DOM_W-1:0] domain_reg,
 
+    // way masks and the fill's victim choice in s2
+    input logic [        16*L2_WAYS-1:0] way_mask_all,
+    input logic                          s2_fill,
+    input logic [        `GCR_DOM_W-1:0] s2_domain,
+    input logic                          s3_fill,
+    input logic                          sp_wr_valid,
+    input logic [           L2_WAYS-1:0] sp_wr_mask,
+    input logic [        `GCR_DOM_W-1:0] sp_wr_domain,
+
     // miss table
     input logic                                    miss_allocated,
     input logic                                    miss_joined,
@@ -113,6 +122,29 @@ module gcr_l2bank_chk #(
       int'(write_set), int'(write_way)
   )*`GCR_DOM_W+:`GCR_DOM_W] == write_domain)
   else $error("l2bank: fill evicted another domain's entry");
+
+  // A fill writes only into a way of its domain's mask as it stood at the victim choice in
+  // s2, so an empty mask never fills the set array or offers a superpage write.
+  logic [L2_WAYS-1:0] chosen_mask;
+  logic [`GCR_DOM_W-1:0] chosen_domain;
+  logic chosen_valid;
+
+  always_ff @(posedge clk) begin
+    chosen_valid  <= !rst && s2_fill;
+    chosen_mask   <= way_mask_all[s2_domain*L2_WAYS+:L2_WAYS];
+    chosen_domain <= s2_domain;
+  end
+
+  a_fill_from_s2 :
+  assert property (@(posedge clk) disable iff (rst)
+    set_write || sp_wr_valid |-> s3_fill && chosen_valid && chosen_domain == write_domain);
+
+  a_fill_in_mask :
+  assert property (@(posedge clk) disable iff (rst) set_write |-> chosen_mask[write_way]);
+
+  a_super_in_mask :
+  assert property (@(posedge clk) disable iff (rst)
+    sp_wr_valid |-> chosen_mask != '0 && sp_wr_mask == chosen_mask && sp_wr_domain == write_domain);
 
   // no set holds two valid entries that one lookup would hit
   // only the first-stage G bit of the entry is read
@@ -276,6 +308,13 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .valid_reg      (valid_reg),
     .kind_reg       (kind_reg),
     .domain_reg     (domain_reg),
+    .way_mask_all   (way_mask_all),
+    .s2_fill        (s2_fill),
+    .s2_domain      (s2_domain),
+    .s3_fill        (s3_fill),
+    .sp_wr_valid    (sp_wr_valid),
+    .sp_wr_mask     (sp_wr_mask),
+    .sp_wr_domain   (sp_wr_domain),
     .miss_allocated (mt_allocated),
     .miss_joined    (mt_joined),
     .miss_retry     (mt_retry),

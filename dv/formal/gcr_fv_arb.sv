@@ -132,6 +132,49 @@ module gcr_fv_arb #(
     end
   endgenerate
 
+  // L1 responses: an offer stays with a stable word until taken (valid/ready rule), and the
+  // two L1s of a core never offer a release in one cycle (constant-time mode of the
+  // interface specification). A release that is not blocked is the word at the core port.
+  localparam XRSP_W = `GCR_XRSP_W;
+
+  genvar c;
+  genvar t;
+  generate
+    for (c = 0; c < NCORES; c = c + 1) begin : g_core
+      always @(*) begin
+        if (!rst) begin
+          assume (!(&(s_l1rsp_valid[2*c+:2] & s_l1rsp_release[2*c+:2])));
+        end
+      end
+
+      for (t = 0; t < 2; t = t + 1) begin : g_tlb
+        reg offered;
+        reg [XRSP_W-1:0] offered_word;
+
+        always @(posedge clk) begin
+          offered      <= !rst && s_l1rsp_valid[2*c+t] && !s_l1rsp_ready[2*c+t];
+          offered_word <= s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W];
+        end
+
+        always @(*) begin
+          if (!rst && offered) begin
+            assume (s_l1rsp_valid[2*c+t]);
+            assume (s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W] == offered_word);
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!first && !rst && s_l1rsp_valid[2*c+t] && s_l1rsp_release[2*c+t] &&
+              !s_l1rsp_blocked[2*c+t]) begin
+            assert (m_xlat_rsp_valid[c]);
+            assert (m_xlat_rsp[c*XRSP_W+:XRSP_W] == s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W]);
+            assert (s_l1rsp_ready[2*c+t] == m_xlat_rsp_ready[c]);
+          end
+        end
+      end
+    end
+  endgenerate
+
   // Per bank, a waiting domain sees at most NDOMAINS-1 grants to other domains before its
   // own, and a waiting MSHR at most NREQ-1 grants to other MSHRs of its domain.
   genvar b;
