@@ -40,6 +40,11 @@ module gcr_l2bank_chk #(
     // way masks and the fill's victim choice in s2
     input logic [        16*L2_WAYS-1:0] way_mask_all,
     input logic                          s2_fill,
+    input logic [           L2_WAYS-1:0] s2_mask,
+    input logic [           L2_WAYS-1:0] s2_valid_ways,
+    input logic [           L2_WAYS-1:0] s2_own_ways,
+    input logic                          s2_victim_valid,
+    input logic [   $clog2(L2_WAYS)-1:0] s2_victim_way,
     input logic [        `GCR_DOM_W-1:0] s2_domain,
     input logic                          s3_fill,
     input logic                          sp_wr_valid,
@@ -134,6 +139,22 @@ module gcr_l2bank_chk #(
     chosen_mask   <= way_mask_all[s2_domain*L2_WAYS+:L2_WAYS];
     chosen_domain <= s2_domain;
   end
+
+  // victim choice: a free way of the mask first, else one of the domain's own ways in the
+  // mask, else none
+  a_victim_exists :
+  assert property (@(posedge clk) disable iff (rst)
+    s2_fill |-> s2_victim_valid == ((s2_mask & (~s2_valid_ways | s2_own_ways)) != '0));
+
+  a_victim_allowed :
+  assert property (@(posedge clk) disable iff (rst)
+    s2_fill && s2_victim_valid |-> s2_mask[s2_victim_way] &&
+      (!s2_valid_ways[s2_victim_way] || s2_own_ways[s2_victim_way]));
+
+  a_victim_free_first :
+  assert property (@(posedge clk) disable iff (rst)
+    s2_fill && s2_victim_valid && (s2_mask & ~s2_valid_ways) != '0 |->
+      !s2_valid_ways[s2_victim_way]);
 
   a_fill_from_s2 :
   assert property (@(posedge clk) disable iff (rst)
@@ -310,6 +331,11 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .domain_reg     (domain_reg),
     .way_mask_all   (way_mask_all),
     .s2_fill        (s2_fill),
+    .s2_mask        (s2_mask),
+    .s2_valid_ways  (s2_valid_ways),
+    .s2_own_ways    (way_own),
+    .s2_victim_valid(s2_victim_valid),
+    .s2_victim_way  (s2_victim_way),
     .s2_domain      (s2_domain),
     .s3_fill        (s3_fill),
     .sp_wr_valid    (sp_wr_valid),
