@@ -113,6 +113,14 @@ cycles, which gives the L2 lookup rate its margin: with 32 MSHRs at the default
 size and random bank choice, a loop of seven cycles or less is needed for 3.2
 lookups per cycle.
 
+Each bank takes at most one MSHR request per cycle into its input register,
+when the register is empty or being taken. The grant goes round robin over the
+domains that have a request for the bank, then round robin over the MSHRs of
+the chosen domain, with one MSHR pointer per domain. A domain with a request
+waiting for a bank therefore sees at most ``NDOMAINS - 1`` grants of that bank
+to other domains before its own, and an MSHR at most ``4 * NCORES - 1`` grants
+to other MSHRs of its domain, whatever the other domains send.
+
 The response path never refuses. An L1 takes a miss only while it has fewer
 than two misses outstanding and fewer than three misses and undelivered
 responses together, so every L2 response has a place waiting for it. A bank
