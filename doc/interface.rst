@@ -651,17 +651,117 @@ model checks described in the model-checking document.
   which no L1 holds a matching response undelivered (the responses above).
   A fence that only clears is therefore done in A+4.
 
-Two holds bound the work lost to a stream of fences. The fence ports stop
-accepting while any walk has been restarted twice for its current request, or
-any MSHR has discarded two responses for its current request, until that
-request has been answered. A walk then takes at most ``NCORES + 3`` attempts
-and a request at most ``NCORES + 2`` discarded responses.
+A walk is in flight from the cycle after a walker takes it up to the cycle
+before the one in which it hands its result to the L2. A fence broadcast in
+cycle B restarts a walk that is in flight in B and whose context matches,
+unless an earlier restart of that walk is still pending. The restart counts in
+B, whether or not the walk has read memory since it last began. It is pending
+until the walk begins again, which is in B+2, or, when the walk has a PTE read
+outstanding in B, in the second cycle after the data beat of that read. A read
+is outstanding in B when the first cycle in which ``m_axi_arvalid`` is high
+for it is B+1 or earlier and its data beat comes in B or later. From B+1 until
+it begins again the walk issues no read and no walk-cache lookup, and a fence
+broadcast in that time adds no restart. Restarts are counted per walk from the
+cycle a walker takes it.
 
-A third hold keeps lookups and fills from waiting for good behind scans that
-new fences keep joining. The fence ports also stop accepting while a lookup or
-fill has waited at the input of a bank for two scan passes (twice the sets per
-bank, in cycles) behind probes, scan reads and the placing of probes, until it
-has entered S1.
+Three holds bound the work lost to a stream of fences. While any of them is in
+effect, ``s_fence_ready`` is low for every core.
+
+* Walk hold. When the second restart of a walk counts in cycle B, the fence
+  ports are closed from B+1 up to and including the cycle in which that walk
+  hands its result to the L2. The handoff comes at least three cycles after
+  the data beat of the walk's last PTE read, and before any response that the
+  walk serves is valid at a core port.
+* Discard hold. The fence ports are closed while any MSHR has discarded two
+  responses for its current request, until that request has been answered.
+* Lookup-starvation hold. A bank counts the consecutive cycles in which a
+  lookup or fill waits at its input while a probe or scan read is offered to
+  its S1 or probes of a fence are still to be placed. Every other cycle,
+  including the one in which the lookup or fill enters S1, clears the count.
+  With ``S = L2_ENTRIES / (4 * L2_WAYS)`` sets per bank and W the first
+  counted cycle, the fence ports are closed from W+2S up to and including the
+  cycle in which the lookup or fill enters S1.
+
+No fence is accepted while a hold is in effect, so at most ``NCORES`` fences
+are broadcast after the last cycle before a hold closes the ports. A walk
+therefore takes at most ``NCORES + 3`` attempts, and a request has at most
+``NCORES + 2`` responses discarded.
+
+The ports show the cycles in which a walker takes a walk and hands its result
+over only within bounds. For one walk, with no other walk in flight and no
+other hold in effect, the walk hold is therefore checked at the ports as
+follows.
+
+* The ports do not close before the cycle after the later of two fences of
+  the walk's context that are broadcast at least two cycles apart and after
+  the request was accepted.
+* Counting restarts by the rule above only for fences broadcast from the
+  first cycle in which ``m_axi_arvalid`` is high for the walk's first read, the
+  ports are closed no later than the cycle after the second restart so
+  counted.
+* Once closed, the ports stay closed at least through the third cycle after
+  the data beat of the walk's last read, and are open again by the first
+  cycle in which the response of the request is valid at its core port.
+
+A lookup waits at a bank from cycle 1 of its request at the earliest, and the
+bank only waits for probes and scan reads of fences that have been broadcast
+and are not yet done. The lookup-starvation hold can therefore close the fence
+ports in cycle X only while a translate request accepted before X-2S is
+unanswered, and only if in each cycle from X-2S to X-1 some fence that probes
+or scans the set array (see the set-array table) has been broadcast and has
+not yet raised ``done``.
+
+Under any stream of fences, a request whose core takes each response in the
+cycle it is offered is answered within ``T`` cycles of its acceptance, where
+``T`` is built from the symbols and terms below. The counts 8 and 32 are the
+miss entries of a bank and of the four banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Meaning
+   * - ``Lmem``
+     - longest time from a read address handshake to its data beat
+   * - ``Lar``
+     - longest time a valid read address waits for ``m_axi_arready`` (0 when it is always high)
+   * - ``N``
+     - PTE reads of one attempt in the request's modes: 3 or 4 for one stage, 15, 19 or 24 for two stages, as for constant-time walks
+   * - ``Nmax``
+     - largest ``N`` over the modes of every request in flight
+   * - ``S``
+     - sets per bank, ``L2_ENTRIES / (4 * L2_WAYS)``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Bound
+     - Covers
+   * - ``Tr``
+     - ``Lmem + NWALKERS * (Lar + 3) + 12``
+     - one PTE read, with the read-address and walk-cache turns of the other walkers and the walker's own steps
+   * - ``Tw(N)``
+     - ``(NCORES + 3) * N * Tr``
+     - one walk with every restart it can take
+   * - ``Tb``
+     - ``(4 * NCORES + NWALKERS) * (3 * S + NCORES * (NDOMAINS + 1) + 16)``
+     - one lookup or fill at a bank input, behind every lookup and fill ahead of it, each of which can wait 2S cycles for the lookup-starvation hold and then for the probes and scans of the fences already accepted
+   * - ``Tq``
+     - ``ceil(32 * NDOMAINS / NWALKERS) * (Tw(Nmax) + Tb + 4)``
+     - waiting for a walker, because walkers are given out by round robin over domains, then banks, then miss entries, so at most ``32 * NDOMAINS - 1`` walks start ahead of a queued one
+   * - ``T``
+     - ``(NCORES + 3) * (2 * Tb + Tq + Tw(N) + 24)``
+     - up to ``NCORES + 3`` L2 requests, one for the first miss and one after each discarded response, each with its lookup, walker wait, walk, fill and response
+
+The bound holds for a request whose L2 requests the miss table never answers
+with a retry. A retry cannot happen while ``4 * NCORES`` (the MSHRs of every
+L1) is at most 8. At larger sizes a retried request waits until an entry of
+its bank is reserved for its domain, which takes at most ``NDOMAINS`` frees
+or lapses of that bank, but a new miss of the same domain can take the
+reserved entry first, and no bound is given for that case. A paced request of
+a constant-time domain is answered in its release cycle when its walk
+finishes in time, and by ``T + 1`` otherwise.
 
 A fence that is outstanding when ``rst`` is asserted is abandoned, and no
 ``done`` is raised for it. A fence presented in the first cycle after reset is
