@@ -291,7 +291,10 @@ write meets such a flush is left invalid, whatever it held before.
 
 A walker counts the fences that mark it during its current walk, and after
 the second one it holds ``walk_hold`` high until its result is taken. A fence
-that finds the walker already marked adds no restart. ``gcr_walkers`` pulses
+that finds the walker already marked adds no restart. A marked walker drops a
+walk-cache lookup it is waiting for and starts over two cycles after the fence,
+or, with a read outstanding, in the cycle after that read's data reaches it,
+so the restart timing seen at the ports depends only on the read channel. ``gcr_walkers`` pulses
 ``stat_walk`` for each walk a walker accepts and ``stat_pte`` for each read
 address handshake, with the walk's domain, in the cycle of the event.
 

@@ -387,8 +387,12 @@ module gcr_walk (
         end
       end
 
+      // a stale walk leaves without its lookup answer, so every restart without a
+      // read in flight begins two cycles after the fence
       ST_S1_LOOKUP_WAIT: begin
-        if (m_slook_rsp_valid) begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (m_slook_rsp_valid) begin
           if (m_slook_hit) begin
             s1_level_next  = m_slook_level - 2'd1;
             s1_base_next   = m_slook_ppn;
@@ -398,7 +402,7 @@ module gcr_walk (
             s1_level_next = s1_top;
             s1_base_next  = s1root_reg;
           end
-          state_next = stale_reg ? ST_START : ST_S1_ADDR;
+          state_next = ST_S1_ADDR;
         end
       end
 
@@ -446,7 +450,9 @@ module gcr_walk (
       end
 
       ST_G_LOOKUP_WAIT: begin
-        if (m_glook_rsp_valid) begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else if (m_glook_rsp_valid) begin
           if (m_glook_hit) begin
             g_level_next = m_glook_level - 2'd1;
             g_base_next  = m_glook_ppn;
@@ -454,7 +460,7 @@ module gcr_walk (
             g_level_next = g_top;
             g_base_next  = groot_reg;
           end
-          state_next = stale_reg ? ST_START : ST_G_ADDR;
+          state_next = ST_G_ADDR;
         end
       end
 

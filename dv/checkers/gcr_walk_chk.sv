@@ -6,10 +6,7 @@ module gcr_walk_chk #(
 ) (
   input wire                    clk,
   input wire                    rst,
-  // bound by name with the other walk ports; the properties only need ready
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire                    s_walk_valid,
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire                    s_walk_ready,
   input wire                    m_wres_valid,
   input wire                    m_wres_ready,
@@ -171,6 +168,27 @@ module gcr_walk_chk #(
 
   a_hold_busy :
   assert property (@(posedge clk) disable iff (rst) m_hold |-> !idle);
+
+  // restarts of the current walk, counted in the fence cycle of every new mark
+  int restarts;
+
+  always_ff @(posedge clk) begin
+    if (rst || (s_walk_valid && s_walk_ready)) restarts <= 0;
+    else if (fence_hit && !stale && restarts < 2) restarts <= restarts + 1;
+  end
+
+  a_hold_after_second_restart :
+  assert property (@(posedge clk) disable iff (rst) m_hold == (restarts == 2 && !idle));
+
+  // a marked walk begins again in the cycle after its outstanding read returns,
+  // or in the cycle after the mark shows when no read is outstanding
+  a_restart_without_read :
+  assert property (@(posedge clk) disable iff (rst)
+    stale && (!read_out || (m_r_valid && m_r_ready)) |=> restart && !stale);
+
+  a_stale_while_read_out :
+  assert property (@(posedge clk) disable iff (rst)
+    stale && read_out && !m_r_valid |=> stale);
 
   a_result_implicit :
   assert property (@(posedge clk) disable iff (rst)
