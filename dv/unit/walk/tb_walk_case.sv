@@ -247,7 +247,7 @@ module tb_walk_case #(
     int fault;
     bus_error = 0;
     fault = chance(fault_permille) ? range(0, 10) : -1;
-    leaf = (level == 0) || (level < 3 && chance(leaf_permille)) || (level == 3 && chance(leaf_permille / 2));
+    leaf = (level == 0) || chance(leaf_permille);
     if (fault == 5 || fault == 9) leaf = 0;
     if (fault == 6 || fault == 7) leaf = 1;
     if (fault == 9 && level > 0) fault = 0;
@@ -308,7 +308,7 @@ module tb_walk_case #(
     bus_error = 0;
     fault = (chance(gfault_permille) && !safe_build) ? range(0, 13) : -1;
     if (fault > 11) fault = 10;
-    leaf = (level == 0) || chance(level == 3 ? 100 : 150);
+    leaf = (level == 0) || chance(150);
     if (fault == 5 || fault == 11) leaf = (level == 0 && fault == 5);
     if (fault >= 6 && fault <= 9) leaf = 1;
     if (fault == 6 && level == 0) fault = 7;
