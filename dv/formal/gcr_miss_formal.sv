@@ -1,0 +1,332 @@
+`include "gcr_defs.vh"
+
+// Miss tables of banks 0 and 1 and the walker allocator, connected as in the L2 TLB, with
+// walkers and the fill path modelled from their specifications. Banks 2 and 3 stay empty,
+// which keeps the proof short. Contexts vary in the page, ASID and domain bits only, the
+// rest being zero.
+module gcr_miss_formal #(
+    parameter int NCORES   = 2,
+    parameter int NDOMAINS = 2,
+    parameter int NWALKERS = 2,
+    parameter int SET_W    = 2
+) (
+    input logic clk,
+    input logic rst,
+
+    // misses in s3, per bank
+    input logic [`GCR_NBANKS-1:0] miss_valid,
+    input logic [`GCR_NBANKS*2-1:0] miss_page,
+    input logic [`GCR_NBANKS-1:0] miss_asid,
+    input logic [`GCR_NBANKS-1:0] miss_domain,
+    input logic [`GCR_NBANKS*`GCR_SRC_W-1:0] miss_src,
+    input logic [`GCR_NBANKS*`GCR_KEYGEN_W-1:0] miss_keygen,
+    input logic [`GCR_NBANKS*SET_W-1:0] miss_set,
+    input logic [`GCR_NBANKS-1:0] miss_ct,
+
+    // walker choices
+    input logic [NWALKERS-1:0] walker_ready,
+    input logic [NWALKERS-1:0] walker_finish,
+    input logic [NWALKERS-1:0] fill_go
+);
+
+  localparam int BANKS = `GCR_NBANKS;
+  localparam int ENTRIES = `GCR_MISS_ENTRIES;
+  localparam int ENTRY_W = `GCR_MENTRY_W;
+  localparam int CTX_W = `GCR_CTX_W;
+  localparam int WAITERS = 4 * NCORES;
+  localparam int SRC_W = `GCR_SRC_W;
+  localparam int WREQ_W = `GCR_WREQ_W;
+
+  logic init_reg = 1'b1;
+  always_ff @(posedge clk) init_reg <= 1'b0;
+
+  // reset in the first cycle
+  always_comb if (init_reg) assume (rst);
+
+  // miss tables
+  logic [BANKS*CTX_W-1:0] ctx;
+  logic [BANKS-1:0] joined;
+  logic [BANKS-1:0] allocated;
+  logic [BANKS-1:0] retry;
+  logic [BANKS-1:0] free_valid;
+  logic [ENTRY_W-1:0] free_entry;
+  logic [BANKS-1:0] grant_valid;
+  logic [ENTRY_W-1:0] grant_entry;
+  logic [BANKS*ENTRIES-1:0] queued;
+  logic [BANKS*ENTRIES-1:0] walking;
+  logic [BANKS*ENTRIES*CTX_W-1:0] entry_ctx;
+  logic [BANKS*ENTRIES-1:0] entry_ct;
+  logic [BANKS*ENTRIES*WAITERS-1:0] waiters;
+
+  localparam int LIVE = 2;
+
+  for (genvar b = LIVE; b < BANKS; b++) begin : g_empty
+    assign joined[b] = 1'b0;
+    assign allocated[b] = 1'b0;
+    assign retry[b] = 1'b0;
+    assign queued[b*ENTRIES+:ENTRIES] = '0;
+    assign walking[b*ENTRIES+:ENTRIES] = '0;
+    assign entry_ctx[b*ENTRIES*CTX_W+:ENTRIES*CTX_W] = '0;
+    assign entry_ct[b*ENTRIES+:ENTRIES] = '0;
+    assign waiters[b*ENTRIES*WAITERS+:ENTRIES*WAITERS] = '0;
+    always_comb if (!rst) assume (!miss_valid[b]);
+  end
+
+  for (genvar b = 0; b < LIVE; b++) begin : g_bank
+    // The keyed index maps one context under one key to one bank, so the page bits
+    // below the free ones name the bank here (interface, keyed index).
+    always_comb begin
+      ctx[b*CTX_W+:CTX_W] = '0;
+      ctx[b*CTX_W+0+:2] = 2'(b);
+      ctx[b*CTX_W+2+:2] = miss_page[b*2+:2];
+      ctx[b*CTX_W+40] = miss_asid[b];
+      ctx[b*CTX_W+70] = miss_domain[b];
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    gcr_l2mt #(
+        .NCORES  (NCORES),
+        .NDOMAINS(NDOMAINS),
+        .SET_W   (SET_W)
+    ) u_mt (
+        .clk           (clk),
+        .rst           (rst),
+        .miss_valid    (miss_valid[b]),
+        .miss_ctx      (ctx[b*CTX_W+:CTX_W]),
+        .miss_keygen   (miss_keygen[b*`GCR_KEYGEN_W+:`GCR_KEYGEN_W]),
+        .miss_set      (miss_set[b*SET_W+:SET_W]),
+        .miss_ct       (miss_ct[b]),
+        .miss_src      (miss_src[b*SRC_W+:SRC_W]),
+        .miss_joined   (joined[b]),
+        .miss_allocated(allocated[b]),
+        .miss_retry    (retry[b]),
+        .free_valid    (free_valid[b]),
+        .free_entry    (free_entry),
+        .grant_valid   (grant_valid[b]),
+        .grant_entry   (grant_entry),
+        .entry_queued  (queued[b*ENTRIES+:ENTRIES]),
+        .entry_walking (walking[b*ENTRIES+:ENTRIES]),
+        .entry_ctx     (entry_ctx[b*ENTRIES*CTX_W+:ENTRIES*CTX_W]),
+        .entry_keygen  (),
+        .entry_set     (),
+        .entry_ct      (entry_ct[b*ENTRIES+:ENTRIES]),
+        .entry_waiters (waiters[b*ENTRIES*WAITERS+:ENTRIES*WAITERS]),
+        .wake_valid    (),
+        .wake_domain   (),
+        .lapse_valid   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // walker allocator
+  logic [NWALKERS-1:0] walk_valid;
+  logic [NWALKERS-1:0] walk_ready;
+  logic [NWALKERS*WREQ_W-1:0] walk_req;
+
+  gcr_walloc #(
+      .NWALKERS(NWALKERS),
+      .NDOMAINS(NDOMAINS)
+  ) u_walloc (
+      .clk         (clk),
+      .rst         (rst),
+      .entry_queued(queued),
+      .entry_ctx   (entry_ctx),
+      .entry_ct    (entry_ct),
+      .grant_valid (grant_valid),
+      .grant_entry (grant_entry),
+      .m_walk_valid(walk_valid),
+      .m_walk_ready(walk_ready),
+      .m_walk_req  (walk_req)
+  );
+
+  // Walkers run one walk at a time and take a request only while idle. A finished walk
+  // waits for its fill, and at most one fill enters the banks a cycle (architecture,
+  // walkers and superpage array); the fill frees the entry it names in its write stage.
+  localparam logic [1:0] W_IDLE = 2'd0;
+  localparam logic [1:0] W_WALK = 2'd1;
+  localparam logic [1:0] W_FILL = 2'd2;
+
+  logic [NWALKERS*2-1:0] wstate_reg;
+  logic [NWALKERS*`GCR_BANK_W-1:0] wbank_reg;
+  logic [NWALKERS*ENTRY_W-1:0] wentry_reg;
+  logic [NWALKERS-1:0] filling;
+  logic fill_fire;
+  logic [$clog2(NWALKERS)-1:0] fill_walker;
+
+  always_comb begin
+    for (int w = 0; w < NWALKERS; w++) begin
+      walk_ready[w] = !rst && wstate_reg[w*2+:2] == W_IDLE && walker_ready[w];
+      filling[w] = wstate_reg[w*2+:2] == W_FILL && fill_go[w];
+    end
+    fill_fire = 1'b0;
+    fill_walker = '0;
+    for (int w = NWALKERS - 1; w >= 0; w--) begin
+      if (filling[w]) begin
+        fill_fire = 1'b1;
+        fill_walker = w[$clog2(NWALKERS)-1:0];
+      end
+    end
+    free_entry = wentry_reg[fill_walker*ENTRY_W+:ENTRY_W];
+    for (int b = 0; b < BANKS; b++) begin
+      free_valid[b] = !rst && fill_fire && wbank_reg[fill_walker*`GCR_BANK_W+:`GCR_BANK_W] == b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NWALKERS; w++) begin
+      if (rst) begin
+        wstate_reg[w*2+:2] <= W_IDLE;
+      end else if (walk_valid[w] && walk_ready[w]) begin
+        wstate_reg[w*2+:2] <= W_WALK;
+        wbank_reg[w*`GCR_BANK_W+:`GCR_BANK_W] <= walk_req[w*WREQ_W+172+:`GCR_BANK_W];
+        wentry_reg[w*ENTRY_W+:ENTRY_W] <= walk_req[w*WREQ_W+174+:ENTRY_W];
+      end else if (wstate_reg[w*2+:2] == W_WALK && walker_finish[w]) begin
+        wstate_reg[w*2+:2] <= W_FILL;
+      end else if (fill_fire && fill_walker == w) begin
+        wstate_reg[w*2+:2] <= W_IDLE;
+      end
+    end
+  end
+
+  // sources waiting for a response
+  logic [WAITERS-1:0] waiting_reg;
+  logic [WAITERS-1:0] answered;
+  logic [WAITERS-1:0] joining;
+
+  always_comb begin
+    answered = '0;
+    joining = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (free_valid[b]) answered = answered | waiters[(b*ENTRIES+free_entry)*WAITERS+:WAITERS];
+      if (joined[b] || allocated[b]) joining[miss_src[b*SRC_W+:SRC_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) waiting_reg <= '0;
+    else waiting_reg <= (waiting_reg & ~answered) | joining;
+  end
+
+  // the context bits a source missed on in the cycle before, the others being zero
+  localparam int ASKED_W = 6;
+
+  function automatic logic [ASKED_W-1:0] varied(input logic [CTX_W-1:0] c);
+    return {c[70], c[40], c[3:0]};
+  endfunction
+
+  logic [BANKS-1:0] asked_reg;
+  logic [BANKS*SRC_W-1:0] asked_src_reg;
+  logic [BANKS*ASKED_W-1:0] asked_ctx_reg;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      asked_reg[b] <= !rst && (joined[b] || allocated[b]);
+      asked_src_reg[b*SRC_W+:SRC_W] <= miss_src[b*SRC_W+:SRC_W];
+      asked_ctx_reg[b*ASKED_W+:ASKED_W] <= varied(ctx[b*CTX_W+:CTX_W]);
+    end
+  end
+
+  // An MSHR has one miss outstanding and sends it to one bank (architecture, L1 TLB), a
+  // bank has one op in s3, so a miss and a fill never meet there (architecture, L2 banks),
+  // and source ids stop at 4*NCORES.
+  always_comb begin
+    if (!rst) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (miss_valid[b]) begin
+          assume (miss_src[b*SRC_W+:SRC_W] < WAITERS);
+          assume (!waiting_reg[miss_src[b*SRC_W+:SRC_W]]);
+          assume (!free_valid[b]);
+        end
+        for (int o = b + 1; o < BANKS; o++) begin
+          if (miss_valid[b] && miss_valid[o]) assume (miss_src[b*SRC_W+:SRC_W] != miss_src[o*SRC_W+:SRC_W]);
+        end
+      end
+    end
+  end
+
+  // owners of a walking entry: the request presented by the allocator, or a walker
+  function automatic logic same_walk(input logic [CTX_W-1:0] a, input logic [CTX_W-1:0] c);
+    return a[`GCR_CTX_VPN] == c[`GCR_CTX_VPN] && a[`GCR_CTX_KIND] == c[`GCR_CTX_KIND] &&
+        a[`GCR_CTX_ASID] == c[`GCR_CTX_ASID] && a[`GCR_CTX_VMID] == c[`GCR_CTX_VMID] &&
+        a[`GCR_CTX_DOM] == c[`GCR_CTX_DOM] && a[`GCR_CTX_GMXR] == c[`GCR_CTX_GMXR];
+  endfunction
+
+  logic [BANKS*ENTRIES*2-1:0] owners;
+  logic [WAITERS*6-1:0] holders;
+  logic [BANKS-1:0] misplaced;
+  logic presented;
+  logic [`GCR_BANK_W+ENTRY_W-1:0] presented_slot;
+
+  always_comb begin
+    presented = 1'b0;
+    presented_slot = '0;
+    for (int w = 0; w < NWALKERS; w++) begin
+      if (walk_valid[w]) begin
+        presented = 1'b1;
+        presented_slot = {walk_req[w*WREQ_W+172+:`GCR_BANK_W], walk_req[w*WREQ_W+174+:ENTRY_W]};
+      end
+    end
+    owners = '0;
+    for (int q = 0; q < BANKS * ENTRIES; q++) begin
+      owners[q*2+:2] = 2'(presented && presented_slot == q[`GCR_BANK_W+ENTRY_W-1:0]);
+      for (int w = 0; w < NWALKERS; w++) begin
+        if (wstate_reg[w*2+:2] != W_IDLE &&
+            {wbank_reg[w*`GCR_BANK_W+:`GCR_BANK_W], wentry_reg[w*ENTRY_W+:ENTRY_W]} ==
+            q[`GCR_BANK_W+ENTRY_W-1:0]) begin
+          owners[q*2+:2] = owners[q*2+:2] + 2'd1;
+        end
+      end
+    end
+    holders = '0;
+    for (int s = 0; s < WAITERS; s++) begin
+      for (int q = 0; q < BANKS * ENTRIES; q++) begin
+        if ((queued[q] || walking[q]) && waiters[q*WAITERS+s]) holders[s*6+:6] = holders[s*6+:6] + 6'd1;
+      end
+    end
+    misplaced = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int q = 0; q < BANKS * ENTRIES; q++) begin
+        if (asked_reg[b] && (queued[q] || walking[q]) && waiters[q*WAITERS+asked_src_reg[b*SRC_W+:SRC_W]] &&
+            varied(entry_ctx[q*CTX_W+:CTX_W]) != asked_ctx_reg[b*ASKED_W+:ASKED_W]) begin
+          misplaced[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      for (int b = 0; b < BANKS; b++) begin
+        // a miss joins, allocates or is retried, exactly one of them
+        assert (32'(joined[b]) + 32'(allocated[b]) + 32'(retry[b]) == 32'(miss_valid[b]));
+
+        // at most one walk per page and context: no two live entries of one walk
+        for (int i = 0; i < ENTRIES; i++) begin
+          for (int j = i + 1; j < ENTRIES; j++) begin
+            if ((queued[b*ENTRIES+i] || walking[b*ENTRIES+i]) &&
+                (queued[b*ENTRIES+j] || walking[b*ENTRIES+j])) begin
+              assert (!same_walk(entry_ctx[(b*ENTRIES+i)*CTX_W+:CTX_W],
+                                 entry_ctx[(b*ENTRIES+j)*CTX_W+:CTX_W]));
+            end
+          end
+        end
+      end
+
+      // a walking entry has exactly one walk, a queued or free one none
+      for (int q = 0; q < BANKS * ENTRIES; q++) begin
+        assert (owners[q*2+:2] == 2'(walking[q]));
+        assert (!(queued[q] && walking[q]));
+      end
+
+      // every waiting source is in exactly one live entry and is answered by its fill
+      for (int s = 0; s < WAITERS; s++) begin
+        assert (holders[s*6+:6] == 6'(waiting_reg[s]));
+      end
+      assert ((answered & ~waiting_reg) == '0);
+
+      // and the entry a miss joined or took walks the context of that miss
+      assert (misplaced == '0);
+    end
+  end
+
+endmodule
