@@ -11,3 +11,7 @@ checkers/gcr_l2bank_fence_chk.sv
 checkers/gcr_sdn_chk.sv
 checkers/gcr_csr_chk.sv
 checkers/gcr_csr_cnt_chk.sv
+checkers/gcr_l2oq_chk.sv
+checkers/gcr_l1ret_chk.sv
+checkers/gcr_l2mt_chk.sv
+checkers/gcr_walloc_chk.sv

@@ -2,7 +2,8 @@
 
 module gcr_sdn_chk #(
     parameter int NCORES   = 8,
-    parameter int NDOMAINS = 16
+    parameter int NDOMAINS = 16,
+    parameter int SET_W    = 6
 ) (
     input logic clk,
     input logic rst,
@@ -26,6 +27,8 @@ module gcr_sdn_chk #(
     input logic [2*NCORES-1:0] fence_hold,
     input logic                walk_hold,
     input logic [`GCR_NBANKS-1:0] mop_starve,
+    input logic [`GCR_NBANKS-1:0] mop_valid,
+    input logic [`GCR_NBANKS-1:0] mop_ready,
     input logic [2*NCORES-1:0] fence_drain,
 
     // domain flushes
@@ -131,6 +134,32 @@ module gcr_sdn_chk #(
     ((fence_hold != '0) || walk_hold || (mop_starve != '0)) |-> s_fence_ready == '0)
   else $error("sdn: fence port ready during a progress hold");
 
+  // Done within the bound of acceptance, for a fence during which every bank took each op
+  // at once and no L1 held a response. The bound places every probe of every core's fence
+  // twice over and adds a scan pass and the pipeline.
+  localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
+
+  int done_age[NCORES];
+  logic [NCORES-1:0] stalled_reg;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCORES; c++) begin
+      if (rst || accepted[c]) begin
+        done_age[c] <= 0;
+        stalled_reg[c] <= 1'b0;
+      end else if (outstanding_reg[c] && !s_fence_done_valid[c]) begin
+        done_age[c] <= done_age[c] + 1;
+        if ((mop_valid & ~mop_ready) != '0 || fence_drain != '0) stalled_reg[c] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NCORES; c++) begin : g_bound
+    assert property (@(posedge clk) disable iff (rst)
+      outstanding_reg[c] && !stalled_reg[c] |-> done_age[c] < DONE_BOUND)
+    else $error("sdn: core %0d fence not done within %0d cycles of acceptance", c, DONE_BOUND);
+  end
+
   // broadcast: one a cycle, and the first fence of a quiet cycle goes out next
   assert property (@(posedge clk) disable iff (rst) !(flush_fence_valid && flush_domain_valid))
   else $error("sdn: fence and domain flush broadcast together");
@@ -162,7 +191,8 @@ endmodule
 
 bind gcr_sdn gcr_sdn_chk #(
     .NCORES  (NCORES),
-    .NDOMAINS(NDOMAINS)
+    .NDOMAINS(NDOMAINS),
+    .SET_W   (SET_W)
 ) u_gcr_sdn_chk (
     .clk                (clk),
     .rst                (rst),
@@ -182,6 +212,8 @@ bind gcr_sdn gcr_sdn_chk #(
     .fence_hold         (fence_hold),
     .walk_hold          (walk_hold),
     .mop_starve         (mop_starve),
+    .mop_valid          (mop_valid),
+    .mop_ready          (mop_ready),
     .fence_drain        (fence_drain),
     .dflush_valid       (dflush_valid),
     .dflush_ready       (dflush_ready),

@@ -1,8 +1,5 @@
 `include "gcr_defs.vh"
 
-`ifndef GCR_SDN_DONE_BOUND
-`define GCR_SDN_DONE_BOUND 24
-`endif
 
 // Fence ports of the shootdown unit. Without GCR_SDN_BOUND every input is free and the
 // ownership, order and reset rules are proved. With it, the banks and L1s behave as in
@@ -10,7 +7,8 @@
 // within DONE_BOUND cycles.
 module gcr_sdn_prop #(
     parameter int NCORES = 2,
-    parameter int DONE_BOUND = `GCR_SDN_DONE_BOUND
+    parameter int NDOMAINS = 2,
+    parameter int SET_W = 2
 ) (
     input logic clk,
     input logic rst,
@@ -36,7 +34,9 @@ module gcr_sdn_prop #(
     input logic [2*NCORES-1:0] state_reg
 );
 
-  localparam int AGE_W = 6;
+  // every probe of every core's fence placed twice over, a scan pass and the pipeline
+  localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
+  localparam int AGE_W = $clog2(DONE_BOUND) + 1;
 
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -135,7 +135,9 @@ module gcr_sdn_prop #(
 endmodule
 
 bind gcr_sdn gcr_sdn_prop #(
-    .NCORES(NCORES)
+    .NCORES  (NCORES),
+    .NDOMAINS(NDOMAINS),
+    .SET_W   (SET_W)
 ) u_gcr_sdn_prop (
     .clk               (clk),
     .rst               (rst),
