@@ -1,9 +1,9 @@
 [options]
-mode prove
-depth 2
+mode bmc
+depth 24
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I . -G NCORES=2 -G NDOMAINS=2 -G SET_W=2 -D GCR_SDN_BOUND --top gcr_sdn gcr_sdn.v gcr_sdn_ops.v gcr_sdn_prop.sv
