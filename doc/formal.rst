@@ -35,19 +35,19 @@ two processes.
      - ``sdn``
      - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; every input free
      - k-induction, depth 2 (smtbmc)
-     - SDN_TIME
+     - 3
      - pass
    * - ``done`` follows acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
      - as ``sdn``; address, ASID and VMID held at zero
-     - bounded, depth 24 (abc bmc3)
-     - SDNB_TIME
+     - bounded, depth 28 (abc bmc3)
+     - 13
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page, kind, ASID, VMID, domain, G-stage MXR); a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
      - banks 0 and 1 of ``gcr_l2mt`` with traffic, banks 2 and 3 empty, ``gcr_walloc`` with ``NWALKERS`` 2; ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2
      - k-induction, depth 2 (smtbmc)
-     - MISS_TIME
+     - 72
      - pass
    * - Every waiting source is in exactly one live entry, the one whose walk it missed on, and the fill that frees that entry answers it; no source is answered that was not waiting
      - ``miss``
@@ -59,13 +59,13 @@ two processes.
      - ``l2oq``
      - ``NCORES`` 2 (8 waiters), depth 4
      - k-induction, depth 2 (smtbmc)
-     - L2OQ_TIME
+     - 36
      - pass
    * - The L1 return path offers a due release first (one on time ahead of a late one), then the return buffer in push order, then the hit slot; an offer not taken stays with its word; each response leaves its source exactly once, when taken
      - ``l1ret``
      - the unit as built (two MSHRs, three places)
      - k-induction, depth 2 (smtbmc)
-     - L1RET_TIME
+     - 13
      - pass
 
 Order and loss are proved by following one push, chosen freely by the solver,
@@ -82,10 +82,12 @@ so a rekey, whose old and new index may place one page in two banks, is not
 covered. Contexts vary in two page bits, one ASID bit and one domain bit, the
 other context bits being zero.
 
-The completion bound is a bounded proof. Depth 24 covers every fence accepted
-in the first four cycles after reset, with both cores fencing and every type
+The completion bound is a bounded proof. Depth 28 covers every fence accepted
+in the first six cycles after reset, with both cores fencing and every type
 and lane result, but not a fence that meets state built up over a longer run.
-An induction with ``abc pdr`` did not close within ten minutes. The fill path
+An induction with ``abc pdr`` did not close within ten minutes, and the bounded
+check slows sharply past depth 30. The same job with the bound lowered to 8
+cycles fails at depth 11, so the assertion is reached. The fill path
 and the return path can hold a bank's ops and the drain, so the bound holds
 only under the conditions stated, and the concurrent form in the shootdown
 checker applies it only to fences during which no op waited at a bank and no
