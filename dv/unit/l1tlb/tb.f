@@ -7,4 +7,5 @@
 ../../../rtl/gcr_l1cam.v
 ../../../rtl/gcr_l1tlb.v
 ../../checkers/gcr_l1tlb_chk.sv
+../../checkers/gcr_l1ret_chk.sv
 tb_l1tlb.sv

@@ -23,4 +23,7 @@
 ../../checkers/gcr_l2bank_chk.sv
 ../../checkers/gcr_l2bank_fence_chk.sv
 ../../checkers/gcr_l2tlb_chk.sv
+../../checkers/gcr_l2oq_chk.sv
+../../checkers/gcr_l2mt_chk.sv
+../../checkers/gcr_walloc_chk.sv
 tb_l2tlb.sv
