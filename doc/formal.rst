@@ -18,7 +18,8 @@ cycle. Inputs are free except where a comment in the property module names
 the rule of a neighbour that limits them. A property module is bound into the
 unit and reads some of its registers, so that helper invariants can close the
 induction. The helpers are asserted and proved with the rest. Times are
-wall-clock seconds of ``make formal`` on a machine shared with other work. A
+wall-clock seconds of one ``make formal`` run (90 seconds for these five jobs)
+on a machine shared with other work. A
 job with the ``smtbmc`` engine runs its base case and its induction step as
 two processes.
 
@@ -35,19 +36,19 @@ two processes.
      - ``sdn``
      - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; every input free
      - k-induction, depth 2 (smtbmc)
-     - 3
+     - 2
      - pass
    * - ``done`` follows acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
      - as ``sdn``; address, ASID and VMID held at zero
      - bounded, depth 28 (abc bmc3)
-     - 13
+     - 6
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page, kind, ASID, VMID, domain, G-stage MXR); a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
      - banks 0 and 1 of ``gcr_l2mt`` with traffic, banks 2 and 3 empty, ``gcr_walloc`` with ``NWALKERS`` 2; ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2
      - k-induction, depth 2 (smtbmc)
-     - 72
+     - 55
      - pass
    * - Every waiting source is in exactly one live entry, the one whose walk it missed on, and the fill that frees that entry answers it; no source is answered that was not waiting
      - ``miss``
@@ -59,13 +60,13 @@ two processes.
      - ``l2oq``
      - ``NCORES`` 2 (8 waiters), depth 4
      - k-induction, depth 2 (smtbmc)
-     - 36
+     - 20
      - pass
    * - The L1 return path offers a due release first (one on time ahead of a late one), then the return buffer in push order, then the hit slot; an offer not taken stays with its word; each response leaves its source exactly once, when taken
      - ``l1ret``
      - the unit as built (two MSHRs, three places)
      - k-induction, depth 2 (smtbmc)
-     - 13
+     - 6
      - pass
 
 Order and loss are proved by following one push, chosen freely by the solver,
