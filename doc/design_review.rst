@@ -4,7 +4,8 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had
 no part in the plan and worked only from the requirements and the plan. Each
 finding below came with a failing case and was fixed in the plan. A second
-review of the plan added R14 to R19. The last column names the test or run
+review of the plan added R14 to R19. Rows from R20 on are faults found in the
+RTL after those reviews. The last column names the test or run
 that covers each finding; where it is not yet written, the column says so, and
 the known-issues list carries it.
 
@@ -112,3 +113,8 @@ the known-issues list carries it.
      - high
      - Fences start at once; a marked request accepts a response from a walk that began after the latest matching fence; a walk restarted twice, or a request whose response was discarded twice, holds the fence ports until it is answered.
      - ``make model`` runs fence_msg_b, bank_pipe_b and the latency runs; top-level tests fence_c6_starve, fence_restart_bound and fence_latency
+   * - R20
+     - An L1 MSHR marked by a fence discarded every L2 response, including the fill of a walk that began after the fence, which R19 and the interface specification say it accepts. Nothing stale was returned, but such a request was always sent again and its progress rested on the discard hold.
+     - low
+     - Each bank stamps a fill with the count of fence broadcasts before its S1 cycle, modulo 64, and the stamp travels with the response. A marked MSHR keeps the count that follows its last mark and accepts a fill whose stamp is not behind it. Because a response takes at most 32 cycles from S1 to the L1, an MSHR whose mark is 32 broadcasts old accepts any fill.
+     - L1 unit testbench (fills around one and two marks, unrelated fences over and past the count range, a paced request); L2 unit testbench (stamp of every fill, two waiters after 70 broadcasts); top-level test fence_fresh_fill, written from the specification and not yet run here

@@ -632,7 +632,17 @@ model checks described in the model-checking document.
 * MSHRs busy at the start of A+1 whose context matches are marked stale. An
   MSHR allocated in A+1 is not marked. A marked MSHR discards a response that
   came from an L2 hit or from a walk that began before the fence, and accepts
-  a response from a fill that entered the bank pipeline after A+1.
+  a response from a fill that entered the bank pipeline after A+1. A fill
+  enters the bank pipeline in the cycle in which its walk result is taken
+  into S1 of its bank, so a fill taken in A+1 or earlier is discarded and one
+  taken in A+2 or later is accepted. A walk that the fence marks cannot hand
+  its result to a bank after A+1, so a fill taken after A+1 comes from a walk
+  that began, or restarted, after the fence. Every waiter of one fill is
+  judged alike, each against the marks of its own MSHR, and an MSHR marked
+  again by a later fence takes the A+1 of that fence. An accepted response
+  answers the request. A discarded response is re-sent, which is a further
+  L2 lookup of the request (counted by ``LOOKUP``), and it counts towards the
+  request hold below.
 * A response held in an L1 (hit slot or return buffer) that matches the fence
   leaves the core port before ``done``, including a hit taken in A+1. A core
   that holds its response channel therefore delays ``done``.

@@ -69,6 +69,8 @@ module gcr_l1tlb #(
   localparam [`GCR_DOM_W-1:0] CORE_ID = CORE[`GCR_DOM_W-1:0];
   localparam TLB_ID = TLB[0];
   localparam [2:0] HELD_LIMIT = 3'd3;
+  localparam EPOCH_W = `GCR_EPOCH_W;
+  localparam [EPOCH_W-1:0] EPOCH_HALF_LESS = {1'b0, {(EPOCH_W - 1) {1'b1}}};
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
 
   // mshr states
@@ -296,6 +298,8 @@ module gcr_l1tlb #(
   reg     [               1:0] mshr_discard_reg    [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_shown_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_missed_reg;
+  reg     [       EPOCH_W-1:0] mshr_mark_epoch_reg [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_aged_reg;
   reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
   reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
   reg     [              49:0] mshr_va_reg         [0:`GCR_MSHRS-1];
@@ -374,6 +378,19 @@ module gcr_l1tlb #(
 
   assign fence_mark = {`GCR_MSHRS{flush_fence_valid}} & mshr_fence_match;
 
+  // Fence epoch, counted alike in every bank. A stale mshr keeps the epoch that follows
+  // its last mark, and is aged once half the epoch range has passed since then, which
+  // no response takes from s1 to here.
+  reg [EPOCH_W-1:0] fence_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fence_epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (flush_fence_valid) begin
+      fence_epoch_reg <= fence_epoch_reg + 1'b1;
+    end
+  end
+
   // constant-time release cycles
   wire [`GCR_MSHRS-1:0] mshr_allocate;
   wire [`GCR_MSHRS-1:0] mshr_open;
@@ -408,6 +425,8 @@ module gcr_l1tlb #(
   wire                   rsp_retry;
   wire                   rsp_walk;
   wire                   rsp_stale;
+  wire                   rsp_fresh;
+  wire                   rsp_discard;
   wire                   rsp_resend;
   wire                   rsp_force;
   wire                   rsp_fill_ok;
@@ -428,6 +447,21 @@ module gcr_l1tlb #(
   // a response in the flush cycle itself is treated as stale
   assign rsp_stale  = mshr_stale_reg[rsp_index] | fence_mark[rsp_index];
 
+  // a fill that entered s1 after the last mark of its mshr is fresh
+  wire [EPOCH_W-1:0] rsp_epoch = s_l2rsp[`GCR_L2RSP_EPOCH];
+  reg  [EPOCH_W-1:0] epoch_ahead [0:`GCR_MSHRS-1];
+  reg  [`GCR_MSHRS-1:0] mshr_fresh;
+
+  always @(*) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      epoch_ahead[m] = rsp_epoch - mshr_mark_epoch_reg[m];
+      mshr_fresh[m]  = mshr_aged_reg[m] | ~epoch_ahead[m][EPOCH_W-1];
+    end
+  end
+
+  assign rsp_fresh   = rsp_walk & mshr_fresh[rsp_index] & ~fence_mark[rsp_index];
+  assign rsp_discard = rsp_stale & ~rsp_fresh;
+
   gcr_l1rsp u_rsp (
       .result     (rsp_result),
       .walk       (rsp_walk),
@@ -445,7 +479,7 @@ module gcr_l1tlb #(
       .rsp_word   (rsp_word)
   );
 
-  assign rsp_resend = rsp_retry | rsp_stale | rsp_force;
+  assign rsp_resend = rsp_retry | rsp_discard | rsp_force;
   assign rsp_accept = rsp_active & ~rsp_resend;
   assign rsp_hold   = rsp_accept & rsp_walk & mshr_paced[rsp_index];
   assign rsp_push   = rsp_accept & ~rsp_hold;
@@ -569,11 +603,13 @@ module gcr_l1tlb #(
                 state_next[m] = MSHR_SEND;
               end else if (rsp_hold) begin
                 state_next[m] = MSHR_HOLD;
+                stale_next[m] = 1'b0;
               end else begin
                 state_next[m] = MSHR_IDLE;
+                stale_next[m] = 1'b0;
               end
-              discarded[m] = ~rsp_retry & rsp_stale;
-              if (~rsp_retry & ~rsp_stale & rsp_force) begin
+              discarded[m] = ~rsp_retry & rsp_discard;
+              if (~rsp_retry & ~rsp_discard & rsp_force) begin
                 forced_next[m] = 1'b1;
               end
             end else if (wake_match[m]) begin
@@ -620,6 +656,8 @@ module gcr_l1tlb #(
         mshr_discard_reg[m] <= 2'd0;
         mshr_shown_reg[m]   <= 1'b0;
         mshr_missed_reg[m]  <= 1'b0;
+        mshr_aged_reg[m]    <= 1'b0;
+        mshr_mark_epoch_reg[m] <= {EPOCH_W{1'b0}};
       end else begin
         mshr_state_reg[m]   <= state_next[m];
         mshr_stale_reg[m]   <= stale_next[m];
@@ -634,6 +672,15 @@ module gcr_l1tlb #(
           mshr_shown_reg[m]  <= mshr_shown_reg[m] | release_show[m];
           mshr_missed_reg[m] <= mshr_missed_reg[m]
                               | (mshr_paced[m] & mshr_busy[m] & mshr_due[m] & ~release_show[m]);
+        end
+
+        // epoch after the last mark, aged when the count reaches half its range
+        if (fence_mark[m] & mshr_busy[m]) begin
+          mshr_mark_epoch_reg[m] <= fence_epoch_reg + 1'b1;
+          mshr_aged_reg[m]       <= 1'b0;
+        end else if (flush_fence_valid
+                     & (fence_epoch_reg - mshr_mark_epoch_reg[m] == EPOCH_HALF_LESS)) begin
+          mshr_aged_reg[m] <= 1'b1;
         end
       end
     end

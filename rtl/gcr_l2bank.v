@@ -75,6 +75,7 @@ module gcr_l2bank #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`GCR_FENCE_W-1:0] flush_fence,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`GCR_EPOCH_W-1:0] fence_epoch,
 
     // maintenance ops: probes and scan reads, each testing the filters of its slots
     input  wire                                   mop_valid,
@@ -199,6 +200,7 @@ module gcr_l2bank #(
   reg [XRES_W-1:0] s2_xres_reg;
   reg s2_killed_reg;
   reg [NCORES-1:0] s2_slots_reg;
+  reg [`GCR_EPOCH_W-1:0] s2_epoch_reg;
 
   reg s3_valid_reg;
   reg [OP_W-1:0] s3_op_reg;
@@ -219,6 +221,7 @@ module gcr_l2bank #(
   reg s3_killed_reg;
   reg [L2_WAYS-1:0] s3_clear_reg;
   reg [L2_WAYS-1:0] s3_ways_valid_reg;
+  reg [`GCR_EPOCH_W-1:0] s3_epoch_reg;
 
   wire s2_fill = s2_valid_reg && (s2_op_reg == OP_FILL);
   wire s3_fill = s3_valid_reg && (s3_op_reg == OP_FILL);
@@ -302,6 +305,7 @@ module gcr_l2bank #(
       s2_entry_reg  <= fill_entry;
       s2_xres_reg   <= fill_xres;
       s2_killed_reg <= flush_all[s1_domain];
+      s2_epoch_reg  <= fence_epoch;
     end
   end
 
@@ -470,6 +474,7 @@ module gcr_l2bank #(
       s3_killed_reg       <= s2_killed_reg || flush_all[s2_domain];
       s3_clear_reg        <= way_fenced;
       s3_ways_valid_reg   <= valid_next[s2_set_reg*L2_WAYS+:L2_WAYS];
+      s3_epoch_reg        <= s2_epoch_reg;
     end
   end
 
@@ -715,6 +720,7 @@ module gcr_l2bank #(
     if (s3_fill) begin
       s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
       s3_rsp[`GCR_L2RSP_WALK] = 1'b1;
+      s3_rsp[`GCR_L2RSP_EPOCH] = s3_epoch_reg;
     end else if (lookup_hit) begin
       s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
     end else begin

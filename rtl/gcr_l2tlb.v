@@ -167,6 +167,17 @@ module gcr_l2tlb #(
   wire [BANKS-1:0] walk_grant_valid;
   wire [MENTRY_W-1:0] walk_grant_entry;
 
+  // fence epoch, stamped on each fill as it enters s1
+  reg [`GCR_EPOCH_W-1:0] fence_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fence_epoch_reg <= {`GCR_EPOCH_W{1'b0}};
+    end else if (flush_fence_valid) begin
+      fence_epoch_reg <= fence_epoch_reg + 1'b1;
+    end
+  end
+
   // banks
   genvar b;
   generate
@@ -221,6 +232,7 @@ module gcr_l2tlb #(
           .flush_domains     (flush_domains),
           .flush_fence_valid (flush_fence_valid),
           .flush_fence       (flush_fence),
+          .fence_epoch       (fence_epoch_reg),
           .mop_valid         (mop_valid[b]),
           .mop_ready         (mop_ready[b]),
           .mop_set           (mop_set[b*SET_W+:SET_W]),

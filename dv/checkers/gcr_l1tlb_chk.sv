@@ -52,6 +52,7 @@ module gcr_l1tlb_chk #(
   input logic                                m_rsp_release,
   input logic                                m_rsp_blocked,
   input logic                                flush_fence_valid,
+  input logic [`GCR_FENCE_W-1:0]             flush_fence,
   input logic                                fence_drain,
   input logic                                fence_hold,
   input logic                                fault_valid,
@@ -70,7 +71,11 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_DOM_W-1:0]               mshr_domain  [`GCR_MSHRS],
   input logic [`GCR_MSHRS-1:0]               mshr_discarded,
   input logic [`GCR_MSHRS-1:0]               mshr_allocate,
-  input logic [`GCR_MSHRS-1:0]               mshr_busy_next
+  input logic [`GCR_MSHRS-1:0]               mshr_busy_next,
+  input logic [`GCR_KIND_W-1:0]              mshr_kind    [`GCR_MSHRS],
+  input logic [`GCR_ASID_W-1:0]              mshr_asid    [`GCR_MSHRS],
+  input logic [`GCR_VMID_W-1:0]              mshr_vmid    [`GCR_MSHRS],
+  input logic [`GCR_MSHRS-1:0]               mshr_resend
 );
 
   // request handshake, driven by the core side
@@ -346,6 +351,82 @@ module gcr_l1tlb_chk #(
   hold_busy: assert property (@(posedge clk) disable iff (rst)
     fence_hold |-> mshr_busy != '0);
 
+  // Stale marks and fresh fills. A fence marks every busy mshr whose context it matches, and
+  // a marked mshr accepts only a fill that entered its bank after the broadcast of the last
+  // mark, told by the fence count that the response carries from its s1 cycle. The count
+  // is rebuilt here at full width, which is exact while a response takes at most 32
+  // cycles from s1 (asserted on the output queue of the bank).
+  // the address of the fence is left out
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit context_matches(logic [`GCR_FENCE_W-1:0] f, logic [`GCR_KIND_W-1:0] kind,
+                                         logic [`GCR_ASID_W-1:0] asid, logic [`GCR_VMID_W-1:0] vmid,
+                                         logic [`GCR_DOM_W-1:0] domain);
+    bit asid_ok;
+    bit vmid_eq;
+    if (f[`GCR_FENCE_DONLY] && domain != f[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] || asid == f[`GCR_FENCE_ASID];
+    vmid_eq = vmid == f[`GCR_FENCE_VMID];
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
+      `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && vmid_eq && asid_ok;
+      default: return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) &&
+          (!f[`GCR_FENCE_VMV] || vmid_eq);
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [31:0] broadcasts;
+  logic [`GCR_MSHRS-1:0] stale_marked;
+  logic [31:0] marked_after [`GCR_MSHRS];
+  logic [`GCR_MSHRS-1:0] mark_now;
+  logic [31:0] rsp_s1_count;
+  logic rsp_is_fill;
+  logic rsp_expect_discard;
+
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      mark_now[m] = flush_fence_valid && mshr_busy[m] &&
+          context_matches(flush_fence, mshr_kind[m], mshr_asid[m], mshr_vmid[m], mshr_domain[m]);
+    end
+  end
+
+  logic [`GCR_EPOCH_W-1:0] rsp_age;
+  assign rsp_age = broadcasts[`GCR_EPOCH_W-1:0] - s_l2rsp[`GCR_L2RSP_EPOCH];
+  assign rsp_s1_count = broadcasts - 32'(rsp_age);
+  assign rsp_is_fill = s_l2rsp[`GCR_L2RSP_WALK] && !s_l2rsp[`GCR_L2RSP_RETRY];
+  assign rsp_expect_discard = !s_l2rsp[`GCR_L2RSP_RETRY] &&
+      (stale_marked[s_l2rsp_mshr] || mark_now[s_l2rsp_mshr]) &&
+      !(rsp_is_fill && !mark_now[s_l2rsp_mshr] && rsp_s1_count >= marked_after[s_l2rsp_mshr]);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      broadcasts <= '0;
+      stale_marked <= '0;
+    end else begin
+      if (flush_fence_valid) broadcasts <= broadcasts + 32'd1;
+      for (int m = 0; m < `GCR_MSHRS; m++) begin
+        if (mshr_allocate[m]) begin
+          stale_marked[m] <= 1'b0;
+        end else if (mark_now[m]) begin
+          stale_marked[m] <= 1'b1;
+          marked_after[m] <= broadcasts + 32'd1;
+        end else if (m_l2req_valid[m] && m_l2req_ready[m]) begin
+          // a request sent again after the mark is looked up behind the fence
+          stale_marked[m] <= 1'b0;
+        end else if (s_l2rsp_valid && s_l2rsp_mshr == m[0] && !mshr_resend[m]) begin
+          stale_marked[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  stale_rule: assert property (@(posedge clk) disable iff (rst)
+    s_l2rsp_valid |-> mshr_discarded[s_l2rsp_mshr] == rsp_expect_discard);
+  // no response from an l2 hit or from a fill taken up to the broadcast reaches a marked mshr
+  stale_no_old_fill: assert property (@(posedge clk) disable iff (rst)
+    s_l2rsp_valid && !s_l2rsp[`GCR_L2RSP_RETRY] && stale_marked[s_l2rsp_mshr] && !mshr_discarded[s_l2rsp_mshr]
+      |-> rsp_is_fill && rsp_s1_count >= marked_after[s_l2rsp_mshr]);
+
   // fault records follow a walk response of this l1
   logic walk_response_before;
 
@@ -406,6 +487,7 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .m_rsp_release    (m_rsp_release),
   .m_rsp_blocked    (m_rsp_blocked),
   .flush_fence_valid(flush_fence_valid),
+  .flush_fence      (flush_fence),
   .fence_drain      (fence_drain),
   .fence_hold       (fence_hold),
   .fault_valid      (fault_valid),
@@ -421,5 +503,9 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .mshr_domain      (mshr_domain_reg),
   .mshr_discarded   (discarded),
   .mshr_allocate    (mshr_allocate),
-  .mshr_busy_next   ({state_next[1] != MSHR_IDLE, state_next[0] != MSHR_IDLE})
+  .mshr_busy_next   ({state_next[1] != MSHR_IDLE, state_next[0] != MSHR_IDLE}),
+  .mshr_kind        (mshr_kind_reg),
+  .mshr_asid        (mshr_asid_reg),
+  .mshr_vmid        (mshr_vmid_reg),
+  .mshr_resend      ({rsp_resend & (rsp_index == 1'b1), rsp_resend & (rsp_index == 1'b0)})
 );

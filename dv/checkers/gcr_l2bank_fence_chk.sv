@@ -32,7 +32,19 @@ module gcr_l2bank_fence_chk #(
     // a set hit resolved in s3 and the valid flop of its entry
     input logic lookup_hit,
     input logic s3_set_hit,
-    input logic s3_entry_valid
+    input logic s3_entry_valid,
+
+    // fence epoch of fills, and the output queue that responses leave through
+    input logic                    flush_fence_valid,
+    input logic [`GCR_EPOCH_W-1:0] fence_epoch,
+    input logic                    oq_push,
+    // only the epoch of the response is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [`GCR_L2RSP_W-1:0] oq_push_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    oq_pop,
+    input logic [             1:0] oq_head,
+    input logic [             1:0] oq_tail
 );
 
   // the matching rules of the interface specification
@@ -114,6 +126,42 @@ module gcr_l2bank_fence_chk #(
   ))
   else $error("l2bank: superpage fill sent that a running fence matches");
 
+  // Fence epoch. The l1 tlbs count fence broadcasts alike, so the count seen here must be
+  // the broadcasts since reset, and a fill's response carries it from its s1 cycle.
+  logic [31:0] broadcasts;
+  logic [31:0] fill_stamp[3];
+  logic [31:0] now;
+  logic [31:0] pushed_at[4];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      broadcasts <= '0;
+      now <= '0;
+    end else begin
+      now <= now + 32'd1;
+      if (flush_fence_valid) broadcasts <= broadcasts + 32'd1;
+      if (oq_push) pushed_at[oq_tail] <= now;
+    end
+    fill_stamp[0] <= fill_issue ? broadcasts : 32'hffffffff;
+    fill_stamp[1] <= fill_stamp[0];
+    fill_stamp[2] <= fill_stamp[1];
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+    fence_epoch == broadcasts[`GCR_EPOCH_W-1:0])
+  else $error("l2bank: fence epoch is not the count of broadcasts");
+
+  assert property (@(posedge clk) disable iff (rst)
+    s3_fill |-> fill_stamp[1] != 32'hffffffff &&
+        oq_push_rsp[`GCR_L2RSP_EPOCH] == fill_stamp[1][`GCR_EPOCH_W-1:0])
+  else $error("l2bank: fill response without the epoch of its s1 cycle");
+
+  // The l1 tells a fill from after a fence by its epoch, which is exact while a response
+  // takes at most 32 cycles from s1 to the l1: two to s3, the queue, and the return register.
+  assert property (@(posedge clk) disable iff (rst)
+    oq_pop |-> now - pushed_at[oq_head] <= 32'd26)
+  else $error("l2bank: response held in the output queue past the epoch bound");
+
   // a set hit stands on the valid flop of its entry in s3
   assert property (@(posedge clk) disable iff (rst) lookup_hit && s3_set_hit |-> s3_entry_valid)
   else $error("l2bank: set hit on an entry no longer valid in s3");
@@ -146,5 +194,12 @@ bind gcr_l2bank gcr_l2bank_fence_chk #(
     .write_size    (sp_wr_size),
     .lookup_hit    (lookup_hit),
     .s3_set_hit    (s3_set_hit_reg),
-    .s3_entry_valid(valid_reg[s3_index])
+    .s3_entry_valid(valid_reg[s3_index]),
+    .flush_fence_valid(flush_fence_valid),
+    .fence_epoch   (fence_epoch),
+    .oq_push       (oq_push),
+    .oq_push_rsp   (oq_push_rsp),
+    .oq_pop        (u_oq.pop),
+    .oq_head       (u_oq.head_reg),
+    .oq_tail       (u_oq.tail_reg)
 );

@@ -186,11 +186,15 @@
 // on a guest-page fault from a walk the ppn field carries the gpa page offset
 `define GCR_XRES_GOFF    13:2
 
-// l2 response, bank to l1
+// l2 response, bank to l1; a fill carries the fence epoch of its s1 cycle
 `define GCR_L2RSP_XRES   102:0
 `define GCR_L2RSP_RETRY  103
 `define GCR_L2RSP_WALK   104
-`define GCR_L2RSP_W      105
+`define GCR_L2RSP_EPOCH  110:105
+`define GCR_L2RSP_W      111
+
+// fence broadcasts counted modulo 2^GCR_EPOCH_W
+`define GCR_EPOCH_W      6
 
 // walk request, allocator to walker
 `define GCR_WREQ_CTX     170:0

@@ -640,6 +640,19 @@ module tb_l1tlb #(
   int knob_peer = 0;
   int knob_blocked = 0;
 
+  // Fence epoch: broadcasts since reset as the l1 counts them, with its value in each of the
+  // last 64 cycles, and the epoch that follows the last mark of each mshr. A walk response
+  // is stamped with the count of the cycle in which its fill is taken to have entered s1.
+  int tb_epoch = 0;
+  int epoch_hist[64];
+  int unsigned world_hist[64];
+  int v_mark_after[2];
+  int knob_s1_cycle = -1;
+  int grants_of[int];
+  int cov_fresh_accepted;
+  int cov_fresh_discarded;
+  int cov_aged_accepted;
+
   // responses marked by a fence, expected register outputs for the next cycle
   bit drain_mark[256];
   bit pend_fence;
@@ -859,13 +872,22 @@ module tb_l1tlb #(
     end
   endfunction
 
+  // full count of broadcasts before the s1 cycle of a walk response, from its stamp
+  function automatic int s1_count_of(logic [L2RSP_W-1:0] rsp);
+    return tb_epoch - int'(6'(6'(tb_epoch) - rsp[`GCR_L2RSP_EPOCH]));
+  endfunction
+
   // predicted action on an l2 response: 0 free, 1 resend, 2 wait, 3 resend forced
   function automatic int response_action(int m, logic [L2RSP_W-1:0] rsp, bit fence_now, bit wake_now);
     xres_t x;
     bit needs_gpa;
     logic [XRSP_W-1:0] unused;
     if (rsp[`GCR_L2RSP_RETRY]) return (v_wake[m] || wake_now) ? 1 : 2;
-    if (v_fence[m] || fence_now) return 1;
+    if (fence_now) return 1;
+    // a marked mshr keeps only a fill that entered its bank after the last mark
+    if (v_fence[m]) begin
+      if (!rsp[`GCR_L2RSP_WALK] || s1_count_of(rsp) < v_mark_after[m]) return 1;
+    end
     x = xres_t'(rsp[`GCR_L2RSP_XRES]);
     unused = translated_result(tag_req[v_tag[m]], x, needs_gpa);
     if (x.status == `GCR_ST_OK && needs_gpa && !rsp[`GCR_L2RSP_WALK]) return 3;
@@ -1163,6 +1185,13 @@ module tb_l1tlb #(
         action = response_action(m_rsp_target, p_l2rsp,
                                  fence_now && fence_reaches(tag_req[v_tag[m_rsp_target]], p_fence),
                                  wake_hits(m_rsp_target, p_wake_valid, p_wake_domain));
+        if (v_fence[m_rsp_target] && p_l2rsp[`GCR_L2RSP_WALK] && !p_l2rsp[`GCR_L2RSP_RETRY]) begin
+          if (action == 1) cov_fresh_discarded++;
+          else if (action == 0) begin
+            cov_fresh_accepted++;
+            if (tb_epoch - v_mark_after[m_rsp_target] >= 32) cov_aged_accepted++;
+          end
+        end
       end
     end
 
@@ -1314,6 +1343,9 @@ module tb_l1tlb #(
       if (p_l2req_valid[m] && p_l2req_ready[m] && v_state[m] == ST_SEND) begin
         v_state[m] = ST_FLIGHT;
         v_fence[m] = fence_now && fence_reaches(tag_req[v_tag[m]], p_fence);
+        if (v_fence[m]) v_mark_after[m] = tb_epoch + 1;
+        if (grants_of.exists(int'(tag_req[v_tag[m]].id))) grants_of[int'(tag_req[v_tag[m]].id)]++;
+        else grants_of[int'(tag_req[v_tag[m]].id)] = 1;
         v_wake[m] = wake_hits(m, p_wake_valid, p_wake_domain);
         rsp_pending[m] = 1;
         rsp_due[m] = cycle + knob_delay_min + rnd(knob_delay_max - knob_delay_min + 1);
@@ -1427,7 +1459,10 @@ module tb_l1tlb #(
         end
       end
       for (int m = 0; m < 2; m++) begin
-        if (v_state[m] == ST_FLIGHT && fence_reaches(tag_req[v_tag[m]], p_fence)) v_fence[m] = 1;
+        if (v_state[m] == ST_FLIGHT && fence_reaches(tag_req[v_tag[m]], p_fence)) begin
+          v_fence[m] = 1;
+          v_mark_after[m] = tb_epoch + 1;
+        end
         if (v_state[m] == ST_HOLD && !v_shown[m] && fence_reaches(tag_req[v_tag[m]], p_fence)) begin
           v_state[m] = ST_SEND;
           v_fence[m] = 0;
@@ -1652,6 +1687,26 @@ module tb_l1tlb #(
           end
         end
       end
+      // a walk response is stamped with an s1 cycle from 4 to 30 cycles back, and reads
+      // the page tables as they were in that cycle
+      if (best >= 0 && rsp_payload[best][`GCR_L2RSP_WALK] && !rsp_payload[best][`GCR_L2RSP_RETRY]) begin
+        int s1;
+        int lo;
+        int hi;
+        int unsigned saved;
+        hi = next - 4;
+        lo = next - 30;
+        if (lo <= last_reset_end) lo = last_reset_end + 1;
+        if (lo > hi) lo = hi;
+        if (knob_s1_cycle >= 0) s1 = knob_s1_cycle;
+        else if (chance(50)) s1 = hi;
+        else s1 = lo + rnd(hi - lo + 1);
+        saved = world_epoch;
+        world_epoch = world_hist[s1%64];
+        rsp_payload[best][`GCR_L2RSP_XRES] = pack_xres(world_lookup(tag_req[v_tag[best]]));
+        world_epoch = saved;
+        rsp_payload[best][`GCR_L2RSP_EPOCH] = 6'(epoch_hist[s1%64]);
+      end
       s_l2rsp_valid <= best >= 0 && reset_countdown == 0;
       s_l2rsp_mshr <= best > 0;
       s_l2rsp <= best >= 0 ? rsp_payload[best] : L2RSP_W'(rnd64());
@@ -1770,7 +1825,10 @@ module tb_l1tlb #(
     p_fault_rec = fault_rec;
     p_overrun_valid = overrun_valid;
     p_overrun_domain = overrun_domain;
+    epoch_hist[cycle%64] = tb_epoch;
+    world_hist[cycle%64] = world_epoch;
     model_step();
+    tb_epoch = p_rst ? 0 : tb_epoch + int'(p_fence_valid);
     prev_out_hold = !p_rst && p_rsp_valid && !p_rsp_ready;
     drive_next();
     if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: run exceeded %0d cycles", CYCLE_LIMIT);
@@ -2322,6 +2380,105 @@ module tb_l1tlb #(
       knob_grant = 100;
       wait_idle();
     end
+  endtask
+
+  // A marked mshr keeps a walk response only when its fill entered s1 after the cycle of the
+  // last mark. The response is due 8 to 10 cycles after the first mark and its s1 cycle is set
+  // around each mark; a request answered without being sent again was accepted.
+  task automatic fresh_one(req_t r, bit walk, int marks, int unrelated_after, int s1_offset,
+                           bit expect_kept);
+    int id;
+    int first_mark;
+    int last_mark;
+    int due;
+    logic [`GCR_FENCE_W-1:0] f;
+    logic [`GCR_FENCE_W-1:0] other_domain;
+    f = '0;
+    f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+    other_domain = f;
+    other_domain[`GCR_FENCE_DONLY] = 1'b1;
+    other_domain[`GCR_FENCE_DOM] = r.dom + 4'd1;
+    id = int'(r.id);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    knob_walk = walk ? 100 : 0;
+    knob_delay_min = 200;
+    knob_delay_max = 200;
+    issue(r);
+    while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+    first_mark = cycle + 2;
+    last_mark = first_mark;
+    sched_fence_cycle = first_mark;
+    sched_fence = f;
+    wait_cycles(2);
+    // a second mark three cycles later
+    if (marks > 1) begin
+      last_mark = first_mark + 3;
+      sched_fence_cycle = last_mark;
+      sched_fence = f;
+    end
+    // fences of another domain in every cycle, which mark nothing here
+    for (int k = 0; k < unrelated_after; k++) begin
+      @(negedge clk);
+      if (cycle + 1 != last_mark) begin
+        sched_fence_cycle = cycle + 1;
+        sched_fence = other_domain;
+      end
+    end
+    due = (unrelated_after > 0) ? cycle + 8 : last_mark + 8;
+    for (int m = 0; m < 2; m++) if (v_state[m] == ST_FLIGHT) rsp_due[m] = due;
+    knob_s1_cycle = (unrelated_after > 0) ? due - 4 : last_mark + s1_offset;
+    while (cycle < due + 1) @(negedge clk);
+    knob_s1_cycle = -1;
+    knob_delay_min = 5;
+    knob_delay_max = 5;
+    wait_idle();
+    if (!grants_of.exists(id) || grants_of[id] != (expect_kept ? 1 : 2)) begin
+      fail($sformatf("marks %0d, fences of another domain %0d, walk %0b, s1 at %0d from the mark: sent %0d times, expected %0d",
+                     marks, unrelated_after, walk, s1_offset, grants_of.exists(id) ? grants_of[id] : 0,
+                     expect_kept ? 1 : 2));
+    end
+  endtask
+
+  task automatic test_fresh_fill();
+    context_t c;
+    int latency;
+    int id;
+    req_t r;
+    $display("test: fills after a fence at a marked mshr");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    // one mark, fill from two cycles before it to three after, walk or l2 hit
+    for (int offset = -2; offset <= 3; offset++) begin
+      for (int walk = 0; walk < 2; walk++) begin
+        fresh_one(make_req(c, 38'hc000 + 38'((offset + 2) * 2 + walk), `GCR_ACC_LOAD, `GCR_PRIV_S),
+                  walk[0], 1, 0, offset, walk == 1 && offset >= 1);
+      end
+    end
+    // a second mark moves the limit to its own cycle
+    fresh_one(make_req(c, 38'hc100, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 2, 0, -2, 0);
+    fresh_one(make_req(c, 38'hc101, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 2, 0, 1, 1);
+    // fences that mark nothing here leave the limit alone, over the epoch range and past it
+    fresh_one(make_req(c, 38'hc200, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 3, 0, 1);
+    fresh_one(make_req(c, 38'hc201, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 40, 0, 1);
+    fresh_one(make_req(c, 38'hc202, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 70, 0, 1);
+    // a paced request keeps its release cycle when a fresh fill is kept after the mark
+    ct_en_value[0] = 1;
+    ct_dl_value[0] = 60;
+    wait_cycles(2);
+    r = make_req(c, 38'hc300, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    id = int'(r.id);
+    fresh_one(r, 1, 1, 0, 1, 1);
+    latency = answer_cycle_of.exists(id) ? answer_cycle_of[id] - accept_cycle_of[id] : -1;
+    if (latency != 60) fail($sformatf("paced request with a fresh fill answered after %0d cycles", latency));
+    r = make_req(c, 38'hc301, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    id = int'(r.id);
+    fresh_one(r, 1, 1, 0, 0, 0);
+    latency = answer_cycle_of.exists(id) ? answer_cycle_of[id] - accept_cycle_of[id] : -1;
+    if (latency != 60) fail($sformatf("paced request re-sent after a fence answered after %0d cycles", latency));
+    set_pacing_off();
+    wait_cycles(2);
+    knob_walk = 50;
   endtask
 
   // retry with the wake-up after, before and in the same cycle
@@ -2884,6 +3041,9 @@ module tb_l1tlb #(
     require(cov_drain_hit_at_fence > 0, "hit taken in the fence cycle counted by the drain");
     require(cov_drain_release > 0, "offered release counted by the drain");
     require(cov_hold > 0, "discard hold");
+    require(cov_fresh_accepted > 0, "fresh fill kept by a marked mshr");
+    require(cov_fresh_discarded > 0, "fill from before the mark discarded");
+    require(cov_aged_accepted > 0, "fresh fill kept after half the epoch range");
     require(cov_fault_record > 0, "walk fault record");
     require(cov_gmxr_kept_apart > 0, "entry with g-stage mxr kept from a request without it");
     require(cov_s1_before_bus_error > 0, "first-stage fault ahead of a bus error");
@@ -2951,6 +3111,7 @@ module tb_l1tlb #(
     test_fence_filter(96);
     test_domain_flush();
     test_stale_sweep();
+    test_fresh_fill();
     test_retry();
     test_forced_walk();
     test_gmxr_history();

@@ -421,6 +421,7 @@ module tb_l2tlb #(
     logic [15:0] clear;
     int set_way;
     int set_idx;
+    int epoch;
   } op_t;
 
   typedef struct {
@@ -438,6 +439,9 @@ module tb_l2tlb #(
   bit wake_exp[BANKS];
   int wake_exp_dom[BANKS];
   op_t pipe[BANKS][$];
+
+  // fence broadcasts since reset, the epoch that a fill carries from its s1 cycle
+  int tb_epoch = 0;
   oqe_t oq[BANKS][$];
 
   // victims picked by the plru, for the isolation test
@@ -796,6 +800,7 @@ module tb_l2tlb #(
           op.ctx = mt[b][k].ctx;
           op.xres = r[`GCR_WRES_XRES];
           op.accept = c;
+          op.epoch = tb_epoch;
           pipe[b].push_back(op);
         end
         wk_state[w] = (rest_max > 0 && chance(50)) ? W_REST : W_IDLE;
@@ -1110,6 +1115,7 @@ module tb_l2tlb #(
         q.rsp = '0;
         q.rsp[`GCR_L2RSP_XRES] = op.xres;
         q.rsp[`GCR_L2RSP_WALK] = 1'b1;
+        q.rsp[`GCR_L2RSP_EPOCH] = `GCR_EPOCH_W'(op.epoch);
         q.waiters = m.waiters;
         oq[b].push_back(q);
         mt[b].delete(k);
@@ -1489,8 +1495,10 @@ module tb_l2tlb #(
     cyc <= cyc + 1;
     if (rst) begin
       model_reset();
+      tb_epoch = 0;
     end else begin
       model_step();
+      if (flush_fence_valid) tb_epoch++;
     end
   end
 
@@ -2042,6 +2050,39 @@ module tb_l2tlb #(
                        ms_rsp[10+i][`GCR_L2RSP_WALK]));
     end
     drain("scan");
+
+    // Both waiters of one walk get the fence count of the fill's s1 cycle, here after 70
+    // broadcasts of another domain's fence, so the count has wrapped.
+    begin
+      ctx_t cw, cother;
+      int epoch_before;
+      cw = make_ctx(page_at(2, 3, KIND_S, 0, dm(0), 60), KIND_S, 1, 0, dm(0), 1'b0);
+      cother = make_ctx(page_at(2, 3, KIND_S, 0, dm(1), 61), KIND_S, 1, 0, dm(1), 1'b0);
+      hold_walks = 1'b1;
+      send(14, cw, 1'b0, 1'b0);
+      send(15, cw, 1'b0, 1'b0);
+      step(20);
+      epoch_before = tb_epoch;
+      for (int i = 0; i < 70; i++) begin
+        k = start_fence(make_filter(0, cother, 1'b0, 1'b0, 1'b0, 1'b1), 1, 1'b1);
+        step(1);
+        tb_active[k] = 1'b0;
+      end
+      step(2);
+      if (tb_epoch != epoch_before + 70) fail($sformatf("%0d fences broadcast, 70 expected", tb_epoch - epoch_before));
+      void'(release_walk(-1));
+      hold_walks = 1'b0;
+      wait_source(14, 500);
+      wait_source(15, 500);
+      for (int src = 14; src < 16; src++) begin
+        if (!ms_rsp[src][`GCR_L2RSP_WALK] ||
+            ms_rsp[src][`GCR_L2RSP_EPOCH] != `GCR_EPOCH_W'(epoch_before + 70))
+          fail($sformatf("waiter %0d of the walk: walk %0b epoch %0d, expected %0d", src,
+                         ms_rsp[src][`GCR_L2RSP_WALK], ms_rsp[src][`GCR_L2RSP_EPOCH],
+                         (epoch_before + 70) % 64));
+      end
+      drain("fill epoch");
+    end
   endtask
 
   // random phases
