@@ -197,13 +197,14 @@ the other L1's response (``m_rsp_blocked``).
      - the core port holds the other L1's response, which was offered and not taken
    * - ``overrun_valid``, ``overrun_domain``
      - out, to the register file
-     - a release was first offered after its cycle, or while the port was blocked
+     - a late release left the core port in the cycle before
 
 An MSHR records that its release was missed when its count is zero and its
 response is not being offered, which covers a walk result that arrives in or
 after the release cycle and a release kept off the port by an untaken
-response. The overrun pulse is raised, one cycle later, when such a response
-is first offered. A fence that matches a held release before it is offered
+response. A release that is first offered with its release missed, or while
+the port is blocked, is late, and the overrun pulse is raised in the cycle
+after a late release is taken. A fence that matches a held release before it is offered
 sends the MSHR back to the request state and counts a discard for the fence
 hold; a release already offered stays and is counted by the fence drain.
 
@@ -405,7 +406,9 @@ copy is presented as one request while later requests collect beside it, so
 an APB write never waits for a flush. Rekey requests are kept per domain in
 the same way and handed to ``gcr_idx`` one at a time.
 
-Every counter event is registered on arrival. In the next cycle each event
+Every counter event is registered on arrival, except the walk-fault and
+overrun events, which leave a flop in each L1 TLB a cycle after the event and
+go straight to the reduction. In the next cycle each event
 class is reduced per domain to an increment by a domain compare and an adder
 tree, and the increment is registered, so the 32-bit add of the third cycle
 has a cycle of its own whatever the number of events. Each L1 TLB has a

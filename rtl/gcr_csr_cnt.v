@@ -56,10 +56,6 @@ module gcr_csr_cnt #(
   reg [NWALKERS*DOM_W-1:0] walk_domain_reg;
   reg pte_reg;
   reg [DOM_W-1:0] pte_domain_reg;
-  reg [NL1-1:0] wfault_reg;
-  reg [NL1*DOM_W-1:0] wfault_domain_reg;
-  reg [NL1-1:0] overrun_reg;
-  reg [NL1*DOM_W-1:0] overrun_domain_reg;
   reg [NCORES-1:0] fence_reg;
   reg [NCORES*DOM_W-1:0] fence_domain_reg;
 
@@ -71,8 +67,6 @@ module gcr_csr_cnt #(
       drop_reg    <= {NBANKS{1'b0}};
       walk_reg    <= {NWALKERS{1'b0}};
       pte_reg     <= 1'b0;
-      wfault_reg  <= {NL1{1'b0}};
-      overrun_reg <= {NL1{1'b0}};
       fence_reg   <= {NCORES{1'b0}};
     end else begin
       lookup_reg  <= stat_lookup;
@@ -81,8 +75,6 @@ module gcr_csr_cnt #(
       drop_reg    <= stat_drop;
       walk_reg    <= stat_walk;
       pte_reg     <= stat_pte;
-      wfault_reg  <= wfault_valid;
-      overrun_reg <= overrun_valid;
       fence_reg   <= stat_fence;
     end
   end
@@ -92,10 +84,10 @@ module gcr_csr_cnt #(
     drop_domain_reg    <= stat_drop_domain;
     walk_domain_reg    <= stat_walk_domain;
     pte_domain_reg     <= stat_pte_domain;
-    wfault_domain_reg  <= wfault_domain;
-    overrun_domain_reg <= overrun_domain;
     fence_domain_reg   <= stat_fence_domain;
   end
+
+  // The l1 events leave a flop in the cycle after the event, so they skip the input register.
 
   // per-domain increments of each counter
   wire [NCNT*NDOMAINS*INC_W-1:0] class_inc;
@@ -165,8 +157,8 @@ module gcr_csr_cnt #(
       .NDOMAINS(NDOMAINS),
       .INC_W   (INC_W)
   ) u_wfault (
-      .domain(wfault_domain_reg),
-      .valid (wfault_reg),
+      .domain(wfault_domain),
+      .valid (wfault_valid),
       .inc   (class_inc[`GCR_CNT_WFAULT*NDOMAINS*INC_W+:NDOMAINS*INC_W])
   );
 
@@ -175,8 +167,8 @@ module gcr_csr_cnt #(
       .NDOMAINS(NDOMAINS),
       .INC_W   (INC_W)
   ) u_overrun (
-      .domain(overrun_domain_reg),
-      .valid (overrun_reg),
+      .domain(overrun_domain),
+      .valid (overrun_valid),
       .inc   (class_inc[`GCR_CNT_OVERRUN*NDOMAINS*INC_W+:NDOMAINS*INC_W])
   );
 

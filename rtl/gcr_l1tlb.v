@@ -298,6 +298,7 @@ module gcr_l1tlb #(
   reg     [               1:0] mshr_discard_reg    [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_shown_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_missed_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_late_reg;
   reg     [       EPOCH_W-1:0] mshr_mark_epoch_reg [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_aged_reg;
   reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
@@ -502,6 +503,8 @@ module gcr_l1tlb #(
   wire [ `GCR_MSHRS-1:0] release_due;
   wire [ `GCR_MSHRS-1:0] release_show;
   wire [ `GCR_MSHRS-1:0] release_take;
+  wire [ `GCR_MSHRS-1:0] release_late;
+  wire [ `GCR_MSHRS-1:0] release_late_taken;
   wire                   hit_load;
   wire                   fence_now;
 
@@ -656,6 +659,7 @@ module gcr_l1tlb #(
         mshr_discard_reg[m] <= 2'd0;
         mshr_shown_reg[m]   <= 1'b0;
         mshr_missed_reg[m]  <= 1'b0;
+        mshr_late_reg[m]    <= 1'b0;
         mshr_aged_reg[m]    <= 1'b0;
         mshr_mark_epoch_reg[m] <= {EPOCH_W{1'b0}};
       end else begin
@@ -668,10 +672,12 @@ module gcr_l1tlb #(
         if (mshr_allocate[m]) begin
           mshr_shown_reg[m]  <= 1'b0;
           mshr_missed_reg[m] <= 1'b0;
+          mshr_late_reg[m]   <= 1'b0;
         end else begin
           mshr_shown_reg[m]  <= mshr_shown_reg[m] | release_show[m];
           mshr_missed_reg[m] <= mshr_missed_reg[m]
                               | (mshr_paced[m] & mshr_busy[m] & mshr_due[m] & ~release_show[m]);
+          mshr_late_reg[m]   <= mshr_late_reg[m] | release_late[m];
         end
 
         // epoch after the last mark, aged when the count reaches half its range
@@ -774,7 +780,6 @@ module gcr_l1tlb #(
   reg                    overrun_valid_reg;
   reg [  `GCR_DOM_W-1:0] overrun_domain_reg;
   wire                   fault_now;
-  wire [ `GCR_MSHRS-1:0] release_late;
 
   assign fault_now = rsp_accept & rsp_walk & rsp_word[`GCR_XRSP_FAULT];
 
@@ -792,13 +797,16 @@ module gcr_l1tlb #(
   assign release_late = release_show & ~mshr_shown_reg
                       & (mshr_missed_reg | {`GCR_MSHRS{m_rsp_blocked}});
 
+  // an overrun is raised in the cycle after the late response leaves the port
+  assign release_late_taken = release_take & (mshr_late_reg | release_late);
+
   always @(posedge clk) begin
     if (rst) begin
       fault_valid_reg   <= 1'b0;
       overrun_valid_reg <= 1'b0;
     end else begin
       fault_valid_reg   <= fault_now;
-      overrun_valid_reg <= |release_late;
+      overrun_valid_reg <= |release_late_taken;
     end
   end
 
@@ -806,8 +814,8 @@ module gcr_l1tlb #(
     if (fault_now) begin
       fault_rec_reg <= fault_rec_next;
     end
-    if (|release_late) begin
-      overrun_domain_reg <= release_late[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
+    if (|release_late_taken) begin
+      overrun_domain_reg <= release_late_taken[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
     end
   end
 

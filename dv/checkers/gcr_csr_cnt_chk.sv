@@ -31,6 +31,8 @@ module gcr_csr_cnt_chk #(
   localparam NBANKS = `GCR_NBANKS;
   localparam NL1 = 2 * NCORES;
   localparam DELAY = 3;
+  // the l1 events reach this unit a cycle after the event itself
+  localparam DELAY_L1 = 2;
 
   // events of each domain and counter, counted here from the ports
   int events[NDOMAINS][NCNT];
@@ -90,6 +92,8 @@ module gcr_csr_cnt_chk #(
 
   for (genvar d = 0; d < NDOMAINS; d++) begin : g_domain
     for (genvar k = 0; k < NCNT; k++) begin : g_counter
+      localparam int LAG = (k == `GCR_CNT_WFAULT || k == `GCR_CNT_OVERRUN) ? DELAY_L1 : DELAY;
+
       a_reset_zero :
       assert property (@(posedge clk) rst |=> count_reg[(d*NCNT+k)*32+:32] == 32'd0);
 
@@ -97,7 +101,7 @@ module gcr_csr_cnt_chk #(
       a_count :
       assert property (@(posedge clk) disable iff (rst)
         armed == DELAY |-> count_reg[(d*NCNT+k)*32+:32]
-          == previous[d][k] + delayed[DELAY-1][d][k]);
+          == previous[d][k] + delayed[LAG-1][d][k]);
     end
   end
 

@@ -235,6 +235,12 @@ module gcr_l1tlb_chk #(
   logic show_late;
   logic expect_overrun;
   logic [`GCR_DOM_W-1:0] expect_overrun_domain;
+  logic [255:0] tag_late;
+  logic [`GCR_DOM_W-1:0] tag_late_domain [256];
+  logic [`GCR_TAG_W-1:0] take_tag;
+  logic take_now;
+  logic take_late;
+  logic [`GCR_DOM_W-1:0] take_domain;
   logic ready_before;
 
   logic req_paced;
@@ -257,17 +263,29 @@ module gcr_l1tlb_chk #(
   assign show_domain = first_show[1] ? mshr_domain[1] : mshr_domain[0];
   assign show_late = (now != tag_due[show_tag]) || m_rsp_blocked;
 
+  // an overrun is counted when the late response leaves the port
+  assign take_tag = m_rsp[`GCR_XRSP_TAG];
+  assign take_now = m_rsp_valid && m_rsp_ready;
+  assign take_late = take_now && (tag_late[take_tag] ||
+      (first_show != '0 && show_late && show_tag == take_tag));
+  assign take_domain = tag_late[take_tag] ? tag_late_domain[take_tag] : show_domain;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       now <= '0;
       expect_overrun <= 1'b0;
       ready_before <= 1'b0;
+      tag_late <= '0;
     end else begin
       now <= now + 32'd1;
-      expect_overrun <= (first_show != '0) && show_late;
+      expect_overrun <= take_late;
       ready_before <= s_req_ready;
+      if (s_req_valid && s_req_ready) tag_late[s_req[`GCR_XREQ_TAG]] <= 1'b0;
+      if (first_show != '0 && show_late) tag_late[show_tag] <= 1'b1;
+      if (take_now) tag_late[take_tag] <= 1'b0;
     end
-    expect_overrun_domain <= show_domain;
+    expect_overrun_domain <= take_domain;
+    if (first_show != '0 && show_late) tag_late_domain[show_tag] <= show_domain;
     if (s_req_valid && s_req_ready) begin
       tag_paced[s_req[`GCR_XREQ_TAG]] <= req_paced;
       tag_due[s_req[`GCR_XREQ_TAG]] <= now + 32'(req_deadline);
@@ -284,7 +302,7 @@ module gcr_l1tlb_chk #(
     m_rsp_release == (first_show != '0 && now == tag_due[show_tag]));
   release_slot_kept: assert property (@(posedge clk) disable iff (rst)
     first_show != '0 && now == tag_due[show_tag] |-> !ready_before);
-  // a release lands exactly on its deadline unless it raises an overrun
+  // a release lands exactly on its deadline, or raises an overrun in the cycle after it leaves
   release_overrun: assert property (@(posedge clk) disable iff (rst)
     overrun_valid == expect_overrun);
   release_overrun_domain: assert property (@(posedge clk) disable iff (rst)

@@ -577,7 +577,7 @@ module csr_env #(
         m_drop_pipe = m_dropped;
       end
 
-      // counters: an event is visible three cycles later
+      // counters: an event is visible three cycles later, an l1 event two cycles after its input
       begin
         int events[NDOMAINS][NCNT];
         int active;
@@ -602,7 +602,10 @@ module csr_env #(
         end
         for (int d = 0; d < NDOMAINS; d++) begin
           for (int k = 0; k < NCNT; k++) begin
-            m_count[d][k] += 32'(m_count_pipe[COUNT_DELAY-2][d][k]);
+            // the l1 events arrive a cycle after the event, so they take one stage less
+            if (k == `GCR_CNT_WFAULT || k == `GCR_CNT_OVERRUN)
+              m_count[d][k] += 32'(m_count_pipe[COUNT_DELAY-3][d][k]);
+            else m_count[d][k] += 32'(m_count_pipe[COUNT_DELAY-2][d][k]);
             for (int s = COUNT_DELAY - 2; s > 0; s--) m_count_pipe[s][d][k] = m_count_pipe[s-1][d][k];
             m_count_pipe[0][d][k] = events[d][k];
             if (events[d][k] > 1) active++;

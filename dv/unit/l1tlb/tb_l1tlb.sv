@@ -634,6 +634,7 @@ module tb_l1tlb #(
   bit v_paced[2];
   int v_release[2];
   bit v_shown[2];
+  bit v_late[2];
   int v_discards[2];
   logic [XRSP_W-1:0] v_held_word[2];
   int peer_release[2];
@@ -736,6 +737,7 @@ module tb_l1tlb #(
       rsp_pending[m] = 0;
       v_paced[m] = 0;
       v_shown[m] = 0;
+      v_late[m] = 0;
       v_discards[m] = 0;
     end
     exp_fault_valid = 0;
@@ -1133,6 +1135,7 @@ module tb_l1tlb #(
         v_paced[which] = paced_domain_at_accept;
         v_release[which] = release_at_accept;
         v_shown[which] = 0;
+        v_late[which] = 0;
         v_discards[which] = 0;
       end
       // a response that sits alone goes out the cycle after acceptance
@@ -1247,8 +1250,8 @@ module tb_l1tlb #(
             late = cycle != v_release[m] || p_blocked;
             release_first = cycle == v_release[m];
             if (p_rsp !== v_held_word[m]) fail($sformatf("tag %0d released with another word", v_tag[m]));
-            exp_overrun_valid = late;
-            exp_overrun_domain = tag_req[v_tag[m]].dom;
+            // the overrun is raised once the late response leaves the port
+            v_late[m] = late;
             if (cycle != v_release[m]) cov_ct_late++;
             else if (p_blocked) cov_ct_port_blocked++;
             else cov_ct_ontime++;
@@ -1283,8 +1286,12 @@ module tb_l1tlb #(
           held_count--;
         end else if (v_state[0] == ST_HOLD && v_tag[0] == t) begin
           v_state[0] = ST_IDLE;
+          exp_overrun_valid = v_late[0];
+          exp_overrun_domain = tag_req[t].dom;
         end else if (v_state[1] == ST_HOLD && v_tag[1] == t) begin
           v_state[1] = ST_IDLE;
+          exp_overrun_valid = v_late[1];
+          exp_overrun_domain = tag_req[t].dom;
         end else begin
           fail($sformatf("tag %0d answered before its l2 response", t));
         end
