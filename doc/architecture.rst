@@ -388,6 +388,18 @@ the bank pipelines. With one fence from each of the eight cores in one cycle
 done 22, 39, 56 and 73 cycles after acceptance, the clear in 7, and the scans
 in 88 to 91, because probes go ahead of scan reads.
 
+An L1 MSHR marked stale still accepts a fill that entered its bank after the
+mark. Each bank stamps a fill with the count of fence broadcasts before its S1
+cycle, modulo 64, and the stamp travels with the response through the output
+queue and the return register. Each L1 counts broadcasts in the same way, and
+a marked MSHR keeps the count that follows its last mark. A walk response whose
+stamp is not behind that count is accepted, and every other response is
+discarded. A response spends at most 32 cycles between S1 and the L1 (the
+bank checker bounds its time in the output queue), so the comparison only
+needs half of the count range, and an MSHR whose last mark is 32 broadcasts
+old accepts every fill. The compare of each MSHR is done beside the selection
+by MSHR index, so it adds no depth to the response path.
+
 Synthesized alone at the default size on the slow corner, ``gcr_sdn`` (about
 6,300 cells) and ``gcr_l2bank`` (about 54,000 cells with the maintenance
 compares) meet 320 MHz by the synthesis tool's layout estimate. The latest

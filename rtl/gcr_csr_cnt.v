@@ -61,30 +61,30 @@ module gcr_csr_cnt #(
 
   always @(posedge clk) begin
     if (rst) begin
-      lookup_reg  <= {NBANKS{1'b0}};
-      hit_reg     <= {NBANKS{1'b0}};
-      retry_reg   <= {NBANKS{1'b0}};
-      drop_reg    <= {NBANKS{1'b0}};
-      walk_reg    <= {NWALKERS{1'b0}};
-      pte_reg     <= 1'b0;
-      fence_reg   <= {NCORES{1'b0}};
+      lookup_reg <= {NBANKS{1'b0}};
+      hit_reg    <= {NBANKS{1'b0}};
+      retry_reg  <= {NBANKS{1'b0}};
+      drop_reg   <= {NBANKS{1'b0}};
+      walk_reg   <= {NWALKERS{1'b0}};
+      pte_reg    <= 1'b0;
+      fence_reg  <= {NCORES{1'b0}};
     end else begin
-      lookup_reg  <= stat_lookup;
-      hit_reg     <= stat_hit;
-      retry_reg   <= stat_retry;
-      drop_reg    <= stat_drop;
-      walk_reg    <= stat_walk;
-      pte_reg     <= stat_pte;
-      fence_reg   <= stat_fence;
+      lookup_reg <= stat_lookup;
+      hit_reg    <= stat_hit;
+      retry_reg  <= stat_retry;
+      drop_reg   <= stat_drop;
+      walk_reg   <= stat_walk;
+      pte_reg    <= stat_pte;
+      fence_reg  <= stat_fence;
     end
   end
 
   always @(posedge clk) begin
-    domain_reg         <= stat_domain;
-    drop_domain_reg    <= stat_drop_domain;
-    walk_domain_reg    <= stat_walk_domain;
-    pte_domain_reg     <= stat_pte_domain;
-    fence_domain_reg   <= stat_fence_domain;
+    domain_reg       <= stat_domain;
+    drop_domain_reg  <= stat_drop_domain;
+    walk_domain_reg  <= stat_walk_domain;
+    pte_domain_reg   <= stat_pte_domain;
+    fence_domain_reg <= stat_fence_domain;
   end
 
   // The l1 events leave a flop in the cycle after the event, so they skip the input register.

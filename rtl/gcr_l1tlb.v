@@ -450,8 +450,8 @@ module gcr_l1tlb #(
 
   // a fill that entered s1 after the last mark of its mshr is fresh
   wire [EPOCH_W-1:0] rsp_epoch = s_l2rsp[`GCR_L2RSP_EPOCH];
-  reg  [EPOCH_W-1:0] epoch_ahead [0:`GCR_MSHRS-1];
-  reg  [`GCR_MSHRS-1:0] mshr_fresh;
+  reg [EPOCH_W-1:0] epoch_ahead[0:`GCR_MSHRS-1];
+  reg [`GCR_MSHRS-1:0] mshr_fresh;
 
   always @(*) begin
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin

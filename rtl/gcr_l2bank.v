@@ -718,8 +718,8 @@ module gcr_l2bank #(
   always @* begin
     s3_rsp = {RSP_W{1'b0}};
     if (s3_fill) begin
-      s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
-      s3_rsp[`GCR_L2RSP_WALK] = 1'b1;
+      s3_rsp[`GCR_L2RSP_XRES]  = s3_xres_reg;
+      s3_rsp[`GCR_L2RSP_WALK]  = 1'b1;
       s3_rsp[`GCR_L2RSP_EPOCH] = s3_epoch_reg;
     end else if (lookup_hit) begin
       s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
