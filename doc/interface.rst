@@ -984,10 +984,10 @@ L1 TLBs. A ``WFAULT`` event is in the cycle in which the L1 TLB takes the
 faulting L2 response and makes its record. For a request that is not paced,
 that is the cycle before the response is first valid on the core port when
 the core's response channel is ready and no other response of the core is
-waiting, and the same holds for a paced
-response whose walk result reaches the L1 in or after its release cycle. An
-``OVERRUN`` event is in the cycle in which the late response leaves the core
-port (``s_xlat_rsp_valid`` and ``s_xlat_rsp_ready`` both high).
+waiting, and the same holds for a paced response whose walk result reaches
+the L1 in or after its release cycle. An ``OVERRUN`` event is in the cycle in
+which the late response leaves the core port (``s_xlat_rsp_valid`` and
+``s_xlat_rsp_ready`` both high).
 
 Where requests meet
 -------------------
