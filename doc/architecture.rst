@@ -205,13 +205,14 @@ the other L1's response (``m_rsp_blocked``).
      - the core port holds the other L1's response, which was offered and not taken
    * - ``overrun_valid``, ``overrun_domain``
      - out, to the register file
-     - a release was first offered after its cycle, or while the port was blocked
+     - a late release left the core port in the cycle before
 
 An MSHR records that its release was missed when its count is zero and its
 response is not being offered, which covers a walk result that arrives in or
 after the release cycle and a release kept off the port by an untaken
-response. The overrun pulse is raised, one cycle later, when such a response
-is first offered. A fence that matches a held release before it is offered
+response. A release that is first offered with its release missed, or while
+the port is blocked, is late, and the overrun pulse is raised in the cycle
+after a late release is taken. A fence that matches a held release before it is offered
 sends the MSHR back to the request state and counts a discard for the fence
 hold; a release already offered stays and is counted by the fence drain.
 
@@ -493,6 +494,18 @@ the bank pipelines. With one fence from each of the eight cores in one cycle
 done 22, 39, 56 and 73 cycles after acceptance, the clear in 7, and the scans
 in 88 to 91, because probes go ahead of scan reads.
 
+An L1 MSHR marked stale still accepts a fill that entered its bank after the
+mark. Each bank stamps a fill with the count of fence broadcasts before its S1
+cycle, modulo 64, and the stamp travels with the response through the output
+queue and the return register. Each L1 counts broadcasts in the same way, and
+a marked MSHR keeps the count that follows its last mark. A walk response whose
+stamp is not behind that count is accepted, and every other response is
+discarded. A response spends at most 32 cycles between S1 and the L1 (the
+bank checker bounds its time in the output queue), so the comparison only
+needs half of the count range, and an MSHR whose last mark is 32 broadcasts
+old accepts every fill. The compare of each MSHR is done beside the selection
+by MSHR index, so it adds no depth to the response path.
+
 Synthesized alone at the default size on the slow corner, ``gcr_sdn`` (about
 6,300 cells) and ``gcr_l2bank`` (about 54,000 cells with the maintenance
 compares) meet 320 MHz by the synthesis tool's layout estimate. The latest
@@ -511,7 +524,9 @@ copy is presented as one request while later requests collect beside it, so
 an APB write never waits for a flush. Rekey requests are kept per domain in
 the same way and handed to ``gcr_idx`` one at a time.
 
-Every counter event is registered on arrival. In the next cycle each event
+Every counter event is registered on arrival, except the walk-fault and
+overrun events, which leave a flop in each L1 TLB a cycle after the event and
+go straight to the reduction. In the next cycle each event
 class is reduced per domain to an increment by a domain compare and an adder
 tree, and the increment is registered, so the 32-bit add of the third cycle
 has a cycle of its own whatever the number of events. Each L1 TLB has a

@@ -632,7 +632,17 @@ model checks described in the model-checking document.
 * MSHRs busy at the start of A+1 whose context matches are marked stale. An
   MSHR allocated in A+1 is not marked. A marked MSHR discards a response that
   came from an L2 hit or from a walk that began before the fence, and accepts
-  a response from a fill that entered the bank pipeline after A+1.
+  a response from a fill that entered the bank pipeline after A+1. A fill
+  enters the bank pipeline in the cycle in which its walk result is taken
+  into S1 of its bank, so a fill taken in A+1 or earlier is discarded and one
+  taken in A+2 or later is accepted. A walk that the fence marks cannot hand
+  its result to a bank after A+1, so a fill taken after A+1 comes from a walk
+  that began, or restarted, after the fence. Every waiter of one fill is
+  judged alike, each against the marks of its own MSHR, and an MSHR marked
+  again by a later fence takes the A+1 of that fence. An accepted response
+  answers the request. A discarded response is re-sent, which is a further
+  L2 lookup of the request (counted by ``LOOKUP``), and it counts towards the
+  request hold below.
 * A response held in an L1 (hit slot or return buffer) that matches the fence
   leaves the core port before ``done``, including a hit taken in A+1. A core
   that holds its response channel therefore delays ``done``.
@@ -1073,7 +1083,16 @@ nothing else does.
      - ``NCORES``
 
 An event in cycle ``t`` is included in every read whose setup phase is in
-cycle ``t+3`` or later, and in no earlier read.
+cycle ``t+3`` or later, and in no earlier read. This holds for all nine
+counters, with the following event cycles for the two that are raised by the
+L1 TLBs. A ``WFAULT`` event is in the cycle in which the L1 TLB takes the
+faulting L2 response and makes its record. For a request that is not paced,
+that is the cycle before the response is first valid on the core port when
+the core's response channel is ready and no other response of the core is
+waiting, and the same holds for a paced response whose walk result reaches
+the L1 in or after its release cycle. An ``OVERRUN`` event is in the cycle in
+which the late response leaves the core port (``s_xlat_rsp_valid`` and
+``s_xlat_rsp_ready`` both high).
 
 Where requests meet
 -------------------

@@ -69,6 +69,8 @@ module gcr_l1tlb #(
   localparam [`GCR_DOM_W-1:0] CORE_ID = CORE[`GCR_DOM_W-1:0];
   localparam TLB_ID = TLB[0];
   localparam [2:0] HELD_LIMIT = 3'd3;
+  localparam EPOCH_W = `GCR_EPOCH_W;
+  localparam [EPOCH_W-1:0] EPOCH_HALF_LESS = {1'b0, {(EPOCH_W - 1) {1'b1}}};
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
 
   // mshr states
@@ -296,6 +298,9 @@ module gcr_l1tlb #(
   reg     [               1:0] mshr_discard_reg    [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_shown_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_missed_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_late_reg;
+  reg     [       EPOCH_W-1:0] mshr_mark_epoch_reg [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_aged_reg;
   reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
   reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
   reg     [              49:0] mshr_va_reg         [0:`GCR_MSHRS-1];
@@ -374,6 +379,19 @@ module gcr_l1tlb #(
 
   assign fence_mark = {`GCR_MSHRS{flush_fence_valid}} & mshr_fence_match;
 
+  // Fence epoch, counted alike in every bank. A stale mshr keeps the epoch that follows
+  // its last mark, and is aged once half the epoch range has passed since then, which
+  // no response takes from s1 to here.
+  reg [EPOCH_W-1:0] fence_epoch_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fence_epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (flush_fence_valid) begin
+      fence_epoch_reg <= fence_epoch_reg + 1'b1;
+    end
+  end
+
   // constant-time release cycles
   wire [`GCR_MSHRS-1:0] mshr_allocate;
   wire [`GCR_MSHRS-1:0] mshr_open;
@@ -408,6 +426,8 @@ module gcr_l1tlb #(
   wire                   rsp_retry;
   wire                   rsp_walk;
   wire                   rsp_stale;
+  wire                   rsp_fresh;
+  wire                   rsp_discard;
   wire                   rsp_resend;
   wire                   rsp_force;
   wire                   rsp_fill_ok;
@@ -428,6 +448,21 @@ module gcr_l1tlb #(
   // a response in the flush cycle itself is treated as stale
   assign rsp_stale  = mshr_stale_reg[rsp_index] | fence_mark[rsp_index];
 
+  // a fill that entered s1 after the last mark of its mshr is fresh
+  wire [EPOCH_W-1:0] rsp_epoch = s_l2rsp[`GCR_L2RSP_EPOCH];
+  reg [EPOCH_W-1:0] epoch_ahead[0:`GCR_MSHRS-1];
+  reg [`GCR_MSHRS-1:0] mshr_fresh;
+
+  always @(*) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      epoch_ahead[m] = rsp_epoch - mshr_mark_epoch_reg[m];
+      mshr_fresh[m]  = mshr_aged_reg[m] | ~epoch_ahead[m][EPOCH_W-1];
+    end
+  end
+
+  assign rsp_fresh   = rsp_walk & mshr_fresh[rsp_index] & ~fence_mark[rsp_index];
+  assign rsp_discard = rsp_stale & ~rsp_fresh;
+
   gcr_l1rsp u_rsp (
       .result     (rsp_result),
       .walk       (rsp_walk),
@@ -445,7 +480,7 @@ module gcr_l1tlb #(
       .rsp_word   (rsp_word)
   );
 
-  assign rsp_resend = rsp_retry | rsp_stale | rsp_force;
+  assign rsp_resend = rsp_retry | rsp_discard | rsp_force;
   assign rsp_accept = rsp_active & ~rsp_resend;
   assign rsp_hold   = rsp_accept & rsp_walk & mshr_paced[rsp_index];
   assign rsp_push   = rsp_accept & ~rsp_hold;
@@ -468,6 +503,8 @@ module gcr_l1tlb #(
   wire [ `GCR_MSHRS-1:0] release_due;
   wire [ `GCR_MSHRS-1:0] release_show;
   wire [ `GCR_MSHRS-1:0] release_take;
+  wire [ `GCR_MSHRS-1:0] release_late;
+  wire [ `GCR_MSHRS-1:0] release_late_taken;
   wire                   hit_load;
   wire                   fence_now;
 
@@ -569,11 +606,13 @@ module gcr_l1tlb #(
                 state_next[m] = MSHR_SEND;
               end else if (rsp_hold) begin
                 state_next[m] = MSHR_HOLD;
+                stale_next[m] = 1'b0;
               end else begin
                 state_next[m] = MSHR_IDLE;
+                stale_next[m] = 1'b0;
               end
-              discarded[m] = ~rsp_retry & rsp_stale;
-              if (~rsp_retry & ~rsp_stale & rsp_force) begin
+              discarded[m] = ~rsp_retry & rsp_discard;
+              if (~rsp_retry & ~rsp_discard & rsp_force) begin
                 forced_next[m] = 1'b1;
               end
             end else if (wake_match[m]) begin
@@ -620,6 +659,9 @@ module gcr_l1tlb #(
         mshr_discard_reg[m] <= 2'd0;
         mshr_shown_reg[m]   <= 1'b0;
         mshr_missed_reg[m]  <= 1'b0;
+        mshr_late_reg[m]    <= 1'b0;
+        mshr_aged_reg[m]    <= 1'b0;
+        mshr_mark_epoch_reg[m] <= {EPOCH_W{1'b0}};
       end else begin
         mshr_state_reg[m]   <= state_next[m];
         mshr_stale_reg[m]   <= stale_next[m];
@@ -630,10 +672,21 @@ module gcr_l1tlb #(
         if (mshr_allocate[m]) begin
           mshr_shown_reg[m]  <= 1'b0;
           mshr_missed_reg[m] <= 1'b0;
+          mshr_late_reg[m]   <= 1'b0;
         end else begin
           mshr_shown_reg[m]  <= mshr_shown_reg[m] | release_show[m];
           mshr_missed_reg[m] <= mshr_missed_reg[m]
                               | (mshr_paced[m] & mshr_busy[m] & mshr_due[m] & ~release_show[m]);
+          mshr_late_reg[m]   <= mshr_late_reg[m] | release_late[m];
+        end
+
+        // epoch after the last mark, aged when the count reaches half its range
+        if (fence_mark[m] & mshr_busy[m]) begin
+          mshr_mark_epoch_reg[m] <= fence_epoch_reg + 1'b1;
+          mshr_aged_reg[m]       <= 1'b0;
+        end else if (flush_fence_valid
+                     & (fence_epoch_reg - mshr_mark_epoch_reg[m] == EPOCH_HALF_LESS)) begin
+          mshr_aged_reg[m] <= 1'b1;
         end
       end
     end
@@ -727,7 +780,6 @@ module gcr_l1tlb #(
   reg                    overrun_valid_reg;
   reg [  `GCR_DOM_W-1:0] overrun_domain_reg;
   wire                   fault_now;
-  wire [ `GCR_MSHRS-1:0] release_late;
 
   assign fault_now = rsp_accept & rsp_walk & rsp_word[`GCR_XRSP_FAULT];
 
@@ -745,13 +797,16 @@ module gcr_l1tlb #(
   assign release_late = release_show & ~mshr_shown_reg
                       & (mshr_missed_reg | {`GCR_MSHRS{m_rsp_blocked}});
 
+  // an overrun is raised in the cycle after the late response leaves the port
+  assign release_late_taken = release_take & (mshr_late_reg | release_late);
+
   always @(posedge clk) begin
     if (rst) begin
       fault_valid_reg   <= 1'b0;
       overrun_valid_reg <= 1'b0;
     end else begin
       fault_valid_reg   <= fault_now;
-      overrun_valid_reg <= |release_late;
+      overrun_valid_reg <= |release_late_taken;
     end
   end
 
@@ -759,8 +814,8 @@ module gcr_l1tlb #(
     if (fault_now) begin
       fault_rec_reg <= fault_rec_next;
     end
-    if (|release_late) begin
-      overrun_domain_reg <= release_late[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
+    if (|release_late_taken) begin
+      overrun_domain_reg <= release_late_taken[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
     end
   end
 
