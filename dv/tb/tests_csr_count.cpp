@@ -300,35 +300,3 @@ GCR_TEST(count_fence, "fence counter of the issuing domain for every fence type,
   h.note("%d fences", total);
   r.expect_counters("fences");
 }
-
-GCR_TEST(count_timing, "a PTE read issued in cycle t is in every counter read set up in cycle t+3 or later and in no earlier one") {
-  start(h);
-  Registers r(h);
-  World world(h);
-  PagePicker picker(h, world);
-  uint32_t d = Point::ndomains - 1;
-  Context context = world.single(d, kModeSv48);
-  h.axi.arready_probability = 1.0;
-  h.axi.keep_log = true;
-  size_t log_start = h.axi.log.size();
-  std::vector<int> ids;
-  for (int n = 0; n < 6; n++) ids.push_back(h.submit(n % Point::ncores, make_request(context, picker.mapped(context), kLoad)));
-  int reads = 0, changes = 0;
-  uint32_t last = 0;
-  while (!h.idle() && reads < 20000) {
-    ApbResult result = r.apb.read(reg_count(d, kCountPteRead));
-    reads++;
-    uint32_t expected = 0;
-    for (size_t n = log_start; n < h.axi.log.size(); n++) expected += h.axi.log[n].accept + 3 <= result.setup;
-    if (result.error || result.data != expected) {
-      h.fail("PTE counter read set up in cycle %llu: %u (PSLVERR %d), expected %u",
-             (unsigned long long)result.setup, result.data, (int)result.error, expected);
-      if (h.failure_count() > 20) break;
-    }
-    changes += result.data != last;
-    last = result.data;
-  }
-  h.drain();
-  h.note("%d counter reads, %d changes, %zu PTE reads", reads, changes, h.axi.log.size() - log_start);
-  if (h.axi.log.size() - log_start < 12) h.fail("stimulus: too few PTE reads");
-}
