@@ -88,7 +88,7 @@ HARNESS_TESTS += csr_id_param csr_rw_reset csr_errors csr_first_cycle csr_reset_
 HARNESS_TESTS += count_kinds count_four_lookups count_retry count_fence count_timing
 HARNESS_TESTS += part_mask_zero part_quota_flush part_rekey part_disjoint
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision
-HARNESS_TESTS += fence_fresh_fill
+HARNESS_TESTS += fence_fresh_fill count_timing_seven
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 

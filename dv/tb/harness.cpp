@@ -211,6 +211,7 @@ void Harness::step() {
     axi.pending.clear();
     axi.presenting = false;
     axi.ar_waiting = false;
+    axi.ar_wait = 0;
     axi.busy.assign(8, false);
     entropy.words.clear();
     entropy.word_cycle.clear();
@@ -381,7 +382,7 @@ void Harness::drive_axi() {
     top->m_axi_rlast = 0;
     return;
   }
-  axi.arready = uniform(random) < axi.arready_probability;
+  axi.arready = uniform(random) < axi.arready_probability || axi.ar_wait >= axi.arready_max_wait;
   if (!axi.presenting && uniform(random) >= axi.rvalid_stall) {
     int pick = -1;
     for (size_t n = 0; n < axi.pending.size(); n++) {
@@ -593,6 +594,7 @@ void Harness::sample_axi() {
     if (!same) fail("AR changed or dropped before arready");
   }
   axi.ar_waiting = false;
+  axi.ar_wait = arvalid && !axi.arready ? axi.ar_wait + 1 : 0;
   if (arvalid && axi.arready) {
     uint32_t id = top->m_axi_arid;
     uint64_t address = top->m_axi_araddr;

@@ -86,6 +86,9 @@ struct AxiSlave {
   int latency_max = 200;
   double arready_probability = 0.8;
   double rvalid_stall = 0.2;
+  // arready is forced high once a valid address has waited this many cycles
+  int arready_max_wait = 1 << 30;
+  int ar_wait = 0;
   bool arready = false;
   std::vector<bool> busy;
   std::vector<AxiRead> pending;

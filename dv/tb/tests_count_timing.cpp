@@ -181,9 +181,8 @@ bool all_done(Harness& h, const std::vector<int>& ids) {
   return true;
 }
 
-}  // namespace
-
-GCR_TEST(count_timing, "every counter: an event in cycle t is in every counter read set up in t+3 or later and in no earlier one") {
+// the walk-fault and overrun phases are left out when `l1_events` is clear
+void count_timing(Harness& h, bool l1_events) {
   start(h);
   Registers r(h);
   World world(h);
@@ -281,7 +280,7 @@ GCR_TEST(count_timing, "every counter: an event in cycle t is in every counter r
   // walk faults: an invalid leaf, one record per request, in the cycle before the
   // response is valid; one request per core at a time, so nothing competes for the
   // L1 response path
-  for (int round = 0; round < (12 + lanes - 1) / lanes; round++) {
+  for (int round = 0; l1_events && round < (12 + lanes - 1) / lanes; round++) {
     check.read_base();
     uint64_t begin = h.now;
     std::vector<int> ids;
@@ -315,7 +314,7 @@ GCR_TEST(count_timing, "every counter: an event in cycle t is in every counter r
 
   // overruns: with a deadline of 1 every paced response is late, and the event is in
   // the cycle in which the response leaves the core port
-  {
+  if (l1_events) {
     r.set_ct(d, true, 1);
     check.read_base();
     uint64_t begin = h.now;
@@ -413,5 +412,16 @@ GCR_TEST(count_timing, "every counter: an event in cycle t is in every counter r
     h.note("fences: %d planned, %zu of domain %u", planned, check.events.size(), d);
     check.check("fences");
   }
+  if (!l1_events) check.exact_kinds = {kCountPteRead, kCountFence};
   check.report();
+}
+
+}  // namespace
+
+GCR_TEST(count_timing, "every counter: an event in cycle t is in every counter read set up in t+3 or later and in no earlier one") {
+  count_timing(h, true);
+}
+
+GCR_TEST(count_timing_seven, "the seven counters not raised by the L1 TLBs: an event in cycle t is in every counter read set up in t+3 or later and in no earlier one") {
+  count_timing(h, false);
 }

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <map>
 
 #include "fence_support.h"
 #include "harness.h"
@@ -346,32 +347,126 @@ GCR_TEST(fence_c6_starve, "C6: core 0 loops on loads while every other core send
   if (watch.refusals == 0) h.fail("C6: fence ready never dropped under the fence stream");
 }
 
-GCR_TEST(fence_restart_bound, "rule B: one walk under back-to-back fences of its context from every core completes within RESTART_HOLD + NCORES + 1 attempts") {
+namespace {
+
+// fence ready of a core that never fences, sampled in the cycles where no fence of
+// an earlier cycle waits for its broadcast, so that low means a progress hold
+struct HoldWatch {
+  int observer = 0;
+  std::map<uint64_t, bool> open;
+  uint64_t last_broadcast = 0;
+  size_t base = 0;
+  size_t seen = 0;
+  std::vector<uint64_t> broadcast;  // per fence log entry from `base`
+  void start(const Harness& h) {
+    base = seen = h.fence_log.size();
+    for (const FenceRecord& record : h.fence_log) last_broadcast = std::max(last_broadcast, record.accept + 1);
+  }
+  void sample(Harness& h) {
+    bool backlog = last_broadcast >= h.now;
+    for (; seen < h.fence_log.size(); seen++) {
+      uint64_t accept = h.fence_log[seen].accept;
+      last_broadcast = std::max(accept + 1, last_broadcast + 1);
+      broadcast.push_back(last_broadcast);
+      backlog = backlog || accept < h.now;
+    }
+    if (!backlog) open[h.now] = get_bits(h.top->s_fence_ready, observer, 1);
+  }
+  uint64_t first_closed(uint64_t from) const {
+    for (auto it = open.lower_bound(from); it != open.end(); ++it) {
+      if (!it->second) return it->first;
+    }
+    return ~0ull;
+  }
+};
+
+struct WalkRead {
+  uint64_t arvalid;
+  uint64_t beat;
+};
+
+// reads of the walk's PTEs from `after` on, with their data beats
+std::vector<WalkRead> walk_reads(const Harness& h, const std::vector<uint64_t>& addresses,
+                                 uint64_t after) {
+  std::vector<WalkRead> reads;
+  for (const AxiRead& read : h.axi.return_log) {
+    if (read.accept < after) continue;
+    if (std::find(addresses.begin(), addresses.end(), read.address) == addresses.end()) continue;
+    reads.push_back(WalkRead{read.accept, read.returned});
+  }
+  std::sort(reads.begin(), reads.end(),
+            [](const WalkRead& a, const WalkRead& b) { return a.arvalid < b.arvalid; });
+  return reads;
+}
+
+// earliest cycle by which two fences of the walk's context, broadcast at least two
+// cycles apart and after the request was accepted, have been broadcast
+uint64_t second_fence(const HoldWatch& watch, uint64_t accept) {
+  uint64_t first = ~0ull;
+  for (uint64_t b : watch.broadcast) {
+    if (b <= accept) continue;
+    if (first == ~0ull) first = b;
+    else if (b >= first + 2) return b;
+  }
+  return ~0ull;
+}
+
+// probes or scans the set array
+bool uses_set_array(const FenceRequest& f) {
+  int type = f.type == 3 ? kHfenceGvma : f.type;
+  if (type == kSfenceVma) return f.address_valid || f.asid_valid;
+  if (type == kHfenceVvma) return f.address_valid || f.asid_valid || f.vmid_valid;
+  return f.vmid_valid;
+}
+
+}  // namespace
+
+GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk under fences of its context from every core but one, checked at the fence port of that core") {
   start(h);
   World world(h);
   h.axi.keep_log = true;
   h.axi.value_at_return = true;
+  h.axi.arready_probability = 1.0;
   Context context = world.single(0, kModeSv39);
-  for (int round = 0; round < 3; round++) {
+  int observer = Point::ncores - 1;
+  int sets = Point::sets_per_bank;
+  int walk_holds = 0;
+  for (int round = 0; round < 7; round++) {
+    // rounds 0 to 3 send fences that only clear, so only the walk hold can close the
+    // ports, and stop once it has; rounds 1 to 3 start them at the walk's first read, so
+    // that the restarts counted from that read close the ports. The later rounds mix
+    // probes, scans and clears
+    bool clears_only = round < 4;
+    bool from_first_read = round >= 1 && round < 4;
     uint64_t region = world.fresh_va(context, 2);
     uint64_t x = region + ((h.random() % 512) << 21) + ((h.random() % 512) << 12);
     uint64_t z = x ^ 0x1000;
     world.map(context, x, 0, world.fresh_ppn(0), kGood | kRwx);
     world.map(context, z, 0, world.fresh_ppn(0), kGood | kRwx);
-    uint64_t addresses[3] = {world.pte_address(context, x, 2), world.pte_address(context, x, 1),
-                             world.pte_address(context, x, 0)};
-    ReadyWatch watch;
+    std::vector<uint64_t> addresses = {world.pte_address(context, x, 2),
+                                       world.pte_address(context, x, 1),
+                                       world.pte_address(context, x, 0)};
+    HoldWatch watch;
+    watch.observer = observer;
+    watch.start(h);
     h.on_cycle = [&] { watch.sample(h); };
     uint64_t begin = h.now;
     int id = h.submit(0, make_request(context, x, kLoad), begin);
+    bool stopped = false;
     int turn = 0;
     h.run_until([&] {
       if (h.completion(id).done) return true;
-      for (int c = 0; c < Point::ncores; c++) {
-        if (!idle_port(h.fence_ports[c])) continue;
+      if (from_first_read && !reads_after(h, addresses[0], begin - 1)) return false;
+      if (clears_only && !stopped && h.completion(id).accepted &&
+          watch.first_closed(h.completion(id).accept) != ~0ull) {
+        stopped = true;
+        for (FencePort& port : h.fence_ports) port.queue.clear();
+      }
+      for (int c = 0; c < Point::ncores && !stopped; c++) {
+        if (c == observer || !idle_port(h.fence_ports[c])) continue;
         FenceFilter filter;
         uint64_t va = x;
-        switch (turn++ % 4) {
+        switch (clears_only ? 0 : turn++ % 4) {
           case 0: break;
           case 1: filter.asid = true; break;
           case 2: filter = address_filter(true); va = z; break;
@@ -381,37 +476,93 @@ GCR_TEST(fence_restart_bound, "rule B: one walk under back-to-back fences of its
       }
       return false;
     }, 400000, "walk under the fence stream");
-    h.on_cycle = nullptr;
     if (!stop_fences(h)) return;
+    h.on_cycle = nullptr;
+    const Completion& c = h.completion(id);
+    if (!c.done) return;
     uint64_t attempts = reads_after(h, addresses[0], begin - 1);
-    uint64_t reads = attempts + reads_after(h, addresses[1], begin - 1) +
-                     reads_after(h, addresses[2], begin - 1);
-    uint64_t second_attempt = ~0ull;
-    int seen = 0;
-    for (const AxiRead& read : h.axi.log) {
-      if (read.address == addresses[0] && read.accept >= begin && ++seen == 2) {
-        second_attempt = read.accept;
-      }
-    }
-    h.note("restart bound round %d: %llu attempts, %llu PTE reads, latency %llu, %llu refused "
-           "cycles from %lld",
-           round, (unsigned long long)attempts, (unsigned long long)reads,
-           (unsigned long long)h.completion(id).latency(), (unsigned long long)watch.refusals,
-           watch.first_refusal == ~0ull ? -1ll : (long long)watch.first_refusal);
-    // the ports show root reads, not which walk of the request made them: a discarded
-    // response starts a new walk, so the bound is per walk times walks per request
-    uint64_t limit = (uint64_t)(kRestartHold + Point::ncores + 1) * (kDiscardHold + Point::ncores + 1);
-    if (attempts > limit) {
-      h.fail("round %d: the request took %llu walk attempts, bound %llu", round,
-             (unsigned long long)attempts, (unsigned long long)limit);
-    }
-    if (reads > 3 * limit) h.fail("round %d: %llu PTE reads for one request", round, (unsigned long long)reads);
-    if (watch.refusals == 0) {
-      h.fail("round %d: fence ready never dropped while the walk restarted", round);
-    } else if (second_attempt == ~0ull || watch.first_refusal < second_attempt) {
-      h.fail("round %d: fence ready dropped in %llu before the walk's second attempt", round,
-             (unsigned long long)watch.first_refusal);
+    std::vector<WalkRead> reads = walk_reads(h, addresses, c.accept);
+    while (!reads.empty() && reads.back().arvalid >= c.respond) reads.pop_back();
+    uint64_t closed = watch.first_closed(c.accept);
+    uint64_t earliest = second_fence(watch, c.accept);
+    size_t fences = watch.broadcast.size();
+    auto fence_at = [&](size_t n) -> const FenceRecord& { return h.fence_log[watch.base + n]; };
+    h.note("restart bound round %d (%s): %llu attempts, %zu PTE reads, latency %llu, %zu fences, "
+           "ports first closed in A%+lld, second fence two cycles apart in A%+lld",
+           round, clears_only ? "clears" : "mixed", (unsigned long long)attempts, reads.size(),
+           (unsigned long long)c.latency(), fences,
+           closed == ~0ull ? -1ll : (long long)(closed - c.accept),
+           earliest == ~0ull ? -1ll : (long long)(earliest - c.accept));
+    if (attempts > (uint64_t)(Point::ncores + 3) * (Point::ncores + 3)) {
+      h.fail("round %d: %llu walk attempts for one request, bound (NCORES+3)^2", round,
+             (unsigned long long)attempts);
     }
     if (!is_current(h, id)) h.fail("round %d: the walk did not return the current translation", round);
+
+    // no hold closes the ports before the cycle after two fences of the context
+    // broadcast two cycles apart, unless the lookup-starvation rule allows it
+    for (const auto& entry : watch.open) {
+      uint64_t x_cycle = entry.first;
+      if (entry.second || x_cycle <= c.accept || x_cycle > c.respond) continue;
+      if (earliest != ~0ull && x_cycle >= earliest + 1) continue;
+      bool starved = !clears_only && x_cycle >= (uint64_t)2 * sets && c.accept < x_cycle - 2 * sets;
+      for (uint64_t y = x_cycle - 2 * sets; starved && y < x_cycle; y++) {
+        bool busy = false;
+        for (size_t n = 0; n < fences && !busy; n++) {
+          busy = uses_set_array(fence_at(n).request) && watch.broadcast[n] <= y && fence_at(n).raised > y;
+        }
+        starved = busy;
+      }
+      if (!starved) {
+        h.fail("round %d: fence ports closed in A%+lld of the request, before the cycle after a "
+               "second fence of its context (A%+lld) and not by the lookup-starvation rule", round,
+               (long long)(x_cycle - c.accept),
+               earliest == ~0ull ? -1ll : (long long)(earliest + 1 - c.accept));
+      }
+    }
+    if (!clears_only || reads.empty()) continue;
+
+    // restarts by the rule, from the walk's first read on
+    uint64_t first = reads.front().arvalid;
+    uint64_t last_beat = reads.back().beat;
+    int restarts = 0;
+    uint64_t pending_until = 0, second_restart = ~0ull;
+    for (size_t n = 0; n < fences && second_restart == ~0ull; n++) {
+      uint64_t b = watch.broadcast[n];
+      if (b < first || b > last_beat + 2 || b <= pending_until) continue;
+      uint64_t resume = b + 2;
+      for (const WalkRead& read : reads) {
+        if (read.arvalid <= b + 1 && read.beat >= b) resume = std::max(resume, read.beat + 2);
+      }
+      pending_until = resume;
+      if (++restarts == 2) second_restart = b;
+    }
+    if (second_restart == ~0ull) {
+      h.note("round %d: fewer than two restarts counted from the first read; walk hold not checked",
+             round);
+      continue;
+    }
+    walk_holds++;
+    uint64_t by = watch.first_closed(second_restart + 1);
+    auto observed = watch.open.lower_bound(second_restart + 1);
+    if (observed != watch.open.end() && observed->first <= last_beat + 3 && observed->second) {
+      h.fail("round %d: fence ports open in A%+lld, after the second restart counted in A%+lld",
+             round, (long long)(observed->first - c.accept), (long long)(second_restart - c.accept));
+    }
+    uint64_t from = std::min(closed, by);
+    for (auto it = watch.open.lower_bound(from); it != watch.open.end() && it->first <= last_beat + 3; ++it) {
+      if (it->second) {
+        h.fail("round %d: fence ports open again in A%+lld, before the third cycle after the walk's "
+               "last data beat (A%+lld)", round, (long long)(it->first - c.accept),
+               (long long)(last_beat + 3 - c.accept));
+        break;
+      }
+    }
+    auto at_response = watch.open.lower_bound(c.respond);
+    if (at_response == watch.open.end() || !at_response->second || at_response->first != c.respond) {
+      h.fail("round %d: fence ports not open in A%+lld, the cycle in which the response is valid",
+             round, (long long)(c.respond - c.accept));
+    }
   }
+  if (walk_holds == 0) h.fail("stimulus: no round counted two restarts of the walk");
 }

@@ -62,7 +62,14 @@ struct Probe {
     uint64_t limit = h.now + 20000;
     while (h.now < limit) {
       const FenceRecord* record = h.fence_of(fence);
-      if (h.completion(id).done && record && record->done != ~0ull) return true;
+      if (h.completion(id).done && record && record->done != ~0ull) {
+        if (second == ~0ull) {
+          r.settle();
+          ApbResult result = r.apb.read(reg_count(context.domain, kCountLookup));
+          if (result.data - before >= 2) second = result.setup - 3;
+        }
+        return true;
+      }
       ApbResult result = r.apb.read(reg_count(context.domain, kCountLookup));
       if (second == ~0ull && result.data - before >= 2) second = result.setup - 3;
     }

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "apb.h"
 #include "fence_support.h"
 #include "harness.h"
 #include "port_bits.h"
@@ -262,11 +263,62 @@ struct FenceWorld {
   }
 };
 
+// PTE reads of one attempt in the request's modes, as for constant-time walks
+uint64_t attempt_reads(const Request& request) {
+  auto levels = [](int mode) -> uint64_t { return mode == kModeSv48 ? 4 : mode == kModeSv39 ? 3 : 0; };
+  uint64_t first = levels(request.s1mode);
+  uint64_t g = request.virt ? levels(request.gmode) : 0;
+  if (!request.virt) return first;
+  if (request.s1mode == kModeBare) return g;
+  return first * (g + 1) + g;
+}
+
+// response-time bound under fences (Fences, Latency and progress) for a request
+// whose core takes every response in the cycle it is offered and that is never
+// answered with a retry
+struct ResponseBound {
+  uint64_t lmem = 0;
+  uint64_t lar = 0;
+  uint64_t nmax = 0;
+  uint64_t tr() const { return lmem + Point::nwalkers * (lar + 3) + 12; }
+  uint64_t tw(uint64_t n) const { return (Point::ncores + 3) * n * tr(); }
+  uint64_t tb() const {
+    uint64_t s = Point::sets_per_bank;
+    return (4 * Point::ncores + Point::nwalkers) * (3 * s + Point::ncores * (Point::ndomains + 1) + 16);
+  }
+  uint64_t tq() const {
+    uint64_t walks = (32 * Point::ndomains + Point::nwalkers - 1) / Point::nwalkers;
+    return walks * (tw(nmax) + tb() + 4);
+  }
+  uint64_t t(uint64_t n) const { return (Point::ncores + 3) * (2 * tb() + tq() + tw(n) + 24); }
+};
+
 void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
   h.axi.value_at_return = true;
+  // memory with a worst case of 200 cycles from address to data beat: no data stall,
+  // and reads due together return one a cycle, so the latest is NWALKERS - 1 behind;
+  // a read address waits at most four cycles for arready
+  h.axi.rvalid_stall = 0.0;
+  h.axi.latency_max = 200 - (Point::nwalkers - 1);
+  h.axi.arready_max_wait = 4;
+  ResponseBound bound;
+  bound.lmem = 200;
+  bound.lar = 4;
+  for (const FenceWorld::Space& space : fw.spaces) {
+    Request probe = make_request(space.context, 0, kLoad);
+    bound.nmax = std::max(bound.nmax, attempt_reads(probe));
+  }
+  h.watchdog = bound.t(bound.nmax);
+  h.note("response-time bound: Tr %llu, Tw(Nmax) %llu, Tb %llu, Tq %llu, T(Nmax %llu) %llu; "
+         "the watchdog is set at T", (unsigned long long)bound.tr(),
+         (unsigned long long)bound.tw(bound.nmax), (unsigned long long)bound.tb(),
+         (unsigned long long)bound.tq(), (unsigned long long)bound.nmax,
+         (unsigned long long)h.watchdog);
   std::vector<uint64_t> issued(Point::ncores, 0);
+  // even cores take every response when offered, so the bound applies to their
+  // requests; odd cores hold theirs at random
   for (CorePort& port : h.cores) {
-    port.readiness = Readiness::Random;
+    port.readiness = port.core % 2 ? Readiness::Random : Readiness::Always;
     port.ready_probability = 0.5 + 0.06 * (port.core % 7);
     port.pick_by_ready = true;
     port.source = [&, count](int core, unsigned ready, Request& request) {
@@ -328,6 +380,37 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
     done++;
     worst = std::max(worst, c.latency());
   }
+  // every request of a core that took each response when offered, against T
+  Registers r(h);
+  std::vector<uint32_t> retries(Point::ndomains, 0);
+  for (int d = 0; d < Point::ndomains; d++) retries[d] = r.apb.read(reg_count(d, kCountRetry)).data;
+  uint64_t checked = 0, over = 0, uncovered = 0, worst_ratio_num = 0, worst_ratio_den = 1;
+  for (const Completion& c : h.completions()) {
+    if (!c.done || c.core % 2) continue;
+    uint64_t limit = bound.t(attempt_reads(c.request));
+    checked++;
+    if (c.latency() * worst_ratio_den > worst_ratio_num * limit) {
+      worst_ratio_num = c.latency();
+      worst_ratio_den = limit;
+    }
+    if (c.latency() <= limit) continue;
+    if (retries[c.request.domain]) {
+      uncovered++;
+      h.note("NOT CHECKED: core %d tag %02x answered after %llu cycles, over T %llu, and its "
+             "domain had %u retries, for which the specification gives no bound", c.core, c.tag,
+             (unsigned long long)c.latency(), (unsigned long long)limit, retries[c.request.domain]);
+      continue;
+    }
+    over++;
+    h.fail("core %d tag %02x accepted %llu answered after %llu cycles, over the bound T %llu: %s",
+           c.core, c.tag, (unsigned long long)c.accept, (unsigned long long)c.latency(),
+           (unsigned long long)limit, c.request.describe().c_str());
+  }
+  h.note("response-time bound: %llu requests of cores that take every response checked, %llu "
+         "over T, %llu over T in a domain with retries; longest %llu of its T %llu",
+         (unsigned long long)checked, (unsigned long long)over, (unsigned long long)uncovered,
+         (unsigned long long)worst_ratio_num, (unsigned long long)worst_ratio_den);
+  if (checked == 0) h.fail("no request of a core that takes every response was answered");
   uint64_t retired = fw.retired();
   h.note("random fences: %llu responses, %llu rewrites, %llu retired by a fence, %zu fences "
          "accepted (%llu planned, %llu bursts), longest latency %llu",
