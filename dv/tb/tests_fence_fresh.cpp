@@ -149,7 +149,7 @@ GCR_TEST(fence_fresh_fill, "a stale MSHR accepts the fill of a walk that began a
       uint32_t lookups = probe.lookups() - before - joined;
       const FenceRecord* record = h.fence_of(fence);
       const Completion& c = h.completion(id);
-      char what[96];
+      char what[160];
       std::snprintf(what, sizeof(what), "fresh fill, %s, request in A%+d",
                     describe(record->request).c_str(), offset);
       if (record->accept != when || c.accept != when + offset) {
@@ -229,7 +229,7 @@ GCR_TEST(fence_fresh_fill, "a stale MSHR accepts the fill of a walk that began a
       uint32_t lookups = probe.lookups() - before;
       const FenceRecord* record = h.fence_of(fence);
       const Completion& c = h.completion(id);
-      char what[96];
+      char what[160];
       std::snprintf(what, sizeof(what), "pre-fence walk, %s, fence %d after the leaf return",
                     describe(record->request).c_str(), k);
       if (record->accept != when) {
@@ -268,7 +268,7 @@ GCR_TEST(fence_fresh_fill, "a stale MSHR accepts the fill of a walk that began a
       uint32_t lookups = probe.lookups() - before;
       const FenceRecord* record = h.fence_of(fence);
       const Completion& c = h.completion(id);
-      char what[96];
+      char what[160];
       std::snprintf(what, sizeof(what), "pre-fence L2 hit, %s, request in A-%d",
                     describe(record->request).c_str(), j);
       if (record->accept != when || c.accept != when - j) {
