@@ -501,6 +501,7 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
 
     // no hold closes the ports before the cycle after two fences of the context
     // broadcast two cycles apart, unless the lookup-starvation rule allows it
+    int starved_cycles = 0;
     for (const auto& entry : watch.open) {
       uint64_t x_cycle = entry.first;
       if (entry.second || x_cycle <= c.accept || x_cycle > c.respond) continue;
@@ -513,12 +514,17 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
         }
         starved = busy;
       }
+      starved_cycles += starved;
       if (!starved) {
         h.fail("round %d: fence ports closed in A%+lld of the request, before the cycle after a "
                "second fence of its context (A%+lld) and not by the lookup-starvation rule", round,
                (long long)(x_cycle - c.accept),
                earliest == ~0ull ? -1ll : (long long)(earliest + 1 - c.accept));
       }
+    }
+    if (starved_cycles) {
+      h.note("round %d: %d closed cycles before the second fence, each after 2S cycles of probes "
+             "or scans", round, starved_cycles);
     }
     if (!clears_only || reads.empty()) continue;
 
@@ -543,6 +549,10 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
       continue;
     }
     walk_holds++;
+    h.note("round %d: second restart counted in A%+lld, ports closed in A%+lld, last data beat in "
+           "A%+lld, response in A%+lld", round, (long long)(second_restart - c.accept),
+           (long long)(closed - c.accept), (long long)(last_beat - c.accept),
+           (long long)(c.respond - c.accept));
     uint64_t by = watch.first_closed(second_restart + 1);
     auto observed = watch.open.lower_bound(second_restart + 1);
     if (observed != watch.open.end() && observed->first <= last_beat + 3 && observed->second) {
