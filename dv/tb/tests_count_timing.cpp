@@ -73,7 +73,14 @@ struct TimingCheck {
   }
 
   void check(const char* what) {
+    auto unknown_count = [&](int kind) {
+      for (const Window& window : uncounted) {
+        if (window.kind == kind) return true;
+      }
+      return false;
+    };
     for (const CounterRead& read : reads) {
+      if (unknown_count(read.kind)) continue;
       uint64_t seen_by = read.setup - kCounterDelay;
       uint32_t must = 0, may = 0;
       for (const Window& event : events) {

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <map>
 
+#include "apb.h"
 #include "fence_support.h"
 #include "harness.h"
 #include "port_bits.h"
@@ -428,6 +429,7 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
   h.axi.value_at_return = true;
   h.axi.arready_probability = 1.0;
   Context context = world.single(0, kModeSv39);
+  Registers r(h);
   int observer = Point::ncores - 1;
   int sets = Point::sets_per_bank;
   int walk_holds = 0;
@@ -454,7 +456,7 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
     int id = h.submit(0, make_request(context, x, kLoad), begin);
     bool stopped = false;
     int turn = 0;
-    h.run_until([&] {
+    auto drive_fences = [&] {
       if (h.completion(id).done) return true;
       if (from_first_read && !reads_after(h, addresses[0], begin - 1)) return false;
       if (clears_only && !stopped && h.completion(id).accepted &&
@@ -475,14 +477,38 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
         h.submit_fence(c, fence_for(context, va, filter), h.now);
       }
       return false;
-    }, 400000, "walk under the fence stream");
+    };
+    // in the clear rounds the LOOKUP counter is read throughout: a response discarded
+    // after the walk hold (by a fence that waited at its port through the hold) is
+    // re-sent, and the walk of the re-send is told apart by that second lookup
+    uint32_t lookups_base = r.apb.read(reg_count(context.domain, kCountLookup)).data;
+    uint64_t resent_after = ~0ull;
+    uint64_t previous_setup = h.now;
+    while (!drive_fences()) {
+      if (h.now > begin + 400000) {
+        h.fail("round %d: timeout waiting for the walk under the fence stream", round);
+        break;
+      }
+      if (!clears_only) {
+        h.step();
+        continue;
+      }
+      ApbResult result = r.apb.read(reg_count(context.domain, kCountLookup));
+      if (resent_after == ~0ull && result.data - lookups_base >= 2) resent_after = previous_setup - 3;
+      previous_setup = result.setup;
+    }
     if (!stop_fences(h)) return;
     h.on_cycle = nullptr;
     const Completion& c = h.completion(id);
     if (!c.done) return;
     uint64_t attempts = reads_after(h, addresses[0], begin - 1);
     std::vector<WalkRead> reads = walk_reads(h, addresses, c.accept);
-    while (!reads.empty() && reads.back().arvalid >= c.respond) reads.pop_back();
+    uint64_t walk_end = std::min(c.respond, resent_after);
+    while (!reads.empty() && reads.back().arvalid >= walk_end) reads.pop_back();
+    if (resent_after != ~0ull) {
+      h.note("round %d: the walk's response was discarded and re-sent by A%+lld; the walk hold is "
+             "checked on the reads before that", round, (long long)(resent_after - c.accept));
+    }
     uint64_t closed = watch.first_closed(c.accept);
     uint64_t earliest = second_fence(watch, c.accept);
     size_t fences = watch.broadcast.size();
@@ -535,7 +561,7 @@ GCR_TEST(fence_restart_bound, "walk hold and lookup-starvation hold: one walk un
     uint64_t pending_until = 0, second_restart = ~0ull;
     for (size_t n = 0; n < fences && second_restart == ~0ull; n++) {
       uint64_t b = watch.broadcast[n];
-      if (b < first || b > last_beat + 2 || b <= pending_until) continue;
+      if (b < first || b > last_beat + 2 || b >= walk_end || b <= pending_until) continue;
       uint64_t resume = b + 2;
       for (const WalkRead& read : reads) {
         if (read.arvalid <= b + 1 && read.beat >= b) resume = std::max(resume, read.beat + 2);
