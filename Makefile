@@ -89,6 +89,7 @@ HARNESS_TESTS += count_kinds count_four_lookups count_retry count_fence count_ti
 HARNESS_TESTS += part_mask_zero part_quota_flush part_rekey part_disjoint
 HARNESS_TESTS += gate_smoke
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision
+HARNESS_TESTS += fence_fresh_fill count_timing_seven
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
