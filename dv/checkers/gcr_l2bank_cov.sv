@@ -1,0 +1,143 @@
+`include "gcr_defs.vh"
+
+module gcr_l2bank_cov #(
+    parameter L2_WAYS  = 8,
+    parameter NDOMAINS = 16
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire                    s_req_valid,
+    input wire                    s_req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_L2REQ_W-1:0] s_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input wire                     fill_valid,
+    input wire                     fill_ready,
+    input wire [`GCR_MENTRY_W-1:0] fill_entry,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `GCR_XRES_W-1:0] fill_xres,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input wire [`GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] walk_ctx,
+
+    input wire [              NDOMAINS-1:0] key_valid,
+    input wire [NDOMAINS*`GCR_KEYGEN_W-1:0] key_gen,
+    input wire [      NDOMAINS*L2_WAYS-1:0] way_mask,
+
+    input wire                    flush_fence_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_FENCE_W-1:0] flush_fence,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input wire                  stat_drop,
+    input wire [`GCR_DOM_W-1:0] stat_domain
+);
+
+  // a lookup counts as traffic of its domain for this many cycles
+  localparam int RECENT = 64;
+
+  wire lookup = s_req_valid && s_req_ready;
+  wire [`GCR_DOM_W-1:0] lookup_domain = s_req[`GCR_CTX_DOM];
+  wire [`GCR_KEYGEN_W-1:0] lookup_keygen = s_req[`GCR_L2REQ_KEYGEN];
+
+  // a lookup indexed with a key that a rekey has since replaced
+  c_rekey_lookup_in_flight :
+  cover property (@(posedge clk) disable iff (rst)
+    lookup && key_valid[lookup_domain]
+      && lookup_keygen != key_gen[`GCR_KEYGEN_W*lookup_domain+:`GCR_KEYGEN_W]);
+
+  // a walk result offered to the bank in a fence's broadcast cycle
+  c_fill_at_fence_broadcast :
+  cover property (@(posedge clk) disable iff (rst) fill_valid && flush_fence_valid);
+
+  // way mask set to zero while the domain's lookups reach the bank
+  logic [L2_WAYS-1:0] mask_last_reg[NDOMAINS];
+  logic [7:0] recent_reg[NDOMAINS];
+  logic [NDOMAINS-1:0] mask_to_zero;
+
+  always @(posedge clk) begin
+    for (int d = 0; d < NDOMAINS; d++) begin
+      mask_last_reg[d] <= way_mask[L2_WAYS*d+:L2_WAYS];
+      if (rst) begin
+        recent_reg[d] <= '0;
+      end else if (lookup && int'(lookup_domain) == d) begin
+        recent_reg[d] <= 8'(RECENT);
+      end else if (recent_reg[d] != '0) begin
+        recent_reg[d] <= recent_reg[d] - 8'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NDOMAINS; d++) begin
+      mask_to_zero[d] = mask_last_reg[d] != '0 && way_mask[L2_WAYS*d+:L2_WAYS] == '0
+        && recent_reg[d] != '0;
+    end
+  end
+
+  c_way_mask_zero_in_traffic :
+  cover property (@(posedge clk) disable iff (rst) mask_to_zero != '0);
+
+  c_fill_dropped_zero_mask :
+  cover property (@(posedge clk) disable iff (rst)
+    stat_drop && way_mask[L2_WAYS*stat_domain+:L2_WAYS] == '0);
+
+  // a global VS entry filled, then a VMID-wide fence of its VMID
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_CTX_W-1:0] fill_ctx = walk_ctx[`GCR_CTX_W*fill_entry+:`GCR_CTX_W];
+  wire [`GCR_S1PERM_W-1:0] fill_s1perm = fill_xres[`GCR_XRES_S1PERM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire global_vs_fill = fill_valid && fill_ready
+    && fill_xres[`GCR_XRES_STATUS] == `GCR_ST_OK && fill_ctx[`GCR_CTX_KIND] == `GCR_KIND_VS
+    && fill_s1perm[`GCR_S1_G];
+
+  logic global_vs_reg;
+  logic [`GCR_VMID_W-1:0] global_vmid_reg;
+
+  initial global_vs_reg = 1'b0;
+
+  wire [1:0] fence_type = flush_fence[`GCR_FENCE_TYPE];
+  wire vmid_wide = flush_fence_valid && !flush_fence[`GCR_FENCE_AV]
+    && (fence_type == `GCR_FENCE_VVMA ? !flush_fence[`GCR_FENCE_ASV]
+      : fence_type != `GCR_FENCE_SFENCE && flush_fence[`GCR_FENCE_VMV]);
+  wire global_under_vmid_fence = vmid_wide && global_vs_reg
+    && flush_fence[`GCR_FENCE_VMID] == global_vmid_reg;
+
+  always @(posedge clk) begin
+    if (rst || global_under_vmid_fence) begin
+      global_vs_reg <= 1'b0;
+    end else if (global_vs_fill) begin
+      global_vs_reg   <= 1'b1;
+      global_vmid_reg <= fill_ctx[`GCR_CTX_VMID];
+    end
+  end
+
+  c_global_under_vmid_fence :
+  cover property (@(posedge clk) disable iff (rst) global_under_vmid_fence);
+
+endmodule
+
+bind gcr_l2bank gcr_l2bank_cov #(
+    .L2_WAYS (L2_WAYS),
+    .NDOMAINS(NDOMAINS)
+) u_l2bank_cov (
+    .clk              (clk),
+    .rst              (rst),
+    .s_req_valid      (s_req_valid),
+    .s_req_ready      (s_req_ready),
+    .s_req            (s_req),
+    .fill_valid       (fill_valid),
+    .fill_ready       (fill_ready),
+    .fill_entry       (fill_entry),
+    .fill_xres        (fill_xres),
+    .walk_ctx         (walk_ctx),
+    .key_valid        (key_valid),
+    .key_gen          (key_gen),
+    .way_mask         (way_mask),
+    .flush_fence_valid(flush_fence_valid),
+    .flush_fence      (flush_fence),
+    .stat_drop        (stat_drop),
+    .stat_domain      (stat_domain)
+);
