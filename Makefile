@@ -26,9 +26,10 @@ point_overrides = $(addprefix -G,$(call point_parameters,$(1)))
 RTL_LIST      := rtl/gcr.f
 SIM_LIST      := rtl/gcr_sim.f
 CHECKER_LIST  := dv/checkers.f
+COVER_LIST    := dv/covers.f
 MACRO_MODELS  := $(sort $(wildcard rtl/macros/*.v))
 DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(MACRO_MODELS)
-CHECKER_FILES := $(CHECKER_LIST) $(wildcard dv/checkers/*.sv)
+CHECKER_FILES := $(CHECKER_LIST) $(COVER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
 .PHONY: all versions lint test mutants formal elab synth timing timing-lane model pnr clean FORCE
@@ -48,13 +49,13 @@ lint-rtl-%: FORCE
 
 lint-checkers-%: FORCE
 	$(VERILATOR) --lint-only -Wall +1364-2005ext+v --top-module $(TOP) $(call point_overrides,$*) \
-	  -F $(SIM_LIST) -F $(CHECKER_LIST)
+	  -F $(SIM_LIST) -F $(CHECKER_LIST) -F $(COVER_LIST)
 
 lint-slang-%: FORCE
 	$(SLANG) --quiet --std 1364-2005 -Wextra -Werror --top $(TOP) $(call point_overrides,$*) \
 	  -F $(SIM_LIST)
 	$(SLANG) --quiet -Wextra -Werror --top $(TOP) $(call point_overrides,$*) \
-	  -F $(SIM_LIST) -F $(CHECKER_LIST)
+	  -F $(SIM_LIST) -F $(CHECKER_LIST) -F $(COVER_LIST)
 
 # tests
 #
@@ -88,6 +89,7 @@ HARNESS_TESTS += csr_id_param csr_rw_reset csr_errors csr_first_cycle csr_reset_
 HARNESS_TESTS += count_kinds count_four_lookups count_retry count_fence count_timing
 HARNESS_TESTS += part_mask_zero part_quota_flush part_rekey part_disjoint
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision
+HARNESS_TESTS += vs_fault_causes
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
@@ -142,9 +144,7 @@ SUMMARIZE = awk -v known="$(KNOWN_ISSUES)" ' \
 # with -j the harness builds are listed first, the largest first, because they take longest
 HARNESS_BUILDS = $(if $(strip $(HARNESS_TESTS)),$(foreach p,max default mixed min,$(TEST_DIR)/top/$(p)/build.status))
 
-test: $$(HARNESS_BUILDS) $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $$(TOP_RESULTS) $(TEST_DIR)/spike.result \
-    $(TEST_DIR)/coverage.result
-	@cat $(TEST_DIR)/coverage.txt 2>/dev/null || true
+test: $$(HARNESS_BUILDS) $(TEST_DIR)/refmodel.result $(UNIT_RESULTS) $$(TOP_RESULTS) $(TEST_DIR)/spike.result
 	@cat $(filter %.result,$^) | $(SUMMARIZE)
 
 $(TEST_DIR)/unit/%.result: FORCE
@@ -166,6 +166,7 @@ $(TEST_DIR)/top/%/build.status: FORCE
 # a test passes if the harness exits 0 and reports PASS for it
 $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	@mkdir -p $(TEST_DIR)/top/$*
+	@rm -f $(TEST_DIR)/top/$*/coverage_*.dat
 	@if [ "$$(cut -d' ' -f1 $(@D)/build.status)" != pass ]; then \
 	  echo "top/$* fail 0 $(@D)/build.log" > $@; \
 	elif (cd $(TEST_DIR)/top/$* && $(CURDIR)/$(@D)/obj/$(HARNESS_BIN) +test=$(*F) $(HARNESS_ARGS) \
@@ -177,24 +178,53 @@ $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	fi
 
 $(TEST_DIR)/top/%/obj/$(HARNESS_BIN): $(HARNESS_SRCS) $(HARNESS_DEPS) $(DESIGN_FILES) $(CHECKER_FILES)
-	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --unroll-count $(HARNESS_UNROLL) --assert $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user) \
+	$(VERILATOR) --cc --exe --build -j $(HARNESS_JOBS) --unroll-count $(HARNESS_UNROLL) --assert \
+	  $(if $(filter $(COVERAGE_POINTS),$*),--coverage-line --coverage-user -F $(COVER_LIST)) \
 	  -MAKEFLAGS "$(HARNESS_OPT)" -Wno-fatal +1364-2005ext+v \
 	  --top-module $(TOP) $(call point_overrides,$*) -Mdir $(@D) -o $(HARNESS_BIN) \
 	  $(foreach p,$(call point_parameters,$*),-CFLAGS -DGCR_$(p)) \
 	  $(HARNESS_FLAGS) -F $(SIM_LIST) -F $(CHECKER_LIST) $(abspath $(HARNESS_SRCS))
 
-# line and branch coverage of the top-level tests, merged over the coverage points; measured,
-# not yet gated
-COVERAGE_RESULTS = $(filter $(addprefix $(TEST_DIR)/top/,$(addsuffix /%,$(COVERAGE_POINTS))),$(TOP_RESULTS))
+# line and branch coverage of rtl/ and the cover points, from the top-level runs of make test
+# at the coverage points. the gate fails below the minimum, on a cover point never hit, on an
+# exclusion that matches nothing, and on a run that left no coverage data.
+COVERAGE_DIR        := $(TEST_DIR)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_SCRIPT     := dv/coverage.py
+COVERAGE_MINIMUM    := 90
+VERILATOR_COVERAGE  ?= verilator_coverage
+COVERAGE_RESULTS     = $(filter $(addprefix $(TEST_DIR)/top/,$(addsuffix /%,$(COVERAGE_POINTS))),$(TOP_RESULTS))
+COVERAGE_DATA        = $(foreach r,$(COVERAGE_RESULTS),$(r:.result=)/coverage_$(notdir $(r:.result=)).dat)
 
-$(TEST_DIR)/coverage.result: $$(COVERAGE_RESULTS)
-	@if verilator_coverage --write $(TEST_DIR)/coverage.dat \
-	    $(foreach p,$(COVERAGE_POINTS),$(TEST_DIR)/top/$(p)/*/coverage_*.dat) \
-	    > $(TEST_DIR)/coverage.log 2>&1 && \
-	  verilator_coverage --report summary $(TEST_DIR)/coverage.dat > $(TEST_DIR)/coverage.txt 2>&1 && \
-	  grep -q "line *:" $(TEST_DIR)/coverage.txt; \
-	  then echo "coverage/report pass $$SECONDS $(TEST_DIR)/coverage.txt"; \
-	  else echo "coverage/report fail $$SECONDS $(TEST_DIR)/coverage.log"; fi > $@
+# unit testbenches built in Verilator as well, for RTL that no coverage point builds (the flop
+# build of gcr_ram)
+COVERAGE_UNITS      ?= ram
+COVERAGE_UNIT_DATA   = $(foreach u,$(COVERAGE_UNITS),$(TEST_DIR)/coverage-unit/$(u)/coverage_unit_$(u).dat)
+COVERAGE_DATA       += $(COVERAGE_UNIT_DATA)
+
+.PHONY: coverage
+coverage: $(TEST_DIR)/coverage.result
+	@cat $(TEST_DIR)/coverage.txt 2>/dev/null || true
+	@cat $< | $(SUMMARIZE)
+
+$(TEST_DIR)/coverage.result: $$(COVERAGE_RESULTS) $$(COVERAGE_UNIT_DATA) $(COVERAGE_SCRIPT) \
+    $(COVERAGE_EXCLUSIONS) FORCE
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@if python3 $(COVERAGE_SCRIPT) --tool $(VERILATOR_COVERAGE) --work $(COVERAGE_DIR) \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MINIMUM) $(COVERAGE_DATA) \
+	    > $(TEST_DIR)/coverage.txt 2>&1; \
+	  then echo "coverage/gate pass $$SECONDS $(TEST_DIR)/coverage.txt"; \
+	  else echo "coverage/gate fail $$SECONDS $(TEST_DIR)/coverage.txt"; fi > $@
+
+# a unit run that fails leaves no data, which fails the gate
+$(TEST_DIR)/coverage-unit/%.dat: $(DESIGN_FILES) $$(wildcard dv/unit/$$(notdir $$(*D))/*)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@unit=$(notdir $(*D)); \
+	  if $(VERILATOR) --binary --timing --coverage-line -Wno-fatal +1364-2005ext+v -j $(HARNESS_JOBS) \
+	      --top-module tb_$$unit -Mdir $(@D)/obj -o tb_$$unit -F dv/unit/$$unit/tb.f \
+	      > $(@D)/build.log 2>&1 && \
+	    (cd $(@D) && obj/tb_$$unit +seed=1 > log 2>&1) && grep -q "TEST PASSED" $(@D)/log; \
+	  then mv $(@D)/coverage.dat $@; fi
 
 # mutation run: every row of the mutant table is applied to a copy of the RTL and run on its
 # unit testbench, which must fail. known issues apply as in make test.
