@@ -211,7 +211,8 @@ $(TEST_DIR)/coverage.result: $$(COVERAGE_RESULTS) $$(COVERAGE_UNIT_DATA) $(COVER
     $(COVERAGE_EXCLUSIONS) FORCE
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@if python3 $(COVERAGE_SCRIPT) --tool $(VERILATOR_COVERAGE) --work $(COVERAGE_DIR) \
-	    --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MINIMUM) $(COVERAGE_DATA) \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --known $(KNOWN_ISSUES) --minimum $(COVERAGE_MINIMUM) \
+	    $(COVERAGE_DATA) \
 	    > $(TEST_DIR)/coverage.txt 2>&1; \
 	  then echo "coverage/gate pass $$SECONDS $(TEST_DIR)/coverage.txt"; \
 	  else echo "coverage/gate fail $$SECONDS $(TEST_DIR)/coverage.txt"; fi > $@

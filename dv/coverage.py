@@ -87,6 +87,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--minimum", type=float, required=True)
+    parser.add_argument("--known", help="known issues; a line cover/NAME excuses that cover point")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -179,12 +180,24 @@ def main():
         failed |= not used[key]
         print(f"  {':'.join(key)} ({state}): {reason}")
 
+    known = {}
+    if args.known:
+        with open(args.known, encoding="utf-8") as listing:
+            for line in listing:
+                name, _, reason = line.strip().partition(": ")
+                if name.startswith("cover/") and reason:
+                    known[name[len("cover/"):]] = reason
+
     print(f"\nCover points ({len(covers)})")
     if not covers:
         print("  none found in the coverage data: FAIL")
         failed = True
     for label, count in covers.items():
         tests = " ".join(hit_by.get(label, []))
+        name = label.split()[0]
+        if count == 0 and name in known:
+            print(f"  KNOWN {count:8} {label}: {known[name]}")
+            continue
         print(f"  {'hit ' if count else 'MISS'} {count:9} {label}: {tests}")
         failed |= count == 0
     unhit = sum(1 for count in covers.values() if count == 0)
