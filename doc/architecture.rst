@@ -431,3 +431,437 @@ models also showed that responses held in an L1 must leave the core port before
 ``done``, that walk-cache lookups in the invalidation cycle must miss, and that
 a set hit must be checked against the valid flops as they stand in S3. The
 interface specification states these rules.
+
+Test plan
+---------
+
+Every response of the top-level tests is checked against the reference model,
+and the bound checkers carry the invariants as concurrent assertions. Coverage
+tells how much of the design those tests reach. ``make coverage`` measures it
+over the top-level tests of ``make test`` at the default point, together with
+the RAM unit testbench built in Verilator, which reaches the flop build of
+``gcr_ram`` that no array of the default size uses. Only the line and branch
+points of ``rtl/`` count (the RAM macro models, checkers and testbenches do
+not). A point is one place in the source, and it is hit when any instance
+reaches it. The gate fails below 90% of the lines or of the branches, on an
+exclusion that matches no point, on a cover point that no test hits, and on a
+test that left no coverage data. Exclusions are kept in
+``dv/coverage_exclusions.txt``, each with its reason. A branch that the design
+can take is never excluded; it gets a test instead.
+
+The cover points are ``cover property`` statements in the checkers
+``dv/checkers/*_cov.sv``, which are bound like the assertion checkers but
+built only into the coverage build. A point counts over all instances of its
+checker. The walk fault causes are read off the last PTE that the walker read
+before a faulting result, in this order: bus error, V clear or W without R,
+reserved bits (60:54, PBMT or N), a pointer with A, D or U, a pointer at level
+0, a leaf with A clear, a G-stage leaf with U clear, a G-stage leaf that denies
+an implicit read, and any other faulting leaf (a misaligned superpage, or for
+the G stage also a GPA beyond the G-stage mode). The stage is that of the
+status (page fault for the first stage, guest-page fault for the G stage), and
+a bus error is taken as first stage in a walk of kind S and as G stage in a
+walk of kind G.
+
+The table lists every cover point and the top-level tests at the default point
+that hit it in the last ``make coverage`` run.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Case
+     - Cover point (checker of)
+     - Hit when
+     - Tests that hit it
+   * - fence between a walk's last PTE read and its fill
+     - ``c_fill_at_fence_broadcast`` (gcr_l2bank)
+     - a walk result is offered to a bank in the broadcast cycle of a fence
+     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_r2_superpage_fill`` ``fence_last_read`` ``fence_r6_progress`` ``fence_random`` ``fence_random_guest``
+   * - fence between a walk's last PTE read and its fill
+     - ``c_fence_before_fill`` (gcr_walk)
+     - a fence of the walk's context is broadcast while the walk result waits for the bank
+     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_r2_superpage_fill`` ``fence_last_read`` ``fence_random`` ``fence_random_guest``
+   * - rekey with the domain's own lookups in flight
+     - ``c_rekey_lookup_in_flight`` (gcr_l2bank)
+     - a lookup reaches a bank with a key generation that a rekey has replaced
+     - ``part_rekey``
+   * - global entries under a VMID-wide invalidation
+     - ``c_global_under_vmid_fence`` (gcr_l2bank)
+     - a VMID-wide HFENCE is broadcast after a global VS entry of that VMID was filled into the bank
+     - ``fence_global`` ``fence_random_guest``
+   * - way mask reprogrammed to zero during traffic
+     - ``c_way_mask_zero_in_traffic`` (gcr_l2bank)
+     - a domain's way mask becomes zero within 64 cycles of a lookup of that domain at the bank
+     - ``part_mask_zero``
+   * - way mask reprogrammed to zero during traffic
+     - ``c_fill_dropped_zero_mask`` (gcr_l2bank)
+     - a fill is dropped while its domain's way mask is zero
+     - ``count_kinds`` ``part_mask_zero``
+   * - two cores missing on the same page in one cycle
+     - ``c_same_page_same_cycle_miss`` (gcr_top)
+     - two cores' requests for one page under one context are accepted in one cycle and both are answered 7 or more cycles later
+     - ``sv39_sizes`` ``sv48_sizes`` ``permissions`` ``malformed_ptes`` ``bus_errors`` ``perf_l2_throughput`` ``reset_midtraffic`` ``same_page_mixed`` ``many_waiters`` ``fill_race`` ``vs_sizes`` ``vs_faults`` ``vs_random`` ``fence_r10_all_cores`` ``fence_global`` ``fq_records`` ``count_four_lookups`` ``vs_fault_causes``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_noasid_novmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with no filters
+     - ``fence_smoke`` ``fence_c3_insert`` ``fence_c5_walk_cache`` ``fence_c6_starve`` ``fence_restart_bound`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_global`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``count_fence``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_noasid_novmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with no filters and ``domain_only``
+     - ``fence_r6_progress`` ``fence_random`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_noasid_vmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with VMID filter
+     - ``fence_smoke`` ``fence_random``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_noasid_vmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with VMID filter and ``domain_only``
+     - ``fence_random``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_asid_novmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with ASID filter
+     - ``fence_smoke`` ``fence_c5_walk_cache`` ``fence_restart_bound`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``fence_latency`` ``ct_fence``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_asid_novmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with ASID filter and ``domain_only``
+     - ``fence_r10_all_cores`` ``fence_random`` ``fence_handshake`` ``count_fence`` ``ct_fence``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_asid_vmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with ASID, VMID filters
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_sfence_noaddr_asid_vmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with ASID, VMID filters and ``domain_only``
+     - ``fence_random``
+   * - fence types with every filter
+     - ``c_sfence_addr_noasid_novmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with address filter
+     - ``fence_c1_held`` ``fence_c2_hit_a1`` ``fence_c4_valid_s3`` ``fence_restart_bound`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_last_read`` ``fence_r10_all_cores`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``fence_latency`` ``ct_fence``
+   * - fence types with every filter
+     - ``c_sfence_addr_noasid_novmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with address filter and ``domain_only``
+     - ``fence_c1_held`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_sfence_addr_noasid_vmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with address, VMID filters
+     - ``fence_smoke`` ``fence_random`` ``count_fence``
+   * - fence types with every filter
+     - ``c_sfence_addr_noasid_vmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with address, VMID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_sfence_addr_asid_novmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with address, ASID filters
+     - ``fence_smoke`` ``fence_c1_held`` ``fence_c4_valid_s3`` ``fence_restart_bound`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_last_read`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``fence_latency`` ``ct_fence``
+   * - fence types with every filter
+     - ``c_sfence_addr_asid_novmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with address, ASID filters and ``domain_only``
+     - ``fence_random`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_sfence_addr_asid_vmid_all`` (gcr_top)
+     - SFENCE.VMA accepted with address, ASID, VMID filters
+     - ``fence_smoke`` ``fence_random`` ``fence_random_guest`` ``count_fence``
+   * - fence types with every filter
+     - ``c_sfence_addr_asid_vmid_own`` (gcr_top)
+     - SFENCE.VMA accepted with address, ASID, VMID filters and ``domain_only``
+     - ``fence_random``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_noasid_novmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with no filters
+     - ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_noasid_novmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with no filters and ``domain_only``
+     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_noasid_vmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with VMID filter
+     - ``fence_smoke`` ``fence_random`` ``fence_random_guest`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_noasid_vmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with VMID filter and ``domain_only``
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_asid_novmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with ASID filter
+     - ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_asid_novmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with ASID filter and ``domain_only``
+     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_asid_vmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with ASID, VMID filters
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_vvma_noaddr_asid_vmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with ASID, VMID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_noasid_novmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with address filter
+     - ``fence_r9_fractured`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_noasid_novmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with address filter and ``domain_only``
+     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_noasid_vmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with address, VMID filters
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_noasid_vmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with address, VMID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_asid_novmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with address, ASID filters
+     - ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_asid_novmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with address, ASID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_asid_vmid_all`` (gcr_top)
+     - HFENCE.VVMA accepted with address, ASID, VMID filters
+     - ``fence_smoke`` ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_vvma_addr_asid_vmid_own`` (gcr_top)
+     - HFENCE.VVMA accepted with address, ASID, VMID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_noasid_novmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with no filters
+     - ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_noasid_novmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with no filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_noasid_vmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with VMID filter
+     - ``fence_smoke`` ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_latency``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_noasid_vmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with VMID filter and ``domain_only``
+     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_asid_novmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with ASID filter
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_asid_novmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with ASID filter and ``domain_only``
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_asid_vmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with ASID, VMID filters
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_gvma_noaddr_asid_vmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with ASID, VMID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_noasid_novmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with address filter
+     - ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_noasid_novmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with address filter and ``domain_only``
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_noasid_vmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with address, VMID filters
+     - ``fence_smoke`` ``fence_r9_fractured`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_latency``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_noasid_vmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with address, VMID filters and ``domain_only``
+     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_asid_novmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with address, ASID filters
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_asid_novmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with address, ASID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_asid_vmid_all`` (gcr_top)
+     - HFENCE.GVMA accepted with address, ASID, VMID filters
+     - ``fence_random`` ``fence_random_guest`` ``fence_latency`` ``count_fence``
+   * - fence types with every filter
+     - ``c_hfence_gvma_addr_asid_vmid_own`` (gcr_top)
+     - HFENCE.GVMA accepted with address, ASID, VMID filters and ``domain_only``
+     - ``fence_random`` ``fence_random_guest``
+   * - fence types
+     - ``c_fence_type_reserved`` (gcr_top)
+     - a fence of type 3 is accepted
+     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - a fence joining a running scan
+     - ``c_fence_joins_running_scan`` (gcr_sdn)
+     - a bank's scan read serves a slot that the previous read served and a slot that it did not
+     - ``fence_smoke`` ``fence_restart_bound`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+   * - fences of several cores in one cycle
+     - ``c_fences_same_cycle`` (gcr_sdn)
+     - two or more fence ports accept in one cycle
+     - ``fence_smoke`` ``fence_c6_starve`` ``fence_restart_bound`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_handshake``
+   * - miss table full
+     - ``c_miss_table_full_retry`` (gcr_l2mt)
+     - a miss finds the bank's miss table full and is answered with a retry
+     - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
+   * - miss table full
+     - ``c_reservation_wake`` (gcr_l2mt)
+     - a freed entry is reserved and its domain woken
+     - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
+   * - miss table full
+     - ``c_reserved_entry_taken`` (gcr_l2mt)
+     - the woken domain allocates within the 32 cycles of its reservation
+     - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
+   * - miss table full
+     - ``c_reservation_lapse`` (gcr_l2mt)
+     - a reservation lapses
+     - ``sv48_sizes`` ``fence_random`` ``fence_random_guest``
+   * - constant-time release collision
+     - ``c_ct_release_collision`` (gcr_l1tlb)
+     - a paced request waits at the port because a pending release of its core falls in its own release cycle
+     - ``ct_release_collision``
+   * - constant-time release collision
+     - ``c_ct_hold_before_release`` (gcr_l1tlb)
+     - a request waits at the port in the cycle before a pending release
+     - ``ct_release_collision``
+   * - constant-time overrun
+     - ``c_ct_overrun`` (gcr_l1tlb)
+     - an L1 raises an overrun
+     - ``ct_overrun``
+   * - walk fault causes
+     - ``c_g_reserved`` (gcr_walk)
+     - reserved bits, G stage
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_nonleaf_adu`` (gcr_walk)
+     - pointer with A, D or U, G stage
+     - ``vs_faults`` ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_no_leaf`` (gcr_walk)
+     - pointer at level 0, G stage
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_a_clear`` (gcr_walk)
+     - leaf with A clear, G stage
+     - ``vs_faults`` ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_user_clear`` (gcr_walk)
+     - G-stage leaf with U clear, G stage
+     - ``vs_faults`` ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_implicit_denied`` (gcr_walk)
+     - G-stage leaf denying an implicit read, G stage
+     - ``vs_faults``
+   * - walk fault causes
+     - ``c_g_misaligned_or_range`` (gcr_walk)
+     - misaligned superpage or GPA beyond the mode, G stage
+     - ``vs_faults`` ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_implicit_fault`` (gcr_walk)
+     - guest-page fault on an implicit access
+     - ``vs_faults`` ``fq_guest``
+   * - walk fault causes
+     - ``c_g_final_fault`` (gcr_walk)
+     - guest-page fault on the final translation
+     - ``vs_faults`` ``fq_guest`` ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_s_bus_error`` (gcr_walk)
+     - bus error, first stage, kind S
+     - ``bus_errors`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``fq_records`` ``ct_fault``
+   * - walk fault causes
+     - ``c_s_invalid`` (gcr_walk)
+     - V clear or W without R, first stage, kind S
+     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``fq_records`` ``fq_overflow`` ``count_kinds`` ``ct_fault``
+   * - walk fault causes
+     - ``c_s_reserved`` (gcr_walk)
+     - reserved bits, first stage, kind S
+     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``reset_midtraffic``
+   * - walk fault causes
+     - ``c_s_nonleaf_adu`` (gcr_walk)
+     - pointer with A, D or U, first stage, kind S
+     - ``malformed_ptes`` ``fq_records``
+   * - walk fault causes
+     - ``c_s_no_leaf`` (gcr_walk)
+     - pointer at level 0, first stage, kind S
+     - ``malformed_ptes``
+   * - walk fault causes
+     - ``c_s_a_clear`` (gcr_walk)
+     - leaf with A clear, first stage, kind S
+     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``reset_midtraffic``
+   * - walk fault causes
+     - ``c_s_misaligned`` (gcr_walk)
+     - misaligned superpage, first stage, kind S
+     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``fq_records``
+   * - walk fault causes
+     - ``c_vs_invalid`` (gcr_walk)
+     - V clear or W without R, first stage, kind VS
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_vs_reserved`` (gcr_walk)
+     - reserved bits, first stage, kind VS
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_vs_nonleaf_adu`` (gcr_walk)
+     - pointer with A, D or U, first stage, kind VS
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_vs_no_leaf`` (gcr_walk)
+     - pointer at level 0, first stage, kind VS
+     - none (listed as a known issue)
+   * - walk fault causes
+     - ``c_vs_a_clear`` (gcr_walk)
+     - leaf with A clear, first stage, kind VS
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_vs_misaligned`` (gcr_walk)
+     - misaligned superpage, first stage, kind VS
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_g_bus_error_kind_g`` (gcr_walk)
+     - bus error, G stage (walk of kind G)
+     - ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_bus_error_kind_vs`` (gcr_walk)
+     - bus error in a walk of kind VS
+     - ``vs_faults``
+   * - walk fault causes
+     - ``c_g_invalid`` (gcr_walk)
+     - V clear or W without R, G stage
+     - ``vs_faults`` ``fq_guest`` ``vs_fault_causes``
+   * - fault-queue overflow
+     - ``c_fault_queue_full`` (gcr_csr_fq)
+     - the fault queue holds 16 records
+     - ``permissions`` ``malformed_ptes`` ``bus_errors`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``same_page_mixed`` ``many_waiters`` ``vs_sizes`` ``vs_faults`` ``vs_random`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``count_kinds`` ``vs_fault_causes``
+   * - fault-queue overflow
+     - ``c_fault_queue_overflow`` (gcr_csr_fq)
+     - OVERFLOW counts a dropped record
+     - ``permissions`` ``malformed_ptes`` ``bus_errors`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``same_page_mixed`` ``many_waiters`` ``vs_sizes`` ``vs_faults`` ``vs_random`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``count_kinds`` ``vs_fault_causes``
+   * - reset in mid-traffic
+     - ``c_reset_requests_in_flight`` (gcr_top)
+     - reset rises with translate requests unanswered
+     - ``reset_midtraffic``
+   * - reset in mid-traffic
+     - ``c_reset_fence_outstanding`` (gcr_top)
+     - reset rises with a fence outstanding
+     - ``fence_reset``
+   * - reset in mid-traffic
+     - ``c_reset_apb_access`` (gcr_top)
+     - reset rises during an APB transfer
+     - ``csr_first_cycle`` ``csr_reset_midaccess``
+   * - first cycle after reset
+     - ``c_first_cycle_fence`` (gcr_top)
+     - a fence is accepted in the first cycle after reset
+     - ``fence_smoke`` ``fence_reset``
+   * - first cycle after reset
+     - ``c_first_cycle_apb_setup`` (gcr_top)
+     - an APB setup phase is in the first cycle after reset
+     - ``csr_rw_reset`` ``csr_first_cycle`` ``csr_key_status``
+   * - first cycle after reset
+     - ``c_first_cycle_request`` (gcr_top)
+     - a translate request is accepted in the first cycle after reset
+     - ``key_late`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``vs_random``
+

@@ -71,6 +71,7 @@ the cores. The test command is `make test`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the RTL, alone and with the checkers, at the minimum, default, maximum and mixed build points |
 | `make test` | reference-model self-test, every unit testbench in the simulator on two seeds, the top-level C++ harness with assertions on, and the Spike cross-check; ends with `N passed, N failed` |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the top-level runs of `make test` at the default point and the RAM unit testbench built in Verilator; fails below 90% lines or branches, on a cover point never hit, and on missing or unreadable data |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the RTL against its unit testbench (see `doc/mutants.rst`); ends with `N passed, N failed` |
 | `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net; a module of `rtl/gcr.f` that is not yet instantiated is checked on its own |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
@@ -91,8 +92,12 @@ and run. A run can be shortened at one point with
 `HARNESS_ARGS_<point>_<test>`, which only lowers a cycle or request count. The
 harness is compiled with `-O1` for the evaluation code and `-O0` for the
 one-time setup code, and `HARNESS_JOBS` (2 by default, 4 in CI) compiles that
-many parts of one model at once. Line and branch coverage is collected at the
-default point.
+many parts of one model at once. Line and branch coverage and the cover points
+are collected at the default point only, so `make -k test coverage` builds and
+runs each test once. Toggle coverage is not collected, because its build is too
+large. Exclusions are listed in `dv/coverage_exclusions.txt`, one line each with
+its reason, and the cover points are listed in the test plan of the
+microarchitecture document.
 
 The commands of the simulator, synthesis tool, router and equivalence checker,
 and their versions, are in [tools/README.rst](tools/README.rst). Spike has no
@@ -111,7 +116,8 @@ and `make mutants` report those tests as known rather than failed.
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
-| Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.1% lines, 91.5% branches | `make test` (coverage summary, RTL and checkers together) |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.3% lines (487 of 522), 98.3% branches (574 of 584), no exclusions | `make coverage` |
+| Test-plan cover points hit | every one | 97 of 98 (one listed in `dv/known_issues.txt`) | `make coverage` |
 | Cells at the default size | none | 1,106,845 cells, 177,463 registers | `make synth` |
 | Worst slack at the default size, 320 MHz | 0 ps | +89 ps before buffering (reset input apart), +4 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
@@ -121,8 +127,9 @@ and `make mutants` report those tests as known rather than failed.
 | Index lanes alone, 8 and 16 cores | 0 ps | +156 ps and -7 ps before buffering, +3 ps and +61 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,377 ps and 1,456 ps | `make timing-lane` |
 
-The throughput, latency and coverage figures come from the top-level harness
-(`make test`, logs in `build/test/top/`). Synthesis slack before buffering rests on
+The throughput and latency figures come from the top-level harness
+(`make test`, logs in `build/test/top/`), and the coverage figures from the same
+runs merged by `make coverage` (report in `build/test/coverage.txt`). Synthesis slack before buffering rests on
 an ideal clock and on wires estimated from fan-out alone, with nets of high fan-out
 left unbuffered. The synthesis tool's estimate of the layout adds the clock tree,
 port buffers and the buffering of those nets, but it reports only the worst paths,
