@@ -129,9 +129,9 @@ and `make mutants` report those tests as known rather than failed.
 
 The throughput and latency figures come from the top-level harness
 (`make test`, logs in `build/test/top/`), and the coverage figures from the same
-runs merged by `make coverage` (report in `build/test/coverage.txt`). Synthesis slack before buffering rests on
-an ideal clock and on wires estimated from fan-out alone, with nets of high fan-out
-left unbuffered. The synthesis tool's estimate of the layout adds the clock tree,
+runs merged by `make coverage` (report in `build/test/coverage.txt`). Synthesis
+slack before buffering rests on an ideal clock and on wires estimated from fan-out
+alone, with nets of high fan-out left unbuffered. The synthesis tool's estimate of the layout adds the clock tree,
 port buffers and the buffering of those nets, but it reports only the worst paths,
 so per-path figures are given before buffering. At 3.125 ns the synthesis tool gives
 slack away for area, so a slack near zero does not mean a path is near its limit.
