@@ -64,8 +64,8 @@ checkers.
 ## Building and testing
 
 `bash .ci/run` installs what the build needs and runs lint, the structural
-check, the mutation run and the tests in one `make -k` call, so that they share
-the cores. The test command is `make test`.
+check, the mutation run, the tests and the coverage gate in one `make -k` call,
+so that they share the cores. The test command is `make test`.
 
 | Target | What it does |
 |---|---|
