@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Coverage gate: line and branch coverage of rtl/ and the cover points of the bound checkers.
-
-The runs' coverage data are merged by verilator_coverage, the line and branch points of rtl/
-(the RAM macro models apart) are kept less the exclusions, and verilator_coverage's summary of
-what is kept gives the figures. Exits nonzero on any shortfall or on anything it cannot read.
-"""
 
 import argparse
 import collections
