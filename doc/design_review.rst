@@ -117,9 +117,14 @@ the known-issues list carries it.
      - An L1 MSHR marked by a fence discarded every L2 response, including the fill of a walk that began after the fence, which R19 and the interface specification say it accepts. Nothing stale was returned, but such a request was always sent again and its progress rested on the discard hold.
      - low
      - Each bank stamps a fill with the count of fence broadcasts before its S1 cycle, modulo 64, and the stamp travels with the response. A marked MSHR keeps the count that follows its last mark and accepts a fill whose stamp is not behind it. Because a response takes at most 32 cycles from S1 to the L1, an MSHR whose mark is 32 broadcasts old accepts any fill.
-     - L1 unit testbench (fills around one and two marks, unrelated fences over and past the count range, a paced request); L2 unit testbench (stamp of every fill, two waiters after 70 broadcasts); top-level test fence_fresh_fill, written from the specification and not yet run here
+     - L1 unit testbench (fills around one and two marks, unrelated fences over and past the count range, a paced request); L2 unit testbench (stamp of every fill, two waiters after 70 broadcasts); top-level test fence_fresh_fill at the minimum, default and mixed points
    * - R21
      - The L1 raised the walk-fault and overrun events a cycle after the response arrived or was first offered, and the register file registered them again, so the ``WFAULT`` and ``OVERRUN`` counters trailed the counter delay rule by a cycle, and the interface specification did not say which cycle was the event.
      - low
      - The specification names the event cycles (the cycle the L1 takes the faulting response, and the cycle the late response leaves the core port). The L1 raises the overrun in the cycle after a late release is taken, and the register file takes both L1 events without its input register.
-     - register file unit testbench and counter checker (two-cycle path of the L1 events); L1 unit testbench and checker (overrun after the late response is taken); top-level test count_timing, written from the specification and not yet run here
+     - register file unit testbench and counter checker (two-cycle path of the L1 events); L1 unit testbench and checker (overrun after the late response is taken); top-level test count_timing at the minimum, default and mixed points
+   * - R22
+     - A walk that a fence marked while its walk-cache lookup was pending waited for the lookup's answer before it began again, so it could begin in the third cycle after the fence's broadcast instead of the second, which the restart rule of the interface specification (Latency and progress) does not allow.
+     - low
+     - A marked walk no longer waits for its walk-cache answer before it begins again.
+     - walk checker (restart timing with and without a read outstanding, walk hold after two restarts); top-level test fence_restart_bound at the minimum, default and mixed points
