@@ -693,6 +693,7 @@ module tb_l1tlb #(
   int cov_mru_kept;
   int cov_ct_ontime;
   int cov_ct_late;
+  int cov_ct_shown_pending;
   int cov_ct_port_blocked;
   int cov_ct_collision;
   int cov_ct_release_next;
@@ -926,6 +927,8 @@ module tb_l1tlb #(
   logic                              p_release;
   logic [1:0]                        p_peer_pending;
   logic [2*`GCR_CT_DL_W-1:0]         p_peer_remain;
+  logic [1:0]                        p_pending;
+  logic [2*`GCR_CT_DL_W-1:0]         p_remain;
   logic                              p_drain;
   logic                              p_hold;
   logic                              p_fault_valid;
@@ -1151,6 +1154,19 @@ module tb_l1tlb #(
                          expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)));
         end
       end
+    end
+
+    // releases offered to the other l1: paced, busy and not yet offered, with the cycles left
+    pending_releases(left);
+    for (int m = 0; m < 2; m++) begin
+      if (p_pending[m] != (left[m] >= 0)) begin
+        fail($sformatf("mshr %0d pending release %0b, expected %0b (state %0d paced %0b shown %0b)",
+                       m, p_pending[m], left[m] >= 0, v_state[m], v_paced[m], v_shown[m]));
+      end else if (left[m] >= 0 && int'(p_remain[m*`GCR_CT_DL_W+:`GCR_CT_DL_W]) != left[m]) begin
+        fail($sformatf("mshr %0d release in %0d cycles, expected %0d", m,
+                       p_remain[m*`GCR_CT_DL_W+:`GCR_CT_DL_W], left[m]));
+      end
+      if (v_shown[m] && v_state[m] == ST_HOLD) cov_ct_shown_pending++;
     end
 
     // l2 response action
@@ -1763,6 +1779,8 @@ module tb_l1tlb #(
     p_blocked = m_rsp_blocked;
     p_release = m_rsp_release;
     p_peer_pending = ct_peer_pending;
+    p_pending = ct_pending;
+    p_remain = ct_remain;
     p_peer_remain = ct_peer_remain;
     p_drain = fence_drain;
     p_hold = fence_hold;
@@ -2875,6 +2893,7 @@ module tb_l1tlb #(
     require(cov_mru_kept > 0, "entry used last kept through a replacement");
     require(cov_ct_ontime > 0, "release on time");
     require(cov_ct_late > 0, "release after a late walk");
+    require(cov_ct_shown_pending > 0, "release offered and not yet taken");
     require(cov_ct_port_blocked > 0, "release while the core port was blocked");
     require(cov_ct_collision > 0, "request held back by a release in the same cycle");
     require(cov_ct_release_next > 0, "request held back the cycle before a release");
@@ -2971,8 +2990,8 @@ module tb_l1tlb #(
       $display("tb_l1tlb: retries latched %0d waited %0d, forced from l2 %0d, duplicates %0d, replacements %0d",
                cov_retry_latched, cov_retry_waited, cov_forced_l2, cov_dup_dropped, cov_replace);
     end
-    $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, held back %0d/%0d, drain %0d (hit at fence %0d), hold %0d, fault records %0d",
-             cov_ct_ontime, cov_ct_late, cov_ct_port_blocked, cov_ct_refetch, cov_ct_collision,
+    $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, offered and waiting %0d, held back %0d/%0d, drain %0d (hit at fence %0d), hold %0d, fault records %0d",
+             cov_ct_ontime, cov_ct_late, cov_ct_port_blocked, cov_ct_refetch, cov_ct_shown_pending, cov_ct_collision,
              cov_ct_release_next, cov_drain, cov_drain_hit_at_fence, cov_hold, cov_fault_record);
     $display("tb_l1tlb: %0d cycles, %0d errors", cycle, errors);
     if (errors == 0) $display("TEST PASSED");
