@@ -56,6 +56,8 @@ module gcr_idx #(
   localparam NLANES = NCORES + 1;
   localparam integer LAST_DOMAIN = NDOMAINS - 1;
   localparam [1:0] LAST_WORD = 2'd2;
+  localparam KEY_GROUPS = 12;
+  localparam GROUP_W = KEY_W / KEY_GROUPS;
 
   // key draw states
   localparam [1:0] ST_INIT = 2'd0;
@@ -183,6 +185,7 @@ module gcr_idx #(
   wire [NLANES*`GCR_SET_W_MAX-1:0] all_set;
 
   genvar lane;
+  genvar group;
   generate
     for (lane = 0; lane < NCORES; lane = lane + 1) begin : g_core_lane
       assign all_vpn[lane*VPN_W+:VPN_W] = lane_va[lane*`GCR_VA_W+VPN_LSB+:VPN_W];
@@ -198,27 +201,42 @@ module gcr_idx #(
     for (lane = 0; lane < NLANES; lane = lane + 1) begin : g_lane
       wire [DOM_W-1:0] lane_dom = all_domain[lane*DOM_W+:DOM_W];
       wire [VMID_W-1:0] vmid = all_virt[lane] ? all_vmid[lane*VMID_W+:VMID_W] : {VMID_W{1'b0}};
-      wire [NDOMAINS-1:0] select;
-      reg [KEY_W-1:0] key;
-      integer d;
+      wire [KEY_W-1:0] key;
 
-      for (domain = 0; domain < NDOMAINS; domain = domain + 1) begin : g_select
-        localparam [DOM_W-1:0] DOMAIN = domain;
-        assign select[domain] = lane_dom == DOMAIN;
-      end
+      // The decode is repeated for each group of key bits and kept, so that no decode output
+      // drives the whole key, which missed the clock at sixteen cores. The key valid bit
+      // enters each copy, and a domain without a valid key indexes with key value 0.
+      for (group = 0; group < KEY_GROUPS; group = group + 1) begin : g_group
+        (* keep *) wire [NDOMAINS-1:0] group_select;
+        reg [GROUP_W-1:0] group_key;
+        integer d;
 
-      // a domain without a valid key indexes with key value 0
-      always @* begin
-        key = {KEY_W{1'b0}};
-        for (d = 0; d < NDOMAINS; d = d + 1) begin
-          key = key | ({KEY_W{select[d] & key_valid_reg[d]}} & key_reg[d*KEY_W+:KEY_W]);
+        for (domain = 0; domain < NDOMAINS; domain = domain + 1) begin : g_select
+          localparam [DOM_W-1:0] DOMAIN = domain;
+          assign group_select[domain] = (lane_dom == DOMAIN) & key_valid_reg[domain];
         end
+
+        always @* begin
+          group_key = {GROUP_W{1'b0}};
+          for (d = 0; d < NDOMAINS; d = d + 1) begin
+            group_key = group_key
+                | ({GROUP_W{group_select[d]}} & key_reg[d*KEY_W+group*GROUP_W+:GROUP_W]);
+          end
+        end
+
+        assign key[group*GROUP_W+:GROUP_W] = group_key;
       end
 
       // key generation captured with a miss, core lanes only
       if (lane < NCORES) begin : g_keygen
+        wire [NDOMAINS-1:0] select;
         reg [GEN_W-1:0] gen;
         integer g;
+
+        for (domain = 0; domain < NDOMAINS; domain = domain + 1) begin : g_select
+          localparam [DOM_W-1:0] DOMAIN = domain;
+          assign select[domain] = lane_dom == DOMAIN;
+        end
 
         always @* begin
           gen = {GEN_W{1'b0}};
