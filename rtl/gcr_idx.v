@@ -199,9 +199,9 @@ module gcr_idx #(
 
   generate
     for (lane = 0; lane < NLANES; lane = lane + 1) begin : g_lane
-      wire [DOM_W-1:0] lane_dom = all_domain[lane*DOM_W+:DOM_W];
+      wire [ DOM_W-1:0] lane_dom = all_domain[lane*DOM_W+:DOM_W];
       wire [VMID_W-1:0] vmid = all_virt[lane] ? all_vmid[lane*VMID_W+:VMID_W] : {VMID_W{1'b0}};
-      wire [KEY_W-1:0] key;
+      wire [ KEY_W-1:0] key;
 
       // The decode is repeated for each group of key bits and kept, so that no decode output
       // drives the whole key, which missed the clock at sixteen cores. The key valid bit
