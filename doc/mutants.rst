@@ -337,19 +337,30 @@ the L1 testbench on both seeds.
    * - m43
      - ``gcr_l1tlb`` counts an MSHR whose constant-time release has already
        been offered as still open for the pacing unit.
-     - Argued equivalent. Such an MSHR has a release count of zero, and the
-       pacing unit blocks requests only for open MSHRs with a nonzero count,
-       so the extra open bit is never used, in this L1 or in the other L1 of
-       the core. It is not equivalent at the ports of ``gcr_l1tlb``, because
-       the pending-release output to the other L1 changes with it. The miter
-       of ``prove.py`` at ``L1_ENTRIES`` 8 and ``NDOMAINS`` 2 failed within a
-       minute on payload outputs of registers that are not reset, and again
-       with the response and L2 request payloads masked by their valid bits,
-       on the fault record. No run with every payload masked was made, and
-       it would fail on the pending-release output, so a proof must take both
-       L1s of a core together.
-     - Listed as a known issue until a test or a proof over both L1s of a
-       core settles it.
+     - Observable at the ports of ``gcr_l1tlb``. The architecture document
+       defines ``ct_pending`` as a paced request whose response has not been
+       offered, and the mutant keeps it raised while an offered release waits
+       for the core. Within a core it changes nothing, because such an MSHR
+       has a release count of zero and the pacing unit blocks requests only
+       for nonzero counts.
+     - Killed by the L1 testbench, which now checks ``ct_pending`` and
+       ``ct_remain`` of both MSHRs in every cycle against its model of the
+       paced, busy and not yet offered releases. Seed 1 kills it.
+
+The equivalence of m41 above the shootdown unit was worked out as follows.
+While a bank has scan reads to issue it takes no lookup or fill into S1, and a
+fill already in flight writes before the first scan read, so no read of the
+scan meets other traffic in that bank. Every set is read once for each joined
+fence in the same cycles whatever the start, and each read clears the entries
+that match the filters running at that time, so the set array, the ``done``
+cycles and the holds are the same after the scan. The argument has not been
+checked by a tool. A proof would take ``gcr_sdn_ops`` with the four banks,
+which is far beyond the miter of ``prove.py``. m41 therefore stays listed as a
+known issue. It cannot take a waiver while m03 and m27 hold the two allowed,
+and neither of those was proved in their place: ``prove.py`` on m27 at
+``SP_ENTRIES`` 4, ``L2_WAYS`` 2 and ``NDOMAINS`` 2, with the compare payloads
+masked by their hits, was undecided at its limit of 1,200 s of ``abc pdr`` on a
+loaded machine.
 
 Writing the shootdown testbench found two departures of ``gcr_sdn_ops`` from
 the fence rules, and the RTL was changed to follow them. The probe generator
