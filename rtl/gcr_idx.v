@@ -203,9 +203,10 @@ module gcr_idx #(
       wire [VMID_W-1:0] vmid = all_virt[lane] ? all_vmid[lane*VMID_W+:VMID_W] : {VMID_W{1'b0}};
       wire [ KEY_W-1:0] key;
 
-      // The decode is repeated for each group of key bits and kept, so that no decode output
-      // drives the whole key, which missed the clock at sixteen cores. The key valid bit
-      // enters each copy, and a domain without a valid key indexes with key value 0.
+      // The decode takes the key valid bit and is kept as a net for each group of key bits,
+      // so that synthesis builds it as one gate ahead of the key choice instead of in levels
+      // of high fan-out, which missed the clock at sixteen cores. Synthesis may still join
+      // equal copies. A domain without a valid key indexes with key value 0.
       for (group = 0; group < KEY_GROUPS; group = group + 1) begin : g_group
         (* keep *) wire [NDOMAINS-1:0] group_select;
         reg [GROUP_W-1:0] group_key;
