@@ -347,6 +347,10 @@ the L1 testbench on both seeds.
        ``ct_remain`` of both MSHRs in every cycle against its model of the
        paced, busy and not yet offered releases. Seed 1 kills it.
 
+The full ``make mutants`` run after that change, two mutants at a time, killed
+39 of the 42 rows, each on its first seed. m03 and m27 are waived, m41 survived,
+and every row found its line.
+
 The equivalence of m41 above the shootdown unit was worked out as follows.
 While a bank has scan reads to issue it takes no lookup or fill into S1, and a
 fill already in flight writes before the first scan read, so no read of the
