@@ -113,13 +113,13 @@ and `make mutants` report those tests as known rather than failed.
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
 | Line and branch coverage of the top-level tests, default point | 90% (not yet gated) | 95.1% lines, 91.5% branches | `make test` (coverage summary, RTL and checkers together) |
 | Cells at the default size | none | 1,106,845 cells, 177,463 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | +89 ps before buffering (reset input apart), +4 ps by the layout estimate | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | -35 ps before buffering (reset input apart), +6 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
 | Worst slack at the layout point | 0 ps | +231 ps before buffering, +28 ps by the layout estimate | `make timing` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +182 ps before buffering | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
-| Index lanes alone, 8 and 16 cores | 0 ps | +156 ps and -7 ps before buffering, +3 ps and +61 ps by the layout estimate | `make timing-lane` |
-| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,377 ps and 1,456 ps | `make timing-lane` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | -31 ps before buffering | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate), measured before the change of the domain decode and not since | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
+| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,340 ps and 1,375 ps | `make timing-lane` |
 
 The throughput, latency and coverage figures come from the top-level harness
 (`make test`, logs in `build/test/top/`). Synthesis slack before buffering rests on
@@ -140,37 +140,46 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
 |---|---|---|---|
-| reset input | -114 | +311 | `rst` to `u_arb` bank request copy (`bank_req_reg`), 40 |
-| `gcr_top` (output ports) | +764 | +1,079 | `s_xlat_domain` to `s_xlat_ready`, 18 |
-| `gcr_idx` | +1,655 | +1,820 | entropy port to the key table, 11 |
-| `gcr_arb` | +380 | +978 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 40 |
-| `gcr_l1tlb` | +89 | +231 | arb response return (`g_return[0].mshr_reg`) to the CAM's `referenced_reg`, 35 |
-| `gcr_l2tlb` (fill arbiter) | +1,553 | +2,050 | bank S2 valid to `fill_mask_reg`, 21 |
-| `gcr_l2bank` | +380 | +554 | walker allocator's domain pick (`pick_domain_reg`) to the miss-table state, 34 |
-| `gcr_l2sp` | +90 | +428 | shootdown fence filter to an entry's fields, 49 |
-| `gcr_walloc` | +482 | +819 | domain pick (`pick_domain_reg`) to `entry_mask_reg`, 28 |
-| `gcr_walkers` | +2,446 | +2,446 | `m_axi_arready` to `pte_reg`, 1 |
-| `gcr_walk` | +1,161 | +1,252 | walker state to `gpa_reg`, 14 |
-| `gcr_pwc` | +301 | +1,673 | walker stale mark to the G-stage walk cache insert pointer, 27 |
-| `gcr_axi` | +1,224 | +1,502 | walker state to the AR arbiter, 18 |
-| `gcr_sdn` | +797 | +595 | index key valid to the maintenance op set (`stage_set_reg`), 30 |
-| `gcr_csr` | +565 | +1,007 | shootdown fence filter to the counter drop register, 43 |
-| `gcr_ctpace` | +279 | +533 | `s_xlat_virt` to the pacing counts (`remain_reg`), 24 |
+| reset input | -106 | +311 | `rst` to `u_arb` bank request copy (`mshr_last_reg`), 38 |
+| `gcr_top` (output ports) | +698 | +1,079 | `s_xlat_domain` to `s_xlat_ready`, 17 |
+| `gcr_idx` | +1,806 | +1,820 | entropy port to the shadow key, 5 |
+| `gcr_arb` | +411 | +978 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 33 |
+| `gcr_l1tlb` | -31 | +231 | `s_xlat_domain` through the index lane to an MSHR's `mshr_set_reg`, 33 |
+| `gcr_l2tlb` (fill arbiter) | +1,839 | +2,050 | bank S3 valid to `fill_mask_reg`, 19 |
+| `gcr_l2bank` | +650 | +554 | S3 valid of one bank to `s2_killed_reg` of another, 34 |
+| `gcr_l2sp` | -35 | +428 | shootdown fence filter to an entry's domain, 42 |
+| `gcr_walloc` | +804 | +819 | domain pick (`pick_domain_reg`) to `entry_mask_reg`, 24 |
+| `gcr_walkers` | none | +2,446 | no end point of its own at the default size |
+| `gcr_walk` | +1,271 | +1,252 | walker level to `rd_addr_reg`, 19 |
+| `gcr_pwc` | +216 | +1,673 | walker stale mark to the G-stage walk cache insert pointer, 26 |
+| `gcr_axi` | +1,169 | +1,502 | walker state to the AR arbiter, 20 |
+| `gcr_sdn` | +637 | +595 | index key valid to the maintenance op set (`stage_set_reg`), 31 |
+| `gcr_csr` | +646 | +1,007 | shootdown fence filter to the counter drop register, 39 |
+| `gcr_ctpace` | +347 | +533 | `s_xlat_virt` to the pacing counts (`remain_reg`), 24 |
 
 The index lane runs from
 the core request fields through the key table choice, the two keyed rounds and the
 fold into the bank, set and key generation registers of the L1 MSHRs. Its misses
-before buffering come from the domain decode, whose nets reach every key bit of a
-lane (fan-outs of 29 to 133, about 700 ps of the path at sixteen cores, in
-`build/synth/cores16/units_lane.txt`), and by the
-layout estimate it meets the clock at both core counts. With the period left free and
-the input delay kept at 20% of it, the synthesis tool builds the lanes alone for a
-period of 1,377 ps at eight cores and 1,456 ps at sixteen. The lanes can therefore be
-built well inside the 2.5 ns that the input delay leaves, and their small slack at
-320 MHz comes from the time that the synthesis tool trades for area, so the RTL of the
-lane is unchanged. Every unit meets the clock before buffering at the default size.
-Only the reset input misses there, by 114 ps, and it is left to the reset tree that
-layout builds. The walker allocator picks a domain a cycle ahead of its bank and entry,
+before buffering came from the domain decode, whose nets reached every key bit of a
+lane in levels of fan-outs from 29 to 133, about 700 ps of the path at sixteen cores.
+The decode now takes the key valid bit and is kept as a net for each group of 16 key
+bits. In the lanes built alone the synthesis tool then builds it as one gate ahead of
+the key choice, and it joins most of the copies, whose nets drive up to 160 loads.
+Built alone, the lanes meet 320 MHz before buffering by 365 ps at eight cores and
+381 ps at sixteen, against 156 ps and -7 ps before the change. In the whole design
+at the default size the synthesis tool still builds the decode in levels (fan-outs
+of 18 to 96), and the lane misses by 31 ps before buffering, against 27 ps in a
+build of the same design before the change.
+The whole design at sixteen cores has not been built since the change.
+With the period left free and the input delay kept at 20% of it, the synthesis tool
+builds the lanes alone for a period of 1,340 ps at eight cores and 1,375 ps at
+sixteen.
+At the default size the lane misses by 31 ps before buffering and `gcr_l2sp` by 35 ps,
+and the reset input by 106 ps, which is left to the reset tree that layout builds. The
+layout estimate meets the clock with 6 ps to spare. The layout point column was
+measured before the change of the domain decode and has not been measured again.
+
+The walker allocator picks a domain a cycle ahead of its bank and entry,
 so that no path runs from one bank's miss table through the allocator into another's,
 and a walk starts one cycle later than it did. No layout of the default size was run.
 
