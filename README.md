@@ -107,7 +107,7 @@ and `make mutants` report those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.448 (default) | `make test` (top/default/perf_l2_throughput) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.441 (default) | `make test` (top/default/perf_l2_throughput) |
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
@@ -170,7 +170,8 @@ Built alone, the lanes meet 320 MHz before buffering by 365 ps at eight cores an
 at the default size the synthesis tool still builds the decode in levels (fan-outs
 of 18 to 96), and the lane misses by 31 ps before buffering, against 27 ps in a
 build of the same design before the change.
-The whole design at sixteen cores has not been built since the change.
+The whole design at sixteen cores has not been built since the change, because its
+synthesis run was stopped for lack of memory on a shared machine.
 With the period left free and the input delay kept at 20% of it, the synthesis tool
 builds the lanes alone for a period of 1,340 ps at eight cores and 1,375 ps at
 sixteen.
