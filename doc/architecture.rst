@@ -490,9 +490,13 @@ is done in 4 cycles. A fill in the way adds up to two cycles, and a core that
 holds a matching response adds the time it holds it. The targets hold for a
 fence that runs alone. Fences that run together share the probe generator and
 the bank pipelines. With one fence from each of the eight cores in one cycle
-(four address fences, one clear and three scans), the address fences were
-done 22, 39, 56 and 73 cycles after acceptance, the clear in 7, and the scans
-in 88 to 91, because probes go ahead of scan reads.
+(``make test``, top/default/fence_r10_all_cores, four rounds of mixed types),
+the address fences were done 9 to 74 cycles after acceptance and the ASID- and
+VMID-wide fences 68 to 96 cycles after it, so the latest of each misses the
+targets of 32 and 80 cycles. The address fences of one cycle place their probes
+one fence after another, one domain per cycle, which adds about 17 cycles for
+each fence ahead (22, 39, 56 and 73 in one round), and the scans wait for those
+probes, because probes go ahead of scan reads.
 
 An L1 MSHR marked stale still accepts a fill that entered its bank after the
 mark. Each bank stamps a fill with the count of fence broadcasts before its S1

@@ -8,6 +8,13 @@ L2 misses go to a pool of page-table walkers with walk caches that read memory
 over one AXI4 read master. The RTL is Verilog-2005 with bound SystemVerilog
 checkers.
 
+This is release 1.0. The `VERSION` register (offset 0x030) reads 0x00000100, and
+`sw/gcr_regs.h` gives the same value as `GCR_VERSION_VALUE`. Every feature of the
+specification is built. The figures that miss a target and the weaknesses that
+remain are listed in `dv/known_issues.txt`. None of them is a known data
+corruption or hang. One is a gap in the progress argument: no response-time
+bound is given for a request that the miss table has answered with a retry.
+
 ```
  core ports (translate, fence)            entropy      APB
    |            |                            |           |
@@ -64,7 +71,8 @@ checkers.
 ## Building and testing
 
 `bash .ci/run` installs what the build needs and runs lint, the structural
-check, the mutation run, the tests and the coverage gate in one `make -k` call,
+check, the mutation run, the tests, the coverage gate and the proofs in one
+`make -k` call,
 so that they share the cores. The test command is `make test`.
 
 | Target | What it does |
@@ -72,6 +80,7 @@ so that they share the cores. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on the RTL, alone and with the checkers, at the minimum, default, maximum and mixed build points |
 | `make test` | reference-model self-test, every unit testbench in the simulator on two seeds, the top-level C++ harness with assertions on, and the Spike cross-check; ends with `N passed, N failed` |
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points, from the top-level runs of `make test` at the default point and the RAM unit testbench built in Verilator; fails below 90% lines or branches, on a cover point never hit, and on missing or unreadable data |
+| `make formal` | every SymbiYosys proof job of `dv/formal` (see `doc/formal.rst`); a job passes only when the proof ends in a pass, and an undecided or failed proof fails |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` on a copy of the RTL against its unit testbench (see `doc/mutants.rst`); ends with `N passed, N failed` |
 | `make elab` | structural lint of the synthesis tool at the default point: no latch, loop, undriven or multiply driven net; a module of `rtl/gcr.f` that is not yet instantiated is checked on its own |
 | `make synth` | synthesis on ASAP7 at 320 MHz, at the default size and at the layout point |
@@ -79,6 +88,7 @@ so that they share the cores. The test command is `make test`.
 | `make pnr-UNIT` | the same for one unit |
 | `make timing` | worst slack of each unit and of the index lane after synthesis, at the default size and at the layout point |
 | `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
+| `make gate` | the layout point's synthesized netlist with the ASAP7 cell models: the top-level test `gate_smoke` (an APB access, a two-stage walk, an L2 hit and a fence) and a run from unknown state through reset that must leave every control output known; `make pnr` runs it last (outside CI) |
 | `make model` | Murphi models of the fence and walk race (needs the `rumur` package) |
 | `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike |
 
