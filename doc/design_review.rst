@@ -6,8 +6,7 @@ no part in the plan and worked only from the requirements and the plan. Each
 finding below came with a failing case and was fixed in the plan. A second
 review of the plan added R14 to R19. Rows from R20 on are faults found in the
 RTL after those reviews. The last column names the test or run
-that covers each finding; where it is not yet written, the column says so, and
-the known-issues list carries it.
+that covers each finding.
 
 .. list-table::
    :header-rows: 1
