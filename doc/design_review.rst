@@ -71,7 +71,7 @@ that covers each finding.
      - With the miss table full, one domain's retries starved another domain.
      - high
      - Refused domains are recorded, a freed entry is reserved for the next one in round-robin order, and only that domain is woken.
-     - top-level test walker_saturation at the maximum point; L2 unit testbench (full table, retry, wake-up, lapse)
+     - top-level test walker_saturation at the minimum, default and mixed points, with the cover points of a full miss table, a retry and a reservation hit at the default point (make coverage); L2 unit testbench (full table, retry, wake-up, lapse)
    * - R12
      - Lowering an L1 quota freed nothing, so a domain that had filled an L1 kept another out of it.
      - medium
