@@ -328,6 +328,10 @@ its minimum. Each unit is synthesized alone for ``make pnr`` with the
 parameters that its parent gives it, and the table gives those figures before
 layout. The sum, 208,231 cells, is larger than the 193,499 of the whole block
 (``make synth``), because no logic is shared or removed across unit borders.
+The table was measured before the fence stamp of L2 fills, the kept domain
+decode of the index lanes and the ``VERSION`` register were added. With them
+the whole block synthesizes to 202,020 cells, and the cells of each unit after
+layout are in the README.
 
 .. list-table::
    :header-rows: 1

@@ -128,12 +128,12 @@ and `make mutants` report those tests as known rather than failed.
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
 | Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.3% lines (487 of 522), 98.3% branches (574 of 584), no exclusions | `make coverage` |
 | Test-plan cover points hit | every one | 97 of 98 (one listed in `dv/known_issues.txt`) | `make coverage` |
-| Cells at the default size | none | 1,106,845 cells, 177,463 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -35 ps before buffering (reset input apart), +6 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 193,499 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | +231 ps before buffering, +28 ps by the layout estimate | `make timing` |
-| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +309.3 ps, hold at least +17.4 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | -31 ps before buffering | `make timing` (path lane) |
+| Cells at the default size | none | 1,137,035 cells, 177,866 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | -84 ps before buffering (`gcr_l2sp`, reset input apart), +7 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
+| Worst slack at the layout point | 0 ps | -27 ps before buffering (index lane into an L1 MSHR), +3 ps by the layout estimate | `make timing` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +36 ps before buffering | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate), measured before the change of the domain decode and not since | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,340 ps and 1,375 ps | `make timing-lane` |
@@ -158,22 +158,22 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
 |---|---|---|---|
-| reset input | -106 | +311 | `rst` to `u_arb` bank request copy (`mshr_last_reg`), 38 |
-| `gcr_top` (output ports) | +698 | +1,079 | `s_xlat_domain` to `s_xlat_ready`, 17 |
-| `gcr_idx` | +1,806 | +1,820 | entropy port to the shadow key, 5 |
-| `gcr_arb` | +411 | +978 | L1 MSHR domain to the bank grant copy (`mshr_last_reg`), 33 |
-| `gcr_l1tlb` | -31 | +231 | `s_xlat_domain` through the index lane to an MSHR's `mshr_set_reg`, 33 |
-| `gcr_l2tlb` (fill arbiter) | +1,839 | +2,050 | bank S3 valid to `fill_mask_reg`, 19 |
-| `gcr_l2bank` | +650 | +554 | S3 valid of one bank to `s2_killed_reg` of another, 34 |
-| `gcr_l2sp` | -35 | +428 | shootdown fence filter to an entry's domain, 42 |
-| `gcr_walloc` | +804 | +819 | domain pick (`pick_domain_reg`) to `entry_mask_reg`, 24 |
-| `gcr_walkers` | none | +2,446 | no end point of its own at the default size |
-| `gcr_walk` | +1,271 | +1,252 | walker level to `rd_addr_reg`, 19 |
-| `gcr_pwc` | +216 | +1,673 | walker stale mark to the G-stage walk cache insert pointer, 26 |
-| `gcr_axi` | +1,169 | +1,502 | walker state to the AR arbiter, 20 |
-| `gcr_sdn` | +637 | +595 | index key valid to the maintenance op set (`stage_set_reg`), 31 |
-| `gcr_csr` | +646 | +1,007 | shootdown fence filter to the counter drop register, 39 |
-| `gcr_ctpace` | +347 | +533 | `s_xlat_virt` to the pacing counts (`remain_reg`), 24 |
+| reset input | -204 | +629 | `rst` to `u_arb.g_grant.mshr_last_reg`, 39 |
+| `gcr_top` (output ports) | +692 | +958 | `s_xlat_domain` to `s_xlat_ready`, 19 |
+| `gcr_idx` | +1,844 | +1,854 | `s_entropy_valid` to `u_idx.shadow_reg`, 4 |
+| `gcr_arb` | +274 | +1,229 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.mshr_last_reg`, 39 |
+| `gcr_l1tlb` | +36 | -27 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 31 |
+| `gcr_l2tlb` (fill arbiter) | +1,664 | +2,075 | `u_l2tlb.g_bank.u_bank.s3_op_reg` to `u_l2tlb.fill_mask_reg`, 18 |
+| `gcr_l2bank` | +442 | +916 | `u_l2tlb.g_bank.u_bank.s3_op_reg` to `u_l2tlb.g_bank.u_bank.s2_killed_reg`, 32 |
+| `gcr_l2sp` | -84 | +487 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_l2tlb.u_sp.entry_reg`, 50 |
+| `gcr_walloc` | +602 | +1,094 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 26 |
+| `gcr_walkers` | none | none | no end point of its own |
+| `gcr_walk` | +1,294 | +1,574 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.s1_base_reg`, 14 |
+| `gcr_pwc` | +165 | +1,450 | `u_walkers.u_gpwc.wr_own` to `u_walkers.u_gpwc.wr_hot_reg`, 39 |
+| `gcr_axi` | +1,392 | +1,835 | `m_axi_arready` to `u_walkers.u_axi.u_ar_rr.above_reg`, 10 |
+| `gcr_sdn` | +615 | +850 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 31 |
+| `gcr_csr` | +618 | +1,123 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_csr.u_cnt.drop_reg`, 45 |
+| `gcr_ctpace` | +292 | +423 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 25 |
 
 The index lane runs from
 the core request fields through the key table choice, the two keyed rounds and the
@@ -186,17 +186,21 @@ the key choice, and it joins most of the copies, whose nets drive up to 160 load
 Built alone, the lanes meet 320 MHz before buffering by 365 ps at eight cores and
 381 ps at sixteen, against 156 ps and -7 ps before the change. In the whole design
 at the default size the synthesis tool still builds the decode in levels (fan-outs
-of 18 to 96), and the lane misses by 31 ps before buffering, against 27 ps in a
-build of the same design before the change.
+of 18 to 96). The lane missed by 31 ps before buffering in one build after the
+change and met the clock by 36 ps in the build of the table, against a miss of 27 ps
+in a build before the change.
 The whole design at sixteen cores has not been built since the change, because its
 synthesis run was stopped for lack of memory on a shared machine.
 With the period left free and the input delay kept at 20% of it, the synthesis tool
 builds the lanes alone for a period of 1,340 ps at eight cores and 1,375 ps at
 sixteen.
-At the default size the lane misses by 31 ps before buffering and `gcr_l2sp` by 35 ps,
-and the reset input by 106 ps, which is left to the reset tree that layout builds. The
-layout estimate meets the clock with 6 ps to spare. The layout point column was
-measured before the change of the domain decode and has not been measured again.
+At the default size `gcr_l2sp` misses by 84 ps before buffering, on a path from a
+bank's S3 context into a superpage entry, and the reset input by 204 ps, which is left
+to the reset tree that layout builds. At the layout point the index lane misses by
+27 ps before buffering. The layout estimate meets the clock at both points, with 7 ps
+and 3 ps to spare. These figures moved by tens of picoseconds between builds of nearly
+the same RTL, because the synthesis tool trades slack for area at this
+period, and every unit of the layout point meets the clock after layout (`make pnr`).
 
 The walker allocator picks a domain a cycle ahead of its bank and entry,
 so that no path runs from one bank's miss table through the allocator into another's,
@@ -205,7 +209,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-193,499 cells as one block, far above the 40,000 of a whole-block layout, so it is
+202,020 cells as one block, far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
@@ -248,16 +252,16 @@ of two or more pins that have wires.
 
 | Unit | Copies | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `idx` | 1 | 7,967 | 0 | 918.1 | +309.3 | +35.5 | +1,124.0 | +35.6 | 0 | 7,785 of 7,785 | proved |
-| `arb` | 1 | 17,075 | 0 | 1,765.3 | +698.0 | +34.9 | +1,305.1 | +24.8 | 0 | 18,013 of 18,013 | proved |
+| `idx` | 1 | 7,689 | 0 | 895.1 | +324.2 | +35.8 | +1,127.5 | +35.1 | 0 | 7,512 of 7,512 | proved |
+| `arb` | 1 | 17,521 | 0 | 1,807.7 | +712.0 | +15.5 | +1,314.6 | +25.6 | 0 | 18,467 of 18,467 | proved |
 | `sdn` | 1 | 3,207 | 0 | 378.0 | +1,514.5 | +17.4 | +1,707.4 | +30.1 | 0 | 3,161 of 3,161 | proved |
-| `l1tlb` | 4 | 15,022 | 0 | 1,848.4 | +1,130.4 | +30.2 | +1,523.2 | +28.0 | 0 | 14,845 of 14,845 | proved |
-| `l2tlb` (own logic) | 1 | 2,332 | 0 | 157.1 | +1,439.8 | +63.3 | +1,655.9 | +31.4 | 0 | 2,320 of 2,320 | proved |
-| `l2bank` | 4 | 27,919 | 2 | 6,324.9 | +1,250.9 | +72.7 | +1,576.5 | +34.3 | 0 | 27,134 of 27,134 | proved |
+| `l1tlb` | 4 | 15,155 | 0 | 1,868.5 | +1,109.4 | +36.4 | +1,506.9 | +25.3 | 0 | 14,989 of 14,989 | proved |
+| `l2tlb` (own logic) | 1 | 2,525 | 0 | 165.7 | +1,438.5 | +59.5 | +1,661.8 | +30.0 | 0 | 2,349 of 2,349 | proved |
+| `l2bank` | 4 | 28,263 | 2 | 6,343.9 | +1,027.7 | +63.7 | +1,468.1 | +34.7 | 0 | 27,093 of 27,093 | proved |
 | `l2sp` | 1 | 27,796 | 0 | 3,340.5 | +1,058.2 | +30.4 | +1,486.5 | +33.1 | 0 | 27,188 of 27,188 | proved |
 | `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
-| `walkers` | 1 | 20,667 | 0 | 2,662.6 | +1,556.8 | +39.1 | +1,716.1 | +32.7 | 0 | 20,149 of 20,149 | proved |
-| `csr` | 1 | 17,672 | 0 | 2,244.2 | +1,761.8 | +33.8 | +1,819.4 | +32.3 | 0 | 17,611 of 17,611 | proved |
+| `walkers` | 1 | 20,436 | 0 | 2,657.3 | +1,686.6 | +38.1 | +1,777.5 | +32.9 | 0 | 19,918 of 19,918 | proved |
+| `csr` | 1 | 17,289 | 0 | 2,202.0 | +1,782.9 | +33.7 | +1,828.6 | +30.9 | 0 | 17,231 of 17,231 | proved |
 
 Port path times at the slow corner, in ps, from the same run (the input time runs
 from the input port to the capturing register and includes its setup time, the output
@@ -265,32 +269,34 @@ time from the clock to the output port):
 
 | Unit | Input to register | Register to output | Input to output |
 |---|---|---|---|
-| `idx` | 693.1 | 1,749.5 | 1,565.7 |
-| `arb` | 1,434.5 | 1,163.5 | 1,177.0 |
+| `idx` | 720.2 | 1,744.7 | 1,550.8 |
+| `arb` | 1,662.6 | 1,111.9 | 1,163.0 |
 | `sdn` | 764.8 | 756.4 | 360.5 |
-| `l1tlb` | 1,369.6 | 1,114.0 | 738.5 |
-| `l2tlb` (own logic) | 404.1 | 379.5 | 435.2 |
-| `l2bank` | 1,249.1 | 1,120.3 | 623.8 |
+| `l1tlb` | 1,357.7 | 1,106.2 | 765.6 |
+| `l2tlb` (own logic) | 328.9 | 392.8 | 436.5 |
+| `l2bank` | 1,373.8 | 1,164.3 | 847.3 |
 | `l2sp` | 1,305.8 | 1,139.7 | 816.8 |
 | `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
-| `walkers` | 940.5 | 806.4 | 318.2 |
-| `csr` | 685.9 | 461.2 | 113.2 |
+| `walkers` | 813.4 | 633.5 | 187.9 |
+| `csr` | 672.9 | 414.9 | 92.1 |
 
-The largest sum over connected units is the index unit's output time and the L1
-TLB's input time, 3,119.0 ps of the 3,125 ps period, followed by the index unit into
-the superpage array (3,055.3 ps) and the walker allocator into the arbiter
-(3,054.4 ps). These sums pair the worst output of one unit with the worst input of
+The largest sum over connected units is the walker allocator's output time and the
+arbiter's input time, 3,282.5 ps, which is 157.5 ps over the 3,125 ps period, followed
+by the index unit into an L2 bank (3,118.5 ps) and the index unit into the L1 TLB
+(3,102.3 ps). These sums pair the worst output of one unit with the worst input of
 the other whether or not those two ports are joined, and count no wire between the
-units and no clock skew between them. A path that also passes through a third unit's
-input-to-output path is not covered by them (`dv/known_issues.txt`).
+units and no clock skew between them, so the first sum shows that the budgets alone do
+not bound that crossing, not that a path fails. A path that also passes through a
+third unit's input-to-output path is not covered by them (`dv/known_issues.txt`).
 
-No path fails at either corner. The smallest setup slack is that of the index unit at
-the slow corner (+309.3 ps) and the smallest hold slack that of the shootdown unit at
-the slow corner (+17.4 ps). The equivalence checker proved every routed netlist in
-mode replace with registers free (not paired one to one), the RTL's unknown values
-not taken as don't-cares, and the L2's banks, superpage array and walker allocator
-compared at their pins. With 3 units at once on 1 core each, `make pnr` took about
-45 minutes on a loaded machine.
+No path fails at either corner within a unit. The smallest setup slack is that of the
+index unit at the slow corner (+324.2 ps) and the smallest hold slack that of the
+arbiter at the slow corner (+15.5 ps). The equivalence checker proved every routed
+netlist in mode replace with registers free (not paired one to one), the RTL's unknown
+values not taken as don't-cares, and the L2's banks, superpage array and walker
+allocator compared at their pins. `make pnr` then runs `make gate` on the whole layout
+point's synthesized netlist, and both of its checks passed. With 3 units at once on 1
+core each, `make pnr` took 19 minutes on this 8-core machine.
 
 ## Layout of the repository
 
