@@ -125,9 +125,12 @@ and `make mutants` report those tests as known rather than failed.
 | L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.441 (default) | `make test` (top/default/perf_l2_throughput) |
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
+| Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
 | Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.3% lines (487 of 522), 98.3% branches (574 of 584), no exclusions | `make coverage` |
 | Test-plan cover points hit | every one | 97 of 98 (one listed in `dv/known_issues.txt`) | `make coverage` |
+| Proof jobs (SymbiYosys) of fence ports, miss coalescing, output queue and return path order, bank grant, victim and fill, pacing release, read master | every job passes | 10 of 10 pass (sizes, depths and times in `doc/formal.rst`) | `make formal` |
+| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,137,035 cells, 177,866 registers | `make synth` |
 | Worst slack at the default size, 320 MHz | 0 ps | -84 ps before buffering (`gcr_l2sp`, reset input apart), +7 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
