@@ -311,7 +311,9 @@ core each, `make pnr` took 19 minutes on this 8-core machine.
 | `dv/tb/`, `dv/refmodel/` | top-level C++ harness and the transaction-level reference model |
 | `dv/spike/` | Spike cross-check |
 | `dv/model/` | Murphi models |
+| `dv/formal/` | SymbiYosys proof jobs and their property modules |
+| `dv/gate/` | testbench of the run from unknown state on the synthesized netlist |
 | `dv/mutants/` | mutation table and scripts (deliberate test bugs) |
-| `doc/` | interface specification, architecture, design review, model checking |
-| `syn/` | constraints and layout configuration |
+| `doc/` | interface specification, microarchitecture with the test plan, design review, model checking, formal proofs, mutation table |
+| `syn/` | constraints, layout configuration, the layout hooks and the sign-off report script |
 | `tools/` | commands of the team's tools |
