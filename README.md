@@ -306,7 +306,7 @@ core each, `make pnr` took 19 minutes on this 8-core machine.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, `gcr.f` and `gcr_sim.f` file lists, `include/gcr_defs.vh`, simulation models of the RAM macros in `macros/` |
-| `dv/checkers/` | bound SystemVerilog checkers, listed in `dv/checkers.f` |
+| `dv/checkers/` | bound SystemVerilog checkers, listed in `dv/checkers.f`, and the test plan's cover points, listed in `dv/covers.f` |
 | `dv/unit/` | unit testbenches |
 | `dv/tb/`, `dv/refmodel/` | top-level C++ harness and the transaction-level reference model |
 | `dv/spike/` | Spike cross-check |
