@@ -32,7 +32,7 @@ DESIGN_FILES  := $(RTL_LIST) $(SIM_LIST) $(wildcard rtl/*.v rtl/include/*.vh) $(
 CHECKER_FILES := $(CHECKER_LIST) $(COVER_LIST) $(wildcard dv/checkers/*.sv)
 SDC           := syn/constraints/$(TOP).sdc
 
-.PHONY: all versions lint test mutants formal elab synth timing timing-lane model pnr clean FORCE
+.PHONY: all versions lint test mutants mutant-proofs formal elab synth timing timing-lane model pnr clean FORCE
 all: lint test elab
 
 versions:
@@ -245,6 +245,10 @@ mutants: FORCE
 	@test -s $(MUTANT_DIR)/mutants.result || \
 	  echo "mutants/run fail 0 $(MUTANT_DIR)/run.log" > $(MUTANT_DIR)/mutants.result
 	@$(SUMMARIZE) $(MUTANT_DIR)/mutants.result
+
+# the equivalence proofs that the table's proved rows name, also run by the mutation run
+mutant-proofs: FORCE
+	@python3 dv/mutants/prove.py --table $(MUTANT_DIR)/prove
 
 # formal proofs: every dv/formal/*.sby job runs in its own folder and passes only if the
 # solver reports a pass. a job that cannot run, errors or ends undecided fails.

@@ -156,9 +156,12 @@ testbench top that prints one line at time zero, so that a build failure is told
 apart from a failed run.
 
 A mutant that survives gets a new test, or is shown to be equivalent to the
-design with eqy or mcy. Its row then states the proof in the ``waiver`` column,
-beginning with ``proved equivalent``. At most two other survivors may be waived,
-each with its reason in that column. ``make mutants`` fails when a row survives
+design by a stored proof job of ``dv/mutants/prove.py``. Its row then states the
+proof in the ``waiver`` column, beginning with ``proved equivalent by the proof
+job`` and the job's name. ``make mutants`` runs that job again beside the
+simulations, and the row passes only when the job proves it, so a proof that
+fails, ends undecided or cannot run fails the row. At most two other survivors
+may be waived, each with its reason in that column. ``make mutants`` fails when a row survives
 without either, times out, does not build or no longer finds its line, and when
 more than two rows are waived.
 
@@ -175,8 +178,14 @@ and asks SymbiYosys to prove that every output matches in every later cycle, at
 parameters small enough for the solver. Outputs of registers that are not reset
 are compared only where a mask given on the command line says they are
 meaningful, and an assumption can restrict the inputs to what the surrounding
-design drives. The result is proved, failed, or undecided when its time limit
-ends the run.
+design drives. The module and its mutated copy are both written to the build
+folder, and either copy can bring internal state out as an extra port (a
+probe). Probes are compared like the outputs, under their own masks, and
+invariants on them are asserted too, which is what lets a k-induction close.
+The result is proved, failed, or undecided when its time limit ends the run or
+the induction does not close. The proofs that the table cites are stored in
+the script by name, and ``make mutant-proofs`` runs every one of them and fails
+unless each is proved.
 
 Results
 -------
@@ -316,9 +325,13 @@ No line of ``gcr_sdn``, ``gcr_sdn_match``, ``gcr_csr_fq``, ``gcr_csr_evinc`` or
        ``prove.py`` at ``NCORES`` 2, ``NDOMAINS`` 2 and ``SET_W`` 2, with the
        op set compared only while an op is valid, failed, because the first
        scan read goes to another set.
-     - Listed as a known issue. It needs a test of a rule that fixes the
-       order of scan reads, or a proof of equivalence at a level that
-       includes the banks, and it cannot take a third waiver.
+     - Waived, with that reason in the table. A bank takes no lookup or fill
+       while it has scan reads to issue, because probes and scan reads take
+       S1 ahead of fills and lookups (interface specification, Latency and
+       progress). A lookup that enters S1 after the broadcast therefore finds
+       every set of its bank already scanned in either order, and every fill
+       in that window is checked against the fence's filter. The waiver became free when m27 was
+       proved equivalent.
 
 The full ``make mutants`` run after the second draw found the line of m21 gone,
 because the L1 now frees an MSHR on the push of its return path, so m21 left the

@@ -3,8 +3,13 @@
 
 The row's module and its mutated copy get the same inputs, reset is held in the first cycle,
 and every output must match in every later cycle. An output of a register that is not reset
-is compared only where the caller's mask says it is meaningful. Reports proved, failed, error, or
-undecided when the time limit ends the run.
+is compared only where the caller's mask says it is meaningful. Both copies are made in the work
+folder, and a probe brings internal state out of both as an extra port, so that the state can be
+compared and an invariant asserted, which closes a k-induction. Reports proved, failed, error, or
+undecided when the time limit ends the run or the induction does not close.
+
+A stored job (JOBS) holds the options of a proof that the table cites, and --table runs every
+such job and fails unless each is proved.
 """
 
 import argparse
@@ -17,7 +22,7 @@ import subprocess
 import sys
 
 from draw import ROOT, patch, read_table
-from run import locate
+from run import locate, proof_job
 
 WRAPPER = """`include "gcr_defs.vh"
 module miter (
@@ -32,7 +37,7 @@ module miter (
 {assumes}
   end
 {wires}
-  {module} #({params}) gold (
+  {module}_gold #({params}) gold (
 {gold_ports}
   );
   {module}_mutant #({params}) mutant (
@@ -41,10 +46,79 @@ module miter (
   always @* begin
     if (started && !rst) begin
 {asserts}
+{invariants}
     end
   end
 endmodule
 """
+
+
+def each(entries, form, join=","):
+    """Concatenation of form over entries, highest first."""
+    return "{" + join.join(form.format(e=e) for e in reversed(range(entries))) + "}"
+
+
+def l2sp_overlap(i, j):
+    """Entries i and j both valid and matching one key, as the write's duplicate check has it."""
+    a, b = "g_entry[%d]." % i, "g_entry[%d]." % j
+    larger = "((%ssize > %ssize) ? %ssize : %ssize)" % (a, b, a, b)
+    return ("(valid_reg[{i}] && valid_reg[{j}] && {a}kind == {b}kind && {a}domain == {b}domain && "
+            "({a}kind == `GCR_KIND_S || {a}vmid == {b}vmid) && "
+            "({a}kind == `GCR_KIND_G || {a}is_global || {b}is_global || {a}asid == {b}asid) && "
+            "{a}vpn[`GCR_VPN_W-1:27] == {b}vpn[`GCR_VPN_W-1:27] && "
+            "({l} == `GCR_SIZE_512G || {a}vpn[26:18] == {b}vpn[26:18]) && "
+            "({l} >= `GCR_SIZE_1G || {a}vpn[17:9] == {b}vpn[17:9]) && "
+            "({l} != `GCR_SIZE_4K || {a}vpn[8:0] == {b}vpn[8:0]))").format(i=i, j=j, a=a, b=b, l=larger)
+
+
+def l2sp_job(entries):
+    """m27: the two copies hold the same entries, and no valid entry has a domain tag at or above
+    NDOMAINS, which is what makes the extra flush bits unobservable."""
+    job = ["--param", "SP_ENTRIES=%d" % entries, "--param", "L2_WAYS=4", "--param", "NDOMAINS=2",
+           "--engine", "smtbmc yices", "--depth", "3", "--timeout", "600",
+           "--mask", "cmp_entry=" + each(4, "{{`GCR_L2E_W{{gold_cmp_hit[{e}]}}}}"),
+           "--mask", "cmp_size=" + each(4, "{{`GCR_SIZE_W{{gold_cmp_hit[{e}]}}}}"),
+           "--probe", "probe_valid:SP_ENTRIES=valid_reg",
+           "--probe", "probe_pointer:NDOMAINS*INDEX_W=pointer_reg",
+           "--probe", "probe_unique:1=!(%s)" % " || ".join(
+               l2sp_overlap(i, j) for i in range(entries) for j in range(i + 1, entries)),
+           "--invariant", "gold_probe_unique"]
+    for field, width in (("domain", "`GCR_DOM_W"), ("entry", "`GCR_L2E_W"), ("kind", "`GCR_KIND_W"),
+                         ("size", "`GCR_SIZE_W")):
+        job += ["--probe", "probe_%s:SP_ENTRIES*%s=%s" % (field, width, each(entries, field + "_reg[{e}]")),
+                "--mask", "probe_%s=%s" % (field, each(entries, "{{%s{{gold_probe_valid[{e}]}}}}" % width))]
+    job += ["--invariant", each(entries, "(!gold_probe_valid[{e}] || gold_probe_domain[{e}*`GCR_DOM_W+:`GCR_DOM_W] < 2)",
+                                " && ")[1:-1]]
+    return job
+
+
+def l2mt_job():
+    """m03: the two copies agree on every register, and on an age wherever the entry is reserved."""
+    entries = 8
+    entries, set_width = 8, 2
+    busy = "{{%s{{gold_entry_queued[{e}] || gold_entry_walking[{e}]}}}}"
+    job = ["--param", "NCORES=2", "--param", "NDOMAINS=2", "--param", "SET_W=%d" % set_width,
+           "--engine", "smtbmc yices", "--depth", "3", "--timeout", "600",
+           "--mask", "entry_ctx=" + each(entries, busy % "`GCR_CTX_W"),
+           "--mask", "entry_keygen=" + each(entries, busy % "`GCR_KEYGEN_W"),
+           "--mask", "entry_set=" + each(entries, busy % set_width),
+           "--probe", "probe_state:ENTRIES*STATE_W=state_reg",
+           "--probe", "probe_owner:ENTRIES*DOM_W=owner_reg",
+           "--probe", "probe_record:NDOMAINS=record_reg",
+           "--probe", "probe_turn:NDOMAINS=turn_reg",
+           "--probe", "probe_age:ENTRIES*AGE_W=age_reg",
+           "--mask", "probe_age=" + each(entries, "{{6{{gold_probe_state[{e}*2+:2] == 2'd3}}}}")]
+    return job
+
+
+# Stored proofs, run by name from the table's waiver column. The interface specification
+# (Request decoding) answers a request whose domain tag is at or above NDOMAINS without any
+# lookup, so no such fill reaches the superpage array. m27 is proved without assuming that,
+# because gcr_l2sp drops such a write itself.
+JOBS = {
+    "m27-l2sp-4": l2sp_job(4),
+    "m03-l2mt": l2mt_job(),
+}
 
 
 def ports_of(work, files, module, params):
@@ -63,18 +137,49 @@ def ports_of(work, files, module, params):
     raise SystemExit("module %s not found" % module)
 
 
+def prove_table(work):
+    """Run the proof job of every row whose waiver says it is proved equivalent."""
+    failed = 0
+    for row in read_table(os.path.join(ROOT, "dv", "mutants", "mutants.tsv")):
+        if not row["waiver"].startswith("proved equivalent"):
+            continue
+        job = proof_job(row)
+        if job is None:
+            print("%s names no proof job" % row["id"])
+            failed += 1
+            continue
+        proc = subprocess.run([sys.executable, os.path.abspath(__file__), row["id"], "--job", job,
+                               "--work", work], stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        print(proc.stdout.strip().split("\n")[-1] if proc.stdout.strip() else "%s: no output" % row["id"])
+        failed += proc.returncode != 0
+    return 1 if failed else 0
+
+
 def main():
+    if sys.argv[1:2] == ["--table"]:
+        return prove_table(os.path.abspath(sys.argv[2]) if len(sys.argv) > 2 else
+                           os.path.join(ROOT, "build", "mutants", "prove"))
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("id")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--assume", action="append", default=[], help="SystemVerilog condition")
     parser.add_argument("--mask", action="append", default=[],
                         help="OUTPUT=expression of gold outputs; a bit is compared where it is 1")
+    parser.add_argument("--probe", action="append", default=[],
+                        help="NAME:WIDTH=expression of the module's own signals, brought out of both "
+                        "copies as an output port, compared like the others")
+    parser.add_argument("--invariant", action="append", default=[],
+                        help="condition on gold_ and mutant_ outputs, asserted with them")
+    parser.add_argument("--job", help="run the stored proof job of this name, see JOBS")
     parser.add_argument("--depth", type=int, default=20)
     parser.add_argument("--engine", default="abc pdr")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants", "prove"))
     args = parser.parse_args()
+    if args.job:
+        if args.job not in JOBS:
+            raise SystemExit("no proof job %s" % args.job)
+        args = parser.parse_args(JOBS[args.job] + sys.argv[1:])
 
     row = next((r for r in read_table(os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
                 if r["id"] == args.id), None)
@@ -87,7 +192,8 @@ def main():
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
 
-    # the mutated copy, renamed
+    # a renamed copy of the module and a renamed, mutated copy, each with the probe ports
+    gold_file = os.path.join(work, module + "_gold.v")
     mutant_file = os.path.join(work, module + "_mutant.v")
     shutil.copy(os.path.join(ROOT, row["file"]), mutant_file)
     number, lines = locate(mutant_file, row)
@@ -95,15 +201,26 @@ def main():
         raise SystemExit("line of %s is gone" % args.id)
     indent = re.match(r"\s*", lines[number - 1]).group()
     patch(mutant_file, number, indent + row["new"])
-    with open(mutant_file) as f:
-        text = f.read()
-    with open(mutant_file, "w") as f:
-        f.write(re.sub(r"\bmodule\s+%s\b" % module, "module %s_mutant" % module, text, count=1))
+    for source, copy, suffix in ((os.path.join(ROOT, row["file"]), gold_file, "_gold"),
+                                 (mutant_file, mutant_file, "_mutant")):
+        with open(source) as f:
+            text = f.read()
+        text = re.sub(r"\bmodule\s+%s\b" % module, "module %s%s" % (module, suffix), text, count=1)
+        for probe in args.probe:
+            name, rest = probe.split(":", 1)
+            width, expression = rest.split("=", 1)
+            text = re.sub(r"(input\s+wire\s+clk\s*,)", r"output wire [%s-1:0] %s,\n    \1" % (width, name),
+                          text, count=1)
+            head, tail = text.rsplit("endmodule", 1)
+            text = head + "  assign %s = %s;\nendmodule" % (name, expression) + tail
+        with open(copy, "w") as f:
+            f.write(text)
 
     # the module and what it instantiates, from the file list
     with open(os.path.join(ROOT, "rtl", "gcr.f")) as f:
         sources = [os.path.join(ROOT, "rtl", e) for e in f.read().split() if e.endswith(".v")]
-    ports = ports_of(work, sources, module, params)
+    sources.append(gold_file)
+    ports = ports_of(work, sources, module + "_gold", params)
 
     inputs, wires, gold, mutant, asserts = [], [], [], [], []
     for name, direction, width in ports:
@@ -127,7 +244,8 @@ def main():
             params=", ".join(".%s(%s)" % kv for kv in params.items()),
             assumes="\n".join("    assume (%s);" % a for a in args.assume),
             wires="\n".join(wires), gold_ports=",\n".join(gold), mutant_ports=",\n".join(mutant),
-            asserts="\n".join(asserts)))
+            asserts="\n".join(asserts),
+            invariants="\n".join("      assert (%s);" % i for i in args.invariant)))
 
     with open(os.path.join(work, "prove.sby"), "w") as f:
         f.write("[options]\nmode prove\ndepth %d\nmulticlock off\ntimeout %d\n\n"
@@ -145,7 +263,7 @@ def main():
         output, _ = proc.communicate(timeout=args.timeout + 120)
         result = "proved" if "DONE (PASS" in output else (
             "failed" if "DONE (FAIL" in output else (
-                "undecided" if "DONE (TIMEOUT" in output else "error"))
+                "undecided" if "DONE (TIMEOUT" in output or "DONE (UNKNOWN" in output else "error"))
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         output, _ = proc.communicate()

@@ -106,6 +106,24 @@ def simulate(args, folder, unit, row, seeds, limit):
     return status, detail, elapsed
 
 
+def proof_job(row):
+    """Name of the stored proof that a row's waiver cites, or None."""
+    match = re.match(r"proved equivalent by the proof job (\S+?)[,;.]?(\s|$)", row["waiver"])
+    return match.group(1) if match else None
+
+
+def prove(args, row):
+    """Run the row's stored equivalence proof, which passes only when it is proved."""
+    job = proof_job(row)
+    if job is None:
+        return "unproved", "waiver names no proof job"
+    command = [sys.executable, os.path.join(ROOT, "dv", "mutants", "prove.py"), row["id"], "--job", job,
+               "--work", os.path.join(args.work, "prove")]
+    proc = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    line = proc.stdout.strip().split("\n")[-1] if proc.stdout.strip() else "no output"
+    return ("equivalent" if proc.returncode == 0 else "unproved"), line
+
+
 def run(args):
     rows = read_table(args.table)
     if args.ids:
@@ -120,7 +138,7 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         base = {u: pool.submit(simulate, args, os.path.join(folder, "base-" + u), u, None, seeds,
                                args.limit) for u in units}
-        baseline, jobs = {}, {}
+        baseline, jobs, proofs = {}, {}, {}
         # a unit's rows start as soon as its own testbench has passed unchanged
         for done in concurrent.futures.as_completed(base.values()):
             u = next(unit for unit, f in base.items() if f is done)
@@ -132,8 +150,12 @@ def run(args):
                 if r["unit"] == u:
                     jobs[r["id"]] = pool.submit(simulate, args, os.path.join(folder, r["id"]), u, r,
                                                 seeds, limit)
+            for r in rows:
+                if r["unit"] == u and r["waiver"].startswith("proved equivalent"):
+                    proofs[r["id"]] = pool.submit(prove, args, r)
         passing = {u for u, b in baseline.items() if b[0] == "survived"}
         results = {i: f.result() for i, f in jobs.items()}
+        proved = {i: f.result() for i, f in proofs.items()}
 
     failed = 0
     lines = ["\t".join(["id", "unit", "class", "operator", "result", "detail", "seconds"])]
@@ -145,9 +167,13 @@ def run(args):
             result, detail, seconds = "not-run", "unit test fails", 0.0
         else:
             result, detail, seconds = results[r["id"]]
-            if result in ("survived", "timeout") and r["waiver"]:
-                proved = r["waiver"].startswith("proved equivalent")
-                result, detail = "equivalent" if proved else "waived", r["waiver"]
+            if result in ("survived", "timeout") and r["id"] in proved:
+                # a row proved equivalent passes only when its proof runs and passes again
+                result, detail = proved[r["id"]]
+                if result != "equivalent":
+                    failed += 1
+            elif result in ("survived", "timeout") and r["waiver"]:
+                result, detail = "waived", r["waiver"]
             elif result != "killed":
                 failed += 1
         lines.append("\t".join([r["id"], r["unit"], r["class"], r["operator"], result, detail,
