@@ -246,7 +246,7 @@ known issues until the walker testbench catches them.
        and every reservation loads it with zero, so its reset value is never
        observed. The miter proof of ``prove.py`` at ``NCORES`` 2 and
        ``NDOMAINS`` 2 was undecided after 300 s of ``abc pdr``.
-     - Waived, with that reason in the table.
+     - Proved equivalent by the proof job ``m03-l2mt`` (see below).
    * - m14
      - ``gcr_walk`` keeps the old MXR mark on a first-stage walk-cache hit.
      - A real fault. Walk-cache entries inserted below the hit lose the mark,
@@ -278,7 +278,7 @@ known issues until the walker testbench catches them.
        ``NDOMAINS``, so no valid entry carries such a tag. The miter proof at
        ``SP_ENTRIES`` 16, ``L2_WAYS`` 4 and ``NDOMAINS`` 2, with writes assumed
        below ``NDOMAINS``, was undecided after 400 s of ``abc pdr``.
-     - Waived, with that reason in the table.
+     - Proved equivalent by the proof job ``m27-l2sp-4`` (see below).
 
 The second draw (seed ``goldcrest-2``) was run with the unit seeds 1 and 2 and
 the stop at the first error, in two parts on a shared machine: the register
@@ -371,3 +371,55 @@ probes of several cores were not placed in broadcast order. A fence whose
 domains held no key waited behind the probes of other fences, so it was done
 later than A+4. Pending fences are now taken by age, and a fence with nothing
 to probe leaves the generator at once.
+
+Equivalence proofs
+------------------
+
+m27 and m03 were later proved equivalent by k-induction with ``smtbmc yices``
+at depth 3, each over a miter of the module and its mutated copy at a small
+size. Both copies bring their state out through probes, and the induction
+closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
+``make mutants`` runs them again for their rows.
+
+.. list-table:: Equivalence proofs (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Job
+     - Parameters
+     - Invariants
+     - Run time
+   * - m27
+     - ``m27-l2sp-4``
+     - ``SP_ENTRIES`` 4, ``L2_WAYS`` 4, ``NDOMAINS`` 2
+     - Valid bits and round-robin pointers are equal, and so are the
+       contents of every valid entry. No valid entry has a domain tag at or
+       above ``NDOMAINS``, and no two valid entries match one key.
+     - 168 s
+   * - m03
+     - ``m03-l2mt``
+     - ``NCORES`` 2, ``NDOMAINS`` 2, ``SET_W`` 2
+     - Every reset register is equal, and the age of every reserved entry
+       is equal.
+     - 148 s
+
+The run times are wall-clock times of single runs on a shared machine, most
+of them spent reading the RTL. Outputs of registers that are not reset are
+compared only where they are meaningful: the superpage result where its hit
+bit is set, and the miss-table contexts, key generations and sets of queued
+and walking entries. The m27 proof assumes nothing about the write's domain,
+because the superpage array drops a write whose domain is at or above
+``NDOMAINS`` itself. The request-decoding rule of the interface specification,
+which answers such a request without any lookup, is therefore not needed.
+No-overlap of valid entries is what the write's duplicate check keeps, and
+without it the induction failed on a lookup that matched two entries and read
+the contents of an invalid entry, which the two copies need not share.
+
+Each job was also run on a copy whose table row was changed to an observable
+fault. With ``flush_domain_valid`` dropped from the flush bits of
+``gcr_l2sp``, the m27 job failed in its base case at step 1 on ``wr_full``.
+With every reservation of ``gcr_l2mt`` loading an age of 30 instead of zero,
+the m03 job at its own depth was undecided, because its induction step failed
+and no reservation can be made in three cycles, and so it failed. Run to depth
+14, it failed in its base case at step 10 on the age of a newly reserved
+entry, a cycle before that entry lapses early.
