@@ -403,8 +403,10 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
        is equal.
      - 148 s
 
-The run times are wall-clock times of single runs on a shared machine, most
-of them spent reading the RTL. Outputs of registers that are not reset are
+The run times are wall-clock times of single runs on a shared machine. The
+m27 job at ``SP_ENTRIES`` 8, with two entries in each way group, was
+undecided after its 600 s limit, so the proof covers only the size in the
+table. Outputs of registers that are not reset are
 compared only where they are meaningful: the superpage result where its hit
 bit is set, and the miss-table contexts, key generations and sets of queued
 and walking entries. The m27 proof assumes nothing about the write's domain,
