@@ -80,9 +80,11 @@ module gcr_l1ret_chk (
     int'(held_count) == length_reg && hit_valid == hit_full_reg)
   else $error("l1ret: occupancy differs from the responses not yet taken");
 
-  // something is offered exactly while something waits
+  // something is offered exactly while something waits. the sampled reset is part of the
+  // property because disable iff sees reset as it is after the edge, so a one-cycle reset
+  // would otherwise be checked against shadow state that the same edge clears
   assert property (@(posedge clk) disable iff (rst)
-    m_rsp_valid == (hold_reg || release_due != '0 || length_reg != 0 || hit_full_reg))
+    rst || m_rsp_valid == (hold_reg || release_due != '0 || length_reg != 0 || hit_full_reg))
   else $error("l1ret: response valid differs from the responses waiting");
 
   // an offer not taken stays, with the same word unless it is a release

@@ -137,7 +137,7 @@ and `make mutants` report those tests as known rather than failed.
 | Worst slack at the layout point | 0 ps | -27 ps before buffering (index lane into an L1 MSHR), +3 ps by the layout estimate | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
 | Index lane slack from the core port, 8 cores (default size) | 0 ps | +36 ps before buffering | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -185 ps before buffering (the whole design meets by 8 ps by the layout estimate), measured before the change of the domain decode and not since | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +49 ps before buffering (the whole design meets by 14 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,340 ps and 1,375 ps | `make timing-lane` |
 
@@ -192,8 +192,9 @@ at the default size the synthesis tool still builds the decode in levels (fan-ou
 of 18 to 96). The lane missed by 31 ps before buffering in one build after the
 change and met the clock by 36 ps in the build of the table, against a miss of 27 ps
 in a build before the change.
-The whole design at sixteen cores has not been built since the change, because its
-synthesis run was stopped for lack of memory on a shared machine.
+In the whole design at sixteen cores the lane now meets the clock by 49 ps before
+buffering, where it missed by 185 ps before the change (`make timing
+TIMING_POINTS=cores16`).
 With the period left free and the input delay kept at 20% of it, the synthesis tool
 builds the lanes alone for a period of 1,340 ps at eight cores and 1,375 ps at
 sixteen.
