@@ -25,8 +25,8 @@ module gcr_l1tlb_cov #(
 
   wire [`GCR_DOM_W-1:0] domain = s_req[`GCR_XREQ_DOM];
   wire [`GCR_CT_DL_W-1:0] deadline = ct_deadline[`GCR_CT_DL_W*domain+:`GCR_CT_DL_W];
-  wire [15:0] ct_enable_wide = 16'(ct_enable);
-  wire paced = int'(domain) < NDOMAINS && ct_enable_wide[domain];
+  localparam int DOMAIN_SEL_W = (NDOMAINS > 1) ? $clog2(NDOMAINS) : 1;
+  wire paced = int'(domain) < NDOMAINS && ct_enable[domain[DOMAIN_SEL_W-1:0]];
 
   // a pending release falls in the cycle now plus its remaining count
   logic collides;

@@ -41,12 +41,12 @@ module gcr_l2bank_cov #(
   wire lookup = s_req_valid && s_req_ready;
   wire [`GCR_DOM_W-1:0] lookup_domain = s_req[`GCR_CTX_DOM];
   wire [`GCR_KEYGEN_W-1:0] lookup_keygen = s_req[`GCR_L2REQ_KEYGEN];
-  wire [15:0] key_valid_wide = 16'(key_valid);
+  localparam int DOMAIN_SEL_W = (NDOMAINS > 1) ? $clog2(NDOMAINS) : 1;
 
   // a lookup indexed with a key that a rekey has since replaced
   c_rekey_lookup_in_flight :
   cover property (@(posedge clk) disable iff (rst)
-    lookup && key_valid_wide[lookup_domain]
+    lookup && int'(lookup_domain) < NDOMAINS && key_valid[lookup_domain[DOMAIN_SEL_W-1:0]]
       && lookup_keygen != key_gen[`GCR_KEYGEN_W*lookup_domain+:`GCR_KEYGEN_W]);
 
   // a walk result offered to the bank in a fence's broadcast cycle
