@@ -12,9 +12,9 @@ module gcr_ram #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam FLOP_BITS_MAX = 4096;
-  localparam MACRO_KINDS = 9;
+  localparam MACRO_KINDS = 10;
 
-  // macro shapes, one-port fakeram7 macros of the PDK
+  // macro shapes, one-port fakeram macros of the PDK
   function integer macro_depth;
     input integer kind;
     begin
@@ -27,7 +27,8 @@ module gcr_ram #(
         5: macro_depth = 256;
         6: macro_depth = 256;
         7: macro_depth = 256;
-        default: macro_depth = 2048;
+        8: macro_depth = 2048;
+        default: macro_depth = 32;
       endcase
     end
   endfunction
@@ -44,7 +45,8 @@ module gcr_ram #(
         5: macro_width = 32;
         6: macro_width = 34;
         7: macro_width = 256;
-        default: macro_width = 39;
+        8: macro_width = 39;
+        default: macro_width = 46;
       endcase
     end
   endfunction
@@ -59,8 +61,32 @@ module gcr_ram #(
     end
   endfunction
 
-  // take the shape needing the fewest macros, then the fewest macro bits, because
-  // every macro adds a halo and pin access
+  // depth of the shallowest shape that leaves no whole word unused, or of the
+  // shallowest shape of all when none is that shallow
+  function integer fit_depth;
+    input integer depth;
+    integer kind;
+    integer rounded;
+    begin
+      rounded = 1;
+      while (rounded < depth) begin
+        rounded = rounded * 2;
+      end
+      fit_depth = macro_depth(0);
+      for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
+        if (macro_depth(kind) < fit_depth) begin
+          fit_depth = macro_depth(kind);
+        end
+      end
+      if (fit_depth < rounded) begin
+        fit_depth = rounded;
+      end
+    end
+  endfunction
+
+  // take a shape no deeper than the array needs, because a deeper one leaves words
+  // unused, then the fewest macros, then the fewest macro bits, because every macro
+  // adds a halo and pin access
   function integer best_macro;
     input integer depth;
     input integer width;
@@ -70,13 +96,14 @@ module gcr_ram #(
     integer best_count;
     integer best_bits;
     begin
-      best_macro = 0;
-      best_count = macro_count(0, depth, width);
-      best_bits  = best_count * macro_depth(0) * macro_width(0);
-      for (kind = 1; kind < MACRO_KINDS; kind = kind + 1) begin
+      best_macro = -1;
+      best_count = 0;
+      best_bits  = 0;
+      for (kind = 0; kind < MACRO_KINDS; kind = kind + 1) begin
         count = macro_count(kind, depth, width);
         bits  = count * macro_depth(kind) * macro_width(kind);
-        if (count < best_count || (count == best_count && bits < best_bits)) begin
+        if (macro_depth(kind) <= fit_depth(depth) &&
+            (best_macro < 0 || count < best_count || (count == best_count && bits < best_bits))) begin
           best_macro = kind;
           best_count = count;
           best_bits  = bits;

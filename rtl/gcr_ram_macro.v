@@ -83,8 +83,17 @@ module gcr_ram_macro #(
           .wd_in  (wdata),
           .rd_out (rdata)
       );
-    end else begin : g_2048x39
+    end else if (MACRO_DEPTH == 2048 && MACRO_WIDTH == 39) begin : g_2048x39
       fakeram7_2048x39 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else begin : g_32x46
+      fakeram_32x46 u_ram (
           .clk    (clk),
           .ce_in  (en),
           .we_in  (we),

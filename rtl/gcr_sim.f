@@ -8,3 +8,4 @@ macros/fakeram7_64x21.v
 macros/fakeram7_64x25.v
 macros/fakeram7_64x256.v
 macros/fakeram7_64x28.v
+macros/fakeram_32x46.v

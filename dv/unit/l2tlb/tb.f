@@ -11,6 +11,7 @@
 ../../../rtl/macros/fakeram7_256x34.v
 ../../../rtl/macros/fakeram7_256x256.v
 ../../../rtl/macros/fakeram7_2048x39.v
+../../../rtl/macros/fakeram_32x46.v
 ../../../rtl/gcr_repl.v
 ../../../rtl/gcr_sdn_match.v
 ../../../rtl/gcr_l2sp.v

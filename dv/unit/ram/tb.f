@@ -10,5 +10,6 @@
 ../../../rtl/macros/fakeram7_256x34.v
 ../../../rtl/macros/fakeram7_256x256.v
 ../../../rtl/macros/fakeram7_2048x39.v
+../../../rtl/macros/fakeram_32x46.v
 tb_ram_case.sv
 tb_ram.sv
