@@ -320,6 +320,13 @@ SRAM macros, which have no write mask; this is why a fill rewrites the whole
 set word. Arrays that are searched in parallel (L1 CAMs, the superpage array,
 walk caches, miss tables) are flops whatever their size.
 
+The wrapper considers only macro shapes no deeper than the array's depth
+rounded up to a power of two, or the shallowest shape (32 words) when the
+array has fewer words than that. Among those it takes the fewest macros, then
+the fewest macro bits, because every macro adds a halo and pin access. A set
+array of 32 sets therefore uses 32 x 46 macros and leaves no word unused,
+while one of 64 sets uses 64 x 256 macros.
+
 Size at the layout point
 ------------------------
 
