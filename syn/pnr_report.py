@@ -4,8 +4,9 @@
 pnr_report.py PNR_DIR SYNTH_DIR UNIT..
 
 Fails on a missing report or section, a figure that does not parse, a negative slack, a
-router DRC violation, an unrouted net, an equivalence result other than a proof, or a
-top that holds cells of its own.
+router DRC violation, an unrouted net, an equivalence result other than a proof, a top
+that holds cells of its own, or a chain of port paths from a register in one unit to a
+register in another that takes longer than the period.
 """
 
 import json
@@ -17,7 +18,8 @@ import boxes
 
 CORNERS = ("WC", "BC")
 PORT_CORNER = "WC"
-PORT_PATHS = ("input_register", "register_output", "input_output")
+PORT_PATHS = ("input", "output", "through")
+SHOWN_CHAINS = 5
 problems = []
 port_times = {}
 
@@ -69,13 +71,19 @@ def signoff(unit, text):
         figures["period"] = number(unit, "clock period", period.group(1))
         figures["input delay"] = number(unit, "input delay", budget.group(1))
         figures["output delay"] = number(unit, "output delay", budget.group(2))
-    for kind in PORT_PATHS:
-        match = re.search(rf"^ports {PORT_CORNER} {kind}\n(?:Group +Slack\n-+\n\S+ +(\S+)|(No paths found\.))",
-                          text, re.M)
-        if not match:
-            fail(unit, f"no {kind} paths at corner {PORT_CORNER}")
-        elif match.group(1) is not None:
-            figures[kind] = number(unit, f"{kind} slack", match.group(1))
+    section = re.search(rf"^port slack {PORT_CORNER}\n(.*?)^end of port slack$", text, re.M | re.S)
+    if not section:
+        fail(unit, f"no port slack at corner {PORT_CORNER}")
+    else:
+        figures["ports"] = {kind: {} for kind in PORT_PATHS}
+        for line in section.group(1).splitlines():
+            fields = line.split()
+            if len(fields) == 3 and fields[0] in ("input", "output"):
+                figures["ports"][fields[0]][fields[1]] = number(unit, line, fields[2])
+            elif len(fields) == 4 and fields[0] == "through":
+                figures["ports"]["through"][(fields[1], fields[2])] = number(unit, line, fields[3])
+            else:
+                fail(unit, f"unparsed port slack line {line!r}")
     for key in ("nets", "routed nets"):
         match = re.search(rf"^{key} (\S+)$", text, re.M)
         if not match:
@@ -114,16 +122,16 @@ def unit_row(base, unit):
     def show(value, form):
         return "-" if value is None else format(value, form)
 
-    # time that each kind of port path uses of the period at the slow corner: the budget
-    # left to it less its slack
-    times = {}
-    if None not in (figures.get("period"), figures.get("input delay"), figures.get("output delay")):
-        spare = {"input_register": figures["period"] - figures["input delay"],
-                 "register_output": figures["period"] - figures["output delay"],
-                 "input_output": figures["period"] - figures["input delay"] - figures["output delay"]}
+    # time that each port path uses of the period at the slow corner: the budget left to it
+    # less its slack
+    times = {kind: {} for kind in PORT_PATHS}
+    if None not in (figures.get("period"), figures.get("input delay"), figures.get("output delay"), figures.get("ports")):
+        spare = {"input": figures["period"] - figures["input delay"],
+                 "output": figures["period"] - figures["output delay"],
+                 "through": figures["period"] - figures["input delay"] - figures["output delay"]}
         for kind in PORT_PATHS:
-            if figures.get(kind) is not None:
-                times[kind] = spare[kind] - figures[kind]
+            times[kind] = {port: spare[kind] - slack for port, slack in figures["ports"][kind].items()
+                           if slack is not None}
     port_times[unit] = (times, figures.get("period"))
 
     slacks = [show(figures.get((corner, check)), "+.1f") for corner in CORNERS for check in ("setup", "hold")]
@@ -146,50 +154,109 @@ def top_row(path):
     print(f"top with every child a black box: area {figures['area']}, registers {figures['registers']}")
 
 
-def joined(synth):
-    """Pairs of units (driver, reader) that share a net, from the netlists of the top and
-    of the L2 with their children as black boxes. A pair through the L2's ports counts
-    for the L2's own logic and every child of it."""
-    def pairs(netlist, top):
+def unit_pins(synth):
+    """Every unit port bit on each net, as (net, instance, unit, port, direction), from the
+    netlists of the top and of the L2 with their children as black boxes. The L2's own
+    logic is the unit l2tlb, whose ports are those of the L2 and the box pins that
+    syn/boxes.py opened into ports."""
+    pins = []
+
+    def read(netlist, scope, net_of):
         text = netlist.read_text()
         modules = sorted(set(re.findall(r"^  (gcr_\w+)\s", text, re.M)))
-        drivers, readers = {}, {}
         for found in boxes.instances(text, modules):
-            module, _, _, body = found.groups()
+            module, _, name, body = found.groups()
             kinds = boxes.directions(module)
             for pin, bits in boxes.connections(body):
-                for bit in bits:
-                    side = drivers if kinds[pin] == "output" else readers
-                    side.setdefault(re.sub(r"\s", "", bit), set()).add(module[4:])
-        return {(a, b) for net, units in drivers.items() for a in units for b in readers.get(net, ())}
+                for index, bit in enumerate(bits):
+                    port = pin if len(bits) == 1 else f"{pin}[{len(bits) - 1 - index}]"
+                    pins.append((net_of(re.sub(r"\s", "", bit)), scope + name.strip().lstrip("\\"),
+                                 module[4:], port, kinds[pin]))
+        return text, modules
 
-    inner = pairs(synth / "unit-l2tlb" / "gcr_l2tlb.v", "gcr_l2tlb")
-    l2 = {"l2tlb"} | {unit for pair in inner for unit in pair}
-    found = set(inner) | {(a, "l2tlb") for a in l2 - {"l2tlb"}} | {("l2tlb", b) for b in l2 - {"l2tlb"}}
-    for a, b in pairs(synth / "unit-top" / "gcr_top.v", "gcr_top"):
-        found |= {(x, y) for x in (l2 if a == "l2tlb" else {a}) for y in (l2 if b == "l2tlb" else {b})}
-    return found
+    read(synth / "unit-top" / "gcr_top.v", "", lambda bit: bit)
+    outside = {port: net for net, instance, _, port, _ in pins if instance == "u_l2tlb"}
+    for port in list(outside):
+        outside.setdefault(re.sub(r"\[0\]$", "", port), outside[port])
+    text, modules = read(synth / "unit-l2tlb" / "gcr_l2tlb.v", "u_l2tlb/",
+                         lambda bit: f"u_l2tlb/{bit}" if boxes.NET.fullmatch(bit) else outside.get(bit, bit))
+    for net, entry in boxes.plan(text, "gcr_l2tlb", modules).items():
+        if entry["port"]:
+            pins.append((f"u_l2tlb/{net}", "u_l2tlb", "l2tlb", entry["name"], "input" if entry["driven"] else "output"))
+    return [pin for pin in pins if "'" not in pin[0]]
 
 
 def crossings(synth):
-    """Port path times at the slow corner, and the worst pairing of one unit's output
-    time with the input time of a unit that it drives."""
+    """Port path times at the slow corner, and every chain of them from a register in one
+    unit through the input-to-output paths of any others to a register in another."""
     print(f"port path times at corner {PORT_CORNER}, ps (input to register, register to output, input to output):")
     for unit, (times, _) in port_times.items():
         print(f"  {unit:8s} " + "  ".join(
-            f"{times[kind]:7.1f}" if kind in times else "      -" for kind in PORT_PATHS))
+            f"{max(times[kind].values()):7.1f}" if times[kind] else "      -" for kind in PORT_PATHS))
     periods = {p for _, p in port_times.values() if p is not None}
     if len(periods) != 1:
+        fail("crossing", "no single clock period over the units")
         return
     period = periods.pop()
-    sums = []
-    for a, b in sorted(joined(synth)):
-        out_time = port_times.get(a, ({}, None))[0].get("register_output")
-        in_time = port_times.get(b, ({}, None))[0].get("input_register")
-        if out_time is not None and in_time is not None:
-            sums.append((out_time + in_time, a, b, out_time, in_time))
-    for total, a, b, out_time, in_time in sorted(sums, reverse=True)[:3]:
-        print(f"pairing {a} output {out_time:.1f} + {b} input {in_time:.1f} = {total:.1f} of {period:.1f}")
+
+    pins = unit_pins(synth)
+    drivers, nets = {}, {}
+    for net, instance, unit, port, kind in pins:
+        if kind == "output":
+            drivers.setdefault(net, []).append((instance, unit, port))
+        nets[(instance, port)] = net
+    named = {(unit, port) for _, _, unit, port, _ in pins}
+    for unit in sorted({unit for unit, _ in named} - set(port_times)):
+        fail(unit, "on the nets of the top or the L2 netlists but not laid out")
+    for unit, (times, _) in port_times.items():
+        ports = set(times["input"]) | set(times["output"]) | {port for pair in times["through"] for port in pair}
+        missing = sorted(port for port in ports if (unit, port) not in named)
+        if missing:
+            fail(unit, f"{len(missing)} timed ports on no net of the top or L2 netlists, such as {missing[0]}")
+    into = {}
+    for unit, (times, _) in port_times.items():
+        for (source, sink), time in times["through"].items():
+            into.setdefault((unit, sink), []).append((source, time))
+
+    # latest time after the edge at which each net can change, with the chain that sets it
+    latest = {}
+
+    def arrival(net, open_nets=()):
+        if net in latest:
+            return latest[net]
+        if net in open_nets:
+            fail("crossing", f"loop of input-to-output paths through net {net}")
+            return None
+        best = None
+        for instance, unit, port in drivers.get(net, ()):
+            times = port_times.get(unit, ({}, None))[0]
+            if port in times.get("output", {}):
+                found = (times["output"][port], [f"{instance} ({unit}) register to {port} {times['output'][port]:.1f}"])
+                best = max(best, found) if best else found
+            for source, time in into.get((unit, port), ()):
+                before = arrival(nets.get((instance, source)), open_nets + (net,))
+                if before:
+                    found = (before[0] + time, before[1] + [f"{instance} ({unit}) {source} to {port} {time:.1f}"])
+                    best = max(best, found) if best else found
+        latest[net] = best
+        return best
+
+    chains = []
+    for net, instance, unit, port, kind in pins:
+        time = port_times.get(unit, ({}, None))[0].get("input", {}).get(port)
+        if kind == "input" and time is not None and arrival(net):
+            total, steps = arrival(net)
+            chains.append((total + time, steps + [f"{instance} ({unit}) {port} to register {time:.1f}"]))
+    chains.sort(reverse=True)
+    print(f"chains of port paths between units at corner {PORT_CORNER} (no wire and no clock skew "
+          f"between units counted): {len(chains)}, worst first")
+    for total, steps in chains[:SHOWN_CHAINS]:
+        print(f"  {total:.1f} of {period:.1f} ps: " + ", ".join(steps))
+    over = [total for total, _ in chains if total > period]
+    if over:
+        fail("crossing", f"{len(over)} chains over the {period:.1f} ps period, the worst {over[0]:.1f} ps")
+    if not chains:
+        fail("crossing", "no chain of port paths found")
 
 
 def main():

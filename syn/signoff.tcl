@@ -27,20 +27,31 @@ puts $signoff "budget input [$budget eval {set input_delay_max}] output [$budget
 close $signoff
 interp delete $budget
 
-# setup slack of the paths that use the port budgets, from inputs to registers, from
-# registers to outputs and from inputs straight to outputs
+# setup slack of each port's worst path at the slow corner, for the crossing check of the
+# layout report: from each input to any register and to each output, and from any register
+# to each output
+set corner $::env(CORNER)
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-foreach corner $::env(CORNERS) {
-  foreach {kind from to} [list \
-      input_register $data_inputs [all_registers -data_pins] \
-      register_output [all_registers -clock_pins] [all_outputs] \
-      input_output $data_inputs [all_outputs]] {
-    set signoff [open $signoff_file a]
-    puts $signoff "ports $corner $kind"
-    close $signoff
-    report_checks -from $from -to $to -path_delay max -corner $corner -format slack_only >> $signoff_file
+set registers [all_registers -data_pins]
+set outputs [all_outputs]
+set signoff [open $signoff_file a]
+puts $signoff "port slack $corner"
+foreach path [find_timing_paths -from [all_registers -clock_pins] -to $outputs -path_delay max -corner $corner \
+                  -group_path_count [llength $outputs] -endpoint_path_count 1] {
+  puts $signoff "output [get_full_name [get_property $path endpoint]] [format %.1f [get_property $path slack]]"
+}
+foreach port $data_inputs {
+  foreach path [find_timing_paths -from $port -to $registers -path_delay max -corner $corner] {
+    puts $signoff "input [get_full_name $port] [format %.1f [get_property $path slack]]"
+  }
+  foreach path [find_timing_paths -from $port -to $outputs -path_delay max -corner $corner \
+                    -group_path_count [llength $outputs] -endpoint_path_count 1] {
+    puts $signoff "through [get_full_name $port] [get_full_name [get_property $path endpoint]]\
+                   [format %.1f [get_property $path slack]]"
   }
 }
+puts $signoff "end of port slack"
+close $signoff
 
 # a net with two or more pins needs a wire
 set nets 0
