@@ -248,8 +248,8 @@ def crossings(synth):
             total, steps = arrival(net)
             chains.append((total + time, steps + [f"{instance} ({unit}) {port} to register {time:.1f}"]))
     chains.sort(reverse=True)
-    print(f"chains of port paths between units at corner {PORT_CORNER} (no wire and no clock skew "
-          f"between units counted): {len(chains)}, worst first")
+    print(f"longest chain of port paths between units into each of {len(chains)} unit inputs at corner "
+          f"{PORT_CORNER}, no wire and no clock skew between units counted, worst first:")
     for total, steps in chains[:SHOWN_CHAINS]:
         print(f"  {total:.1f} of {period:.1f} ps: " + ", ".join(steps))
     over = [total for total, _ in chains if total > period]
