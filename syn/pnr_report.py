@@ -218,40 +218,48 @@ def crossings(synth):
         for (source, sink), time in times["through"].items():
             into.setdefault((unit, sink), []).append((source, time))
 
-    # latest time after the edge at which each net can change, with the chain that sets it
+    # latest time after the edge at which each net can change, with the chain that sets it,
+    # over chains from a register in any unit or in one unit alone
     latest = {}
 
-    def arrival(net, open_nets=()):
-        if net in latest:
-            return latest[net]
+    def arrival(net, first, open_nets=()):
+        if (net, first) in latest:
+            return latest[(net, first)]
         if net in open_nets:
             fail("crossing", f"loop of input-to-output paths through net {net}")
             return None
         best = None
         for instance, unit, port in drivers.get(net, ()):
             times = port_times.get(unit, ({}, None))[0]
-            if port in times.get("output", {}):
+            if port in times.get("output", {}) and first in (None, unit):
                 found = (times["output"][port], [f"{instance} ({unit}) register to {port} {times['output'][port]:.1f}"])
                 best = max(best, found) if best else found
             for source, time in into.get((unit, port), ()):
-                before = arrival(nets.get((instance, source)), open_nets + (net,))
+                before = arrival(nets.get((instance, source)), first, open_nets + (net,))
                 if before:
                     found = (before[0] + time, before[1] + [f"{instance} ({unit}) {source} to {port} {time:.1f}"])
                     best = max(best, found) if best else found
-        latest[net] = best
+        latest[(net, first)] = best
         return best
 
-    chains = []
-    for net, instance, unit, port, kind in pins:
-        time = port_times.get(unit, ({}, None))[0].get("input", {}).get(port)
-        if kind == "input" and time is not None and arrival(net):
-            total, steps = arrival(net)
-            chains.append((total + time, steps + [f"{instance} ({unit}) {port} to register {time:.1f}"]))
-    chains.sort(reverse=True)
+    def longest(first):
+        chains = []
+        for net, instance, unit, port, kind in pins:
+            time = port_times.get(unit, ({}, None))[0].get("input", {}).get(port)
+            if kind == "input" and time is not None and arrival(net, first):
+                total, steps = arrival(net, first)
+                chains.append((total + time, steps + [f"{instance} ({unit}) {port} to register {time:.1f}"]))
+        return sorted(chains, reverse=True)
+
+    chains = longest(None)
     print(f"longest chain of port paths between units into each of {len(chains)} unit inputs at corner "
           f"{PORT_CORNER}, no wire and no clock skew between units counted, worst first:")
     for total, steps in chains[:SHOWN_CHAINS]:
         print(f"  {total:.1f} of {period:.1f} ps: " + ", ".join(steps))
+    print("longest chain from a register of each unit:")
+    for unit in port_times:
+        for total, steps in longest(unit)[:1]:
+            print(f"  {unit}: {total:.1f} of {period:.1f} ps: " + ", ".join(steps))
     over = [total for total, _ in chains if total > period]
     if over:
         fail("crossing", f"{len(over)} chains over the {period:.1f} ps period, the worst {over[0]:.1f} ps")

@@ -222,9 +222,10 @@ laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
 and proves the routed netlist equal to the unit's RTL with the equivalence checker.
 It then runs `syn/pnr_report.py`, which reads the flow's reports, the proof
-results and the synthesized netlists of the top and the L2, prints the tables below and fails on a missing report or section, a figure
-that does not parse, a negative slack, a router DRC violation, an unrouted net or a
-result other than a proof. `PNR_JOBS` units (3) run at once, each on
+results and the synthesized netlists of the top and the L2, prints the tables below
+and fails on a missing report or section, a figure that does not parse, a negative
+slack, a router DRC violation, an unrouted net, a result other than a proof or a
+chain between units that takes longer than the period. `PNR_JOBS` units (3) run at once, each on
 `PNR_UNIT_CORES` cores (1), and `make pnr-UNIT` runs one unit. The target runs
 outside CI.
 
@@ -242,14 +243,21 @@ a die at 40% utilization holds, so they are laid out at 10%, 4% and 1%.
 Every port of every unit has a minimum and a maximum delay, written once in the
 constraint file as shares of the period. Inputs arrive at most 20% (625 ps) and at
 least 2% (62.5 ps) after the edge, and outputs are due 20% before the next edge and
-must hold for 2% after it. These delays are the budget between units, and paths
-between units are timed only through those budgets. No layout times a path from one
-unit into another. Each side of a crossing may use up to 80% of the period, so the
-budgets alone do not bound a path that crosses two units to one period. The report
-therefore also gives the time that each unit's port paths use at the slow corner, and
-adds the output time of every unit to the input time of each unit that it drives, as
-the netlists of the top and of the L2 with their children as black boxes connect
-them. The figures of how the cell count of the point splits over the units are in the
+must hold for 2% after it. These delays are the budget between units, and no layout
+times a path from one unit into another. Each side of a crossing may use up to 80% of
+the period, so the budgets alone do not bound a path that crosses two units to one
+period. The layout's sign-off hook (`syn/signoff.tcl`) therefore writes the setup
+slack of every port path at the slow corner: the worst path from each input to a
+register, from a register to each output, and from each input to each output that it
+reaches. The report turns each slack into the time that the path uses and joins the
+times along the nets of the top and of the L2, as their synthesized netlists with
+the children as black boxes connect them. The L2's own logic is a unit there like any
+other, with input-to-output paths of its own. For every chain from a register in one
+unit, through the input-to-output paths of any number of units, to a register in
+another, the report adds up the times, and it fails when a chain takes longer than the
+period. It prints the longest chain into each unit input, worst first. No wire between
+the units and no clock skew between them is counted, and hold is not summed over a
+chain. The figures of how the cell count of the point splits over the units are in the
 architecture document, section "Size at the layout point".
 
 Each unit below was laid out by `make pnr`. Cells are the standard cells after layout
