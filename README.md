@@ -139,6 +139,7 @@ and `make mutants` report those tests as known rather than failed.
 | Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
 | Worst slack at the layout point | 0 ps | -27 ps before buffering (index lane into an L1 MSHR), +3 ps by the layout estimate | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,573.3 ps (a bank through the L2's write merge into the superpage array) | `make pnr` |
 | Index lane slack from the core port, 8 cores (default size) | 0 ps | +36 ps before buffering | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +49 ps before buffering (the whole design meets by 14 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
@@ -255,10 +256,12 @@ the children as black boxes connect them. The L2's own logic is a unit there lik
 other, with input-to-output paths of its own. For every chain from a register in one
 unit, through the input-to-output paths of any number of units, to a register in
 another, the report adds up the times, and it fails when a chain takes longer than the
-period. It prints the longest chain into each unit input, worst first. No wire between
-the units and no clock skew between them is counted, and hold is not summed over a
-chain. The figures of how the cell count of the point splits over the units are in the
-architecture document, section "Size at the layout point".
+period. It prints the longest chain into each unit input and the longest from a
+register of each unit. No wire between the units and no clock skew between them is
+counted. Hold needs no such sum, because every output holds for 2% of the period after
+the edge, which is as early as any input is taken to arrive, so the minimum delays
+compose along a chain. The figures of how the cell count of the point splits over the
+units are in the architecture document, section "Size at the layout point".
 
 Each unit below was laid out by `make pnr`. Cells are the standard cells after layout
 (tap cells and the buffers of the flow included, fill cells not), area is that of
@@ -278,31 +281,44 @@ of two or more pins that have wires.
 | `walkers` | 1 | 20,436 | 0 | 2,657.3 | +1,686.6 | +38.1 | +1,777.5 | +32.9 | 0 | 19,918 of 19,918 | proved |
 | `csr` | 1 | 17,289 | 0 | 2,202.0 | +1,782.9 | +33.7 | +1,828.6 | +30.9 | 0 | 17,231 of 17,231 | proved |
 
-Port path times at the slow corner, in ps, from the same run (the input time runs
-from the input port to the capturing register and includes its setup time, the output
-time from the clock to the output port):
+The worst port path times of each unit at the slow corner, in ps, from the same run
+(the input time runs from the input port to the capturing register and includes its
+setup time, the output time from the clock to the output port):
 
 | Unit | Input to register | Register to output | Input to output |
 |---|---|---|---|
 | `idx` | 720.2 | 1,744.7 | 1,550.8 |
 | `arb` | 1,662.6 | 1,111.9 | 1,163.0 |
 | `sdn` | 764.8 | 756.4 | 360.5 |
-| `l1tlb` | 1,357.7 | 1,106.2 | 765.6 |
-| `l2tlb` (own logic) | 328.9 | 392.8 | 436.5 |
-| `l2bank` | 1,373.8 | 1,164.3 | 847.3 |
+| `l1tlb` | 1,357.7 | 1,106.1 | 765.6 |
+| `l2tlb` (own logic) | 328.9 | 392.9 | 436.5 |
+| `l2bank` | 1,373.9 | 1,164.3 | 847.3 |
 | `l2sp` | 1,305.8 | 1,139.7 | 816.8 |
 | `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
 | `walkers` | 813.4 | 633.5 | 187.9 |
 | `csr` | 672.9 | 414.9 | 92.1 |
 
-The largest sum over connected units is the walker allocator's output time and the
-arbiter's input time, 3,282.5 ps, which is 157.5 ps over the 3,125 ps period, followed
-by the index unit into an L2 bank (3,118.5 ps) and the index unit into the L1 TLB
-(3,102.3 ps). These sums pair the worst output of one unit with the worst input of
-the other whether or not those two ports are joined, and count no wire between the
-units and no clock skew between them, so the first sum shows that the budgets alone do
-not bound that crossing, not that a path fails. A path that also passes through a
-third unit's input-to-output path is not covered by them (`dv/known_issues.txt`).
+Every chain between units fits the 3,125 ps period. The report found chains into
+7,213 unit inputs, and the longest takes 2,573.3 ps, which leaves 551.7 ps for the
+wires and the clock skew between the units that it does not count. The table gives the
+longest chain from a register of each unit, with its port path times in ps.
+
+| From (register to output) | Through (input to output) | To (input to register) | Chain |
+|---|---|---|---|
+| `l2bank` `sp_wr_valid` 1,142.0 | `l2tlb` to `wr_domain` 288.8 | `l2sp` `wr_domain` 1,142.5 | 2,573.3 |
+| `sdn` `flush_domain_valid` 206.9 | `l2bank` to `sp_wr_valid` 847.3, `l2tlb` to `wr_domain` 288.8 | `l2sp` `wr_domain` 1,142.5 | 2,485.5 |
+| `idx` `key_valid` 280.7 | `l2bank` to `sp_wr_valid` 525.1, `l2tlb` to `wr_domain` 288.8 | `l2sp` `wr_domain` 1,142.5 | 2,237.1 |
+| `l1tlb` `m_rsp_release` 805.7 | `arb` to `s_l1rsp_ready` 514.0 | `l1tlb` `m_rsp_ready` 735.6 | 2,055.3 |
+| `walkers` `m_wres_valid` 606.7 | `l2tlb` to `fill_valid` 310.1, `l2bank` to `s_req_ready` 120.5, `arb` to `s_l2req_ready` 653.1 | `l1tlb` `m_l2req_ready` 212.4 | 1,902.8 |
+| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 244.3 | 1,864.2 |
+| `arb` `m_l2rsp_mshr` 289.9 | none | `l1tlb` `s_l2rsp_mshr` 1,307.0 | 1,596.9 |
+| `l2tlb` `fill_valid` 386.1 | `l2bank` to `s_req_ready` 120.5, `arb` to `s_l2req_ready` 653.1 | `l1tlb` `m_l2req_ready` 212.4 | 1,372.1 |
+| `csr` `quota` 294.5 | none | `l1tlb` `quota` 1,044.5 | 1,339.0 |
+| `l2sp` `wr_full` 1,038.5 | `l2tlb` to `stat_drop` 120.3 | `csr` `stat_drop` 18.5 | 1,177.3 |
+
+The granted entry of the walker allocator is the latest output of any unit, but it
+drives only the walk grant inputs of the banks, which reach a register in 244.3 ps.
+The allocator has no net to the arbiter.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
 index unit at the slow corner (+324.2 ps) and the smallest hold slack that of the
@@ -311,7 +327,8 @@ netlist in mode replace with registers free (not paired one to one), the RTL's u
 values not taken as don't-cares, and the L2's banks, superpage array and walker
 allocator compared at their pins. `make pnr` then runs `make gate` on the whole layout
 point's synthesized netlist, and both of its checks passed. With 3 units at once on 1
-core each, `make pnr` took 19 minutes on this 8-core machine.
+core each, `make pnr` took 28 minutes on this 8-core machine, which other jobs shared:
+1 for synthesis, 23 for the layouts and proofs and 4 for `make gate`.
 
 ## Layout of the repository
 
