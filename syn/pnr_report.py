@@ -125,7 +125,8 @@ def unit_row(base, unit):
     # time that each port path uses of the period at the slow corner: the budget left to it
     # less its slack
     times = {kind: {} for kind in PORT_PATHS}
-    if None not in (figures.get("period"), figures.get("input delay"), figures.get("output delay"), figures.get("ports")):
+    needed = ("period", "input delay", "output delay", "ports")
+    if None not in (figures.get(key) for key in needed):
         spare = {"input": figures["period"] - figures["input delay"],
                  "output": figures["period"] - figures["output delay"],
                  "through": figures["period"] - figures["input delay"] - figures["output delay"]}
