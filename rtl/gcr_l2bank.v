@@ -683,6 +683,7 @@ module gcr_l2bank #(
   ) u_mt (
       .clk           (clk),
       .rst           (rst),
+      .lookup_valid  (s3_lookup),
       .miss_valid    (mt_miss_valid),
       .miss_ctx      (s3_ctx_reg),
       .miss_keygen   (s3_keygen_reg),

@@ -8,7 +8,8 @@ module gcr_l2mt #(
     input wire clk,
     input wire rst,
 
-    // miss in s3: join a matching entry, else allocate, else retry
+    // every lookup in s3, and its miss: join a matching entry, else allocate, else retry
+    input  wire                     lookup_valid,
     input  wire                     miss_valid,
     input  wire [   `GCR_CTX_W-1:0] miss_ctx,
     input  wire [`GCR_KEYGEN_W-1:0] miss_keygen,
@@ -48,17 +49,13 @@ module gcr_l2mt #(
   localparam DOM_W = `GCR_DOM_W;
   localparam KEYGEN_W = `GCR_KEYGEN_W;
   localparam WAITERS = 4 * NCORES;
+  localparam SRC_W = `GCR_SRC_W;
   localparam STATE_W = 2;
-  localparam AGE_W = 6;
 
   localparam [STATE_W-1:0] ST_FREE = 2'd0;
   localparam [STATE_W-1:0] ST_QUEUED = 2'd1;
   localparam [STATE_W-1:0] ST_WALKING = 2'd2;
   localparam [STATE_W-1:0] ST_RESERVED = 2'd3;
-
-  // a reservation made in cycle f is exclusive in cycles f+1 to f+32 and lapses in f+32
-  localparam [AGE_W-1:0] AGE_LAPSE = 6'd31;
-  localparam [AGE_W-1:0] AGE_MAX = 6'd63;
 
   reg  [ ENTRIES*STATE_W-1:0] state_reg;
   reg  [ ENTRIES*STATE_W-1:0] state_next;
@@ -71,13 +68,20 @@ module gcr_l2mt #(
   reg  [ ENTRIES*WAITERS-1:0] waiters_next;
   reg  [   ENTRIES*DOM_W-1:0] owner_reg;
   reg  [   ENTRIES*DOM_W-1:0] owner_next;
-  reg  [   ENTRIES*AGE_W-1:0] age_reg;
-  reg  [   ENTRIES*AGE_W-1:0] age_next;
-  reg  [        NDOMAINS-1:0] record_reg;
-  reg  [        NDOMAINS-1:0] record_next;
+  reg  [   ENTRIES*SRC_W-1:0] holder_reg;
+  reg  [   ENTRIES*SRC_W-1:0] holder_next;
+  reg  [         ENTRIES-1:0] pass_reg;
+  reg  [         ENTRIES-1:0] pass_next;
+  reg  [         WAITERS-1:0] waiting_reg;
+  reg  [         WAITERS-1:0] waiting_next;
+  reg  [   WAITERS*DOM_W-1:0] waiting_domain_reg;
+  reg  [   WAITERS*DOM_W-1:0] waiting_domain_next;
+  reg  [  NDOMAINS*SRC_W-1:0] last_src_reg;
   reg  [        NDOMAINS-1:0] turn_reg;
   reg                         wake_valid_reg;
   reg  [           DOM_W-1:0] wake_domain_reg;
+  reg                         answered_reg;
+  reg  [           SRC_W-1:0] answered_src_reg;
 
   wire [           DOM_W-1:0] miss_domain = miss_ctx[`GCR_CTX_DOM];
 
@@ -88,7 +92,8 @@ module gcr_l2mt #(
   wire [         ENTRIES-1:0] reserved_hot;
   wire [         ENTRIES-1:0] match_hot;
   wire [         ENTRIES-1:0] mine_hot;
-  wire [         ENTRIES-1:0] expired_hot;
+  wire [         ENTRIES-1:0] own_hot;
+  wire [         ENTRIES-1:0] passing_hot;
 
   genvar e;
   generate
@@ -114,44 +119,30 @@ module gcr_l2mt #(
           (ctx[`GCR_CTX_GMXR] == miss_ctx[`GCR_CTX_GMXR]);
 
       assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*DOM_W+:DOM_W] == miss_domain);
-      assign expired_hot[e] = reserved_hot[e] && (age_reg[e*AGE_W+:AGE_W] >= AGE_LAPSE);
+
+      // only the source the entry is reserved for takes it
+      assign own_hot[e] = mine_hot[e] && (holder_reg[e*SRC_W+:SRC_W] == miss_src);
+
+      // the holder was answered without the entry, one cycle ago or earlier
+      assign passing_hot[e] = reserved_hot[e] &&
+          (pass_reg[e] || (answered_reg && (holder_reg[e*SRC_W+:SRC_W] == answered_src_reg)));
     end
   endgenerate
 
-  // join, allocate or retry
-  wire [ENTRIES-1:0] mine_first = mine_hot & (~mine_hot + 1'b1);
+  // join, allocate or retry, where a source holds at most one reserved entry
   wire [ENTRIES-1:0] free_first = free_hot & (~free_hot + 1'b1);
-  wire [ENTRIES-1:0] alloc_hot = (|mine_hot) ? mine_first : free_first;
+  wire [ENTRIES-1:0] alloc_hot = (|own_hot) ? own_hot : free_first;
   wire               matched = |match_hot;
-  wire               can_alloc = (|mine_hot) || (|free_hot);
+  wire               can_alloc = (|own_hot) || (|free_hot);
 
   assign miss_joined = miss_valid && matched;
   assign miss_allocated = miss_valid && !matched && can_alloc;
   assign miss_retry = miss_valid && !matched && !can_alloc;
 
-  // oldest expired reservation lapses, one free event a cycle
-  reg [ENTRIES-1:0] lapse_hot;
-  integer i;
-  integer j;
-
-  always @* begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      lapse_hot[i] = expired_hot[i];
-      for (j = 0; j < ENTRIES; j = j + 1) begin
-        if (j != i && expired_hot[j]) begin
-          if (j < i) begin
-            lapse_hot[i] = lapse_hot[i] && (age_reg[i*AGE_W+:AGE_W] > age_reg[j*AGE_W+:AGE_W]);
-          end else begin
-            lapse_hot[i] = lapse_hot[i] && (age_reg[i*AGE_W+:AGE_W] >= age_reg[j*AGE_W+:AGE_W]);
-          end
-        end
-      end
-    end
-  end
-
-  // An allocation by the owner wins over the lapse of the same entry, and a
-  // fill's free holds the lapse back a cycle, because only one wake-up can go out.
-  wire lapse_fire = (|lapse_hot) && !free_valid && !(miss_allocated && (|(alloc_hot & lapse_hot)));
+  // A reservation whose holder was answered by a hit or a join passes on. A fill's free
+  // holds the pass back a cycle, because only one wake-up can go out.
+  wire [ENTRIES-1:0] pass_first = passing_hot & (~passing_hot + 1'b1);
+  wire lapse_fire = (|passing_hot) && !free_valid && !(miss_allocated && (|(alloc_hot & pass_first)));
 
   reg [ENTRIES-1:0] free_entry_hot;
   reg [ENTRIES-1:0] grant_hot;
@@ -164,20 +155,46 @@ module gcr_l2mt #(
     end
   end
 
-  wire [ENTRIES-1:0] event_hot = free_valid ? free_entry_hot : (lapse_fire ? lapse_hot : {ENTRIES{1'b0}});
+  wire [ENTRIES-1:0] event_hot = free_valid ? free_entry_hot : (lapse_fire ? pass_first : {ENTRIES{1'b0}});
   wire event_valid = free_valid || lapse_fire;
 
-  // recorded domains, including a retry in this cycle
-  reg [NDOMAINS-1:0] retry_hot;
-  integer d;
+  // source bit of the lookup
+  reg [WAITERS-1:0] src_hot;
+  integer s;
 
   always @* begin
-    for (d = 0; d < NDOMAINS; d = d + 1) begin
-      retry_hot[d] = miss_retry && (miss_domain == d[DOM_W-1:0]);
+    for (s = 0; s < WAITERS; s = s + 1) begin
+      src_hot[s] = (miss_src == s[SRC_W-1:0]);
     end
   end
 
-  wire [NDOMAINS-1:0] record_now = record_reg | retry_hot;
+  // recorded sources and domains, including a retry in this cycle
+  wire    [      WAITERS-1:0] retry_src = miss_retry ? src_hot : {WAITERS{1'b0}};
+  wire    [      WAITERS-1:0] waiting_now = waiting_reg | retry_src;
+  wire                        answered = lookup_valid && !miss_retry;
+  wire                        taken = miss_allocated && (|own_hot);
+  reg     [     NDOMAINS-1:0] record_reg;
+  reg     [     NDOMAINS-1:0] record_now;
+  reg     [WAITERS*DOM_W-1:0] waiting_domain_now;
+  integer                     d;
+  integer                     r;
+
+  always @* begin
+    for (r = 0; r < WAITERS; r = r + 1) begin
+      waiting_domain_now[r*DOM_W+:DOM_W] = retry_src[r] ? miss_domain
+                                                        : waiting_domain_reg[r*DOM_W+:DOM_W];
+    end
+    for (d = 0; d < NDOMAINS; d = d + 1) begin
+      record_reg[d] = 1'b0;
+      for (r = 0; r < WAITERS; r = r + 1) begin
+        record_reg[d] = record_reg[d] ||
+            (waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == d[DOM_W-1:0]));
+      end
+      record_now[d] = record_reg[d] || (miss_retry && (miss_domain == d[DOM_W-1:0]));
+    end
+  end
+
+  // round robin over domains
   wire [NDOMAINS-1:0] turn_grant;
   wire [NDOMAINS-1:0] turn_above;
 
@@ -192,41 +209,72 @@ module gcr_l2mt #(
 
   wire                reserve = event_valid && (|record_now);
   reg     [DOM_W-1:0] turn_domain;
+  reg     [SRC_W-1:0] turn_last;
   integer             t;
 
   always @* begin
     turn_domain = {DOM_W{1'b0}};
+    turn_last   = {SRC_W{1'b0}};
     for (t = 0; t < NDOMAINS; t = t + 1) begin
       turn_domain = turn_domain | ({DOM_W{turn_grant[t]}} & t[DOM_W-1:0]);
+      turn_last   = turn_last | ({SRC_W{turn_grant[t]}} & last_src_reg[t*SRC_W+:SRC_W]);
     end
   end
 
-  // source bit of the miss
-  reg [WAITERS-1:0] src_hot;
-  integer s;
+  // then round robin over the sources of that domain, after the last one served
+  reg [WAITERS-1:0] holder_req;
+  reg [WAITERS-1:0] holder_mask;
 
   always @* begin
-    for (s = 0; s < WAITERS; s = s + 1) begin
-      src_hot[s] = (miss_src == s[`GCR_SRC_W-1:0]);
+    for (r = 0; r < WAITERS; r = r + 1) begin
+      holder_req[r]  = waiting_now[r] && (waiting_domain_now[r*DOM_W+:DOM_W] == turn_domain);
+      holder_mask[r] = (r[SRC_W-1:0] > turn_last);
     end
+  end
+
+  wire [WAITERS-1:0] holder_grant;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WAITERS-1:0] holder_above;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gcr_rr #(
+      .N(WAITERS)
+  ) u_holder (
+      .req        (holder_req),
+      .mask       (holder_mask),
+      .grant      (holder_grant),
+      .grant_above(holder_above)
+  );
+
+  reg [SRC_W-1:0] holder_src;
+
+  always @* begin
+    holder_src = {SRC_W{1'b0}};
+    for (r = 0; r < WAITERS; r = r + 1) begin
+      holder_src = holder_src | ({SRC_W{holder_grant[r]}} & r[SRC_W-1:0]);
+    end
+  end
+
+  // a source leaves the record when it is given an entry or answered
+  always @* begin
+    waiting_next = waiting_now & ~(reserve ? holder_grant : {WAITERS{1'b0}}) &
+        ~(answered ? src_hot : {WAITERS{1'b0}});
+    waiting_domain_next = waiting_domain_now;
   end
 
   // entry updates
   integer n;
+  integer u;
 
   always @* begin
     state_next   = state_reg;
     ct_next      = ct_reg;
     waiters_next = waiters_reg;
     owner_next   = owner_reg;
-    age_next     = age_reg;
-    record_next  = record_now & ~(reserve ? turn_grant : {NDOMAINS{1'b0}});
+    holder_next  = holder_reg;
+    pass_next    = passing_hot & ~event_hot;
 
     for (n = 0; n < ENTRIES; n = n + 1) begin
-      if (reserved_hot[n] && (age_reg[n*AGE_W+:AGE_W] != AGE_MAX)) begin
-        age_next[n*AGE_W+:AGE_W] = age_reg[n*AGE_W+:AGE_W] + 1'b1;
-      end
-
       if (grant_hot[n] && queued_hot[n]) begin
         state_next[n*STATE_W+:STATE_W] = ST_WALKING;
       end
@@ -242,7 +290,7 @@ module gcr_l2mt #(
         if (reserve) begin
           state_next[n*STATE_W+:STATE_W] = ST_RESERVED;
           owner_next[n*DOM_W+:DOM_W] = turn_domain;
-          age_next[n*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+          holder_next[n*SRC_W+:SRC_W] = holder_src;
         end else begin
           state_next[n*STATE_W+:STATE_W] = ST_FREE;
         end
@@ -262,8 +310,6 @@ module gcr_l2mt #(
       ct_reg          <= {ENTRIES{1'b0}};
       waiters_reg     <= {ENTRIES * WAITERS{1'b0}};
       owner_reg       <= {ENTRIES * DOM_W{1'b0}};
-      age_reg         <= {ENTRIES * AGE_W{1'b0}};
-      record_reg      <= {NDOMAINS{1'b0}};
       turn_reg        <= {NDOMAINS{1'b1}};
       wake_valid_reg  <= 1'b0;
       wake_domain_reg <= {DOM_W{1'b0}};
@@ -272,12 +318,37 @@ module gcr_l2mt #(
       ct_reg         <= ct_next;
       waiters_reg    <= waiters_next;
       owner_reg      <= owner_next;
-      age_reg        <= age_next;
-      record_reg     <= record_next;
       wake_valid_reg <= reserve;
       if (reserve) begin
         turn_reg        <= turn_above;
         wake_domain_reg <= turn_domain;
+      end
+    end
+  end
+
+  // holders and recorded sources
+  always @(posedge clk) begin
+    if (rst) begin
+      holder_reg         <= {ENTRIES * SRC_W{1'b0}};
+      pass_reg           <= {ENTRIES{1'b0}};
+      waiting_reg        <= {WAITERS{1'b0}};
+      waiting_domain_reg <= {WAITERS * DOM_W{1'b0}};
+      last_src_reg       <= {NDOMAINS * SRC_W{1'b1}};
+      answered_reg       <= 1'b0;
+      answered_src_reg   <= {SRC_W{1'b0}};
+    end else begin
+      holder_reg         <= holder_next;
+      pass_reg           <= pass_next;
+      waiting_reg        <= waiting_next;
+      waiting_domain_reg <= waiting_domain_next;
+      answered_reg       <= answered && !taken;
+      answered_src_reg   <= miss_src;
+      if (reserve) begin
+        for (u = 0; u < NDOMAINS; u = u + 1) begin
+          if (turn_grant[u]) begin
+            last_src_reg[u*SRC_W+:SRC_W] <= holder_src;
+          end
+        end
       end
     end
   end
