@@ -129,9 +129,10 @@ module gcr_l2mt #(
     end
   endgenerate
 
-  // join, allocate or retry, where a source holds at most one reserved entry
+  // join, allocate or retry
+  wire [ENTRIES-1:0] own_first = own_hot & (~own_hot + 1'b1);
   wire [ENTRIES-1:0] free_first = free_hot & (~free_hot + 1'b1);
-  wire [ENTRIES-1:0] alloc_hot = (|own_hot) ? own_hot : free_first;
+  wire [ENTRIES-1:0] alloc_hot = (|own_hot) ? own_first : free_first;
   wire               matched = |match_hot;
   wire               can_alloc = (|own_hot) || (|free_hot);
 

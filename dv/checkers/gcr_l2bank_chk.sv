@@ -56,6 +56,7 @@ module gcr_l2bank_chk #(
     input logic                                    miss_joined,
     input logic                                    miss_retry,
     input logic [                  `GCR_DOM_W-1:0] miss_domain,
+    input logic [                  `GCR_SRC_W-1:0] miss_src,
     input logic [           `GCR_MISS_ENTRIES-1:0] alloc_hot,
     input logic [           `GCR_MISS_ENTRIES-1:0] match_hot,
     input logic                                    free_valid,
@@ -65,7 +66,8 @@ module gcr_l2bank_chk #(
     input logic [           `GCR_MISS_ENTRIES-1:0] entry_queued,
     input logic [           `GCR_MISS_ENTRIES-1:0] entry_walking,
     input logic [         `GCR_MISS_ENTRIES*2-1:0] entry_state,
-    input logic [`GCR_MISS_ENTRIES*`GCR_DOM_W-1:0] entry_owner
+    input logic [`GCR_MISS_ENTRIES*`GCR_DOM_W-1:0] entry_owner,
+    input logic [`GCR_MISS_ENTRIES*`GCR_SRC_W-1:0] entry_holder
 );
 
   localparam int ENTRIES = L2_ENTRIES / 4;
@@ -275,25 +277,28 @@ module gcr_l2bank_chk #(
   assert property (@(posedge clk) disable iff (rst) (entry_queued | entry_walking) == live_reg)
   else $error("l2bank: busy entries differ from the allocations");
 
-  // an allocation takes a free entry or one reserved for the miss's domain
+  // an allocation takes a free entry or one reserved for the miss's own source and domain
   function automatic logic [MISS_ENTRIES-1:0] takeable(logic [MISS_ENTRIES*2-1:0] states,
                                                        logic [MISS_ENTRIES*`GCR_DOM_W-1:0] owners,
-                                                       logic [`GCR_DOM_W-1:0] domain);
+                                                       logic [MISS_ENTRIES*`GCR_SRC_W-1:0] holders,
+                                                       logic [`GCR_DOM_W-1:0] domain,
+                                                       logic [`GCR_SRC_W-1:0] src);
     logic [1:0] state;
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       state = states[e*2+:2];
       takeable[e] = state == ST_FREE ||
-          (state == ST_RESERVED && owners[e*`GCR_DOM_W+:`GCR_DOM_W] == domain);
+          (state == ST_RESERVED && owners[e*`GCR_DOM_W+:`GCR_DOM_W] == domain &&
+           holders[e*`GCR_SRC_W+:`GCR_SRC_W] == src);
     end
   endfunction
 
   assert property (@(posedge clk) disable iff (rst) miss_allocated |-> (alloc_hot & ~takeable(
-      entry_state, entry_owner, miss_domain
+      entry_state, entry_owner, entry_holder, miss_domain, miss_src
   )) == '0)
-  else $error("l2bank: allocation of an entry reserved for another domain");
+  else $error("l2bank: allocation of an entry reserved for another source");
 
   assert property (@(posedge clk) disable iff (rst) miss_retry |-> takeable(
-      entry_state, entry_owner, miss_domain
+      entry_state, entry_owner, entry_holder, miss_domain, miss_src
   ) == '0)
   else $error("l2bank: retry although an entry could be taken");
 
@@ -345,6 +350,7 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .miss_joined    (mt_joined),
     .miss_retry     (mt_retry),
     .miss_domain    (s3_domain),
+    .miss_src       (s3_src_reg),
     .alloc_hot      (u_mt.alloc_hot),
     .match_hot      (u_mt.match_hot),
     .free_valid     (mt_free_valid),
@@ -354,5 +360,6 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .entry_queued   (mt_queued),
     .entry_walking  (mt_walking),
     .entry_state    (u_mt.state_reg),
-    .entry_owner    (u_mt.owner_reg)
+    .entry_owner    (u_mt.owner_reg),
+    .entry_holder   (u_mt.holder_reg)
 );

@@ -1,11 +1,13 @@
 `include "gcr_defs.vh"
 
 module gcr_l2mt_chk #(
-    parameter int NCORES = 8
+    parameter int NCORES   = 8,
+    parameter int NDOMAINS = 16
 ) (
     input logic clk,
     input logic rst,
 
+    input logic                                       lookup_valid,
     input logic                                       miss_valid,
     input logic [               `GCR_CTX_GMXR:0] miss_key,
     input logic [                     `GCR_SRC_W-1:0] miss_src,
@@ -17,12 +19,23 @@ module gcr_l2mt_chk #(
     input logic [              `GCR_MISS_ENTRIES-1:0] entry_queued,
     input logic [              `GCR_MISS_ENTRIES-1:0] entry_walking,
     input logic [   `GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] entry_ctx,
-    input logic [     `GCR_MISS_ENTRIES*4*NCORES-1:0] entry_waiters
+    input logic [     `GCR_MISS_ENTRIES*4*NCORES-1:0] entry_waiters,
+
+    // reservations
+    input logic [              `GCR_MISS_ENTRIES-1:0] entry_reserved,
+    input logic [   `GCR_MISS_ENTRIES*`GCR_SRC_W-1:0] entry_holder,
+    input logic [              `GCR_MISS_ENTRIES-1:0] alloc_hot,
+    input logic                                       event_valid,
+    input logic                                       reserve,
+    input logic [                     `GCR_DOM_W-1:0] reserve_domain,
+    input logic [                     `GCR_SRC_W-1:0] reserve_src
 );
 
   localparam int ENTRIES = `GCR_MISS_ENTRIES;
   localparam int CTX_W = `GCR_CTX_W;
   localparam int WAITERS = 4 * NCORES;
+  localparam int SRC_W = `GCR_SRC_W;
+  localparam int DOM_W = `GCR_DOM_W;
 
   // page, kind, ASID, VMID, domain and G-stage MXR sit at the bottom of the context
   localparam int KEY_W = `GCR_CTX_GMXR + 1;
@@ -120,13 +133,131 @@ module gcr_l2mt_chk #(
   assert property (@(posedge clk) disable iff (rst) free_valid |-> |(busy & (1 << free_entry)))
   else $error("l2mt: free of an entry that is not live");
 
+  // recorded sources as the retries and answers show them
+  wire [DOM_W-1:0] miss_domain = miss_key[`GCR_CTX_DOM];
+  logic [WAITERS-1:0] recorded_reg;
+  logic [DOM_W-1:0] recorded_domain_reg[WAITERS];
+  logic [WAITERS-1:0] recorded_now;
+  logic [DOM_W-1:0] recorded_domain_now[WAITERS];
+
+  // reservations given since a source was recorded: to other domains since its own domain's
+  // last turn, and to other sources of its own domain
+  int other_turns_reg[WAITERS];
+  int own_turns_reg[WAITERS];
+
+  always_comb begin
+    for (int s = 0; s < WAITERS; s++) begin
+      recorded_now[s] = recorded_reg[s] || (miss_retry && src_hot[s]);
+      recorded_domain_now[s] = (miss_retry && src_hot[s]) ? miss_domain : recorded_domain_reg[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      recorded_reg <= '0;
+      for (int s = 0; s < WAITERS; s++) begin
+        other_turns_reg[s] <= 0;
+        own_turns_reg[s]   <= 0;
+      end
+    end else begin
+      for (int s = 0; s < WAITERS; s++) begin
+        recorded_domain_reg[s] <= recorded_domain_now[s];
+        if ((lookup_valid && !miss_retry && src_hot[s]) || (reserve && reserve_src == SRC_W'(s))) begin
+          recorded_reg[s] <= 1'b0;
+          other_turns_reg[s] <= 0;
+          own_turns_reg[s] <= 0;
+        end else begin
+          recorded_reg[s] <= recorded_now[s];
+          if (reserve && recorded_now[s]) begin
+            if (reserve_domain == recorded_domain_now[s]) begin
+              other_turns_reg[s] <= 0;
+              own_turns_reg[s]   <= own_turns_reg[s] + 1;
+            end else begin
+              other_turns_reg[s] <= other_turns_reg[s] + 1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic bit recorded_in(logic [WAITERS-1:0] recorded, logic [DOM_W-1:0] domain[WAITERS],
+                                     logic [SRC_W-1:0] src, logic [DOM_W-1:0] want);
+    for (int s = 0; s < WAITERS; s++) begin
+      if (src == SRC_W'(s)) return recorded[s] && domain[s] == want;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int holders_of(logic [ENTRIES-1:0] reserved,
+                                     logic [ENTRIES*SRC_W-1:0] holder, int src);
+    int count;
+    count = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (reserved[e] && int'(holder[e*SRC_W+:SRC_W]) == src) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit reserved_taken_by_other(logic [ENTRIES-1:0] reserved,
+                                                 logic [ENTRIES*SRC_W-1:0] holder,
+                                                 logic [ENTRIES-1:0] taken,
+                                                 logic [SRC_W-1:0] src);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (reserved[e] && taken[e] && holder[e*SRC_W+:SRC_W] != src) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a reserved entry is taken only by the source it is reserved for, and a new miss never
+  // takes one
+  assert property (@(posedge clk) disable iff (rst)
+    miss_allocated |-> !reserved_taken_by_other(entry_reserved, entry_holder, alloc_hot, miss_src))
+  else $error("l2mt: reserved entry taken by another source");
+
+  assert property (@(posedge clk) disable iff (rst)
+    miss_valid && !miss_joined && holders_of(entry_reserved, entry_holder, int'(miss_src)) != 0
+      |-> miss_allocated && (alloc_hot & entry_reserved) != '0)
+  else $error("l2mt: source refused the entry reserved for it");
+
+  assert property (@(posedge clk) disable iff (rst)
+    miss_allocated && (alloc_hot & entry_reserved) == '0 |-> (recorded_reg & src_hot) == '0)
+  else $error("l2mt: free entry given while a source is recorded");
+
+  // one reservation per source, given only to a recorded source of the chosen domain, and
+  // every free finds a recorded source a reservation
+  for (genvar g = 0; g < WAITERS; g++) begin : g_source
+    assert property (@(posedge clk) disable iff (rst)
+      holders_of(entry_reserved, entry_holder, g) <= 1)
+    else $error("l2mt: source %0d holds two reserved entries", g);
+
+    // bound of a recorded source: at most NDOMAINS - 1 reservations to other domains between
+    // turns of its domain, and at most WAITERS - 1 turns of its domain to other sources
+    assert property (@(posedge clk) disable iff (rst)
+      other_turns_reg[g] <= NDOMAINS - 1 && own_turns_reg[g] <= WAITERS - 1)
+    else $error("l2mt: recorded source %0d passed over beyond its bound", g);
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+    reserve |-> recorded_in(recorded_now, recorded_domain_now, reserve_src, reserve_domain))
+  else $error("l2mt: reservation for a source that is not recorded in that domain");
+
+  assert property (@(posedge clk) disable iff (rst) event_valid && recorded_now != '0 |-> reserve)
+  else $error("l2mt: entry freed while sources are recorded");
+
+  assert property (@(posedge clk) disable iff (rst) reserve |-> event_valid)
+  else $error("l2mt: reservation without a free");
+
+
 endmodule
 
 bind gcr_l2mt gcr_l2mt_chk #(
-    .NCORES(NCORES)
+    .NCORES  (NCORES),
+    .NDOMAINS(NDOMAINS)
 ) u_gcr_l2mt_chk (
     .clk           (clk),
     .rst           (rst),
+    .lookup_valid  (lookup_valid),
     .miss_valid    (miss_valid),
     .miss_key      (miss_ctx[`GCR_CTX_GMXR:0]),
     .miss_src      (miss_src),
@@ -138,5 +269,12 @@ bind gcr_l2mt gcr_l2mt_chk #(
     .entry_queued  (entry_queued),
     .entry_walking (entry_walking),
     .entry_ctx     (entry_ctx),
-    .entry_waiters (entry_waiters)
+    .entry_waiters (entry_waiters),
+    .entry_reserved(reserved_hot),
+    .entry_holder  (holder_reg),
+    .alloc_hot     (alloc_hot),
+    .event_valid   (event_valid),
+    .reserve       (reserve),
+    .reserve_domain(turn_domain),
+    .reserve_src   (holder_src)
 );

@@ -91,6 +91,7 @@ module gcr_miss_formal #(
     ) u_mt (
         .clk           (clk),
         .rst           (rst),
+        .lookup_valid  (miss_valid[b]),
         .miss_valid    (miss_valid[b]),
         .miss_ctx      (ctx[b*CTX_W+:CTX_W]),
         .miss_keygen   (miss_keygen[b*`GCR_KEYGEN_W+:`GCR_KEYGEN_W]),

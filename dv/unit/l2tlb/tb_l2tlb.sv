@@ -143,6 +143,7 @@ module tb_l2tlb #(
 
   int n_lookup, n_hit, n_sp_hit, n_join, n_alloc, n_retry, n_fill, n_set_write, n_sp_write;
   int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
+  int n_resv, n_resv_taken;
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
   int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
 
@@ -396,7 +397,8 @@ module tb_l2tlb #(
 
   typedef struct {
     int dom;
-    int made;
+    int src;
+    bit pass;
   } resv_t;
 
   typedef struct {
@@ -435,6 +437,11 @@ module tb_l2tlb #(
   int mt_free[BANKS];
   resv_t resv[BANKS][$];
   logic [15:0] record[BANKS];
+  bit rec_src[BANKS][WAITERS];
+  int rec_dom[BANKS][WAITERS];
+  int last_src[BANKS][16];
+  bit answered_prev[BANKS];
+  int answered_src_prev[BANKS];
   int rr_start[BANKS];
   bit wake_exp[BANKS];
   int wake_exp_dom[BANKS];
@@ -641,6 +648,9 @@ module tb_l2tlb #(
       resv[b].delete();
       record[b]   = '0;
       rr_start[b] = 0;
+      for (int s = 0; s < WAITERS; s++) rec_src[b][s] = 1'b0;
+      for (int d = 0; d < 16; d++) last_src[b][d] = 63;
+      answered_prev[b] = 1'b0;
       wake_exp[b] = 1'b0;
       pipe[b].delete();
       oq[b].delete();
@@ -922,21 +932,29 @@ module tb_l2tlb #(
     // s3
     sp_writes = 0;
     for (int b = 0; b < BANKS; b++) begin
-      bit freed, consumed_first, retried, has_s3, expect_write;
+      bit freed, retried, has_s3, expect_write, answered, taken;
       bit ev_lookup, ev_hit, ev_drop;
-      int retry_dom, lapse_ok;
+      int retry_dom, retry_src, lookup_src, passing;
       op_t op;
       logic [15:0] record_now;
       freed = 1'b0;
-      consumed_first = 1'b0;
       retried = 1'b0;
+      answered = 1'b0;
+      taken = 1'b0;
       retry_dom = 0;
+      retry_src = 0;
+      lookup_src = 0;
       has_s3 = 1'b0;
       expect_write = 1'b0;
       ev_lookup = 1'b0;
       ev_hit = 1'b0;
       ev_drop = 1'b0;
-      lapse_ok = (resv[b].size() > 0) && (c - resv[b][0].made >= 32);
+      // reservations whose holder was answered in an earlier cycle pass on
+      passing = -1;
+      for (int i = 0; i < resv[b].size(); i++) begin
+        if (answered_prev[b] && resv[b][i].src == answered_src_prev[b]) resv[b][i].pass = 1'b1;
+        if (passing < 0 && resv[b][i].pass) passing = i;
+      end
 
       if (pipe[b].size() > 0 && pipe[b][0].accept == c - 2) begin
         op = pipe[b].pop_front();
@@ -963,6 +981,8 @@ module tb_l2tlb #(
         hit = (op.sp_hit || set_ok) && !op.req[`GCR_L2REQ_FORCED] && key_valid[dom];
         ev_lookup = 1'b1;
         ev_hit = hit;
+        lookup_src = src;
+        answered = 1'b1;
         if (hit) begin
           oqe_t q;
           q.rsp = '0;
@@ -989,15 +1009,20 @@ module tb_l2tlb #(
             int r;
             r = -1;
             for (int i = 0; i < resv[b].size(); i++)
-            if (resv[b][i].dom == dom) begin
-              if (r >= 0) fail("two reservations for one domain");
+            if (resv[b][i].src == src) begin
+              if (r >= 0) fail("two reservations for one source");
+              if (resv[b][i].dom != dom) fail("reservation of a source in another domain");
               r = i;
             end
             if (r >= 0 || mt_free[b] > 0) begin
               mte_t m;
               if (r >= 0) begin
-                if (r == 0) consumed_first = 1'b1;
+                if (resv[b][r].pass) fail("holder of a passing reservation missed again");
+                taken = 1'b1;
+                n_resv_taken++;
                 resv[b].delete(r);
+                if (passing == r) passing = -1;
+                else if (passing > r) passing--;
               end else begin
                 mt_free[b]--;
               end
@@ -1017,7 +1042,9 @@ module tb_l2tlb #(
               q.waiters = 64'd1 << src;
               oq[b].push_back(q);
               retried   = 1'b1;
+              answered  = 1'b0;
               retry_dom = dom;
+              retry_src = src;
               n_retry++;
             end
           end
@@ -1143,17 +1170,21 @@ module tb_l2tlb #(
         fail($sformatf("bank %0d event domain %0d, model %0d", b, stat_domain[b*4+:4],
                        field_dom(op.ctx)));
 
-      // free event: a fill's free, else the oldest lapsed reservation
-      record_now = record[b];
-      if (retried) record_now[retry_dom] = 1'b1;
-      if (!freed && lapse_ok && !consumed_first) begin
-        resv[b].pop_front();
+      // free event: a fill's free, else a passing reservation
+      if (retried) begin
+        rec_src[b][retry_src] = 1'b1;
+        rec_dom[b][retry_src] = retry_dom;
+      end
+      record_now = '0;
+      for (int s = 0; s < WAITERS; s++) if (rec_src[b][s]) record_now[rec_dom[b][s]] = 1'b1;
+      if (!freed && passing >= 0) begin
+        resv[b].delete(passing);
         n_lapse++;
         freed = 1'b1;
       end
       if (freed) begin
         if (record_now != '0) begin
-          int pick;
+          int pick, holder;
           resv_t rv;
           pick = -1;
           for (int i = 0; i < NDOMAINS; i++) begin
@@ -1162,10 +1193,20 @@ module tb_l2tlb #(
             if (d >= NDOMAINS) d -= NDOMAINS;
             if (pick < 0 && record_now[d]) pick = d;
           end
-          record_now[pick] = 1'b0;
+          // then the domain's next recorded source after the last one it was given
+          holder = -1;
+          for (int s = 0; s < WAITERS; s++)
+          if (holder < 0 && s > last_src[b][pick] && rec_src[b][s] && rec_dom[b][s] == pick)
+            holder = s;
+          for (int s = 0; s < WAITERS; s++)
+          if (holder < 0 && rec_src[b][s] && rec_dom[b][s] == pick) holder = s;
+          rec_src[b][holder] = 1'b0;
+          last_src[b][pick] = holder;
           rv.dom = pick;
-          rv.made = c;
+          rv.src = holder;
+          rv.pass = 1'b0;
           resv[b].push_back(rv);
+          n_resv++;
           rr_start[b] = (pick + 1 == NDOMAINS) ? 0 : pick + 1;
           wake_exp[b] = 1'b1;
           wake_exp_dom[b] = pick;
@@ -1173,7 +1214,11 @@ module tb_l2tlb #(
           mt_free[b]++;
         end
       end
-      record[b] = record_now;
+      if (answered) rec_src[b][lookup_src] = 1'b0;
+      answered_prev[b] = answered && !taken;
+      answered_src_prev[b] = lookup_src;
+      record[b] = '0;
+      for (int s = 0; s < WAITERS; s++) if (rec_src[b][s]) record[b][rec_dom[b][s]] = 1'b1;
       if (mt[b].size() + resv[b].size() + mt_free[b] != MISS_ENTRIES)
         fail($sformatf("bank %0d miss table model lost an entry", b));
     end
@@ -1676,14 +1721,34 @@ module tb_l2tlb #(
     drain("coalesce same cycle");
   endtask
 
+  function automatic bit in_table(input int b, input int src);
+    for (int i = 0; i < mt[b].size(); i++) if (mt[b][i].waiters[src]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int holder_of(input int b, input int src);
+    for (int i = 0; i < resv[b].size(); i++) if (resv[b][i].src == src) return i;
+    return -1;
+  endfunction
+
+  // next source of a list after the last one served, in round robin order
+  function automatic int next_after(input int last, ref int list[$]);
+    foreach (list[i]) if (list[i] > last) return i;
+    return 0;
+  endfunction
+
   task automatic phase_table_full();
     int b;
     int dom_a, dom_b;
-    int src_b1, src_b2, src_a9;
-    int first_dom;
-    int lapses;
-    $display("[%0d] miss table full, retry, wake-up, reservation lapse", cyc);
-    if (WAITERS < MISS_ENTRIES + 5) begin
+    int waiting_a[$];
+    int waiting_b[$];
+    int turn, pick, want;
+    int taken, lapses;
+    int racer, holder, late, early, next;
+    logic [37:0] shared;
+    $display("[%0d] miss table full, retry, reservation by domain then source, race, pass-on",
+             cyc);
+    if (WAITERS < MISS_ENTRIES + 10) begin
       $display("  not reachable: %0d sources cannot fill %0d entries and still miss", WAITERS,
                MISS_ENTRIES);
       return;
@@ -1698,77 +1763,105 @@ module tb_l2tlb #(
     end
     step(30);
     if (mt[b].size() != MISS_ENTRIES) fail("table did not fill");
-    src_b1 = MISS_ENTRIES;
-    src_a9 = MISS_ENTRIES + 1;
-    src_b2 = MISS_ENTRIES + 2;
-    send(src_b1, make_ctx(page_at(b, 0, KIND_S, 0, dom_b, 200), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
-         1'b0);
-    step(2);
-    send(src_a9, make_ctx(page_at(b, 1, KIND_S, 0, dom_a, 201), KIND_S, 1, 0, dom_a, 1'b0), 1'b0,
-         1'b0);
-    step(2);
-    send(src_b2, make_ctx(page_at(b, 2, KIND_S, 0, dom_b, 202), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
-         1'b0);
-    step(20);
-    if (ms_state[src_b1] != M_RETRY || ms_state[src_a9] != M_RETRY || ms_state[src_b2] != M_RETRY)
-      fail("misses to a full table were not retried");
-    if (record[b][dom_a] != 1'b1 || record[b][dom_b] != 1'b1) fail("both domains not recorded");
-    // the first free goes to the recorded domain next in round robin order
-    first_dom = (rr_start[b] == dom_b) ? dom_b : dom_a;
-    void'(release_walk(b));
-    step(20);
-    if (first_dom == dom_a) begin
-      if (ms_state[src_a9] == M_RETRY) fail("domain a not woken by the first free");
-      if (ms_state[src_b1] != M_RETRY || ms_state[src_b2] != M_RETRY)
-        fail("domain b woken out of turn");
-    end else begin
-      if (ms_state[src_b1] == M_RETRY && ms_state[src_b2] == M_RETRY)
-        fail("domain b not served by the first free");
-      if (ms_state[src_a9] != M_RETRY) fail("domain a woken out of turn");
+
+    // three misses of domain b and two of domain a find the table full
+    waiting_b = {MISS_ENTRIES, MISS_ENTRIES + 2, MISS_ENTRIES + 4};
+    waiting_a = {MISS_ENTRIES + 1, MISS_ENTRIES + 3};
+    for (int i = 0; i < 5; i++) begin
+      int src, dom;
+      src = MISS_ENTRIES + i;
+      dom = (i % 2 == 0) ? dom_b : dom_a;
+      send(src, make_ctx(page_at(b, i % SETS, KIND_S, 0, dom, 200 + i), KIND_S, 1, 0, dom, 1'b0),
+           1'b0, 1'b0);
+      step(2);
     end
-    // the second free goes to the other domain
-    void'(release_walk(b));
     step(20);
-    if (ms_state[src_a9] == M_RETRY || (ms_state[src_b1] == M_RETRY && ms_state[src_b2] == M_RETRY))
-      fail("second free did not serve the other domain");
-    if (ms_state[src_b1] != M_RETRY && ms_state[src_b2] != M_RETRY)
-      fail("both misses of domain b got one entry");
-    // domain b's second miss was retried again: let its reservation lapse
-    ms_hold[src_b1] = cyc + 90;
-    ms_hold[src_b2] = cyc + 90;
-    lapses = n_lapse;
+    for (int i = 0; i < 5; i++) begin
+      if (ms_state[MISS_ENTRIES+i] != M_RETRY) fail("miss to a full table was not retried");
+      if (!rec_src[b][MISS_ENTRIES+i]) fail("retried source not recorded");
+    end
+
+    // each free serves the next domain in turn, and within it the next source after the
+    // last one it served
+    turn = (rr_start[b] == dom_b) ? dom_b : dom_a;
+    for (int n = 0; n < 5; n++) begin
+      if (turn == dom_a && waiting_a.size() == 0) turn = dom_b;
+      if (turn == dom_b && waiting_b.size() == 0) turn = dom_a;
+      if (turn == dom_a) begin
+        pick = next_after(last_src[b][dom_a], waiting_a);
+        want = waiting_a[pick];
+        waiting_a.delete(pick);
+      end else begin
+        pick = next_after(last_src[b][dom_b], waiting_b);
+        want = waiting_b[pick];
+        waiting_b.delete(pick);
+      end
+      taken = n_resv_taken;
+      void'(release_walk(b));
+      step(25);
+      if (!in_table(b, want))
+        fail($sformatf("free %0d did not go to source %0d of domain %0d", n, want, turn));
+      if (n_resv_taken != taken + 1) fail("reserved entry not taken by its source");
+      foreach (waiting_a[i]) if (in_table(b, waiting_a[i])) fail("domain a source served early");
+      foreach (waiting_b[i]) if (in_table(b, waiting_b[i])) fail("domain b source served early");
+      turn = (turn == dom_a) ? dom_b : dom_a;
+    end
+
+    // a new miss of the holder's own domain is refused the entry reserved for the holder
+    holder = MISS_ENTRIES + 5;
+    racer = MISS_ENTRIES + 6;
+    send(holder, make_ctx(page_at(b, 5, KIND_S, 0, dom_b, 205), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
+         1'b0);
+    step(15);
+    if (ms_state[holder] != M_RETRY) fail("holder's miss was not retried");
+    ms_hold[holder] = cyc + 60;
+    taken = n_resv_taken;
     void'(release_walk(b));
-    step(12);
-    if (resv[b].size() != 1 || resv[b][0].dom != dom_b) fail("no reservation for domain b");
-    step(40);
-    if (n_lapse == lapses) fail("reservation did not lapse");
-    if (resv[b].size() != 0) fail("lapsed reservation not freed");
-    step(60);
-    if (ms_state[src_b1] == M_RETRY || ms_state[src_b2] == M_RETRY)
-      fail("domain b not served after its hold");
-    // a lapse hands the entry to the next recorded domain, with its wake-up
-    if (mt[b].size() != MISS_ENTRIES) fail("table not full again");
-    send(MISS_ENTRIES + 3, make_ctx(page_at(b, 3, KIND_S, 0, dom_b, 203), KIND_S, 1, 0, dom_b, 1'b0
-         ), 1'b0, 1'b0);
-    ms_hold[MISS_ENTRIES+3] = cyc + 100;
-    step(12);
-    if (ms_state[MISS_ENTRIES+3] != M_RETRY) fail("domain b miss to a full table not retried");
-    lapses = n_lapse;
-    void'(release_walk(b));
-    step(12);
-    if (resv[b].size() != 1 || resv[b][0].dom != dom_b) fail("no second reservation for domain b");
-    send(MISS_ENTRIES + 4, make_ctx(page_at(b, 4, KIND_S, 0, dom_a, 204), KIND_S, 1, 0, dom_a, 1'b0
-         ), 1'b0, 1'b0);
-    step(12);
-    if (ms_state[MISS_ENTRIES+4] != M_RETRY) fail("domain a took an entry reserved for domain b");
-    step(30);
-    if (n_lapse == lapses) fail("second reservation did not lapse");
     step(10);
-    if (ms_state[MISS_ENTRIES+4] == M_RETRY) fail("domain a not served after the lapse");
+    if (holder_of(b, holder) < 0) fail("no entry reserved for the holder");
+    send(racer, make_ctx(page_at(b, 6, KIND_S, 0, dom_b, 206), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
+         1'b0);
+    step(20);
+    if (ms_state[racer] != M_RETRY) fail("new miss took the entry reserved for another source");
+    if (holder_of(b, holder) < 0) fail("reservation lost to a new miss");
+    step(60);
+    if (!in_table(b, holder)) fail("holder did not take its entry after its hold");
+    if (n_resv_taken != taken + 1) fail("holder's entry not counted as taken");
+
+    // A holder whose lookup joins a walk passes its reservation on. Two sources of domain a
+    // miss on one page, the early one takes its entry and starts the walk, and the late one
+    // joins it when its hold ends, handing its entry to the next recorded source.
+    early = MISS_ENTRIES + 7;
+    late = MISS_ENTRIES + 8;
+    next = MISS_ENTRIES + 9;
+    shared = page_at(b, 7, KIND_S, 0, dom_a, 207);
+    send(early, make_ctx(shared, KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+    step(2);
+    send(late, make_ctx(shared, KIND_S, 1, 0, dom_a, 1'b0), 1'b0, 1'b0);
+    step(20);
+    if (ms_state[early] != M_RETRY || ms_state[late] != M_RETRY) fail("shared page not retried");
+    ms_hold[late] = cyc + 120;
+    // the racer of domain b is still recorded, so three frees serve all three
+    for (int n = 0; n < 3; n++) begin
+      void'(release_walk(b));
+      step(12);
+    end
+    step(20);
+    if (!in_table(b, early) || !in_table(b, racer)) fail("early source or racer not served");
+    if (holder_of(b, late) < 0) fail("no entry reserved for the late source");
+    send(next, make_ctx(page_at(b, 8, KIND_S, 0, dom_b, 208), KIND_S, 1, 0, dom_b, 1'b0), 1'b0,
+         1'b0);
+    step(20);
+    if (ms_state[next] != M_RETRY) fail("miss with an entry held for another source not retried");
+    lapses = n_lapse;
+    step(100);
+    if (!in_table(b, late)) fail("late source did not join the shared walk");
+    if (holder_of(b, late) >= 0) fail("reservation of an answered source did not pass on");
+    if (n_lapse != lapses + 1) fail("pass-on not seen");
+    if (!in_table(b, next)) fail("passed-on entry did not reach the next recorded source");
+    if (mt[b].size() != MISS_ENTRIES) fail("table not full after the pass-on");
     drain("table full");
-    ms_hold[src_b1] = 0;
-    ms_hold[src_b2] = 0;
-    ms_hold[MISS_ENTRIES+3] = 0;
+    for (int s = 0; s < WAITERS; s++) ms_hold[s] = 0;
   endtask
 
   // a domain without a valid key never hits, and its fills are not written
