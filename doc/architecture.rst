@@ -152,7 +152,9 @@ domain changes only with that domain's own hits and fills.
 An L2 response of type retry (the bank's miss table was full) is re-sent when
 the bank wakes that domain. A wake-up that arrives while the request is still
 on its way is latched, so the retry is re-sent at once instead of waiting for
-a wake-up that has already passed.
+a wake-up that has already passed. Every waiting MSHR of the woken domain
+re-sends, and only the one that the entry is reserved for can take it, so the
+others are answered with a retry again and stay recorded.
 
 Constant-time mode
 ------------------
@@ -247,10 +249,31 @@ The miss table has eight entries per bank. An entry holds the walk context,
 the key generation, its state (queued or walking) and a waiter vector with a
 bit per MSHR. Matching and allocation both happen in S3, in op order, so two
 cores that miss on the same page in one cycle share one walk. A miss that
-finds the table full gets a retry response and its domain is recorded. When an
-entry frees, it is reserved for the next recorded domain in round-robin order
-for 32 cycles and a wake-up naming the bank and domain is broadcast. A
-reservation that lapses counts as a fresh free.
+finds the table full gets a retry response, and its source (core, TLB and
+MSHR) is recorded with its domain. When an entry frees while sources are
+recorded, it is reserved for the next recorded domain in round-robin order
+and, within that domain, for the next recorded source after the last one the
+domain was given. The entry keeps that source as its holder, and a wake-up
+naming the bank and domain is broadcast. Only a miss of the holder takes a
+reserved entry. A new miss takes a free entry or is retried, and a free entry
+exists only while no source is recorded.
+
+The reservation has no time limit, because the holder's MSHR keeps its bank
+and re-sends once woken, so its lookup always comes back. A lookup of the
+holder that hits or joins a walk answers it without the entry, and the bank
+registers that answer and passes the reservation on in the next cycle, as a
+free. A fill's free in the same cycle goes first and holds the pass back,
+because one wake-up goes out per cycle. A source leaves the record when it is
+given an entry or when any lookup of it is answered without a retry.
+
+Each domain has a register with the last source it was given, so the
+choice within a domain is a second round robin over a mask of the sources
+above it. The domain choice reads a vector of recorded domains formed from the
+registered sources and the retry in S3, and the source choice follows it in
+the same cycle. The retry bound in the interface specification rests on these
+two turns. Between two turns of one domain every other domain is given at most
+one entry, and within a domain a source waits for at most the other recorded
+sources of that domain.
 
 The superpage array holds 2 MiB, 1 GiB and 512 GiB effective pages in flops
 with a compare port per bank. Its single write port compares the new entry
@@ -843,11 +866,11 @@ that hit it in the last ``make coverage`` run.
      - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
    * - miss table full
      - ``c_reserved_entry_taken`` (gcr_l2mt)
-     - the woken domain allocates within the 32 cycles of its reservation
+     - the holder of a reserved entry takes it
      - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
    * - miss table full
      - ``c_reservation_lapse`` (gcr_l2mt)
-     - a reservation lapses
+     - a reservation passes on because its holder was answered by a hit or a join
      - ``sv48_sizes`` ``fence_random`` ``fence_random_guest``
    * - constant-time release collision
      - ``c_ct_release_collision`` (gcr_l1tlb)

@@ -763,15 +763,40 @@ miss entries of a bank and of the four banks.
    * - ``T``
      - ``(NCORES + 3) * (2 * Tb + Tq + Tw(N) + 24)``
      - up to ``NCORES + 3`` L2 requests, one for the first miss and one after each discarded response, each with its lookup, walker wait, walk, fill and response
+   * - ``Tres``
+     - ``Tb + 40``
+     - from the cycle an entry is reserved for an MSHR to that MSHR's lookup reaching the bank again, with the wake-up, a retry response still on its way, the wait at the bank input and the bank pipeline
+   * - ``Te``
+     - ``2 * Tb + Tq + Tw(Nmax) + 52``
+     - while an MSHR is recorded at a bank, the longest time until each of the bank's 8 miss entries frees or passes its reservation on, with the holder's return, the walker wait, the walk and the fill
+   * - ``Tm``
+     - ``ceil(4 * NCORES * NDOMAINS / 8) * Te + Tres``
+     - from a retry to the retried MSHR taking its reserved entry, because its domain's turn comes at least once in every ``NDOMAINS`` reservations and the MSHR's own turn within ``4 * NCORES`` turns of its domain
+   * - ``TR``
+     - ``(NCORES + 3) * (2 * Tb + Tq + Tw(N) + Tm + 24)``
+     - ``T`` with each L2 request also waiting ``Tm`` after a retry
 
-The bound holds for a request whose L2 requests the miss table never answers
-with a retry. A retry cannot happen while ``4 * NCORES`` (the MSHRs of every
-L1) is at most 8. At larger sizes a retried request waits until an entry of
-its bank is reserved for its domain, which takes at most ``NDOMAINS`` frees
-or lapses of that bank, but a new miss of the same domain can take the
-reserved entry first, and no bound is given for that case. A paced request of
-a constant-time domain is answered in its release cycle when its walk
-finishes in time, and by ``T + 1`` otherwise.
+A lookup that finds its bank's miss table full is answered with a retry, and
+its MSHR is recorded at that bank. Whenever an entry of the bank frees while
+MSHRs are recorded, the entry is reserved for one of them, chosen by round
+robin over the domains that have recorded MSHRs and then by round robin over
+the recorded MSHRs of that domain in the order of their source numbers, and
+the bank wakes that domain. Every other domain is therefore given at most one
+reservation between two turns of a domain, whatever its number of MSHRs. Only
+the MSHR that an entry is reserved for can take it, and a new miss never
+does. The reservation holds until that MSHR's lookup reaches the bank again.
+If the lookup then hits, or joins a pending walk of the same page, the
+reservation passes on as if the entry had freed.
+
+Under any stream of fences, a request whose core takes each response in the
+cycle it is offered is answered within ``TR`` cycles of its acceptance, and
+within ``T`` when the miss table never answers its L2 requests with a retry.
+A retry cannot happen while ``4 * NCORES`` (the MSHRs of every L1) is at most
+8. Only the MSHRs that hold requests of the same domain can take turns ahead
+of a retried MSHR within its domain, so ``4 * NCORES`` in ``Tm`` may be
+replaced by their number. A paced request of a constant-time domain is
+answered in its release cycle when its walk finishes in time, and by
+``TR + 1`` otherwise.
 
 A fence that is outstanding when ``rst`` is asserted is abandoned, and no
 ``done`` is raised for it. A fence presented in the first cycle after reset is

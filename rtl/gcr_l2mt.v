@@ -174,7 +174,7 @@ module gcr_l2mt #(
   wire    [      WAITERS-1:0] waiting_now = waiting_reg | retry_src;
   wire                        answered = lookup_valid && !miss_retry;
   wire                        taken = miss_allocated && (|own_hot);
-  reg     [     NDOMAINS-1:0] record_reg;
+  reg     [     NDOMAINS-1:0] record_any;
   reg     [     NDOMAINS-1:0] record_now;
   reg     [WAITERS*DOM_W-1:0] waiting_domain_now;
   integer                     d;
@@ -186,12 +186,12 @@ module gcr_l2mt #(
                                                         : waiting_domain_reg[r*DOM_W+:DOM_W];
     end
     for (d = 0; d < NDOMAINS; d = d + 1) begin
-      record_reg[d] = 1'b0;
+      record_any[d] = 1'b0;
       for (r = 0; r < WAITERS; r = r + 1) begin
-        record_reg[d] = record_reg[d] ||
+        record_any[d] = record_any[d] ||
             (waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == d[DOM_W-1:0]));
       end
-      record_now[d] = record_reg[d] || (miss_retry && (miss_domain == d[DOM_W-1:0]));
+      record_now[d] = record_any[d] || (miss_retry && (miss_domain == d[DOM_W-1:0]));
     end
   end
 

@@ -93,8 +93,7 @@ def l2sp_job(entries):
 
 
 def l2mt_job():
-    """m03: the two copies agree on every register, and on an age wherever the entry is reserved."""
-    entries = 8
+    """m03: the two copies agree on every register, and on a holder wherever the entry is reserved."""
     entries, set_width = 8, 2
     busy = "{{%s{{gold_entry_queued[{e}] || gold_entry_walking[{e}]}}}}"
     job = ["--param", "NCORES=2", "--param", "NDOMAINS=2", "--param", "SET_W=%d" % set_width,
@@ -104,10 +103,15 @@ def l2mt_job():
            "--mask", "entry_set=" + each(entries, busy % set_width),
            "--probe", "probe_state:ENTRIES*STATE_W=state_reg",
            "--probe", "probe_owner:ENTRIES*DOM_W=owner_reg",
-           "--probe", "probe_record:NDOMAINS=record_reg",
+           "--probe", "probe_pass:ENTRIES=pass_reg",
+           "--probe", "probe_waiting:WAITERS=waiting_reg",
+           "--probe", "probe_waiting_domain:WAITERS*DOM_W=waiting_domain_reg",
+           "--probe", "probe_last:NDOMAINS*SRC_W=last_src_reg",
            "--probe", "probe_turn:NDOMAINS=turn_reg",
-           "--probe", "probe_age:ENTRIES*AGE_W=age_reg",
-           "--mask", "probe_age=" + each(entries, "{{6{{gold_probe_state[{e}*2+:2] == 2'd3}}}}")]
+           "--probe", "probe_answered:1=answered_reg",
+           "--probe", "probe_answered_src:SRC_W=answered_src_reg",
+           "--probe", "probe_holder:ENTRIES*SRC_W=holder_reg",
+           "--mask", "probe_holder=" + each(entries, "{{`GCR_SRC_W{{gold_probe_state[{e}*2+:2] == 2'd3}}}}")]
     return job
 
 

@@ -2572,6 +2572,39 @@ module tb_l1tlb #(
       wait_idle();
       knob_no_auto_wake = 0;
     end
+
+    // A request retried again after each wake-up of its domain, as for an MSHR that is woken
+    // for an entry reserved for another MSHR, re-sends on every wake-up, waiting or in flight.
+    begin
+      req_t r;
+      int m;
+      int retries;
+      r = make_req(c, 38'hc010, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_no_auto_wake = 1;
+      knob_delay_min = 8;
+      knob_delay_max = 8;
+      retries = cov_retry_latched + cov_retry_waited;
+      knob_retry_next = 1;
+      issue(r);
+      for (int k = 0; k < 4; k++) begin
+        wake_t w;
+        while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+        m = (v_state[0] == ST_FLIGHT) ? 0 : 1;
+        w.bank = int'(r.bank);
+        w.dom = r.dom;
+        w.cycle = (k % 2 == 0) ? rsp_due[m] + 5 : cycle + 2;
+        wake_q.push_back(w);
+        while (v_state[m] == ST_FLIGHT) @(negedge clk);
+        // the next grant is answered with a retry again, except after the last wake-up
+        if (k < 3) knob_retry_next = 1;
+        while (v_state[m] == ST_WAIT) @(negedge clk);
+      end
+      wait_idle();
+      if (cov_retry_latched + cov_retry_waited - retries != 4)
+        fail("request not retried four times in a row");
+      knob_no_auto_wake = 0;
+    end
   endtask
 
   // g-stage failure: on an l2 hit response and on an l1 hit
