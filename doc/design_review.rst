@@ -71,7 +71,7 @@ that covers each finding.
      - With the miss table full, one domain's retries starved another domain.
      - high
      - Refused domains are recorded, a freed entry is reserved for the next one in round-robin order, and only that domain is woken.
-     - top-level test walker_saturation at the minimum, default and mixed points, with the cover points of a full miss table, a retry and a reservation hit at the default point (make coverage); L2 unit testbench (full table, retry, wake-up, lapse)
+     - top-level test walker_saturation at the minimum, default and mixed points, with the cover points of a full miss table, a retry and a reservation hit at the default point (make coverage); L2 unit testbench (full table, retry, wake-up, pass-on)
    * - R12
      - Lowering an L1 quota freed nothing, so a domain that had filled an L1 kept another out of it.
      - medium
@@ -101,7 +101,7 @@ that covers each finding.
      - A miss-table wake-up could pass the retry response on its way to the L1, and the request then waited for a wake-up that had already gone.
      - high
      - An MSHR latches a wake-up for its bank and domain while its request is in flight and re-sends at once on the retry. A lapsed reservation counts as a new free.
-     - L1 unit testbench (retry and wake-up in both orders); L2 unit testbench (lapsed reservation)
+     - L1 unit testbench (retry and wake-up in both orders); L2 unit testbench (pass-on of a reservation)
    * - R18
      - The walk caches had no per-domain partition, so one domain could evict another's entries and time its walks.
      - high

@@ -134,7 +134,7 @@ module gcr_l2mt #(
   wire [ENTRIES-1:0] free_first = free_hot & (~free_hot + 1'b1);
   wire [ENTRIES-1:0] alloc_hot = (|own_hot) ? own_first : free_first;
   wire               matched = |match_hot;
-  wire               can_alloc = (|own_hot) || (|free_hot);
+  wire               can_alloc;
 
   assign miss_joined = miss_valid && matched;
   assign miss_allocated = miss_valid && !matched && can_alloc;
@@ -156,8 +156,13 @@ module gcr_l2mt #(
     end
   end
 
-  wire [ENTRIES-1:0] event_hot = free_valid ? free_entry_hot : (lapse_fire ? pass_first : {ENTRIES{1'b0}});
-  wire event_valid = free_valid || lapse_fire;
+  // A free entry found while sources are recorded is reserved as if it had just freed. It
+  // exists when a fill's free met a retry in one cycle, because the choice reads only the
+  // registered record to keep the s3 miss out of the reservation path.
+  wire spare_fire;
+  wire [ENTRIES-1:0] event_hot = free_valid ? free_entry_hot :
+      (lapse_fire ? pass_first : (spare_fire ? free_first : {ENTRIES{1'b0}}));
+  wire event_valid = free_valid || lapse_fire || spare_fire;
 
   // source bit of the lookup
   reg [WAITERS-1:0] src_hot;
@@ -169,13 +174,12 @@ module gcr_l2mt #(
     end
   end
 
-  // recorded sources and domains, including a retry in this cycle
+  // recorded sources and domains; a retry in this cycle counts from the next
   wire    [      WAITERS-1:0] retry_src = miss_retry ? src_hot : {WAITERS{1'b0}};
   wire    [      WAITERS-1:0] waiting_now = waiting_reg | retry_src;
   wire                        answered = lookup_valid && !miss_retry;
   wire                        taken = miss_allocated && (|own_hot);
   reg     [     NDOMAINS-1:0] record_any;
-  reg     [     NDOMAINS-1:0] record_now;
   reg     [WAITERS*DOM_W-1:0] waiting_domain_now;
   integer                     d;
   integer                     r;
@@ -191,9 +195,13 @@ module gcr_l2mt #(
         record_any[d] = record_any[d] ||
             (waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == d[DOM_W-1:0]));
       end
-      record_now[d] = record_any[d] || (miss_retry && (miss_domain == d[DOM_W-1:0]));
     end
   end
+
+  // a new miss takes a free entry only while no source is recorded
+  wire recorded = |waiting_reg;
+  assign can_alloc  = (|own_hot) || ((|free_hot) && !recorded);
+  assign spare_fire = (|free_hot) && recorded && !free_valid && !lapse_fire;
 
   // round robin over domains
   wire [NDOMAINS-1:0] turn_grant;
@@ -202,13 +210,13 @@ module gcr_l2mt #(
   gcr_rr #(
       .N(NDOMAINS)
   ) u_turn (
-      .req        (record_now),
+      .req        (record_any),
       .mask       (turn_reg),
       .grant      (turn_grant),
       .grant_above(turn_above)
   );
 
-  wire                reserve = event_valid && (|record_now);
+  wire                reserve = event_valid && recorded;
   reg     [DOM_W-1:0] turn_domain;
   reg     [SRC_W-1:0] turn_last;
   integer             t;
@@ -228,7 +236,7 @@ module gcr_l2mt #(
 
   always @* begin
     for (r = 0; r < WAITERS; r = r + 1) begin
-      holder_req[r]  = waiting_now[r] && (waiting_domain_now[r*DOM_W+:DOM_W] == turn_domain);
+      holder_req[r]  = waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == turn_domain);
       holder_mask[r] = (r[SRC_W-1:0] > turn_last);
     end
   end

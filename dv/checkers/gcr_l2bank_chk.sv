@@ -67,7 +67,8 @@ module gcr_l2bank_chk #(
     input logic [           `GCR_MISS_ENTRIES-1:0] entry_walking,
     input logic [         `GCR_MISS_ENTRIES*2-1:0] entry_state,
     input logic [`GCR_MISS_ENTRIES*`GCR_DOM_W-1:0] entry_owner,
-    input logic [`GCR_MISS_ENTRIES*`GCR_SRC_W-1:0] entry_holder
+    input logic [`GCR_MISS_ENTRIES*`GCR_SRC_W-1:0] entry_holder,
+    input logic                                    sources_recorded
 );
 
   localparam int ENTRIES = L2_ENTRIES / 4;
@@ -277,28 +278,30 @@ module gcr_l2bank_chk #(
   assert property (@(posedge clk) disable iff (rst) (entry_queued | entry_walking) == live_reg)
   else $error("l2bank: busy entries differ from the allocations");
 
-  // an allocation takes a free entry or one reserved for the miss's own source and domain
+  // an allocation takes a free entry while no retried source is recorded, or one reserved for
+  // the miss's own source and domain
   function automatic logic [MISS_ENTRIES-1:0] takeable(logic [MISS_ENTRIES*2-1:0] states,
                                                        logic [MISS_ENTRIES*`GCR_DOM_W-1:0] owners,
                                                        logic [MISS_ENTRIES*`GCR_SRC_W-1:0] holders,
                                                        logic [`GCR_DOM_W-1:0] domain,
-                                                       logic [`GCR_SRC_W-1:0] src);
+                                                       logic [`GCR_SRC_W-1:0] src,
+                                                       logic recorded);
     logic [1:0] state;
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       state = states[e*2+:2];
-      takeable[e] = state == ST_FREE ||
+      takeable[e] = (state == ST_FREE && !recorded) ||
           (state == ST_RESERVED && owners[e*`GCR_DOM_W+:`GCR_DOM_W] == domain &&
            holders[e*`GCR_SRC_W+:`GCR_SRC_W] == src);
     end
   endfunction
 
   assert property (@(posedge clk) disable iff (rst) miss_allocated |-> (alloc_hot & ~takeable(
-      entry_state, entry_owner, entry_holder, miss_domain, miss_src
+      entry_state, entry_owner, entry_holder, miss_domain, miss_src, sources_recorded
   )) == '0)
   else $error("l2bank: allocation of an entry reserved for another source");
 
   assert property (@(posedge clk) disable iff (rst) miss_retry |-> takeable(
-      entry_state, entry_owner, entry_holder, miss_domain, miss_src
+      entry_state, entry_owner, entry_holder, miss_domain, miss_src, sources_recorded
   ) == '0)
   else $error("l2bank: retry although an entry could be taken");
 
@@ -361,5 +364,6 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .entry_walking  (mt_walking),
     .entry_state    (u_mt.state_reg),
     .entry_owner    (u_mt.owner_reg),
-    .entry_holder   (u_mt.holder_reg)
+    .entry_holder   (u_mt.holder_reg),
+    .sources_recorded(|u_mt.waiting_reg)
 );

@@ -80,6 +80,7 @@ module gcr_l2mt_chk #(
   endfunction
 
   wire [ENTRIES-1:0] busy = entry_queued | entry_walking;
+  wire [ENTRIES-1:0] free_entries = ~(busy | entry_reserved);
   wire [WAITERS-1:0] src_hot = {{(WAITERS - 1) {1'b0}}, 1'b1} << miss_src;
 
   // waiter vectors as they stand at the free, for the answered sources
@@ -168,8 +169,8 @@ module gcr_l2mt_chk #(
           own_turns_reg[s] <= 0;
         end else begin
           recorded_reg[s] <= recorded_now[s];
-          if (reserve && recorded_now[s]) begin
-            if (reserve_domain == recorded_domain_now[s]) begin
+          if (reserve && recorded_reg[s]) begin
+            if (reserve_domain == recorded_domain_reg[s]) begin
               other_turns_reg[s] <= 0;
               own_turns_reg[s]   <= own_turns_reg[s] + 1;
             end else begin
@@ -221,11 +222,11 @@ module gcr_l2mt_chk #(
   else $error("l2mt: source refused the entry reserved for it");
 
   assert property (@(posedge clk) disable iff (rst)
-    miss_allocated && (alloc_hot & entry_reserved) == '0 |-> (recorded_reg & src_hot) == '0)
-  else $error("l2mt: free entry given while a source is recorded");
+    miss_allocated && (alloc_hot & entry_reserved) == '0 |-> recorded_reg == '0)
+  else $error("l2mt: free entry given to a new miss while a source is recorded");
 
   // one reservation per source, given only to a recorded source of the chosen domain, and
-  // every free finds a recorded source a reservation
+  // every free or passed-on entry, and every entry left free, goes to a recorded source
   for (genvar g = 0; g < WAITERS; g++) begin : g_source
     assert property (@(posedge clk) disable iff (rst)
       holders_of(entry_reserved, entry_holder, g) <= 1)
@@ -239,11 +240,15 @@ module gcr_l2mt_chk #(
   end
 
   assert property (@(posedge clk) disable iff (rst)
-    reserve |-> recorded_in(recorded_now, recorded_domain_now, reserve_src, reserve_domain))
+    reserve |-> recorded_in(recorded_reg, recorded_domain_reg, reserve_src, reserve_domain))
   else $error("l2mt: reservation for a source that is not recorded in that domain");
 
-  assert property (@(posedge clk) disable iff (rst) event_valid && recorded_now != '0 |-> reserve)
+  assert property (@(posedge clk) disable iff (rst) event_valid && recorded_reg != '0 |-> reserve)
   else $error("l2mt: entry freed while sources are recorded");
+
+  assert property (@(posedge clk) disable iff (rst)
+    recorded_reg != '0 && free_entries != '0 |-> ##[0:8] free_entries == '0 || recorded_reg == '0)
+  else $error("l2mt: free entry left while sources are recorded");
 
   assert property (@(posedge clk) disable iff (rst) reserve |-> event_valid)
   else $error("l2mt: reservation without a free");

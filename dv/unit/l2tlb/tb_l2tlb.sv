@@ -143,7 +143,7 @@ module tb_l2tlb #(
 
   int n_lookup, n_hit, n_sp_hit, n_join, n_alloc, n_retry, n_fill, n_set_write, n_sp_write;
   int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
-  int n_resv, n_resv_taken;
+  int n_resv, n_resv_taken, n_spare;
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
   int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
 
@@ -944,6 +944,9 @@ module tb_l2tlb #(
       retry_dom = 0;
       retry_src = 0;
       lookup_src = 0;
+      // the registered record, before this cycle's retry and answers
+      record_now = '0;
+      for (int s = 0; s < WAITERS; s++) if (rec_src[b][s]) record_now[rec_dom[b][s]] = 1'b1;
       has_s3 = 1'b0;
       expect_write = 1'b0;
       ev_lookup = 1'b0;
@@ -1014,7 +1017,8 @@ module tb_l2tlb #(
               if (resv[b][i].dom != dom) fail("reservation of a source in another domain");
               r = i;
             end
-            if (r >= 0 || mt_free[b] > 0) begin
+            // a new miss takes a free entry only while no source is recorded
+            if (r >= 0 || (mt_free[b] > 0 && record_now == '0)) begin
               mte_t m;
               if (r >= 0) begin
                 if (resv[b][r].pass) fail("holder of a passing reservation missed again");
@@ -1170,16 +1174,16 @@ module tb_l2tlb #(
         fail($sformatf("bank %0d event domain %0d, model %0d", b, stat_domain[b*4+:4],
                        field_dom(op.ctx)));
 
-      // free event: a fill's free, else a passing reservation
-      if (retried) begin
-        rec_src[b][retry_src] = 1'b1;
-        rec_dom[b][retry_src] = retry_dom;
-      end
-      record_now = '0;
-      for (int s = 0; s < WAITERS; s++) if (rec_src[b][s]) record_now[rec_dom[b][s]] = 1'b1;
+      // free event: a fill's free, else a passing reservation, else an entry left free
+      // while sources are recorded
       if (!freed && passing >= 0) begin
         resv[b].delete(passing);
         n_lapse++;
+        freed = 1'b1;
+      end
+      if (!freed && mt_free[b] > 0 && record_now != '0) begin
+        mt_free[b]--;
+        n_spare++;
         freed = 1'b1;
       end
       if (freed) begin
@@ -1213,6 +1217,10 @@ module tb_l2tlb #(
         end else begin
           mt_free[b]++;
         end
+      end
+      if (retried) begin
+        rec_src[b][retry_src] = 1'b1;
+        rec_dom[b][retry_src] = retry_dom;
       end
       if (answered) rec_src[b][lookup_src] = 1'b0;
       answered_prev[b] = answered && !taken;
@@ -2438,6 +2446,8 @@ module tb_l2tlb #(
     $display(
         "faults %0d stale %0d unkeyed %0d flushed %0d wake-ups %0d lapses %0d flushes %0d rekeys %0d resets %0d",
         n_fault, n_stale, n_unkeyed, n_killed, n_wake, n_lapse, n_flush, n_rekey, n_reset);
+    $display("reservations %0d taken by their holders %0d, made on an entry left free %0d", n_resv,
+             n_resv_taken, n_spare);
     $display(
         "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d",
         n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost);

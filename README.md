@@ -12,8 +12,7 @@ This is release 1.0. The `VERSION` register (offset 0x030) reads 0x00000100, and
 `sw/gcr_regs.h` gives the same value as `GCR_VERSION_VALUE`. Every feature of the
 specification is built. The figures that miss a target and the weaknesses that
 remain are listed in `dv/known_issues.txt`. None of them is a known data
-corruption or hang. One is a gap in the progress argument: no response-time
-bound is given for a request that the miss table has answered with a retry.
+corruption or hang.
 
 ```
  core ports (translate, fence)            entropy      APB
@@ -37,8 +36,8 @@ bound is given for a request that the miss table has answered with a retry.
 - Fully associative L1 TLBs with a one-cycle hit, two misses outstanding, per-domain
   quotas and permission checks on every response.
 - Shared L2 of four banks with an in-order pipeline, an L2 hit six cycles after the
-  L1 miss, miss coalescing, a superpage array, and retry with per-domain
-  reservation when a bank's miss table is full.
+  L1 miss, miss coalescing, a superpage array, and retry with a reservation for one
+  retried MSHR, chosen by domain and then by MSHR, when a bank's miss table is full.
 - Keyed set index (one 192-bit key per domain, drawn from the entropy port and
   never readable), per-domain way masks and tree PLRU kept inside each domain's
   own ways.
