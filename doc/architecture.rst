@@ -255,8 +255,8 @@ recorded, it is reserved for the next recorded domain in round-robin order
 and, within that domain, for the next recorded source after the last one the
 domain was given. The entry keeps that source as its holder, and a wake-up
 naming the bank and domain is broadcast. Only a miss of the holder takes a
-reserved entry. A new miss takes a free entry or is retried, and a free entry
-exists only while no source is recorded.
+reserved entry, and a new miss takes a free entry only while no source is
+recorded.
 
 The reservation has no time limit, because the holder's MSHR keeps its bank
 and re-sends once woken, so its lookup always comes back. A lookup of the
@@ -268,11 +268,15 @@ given an entry or when any lookup of it is answered without a retry.
 
 Each domain has a register with the last source it was given, so the
 choice within a domain is a second round robin over a mask of the sources
-above it. The domain choice reads a vector of recorded domains formed from the
-registered sources and the retry in S3, and the source choice follows it in
-the same cycle. The retry bound in the interface specification rests on these
-two turns. Between two turns of one domain every other domain is given at most
-one entry, and within a domain a source waits for at most the other recorded
+above it. Both choices read only the registered record, which keeps the S3
+match and retry out of the reservation path. A retry in the cycle of a free
+is therefore recorded a cycle too late for that free, and the entry is left
+free. An entry left free while sources are recorded is reserved in the next
+cycle without a fill or pass-on of its own, as if it had just freed.
+
+The retry bound in the interface specification rests on the two turns.
+Between two turns of one domain every other domain is given at most one
+entry, and within a domain a source waits for at most the other recorded
 sources of that domain.
 
 The superpage array holds 2 MiB, 1 GiB and 512 GiB effective pages in flops

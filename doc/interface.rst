@@ -721,10 +721,10 @@ unanswered, and only if in each cycle from X-2S to X-1 some fence that probes
 or scans the set array (see the set-array table) has been broadcast and has
 not yet raised ``done``.
 
-Under any stream of fences, a request whose core takes each response in the
-cycle it is offered is answered within ``T`` cycles of its acceptance, where
-``T`` is built from the symbols and terms below. The counts 8 and 32 are the
-miss entries of a bank and of the four banks.
+The response time of a request is bounded by ``T``, or by ``TR`` when the miss
+table answers its L2 requests with a retry. Both are built from the symbols
+and terms below, and the rule that bounds a retry follows them. The counts 8
+and 32 are the miss entries of a bank and of the four banks.
 
 .. list-table::
    :header-rows: 1
@@ -778,15 +778,16 @@ miss entries of a bank and of the four banks.
 
 A lookup that finds its bank's miss table full is answered with a retry, and
 its MSHR is recorded at that bank. Whenever an entry of the bank frees while
-MSHRs are recorded, the entry is reserved for one of them, chosen by round
-robin over the domains that have recorded MSHRs and then by round robin over
-the recorded MSHRs of that domain in the order of their source numbers, and
-the bank wakes that domain. Every other domain is therefore given at most one
-reservation between two turns of a domain, whatever its number of MSHRs. Only
-the MSHR that an entry is reserved for can take it, and a new miss never
-does. The reservation holds until that MSHR's lookup reaches the bank again.
-If the lookup then hits, or joins a pending walk of the same page, the
-reservation passes on as if the entry had freed.
+MSHRs are recorded, the entry is reserved for one of them in that cycle or the
+next, chosen by round robin over the domains that have recorded MSHRs and then
+by round robin over the recorded MSHRs of that domain in the order of their
+source numbers, and the bank wakes that domain. Every other domain is
+therefore given at most one reservation between two turns of a domain,
+whatever its number of MSHRs. Only the MSHR that an entry is reserved for can
+take it, and a new miss never does. A new miss takes a free entry only while
+no MSHR is recorded. The reservation holds until that MSHR's lookup reaches
+the bank again. If the lookup then hits, or joins a pending walk of the same
+page, the reservation passes on as if the entry had freed.
 
 Under any stream of fences, a request whose core takes each response in the
 cycle it is offered is answered within ``TR`` cycles of its acceptance, and
