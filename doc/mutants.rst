@@ -241,11 +241,14 @@ known issues until the walker testbench catches them.
      - Finding
      - Disposition
    * - m03
-     - ``gcr_l2mt`` resets the reservation ages to all ones.
+     - ``gcr_l2mt`` resets the reservation ages to all ones. The miss table
+       no longer has ages, and the row now resets the reservation holders to
+       all ones.
      - Argued equivalent. An age is read only while its entry is reserved,
        and every reservation loads it with zero, so its reset value is never
        observed. The miter proof of ``prove.py`` at ``NCORES`` 2 and
-       ``NDOMAINS`` 2 was undecided after 300 s of ``abc pdr``.
+       ``NDOMAINS`` 2 was undecided after 300 s of ``abc pdr``. The same
+       argument holds for the holders, which every reservation loads.
      - Proved equivalent by the proof job ``m03-l2mt`` (see below).
    * - m14
      - ``gcr_walk`` keeps the old MXR mark on a first-stage walk-cache hit.
@@ -414,9 +417,9 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
    * - m03
      - ``m03-l2mt``
      - ``NCORES`` 2, ``NDOMAINS`` 2, ``SET_W`` 2
-     - Every reset register is equal, and the age of every reserved entry
+     - Every reset register is equal, and the holder of every reserved entry
        is equal.
-     - 148 s
+     - 291 s
 
 The run times are wall-clock times of single runs on a shared machine. The
 m27 job at ``SP_ENTRIES`` 8, with two entries in each way group, was
