@@ -123,7 +123,7 @@ and `make mutants` report those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.441 (default) | `make test` (top/default/perf_l2_throughput) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.412 (default) | `make test` (top/default/perf_l2_throughput) |
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
