@@ -442,4 +442,10 @@ With every reservation of ``gcr_l2mt`` loading an age of 30 instead of zero,
 the m03 job at its own depth was undecided, because its induction step failed
 and no reservation can be made in three cycles, and so it failed. Run to depth
 14, it failed in its base case at step 10 on the age of a newly reserved
-entry, a cycle before that entry lapses early.
+entry, a cycle before that entry lapses early. Since the miss table keeps
+holders instead of ages, the job compares holders. With every reservation
+loading a holder of all ones instead of the chosen source, the job at its own
+depth was undecided in the same way (base case passed, induction failed on
+the holder and the reserved-entry compare), and so it failed. A run to depth
+12 was stopped before it ended, so no base-case failure was seen for the
+holder fault.
