@@ -131,4 +131,4 @@ that covers each finding.
      - A freed miss-table entry was reserved for a domain, and any miss of that domain could take it, a new one included. With more MSHRs than miss entries, one MSHR could lose the entry to other MSHRs of its domain again and again, so a retried request had no response-time bound.
      - medium
      - The bank records the retried sources with their domains and reserves a freed entry for the next domain in round robin and, within it, for the next recorded source. Only that source takes the entry, and the reservation holds until its lookup returns, or passes on at once when that lookup hits or joins a walk. The interface specification (Latency and progress) gives the bound ``TR``.
-     - miss-table checker (a reserved entry is taken only by its holder, at most one per source, turns of other domains and sources bounded for every recorded source); L2 unit testbench (order of service by domain and source, a new miss racing a reservation, a pass-on to the next source)
+     - miss-table checker (a reserved entry is taken only by its holder, at most one per source, turns of other domains and sources bounded for every recorded source); L2 unit testbench (order of service by domain and source, a new miss racing a reservation, a pass-on to the next source); L1 unit testbench (four retries in a row, each re-sent on its wake-up); top-level tests count_retry, walker_saturation, random_traffic and fence_random at the default and mixed points
