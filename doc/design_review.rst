@@ -71,7 +71,7 @@ that covers each finding.
      - With the miss table full, one domain's retries starved another domain.
      - high
      - Refused domains are recorded, a freed entry is reserved for the next one in round-robin order, and only that domain is woken.
-     - top-level test walker_saturation at the minimum, default and mixed points, with the cover points of a full miss table, a retry and a reservation hit at the default point (make coverage); L2 unit testbench (full table, retry, wake-up, lapse)
+     - top-level test walker_saturation at the minimum, default and mixed points, with the cover points of a full miss table, a retry and a reservation hit at the default point (make coverage); L2 unit testbench (full table, retry, wake-up, pass-on)
    * - R12
      - Lowering an L1 quota freed nothing, so a domain that had filled an L1 kept another out of it.
      - medium
@@ -101,7 +101,7 @@ that covers each finding.
      - A miss-table wake-up could pass the retry response on its way to the L1, and the request then waited for a wake-up that had already gone.
      - high
      - An MSHR latches a wake-up for its bank and domain while its request is in flight and re-sends at once on the retry. A lapsed reservation counts as a new free.
-     - L1 unit testbench (retry and wake-up in both orders); L2 unit testbench (lapsed reservation)
+     - L1 unit testbench (retry and wake-up in both orders); L2 unit testbench (pass-on of a reservation)
    * - R18
      - The walk caches had no per-domain partition, so one domain could evict another's entries and time its walks.
      - high
@@ -127,3 +127,8 @@ that covers each finding.
      - low
      - A marked walk no longer waits for its walk-cache answer before it begins again.
      - walk checker (restart timing with and without a read outstanding, walk hold after two restarts); top-level test fence_restart_bound at the minimum, default and mixed points
+   * - R23
+     - A freed miss-table entry was reserved for a domain, and any miss of that domain could take it, a new one included. With more MSHRs than miss entries, one MSHR could lose the entry to other MSHRs of its domain again and again, so a retried request had no response-time bound.
+     - medium
+     - The bank records the retried sources with their domains and reserves a freed entry for the next domain in round robin and, within it, for the next recorded source. Only that source takes the entry, and the reservation holds until its lookup returns, or passes on at once when that lookup hits or joins a walk. The interface specification (Latency and progress) gives the bound ``TR``.
+     - miss-table checker (a reserved entry is taken only by its holder, at most one per source, turns of other domains and sources bounded for every recorded source); L2 unit testbench (order of service by domain and source, a new miss racing a reservation, a pass-on to the next source); L1 unit testbench (four retries in a row, each re-sent on its wake-up); top-level tests count_retry, walker_saturation, random_traffic and fence_random at the default and mixed points

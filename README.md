@@ -12,8 +12,7 @@ This is release 1.0. The `VERSION` register (offset 0x030) reads 0x00000100, and
 `sw/gcr_regs.h` gives the same value as `GCR_VERSION_VALUE`. Every feature of the
 specification is built. The figures that miss a target and the weaknesses that
 remain are listed in `dv/known_issues.txt`. None of them is a known data
-corruption or hang. One is a gap in the progress argument: no response-time
-bound is given for a request that the miss table has answered with a retry.
+corruption or hang.
 
 ```
  core ports (translate, fence)            entropy      APB
@@ -37,8 +36,8 @@ bound is given for a request that the miss table has answered with a retry.
 - Fully associative L1 TLBs with a one-cycle hit, two misses outstanding, per-domain
   quotas and permission checks on every response.
 - Shared L2 of four banks with an in-order pipeline, an L2 hit six cycles after the
-  L1 miss, miss coalescing, a superpage array, and retry with per-domain
-  reservation when a bank's miss table is full.
+  L1 miss, miss coalescing, a superpage array, and retry with a reservation for one
+  retried MSHR, chosen by domain and then by MSHR, when a bank's miss table is full.
 - Keyed set index (one 192-bit key per domain, drawn from the entropy port and
   never readable), per-domain way masks and tree PLRU kept inside each domain's
   own ways.
@@ -124,7 +123,7 @@ and `make mutants` report those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.441 (default) | `make test` (top/default/perf_l2_throughput) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.412 (default) | `make test` (top/default/perf_l2_throughput) |
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
