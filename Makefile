@@ -92,6 +92,7 @@ HARNESS_TESTS += gate_smoke
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision
 HARNESS_TESTS += fence_fresh_fill count_timing_seven
 HARNESS_TESTS += vs_fault_causes
+HARNESS_TESTS += retry_storm retry_race retry_lapse
 HARNESS_ARGS  ?= +seed=1
 HARNESS_BIN   := V$(TOP)
 
@@ -108,6 +109,7 @@ COVERAGE_POINTS ?= default
 # cover the structures that grow with the parameters. Every test runs at the other points.
 MAX_TESTS ?= smoke idle_ports sv48_sizes permissions request_errors l1_hit two_misses key_late \
   same_page_mixed many_waiters fill_race random_traffic
+MAX_TESTS += retry_storm retry_race retry_lapse
 
 # runs shortened by cycles at one point, HARNESS_ARGS_<point>_<test>
 HARNESS_ARGS_max_random_traffic ?= +count=60
