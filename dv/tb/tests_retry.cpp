@@ -288,7 +288,8 @@ GCR_TEST(retry_storm, "every core misses with both TLBs into one bank under slow
   RetryRig rig(h);
   rig.setup_memory();
   rig.bank = (int)(h.random() % 4);
-  std::vector<uint32_t> domains = pick_domains(4);
+  // no more domains than cores, so that every domain has MSHRs on two TLBs
+  std::vector<uint32_t> domains = pick_domains(std::min(4, Point::ncores));
   for (uint32_t d : domains) rig.add_domain(d, pool_size(2 * cycles));
   h.note("bank %d, %zu domains, %d MSHRs missing into it", rig.bank, domains.size(),
          4 * Point::ncores);
