@@ -328,11 +328,30 @@ GCR_TEST(retry_storm, "every core misses with both TLBs into one bank under slow
   uint32_t other_before = rig.counter(other, kCountRetry);
   int probe = Point::ncores - 1;
   for (int c = 0; c < probe; c++) rig.drive(c, (int)lone, (int)lone);
-  rig.drive(probe, -1, (int)other, true);
   uint64_t from = h.now;
-  h.run(cycles);
+  // the retries of each miss of the other domain, read around it; once the
+  // lone domain's misses outnumber the entries they are normally recorded, and
+  // a new miss then never takes a free entry
+  uint64_t settled = from + 1000;
+  int direct = 0, measured = 0;
+  while (h.now < from + cycles) {
+    Request request;
+    if (!rig.next_request((int)other, kLoad, request)) break;
+    uint32_t before = rig.counter(other, kCountRetry);
+    int id = h.submit(probe, request);
+    if (!h.run_until([&] { return h.completion(id).done; }, 200000, "miss beside the lone domain")) break;
+    rig.regs.settle();
+    uint32_t count = rig.counter(other, kCountRetry) - before;
+    if (h.completion(id).accept >= settled) {
+      measured++;
+      direct += count == 0;
+    }
+  }
   rig.stop_all();
   h.drain(200000);
+  std::printf("MEASURE retry_isolation_direct %d of %d misses of domain %u took an entry without "
+              "a retry beside domain %u on %d cores\n",
+              direct, measured, other, lone, probe);
   Served probe_served = served(h, other, from, h.now);
   uint32_t other_retries = rig.counter(other, kCountRetry) - other_before;
   std::printf("MEASURE retry_isolation domain %u alone on %d cores, domain %u: %llu misses, "
