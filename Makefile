@@ -113,6 +113,8 @@ MAX_TESTS += retry_storm retry_race retry_lapse
 
 # runs shortened by cycles at one point, HARNESS_ARGS_<point>_<test>
 HARNESS_ARGS_max_random_traffic ?= +count=60
+HARNESS_ARGS_max_retry_storm ?= +cycles=2000
+HARNESS_ARGS_max_retry_race ?= +offsets=6
 
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
