@@ -176,9 +176,11 @@ class RetryRig {
     return b;
   }
 
-  // every response in the bound and every counter against what the requests imply
   std::set<int> unbounded;  // requests of cores that held their responses
 
+  // every response in the bound and every counter against what the requests imply;
+  // the bound is far longer than these runs, so a request left unanswered is
+  // caught by the harness watchdog and the drain instead
   void check_all(const char* what) {
     SpecBound b = bound();
     uint64_t limit = b.limit();
