@@ -44,7 +44,7 @@ module gcr_l2bank #(
     input  wire [ `GCR_L2E_W-1:0] sp_cmp_entry,
     input  wire [`GCR_SIZE_W-1:0] sp_cmp_size,
 
-    // superpage write in s3
+    // superpage write in s3, and its result a cycle later
     output wire                   sp_wr_valid,
     output wire [ `GCR_L2E_W-1:0] sp_wr_entry,
     output wire [`GCR_KIND_W-1:0] sp_wr_kind,
@@ -775,9 +775,9 @@ module gcr_l2bank #(
   wire stat_fill_unkeyed = s3_fill && fill_ok && !s3_keyed;
   wire stat_fill_stale = s3_fill && fill_ok && s3_keyed && !fill_current;
   wire stat_fill_flushed = s3_fill && fill_ok && fill_current && !fill_live;
-  wire stat_fill_written = set_write || (sp_wr_valid && sp_wr_written);
+  wire stat_fill_written = set_write || sp_wr_written;
   wire stat_fill_duplicate = fill_cacheable && !fill_super && s3_dup_reg;
-  wire stat_fill_super_dropped = sp_wr_valid && sp_wr_dropped;
+  wire stat_fill_super_dropped = sp_wr_dropped;
   wire stat_wake = m_wake_valid;
   wire stat_lapse = mt_lapse;
   /* verilator lint_on UNUSEDSIGNAL */

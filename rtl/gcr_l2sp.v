@@ -19,7 +19,7 @@ module gcr_l2sp #(
     output wire [ `GCR_NBANKS*`GCR_L2E_W-1:0] cmp_entry,
     output wire [`GCR_NBANKS*`GCR_SIZE_W-1:0] cmp_size,
 
-    // write port, checked against every entry before it writes
+    // write port, checked against every entry and the fence before it writes
     input  wire                   wr_valid,
     input  wire [ `GCR_L2E_W-1:0] wr_entry,
     input  wire [`GCR_KIND_W-1:0] wr_kind,
@@ -42,8 +42,11 @@ module gcr_l2sp #(
   localparam GROUP_SIZE = SP_ENTRIES / L2_WAYS;
   localparam INDEX_W = $clog2(SP_ENTRIES);
   localparam ENTRY_W = `GCR_L2E_W;
-  localparam DOMAIN_TAGS = 1 << `GCR_DOM_W;
   localparam PORTS = `GCR_NBANKS;
+
+  // stored domain tags keep only the bits NDOMAINS needs
+  localparam DOMAIN_W = (NDOMAINS > 2) ? $clog2(NDOMAINS) : 1;
+  localparam DOMAIN_TAGS = 1 << DOMAIN_W;
 
   // lowest vpn bit kept by each superpage size
   localparam VPN_2M_LSB = 9;
@@ -64,12 +67,21 @@ module gcr_l2sp #(
     end
   endfunction
 
+  // stored tag widened to the bus width
+  function [`GCR_DOM_W-1:0] widen;
+    input [DOMAIN_W-1:0] tag;
+    begin
+      widen = {`GCR_DOM_W{1'b0}};
+      widen[DOMAIN_W-1:0] = tag;
+    end
+  endfunction
+
   // entry state
   reg     [      SP_ENTRIES-1:0] valid_reg;
   reg     [         ENTRY_W-1:0] entry_reg   [0:SP_ENTRIES-1];
   reg     [     `GCR_KIND_W-1:0] kind_reg    [0:SP_ENTRIES-1];
   reg     [     `GCR_SIZE_W-1:0] size_reg    [0:SP_ENTRIES-1];
-  reg     [      `GCR_DOM_W-1:0] domain_reg  [0:SP_ENTRIES-1];
+  reg     [        DOMAIN_W-1:0] domain_reg  [0:SP_ENTRIES-1];
   reg     [NDOMAINS*INDEX_W-1:0] pointer_reg;
 
   // flush per tag value
@@ -93,21 +105,43 @@ module gcr_l2sp #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                        wr_global = wr_s1perm[`GCR_S1_G];
 
-  // writer's domain in range, and its pointer
+  // writer's domain in range, its flush and its pointer
   reg                         wr_domain_ok;
+  reg                         wr_flushed;
   reg     [      INDEX_W-1:0] pointer;
   integer                     pd;
 
   always @* begin
     wr_domain_ok = 1'b0;
+    wr_flushed = 1'b0;
     pointer = {INDEX_W{1'b0}};
     for (pd = 0; pd < NDOMAINS; pd = pd + 1) begin
       if (wr_domain == pd[`GCR_DOM_W-1:0]) begin
         wr_domain_ok = 1'b1;
+        wr_flushed = flush_hot[pd];
         pointer = pointer_reg[pd*INDEX_W+:INDEX_W];
       end
     end
   end
+
+  // A write that the fence of this cycle matches is dropped. The banks check their fills
+  // against running fences in s3, but the write comes a cycle later.
+  wire wr_fence_match;
+
+  gcr_sdn_match u_wr_fence (
+      .fence    (flush_fence),
+      .kind     (wr_kind),
+      .vpn      (wr_vpn),
+      .size     (wr_size),
+      .s1size   (wr_entry[`GCR_L2E_S1SIZE]),
+      .asid     (wr_asid),
+      .vmid     (wr_vmid),
+      .is_global(wr_global),
+      .domain   (wr_domain),
+      .match    (wr_fence_match)
+  );
+
+  wire wr_killed = wr_flushed || (flush_fence_valid && wr_fence_match);
 
   // per entry compares
   wire [      SP_ENTRIES-1:0] flushed;
@@ -132,7 +166,8 @@ module gcr_l2sp #(
       wire is_global = s1perm[`GCR_S1_G];
       wire [`GCR_KIND_W-1:0] kind = kind_reg[e];
       wire [`GCR_SIZE_W-1:0] size = size_reg[e];
-      wire [`GCR_DOM_W-1:0] domain = domain_reg[e];
+      wire [DOMAIN_W-1:0] domain = domain_reg[e];
+      wire [`GCR_DOM_W-1:0] domain_wide = widen(domain);
 
       wire fenced;
 
@@ -145,7 +180,7 @@ module gcr_l2sp #(
           .asid     (asid),
           .vmid     (vmid),
           .is_global(is_global),
-          .domain   (domain),
+          .domain   (domain_wide),
           .match    (fenced)
       );
 
@@ -159,12 +194,12 @@ module gcr_l2sp #(
           (larger != `GCR_SIZE_4K || vpn[VPN_2M_LSB-1:0] == wr_vpn[VPN_2M_LSB-1:0]);
 
       assign duplicate[e] = valid_reg[e] && wr_vpn_same && kind == wr_kind &&
-          domain == wr_domain && (kind == `GCR_KIND_S || vmid == wr_vmid) &&
+          domain_wide == wr_domain && (kind == `GCR_KIND_S || vmid == wr_vmid) &&
           (kind == `GCR_KIND_G || is_global || wr_global || asid == wr_asid);
 
       // room for the write in the writer's groups
       assign free_entry[e] = !valid_reg[e] && wr_mask[e/GROUP_SIZE];
-      assign own_entry[e] = valid_reg[e] && domain == wr_domain && wr_mask[e/GROUP_SIZE];
+      assign own_entry[e] = valid_reg[e] && domain_wide == wr_domain && wr_mask[e/GROUP_SIZE];
 
       // lookups, an entry flushed in this cycle no longer hits
       for (b = 0; b < PORTS; b = b + 1) begin : g_port
@@ -180,7 +215,7 @@ module gcr_l2sp #(
             (size != `GCR_SIZE_4K || vpn[VPN_2M_LSB-1:0] == key_vpn[VPN_2M_LSB-1:0]);
 
         assign cmp_match[b*SP_ENTRIES+e] = valid_reg[e] && !flushed[e] && vpn_same &&
-            kind == key_kind && domain == key_domain &&
+            kind == key_kind && domain_wide == key_domain &&
             (kind == `GCR_KIND_S || vmid == key_vmid) &&
             (kind == `GCR_KIND_G || is_global || asid == key_asid);
       end
@@ -195,7 +230,7 @@ module gcr_l2sp #(
   wire [SP_ENTRIES-1:0] victim;
 
   wire write_ok = wr_valid && !rst && wr_domain_ok && !(|duplicate) && (use_free || |own_entry) &&
-      !flush_hot[wr_domain];
+      !wr_killed;
   wire [SP_ENTRIES-1:0] write_hot = victim & {SP_ENTRIES{write_ok}};
 
   // The pointer moves to the entry after the victim. Both own picks are rotated and
@@ -241,7 +276,7 @@ module gcr_l2sp #(
         entry_reg[we]  <= wr_entry;
         kind_reg[we]   <= wr_kind;
         size_reg[we]   <= wr_size;
-        domain_reg[we] <= wr_domain;
+        domain_reg[we] <= wr_domain[DOMAIN_W-1:0];
       end
     end
   end
@@ -305,6 +340,6 @@ module gcr_l2sp #(
   assign wr_written = write_ok;
   assign wr_dropped = wr_valid && !write_ok;
   assign wr_full = wr_valid && wr_domain_ok && !(|duplicate) && !(use_free || |own_entry) &&
-      !flush_hot[wr_domain];
+      !wr_killed;
 
 endmodule

@@ -158,6 +158,8 @@ module gcr_l2tlb #(
   wire sp_wr_written;
   wire sp_wr_dropped;
   wire sp_wr_full;
+  wire [BANKS-1:0] bank_wr_written;
+  wire [BANKS-1:0] bank_wr_dropped;
   wire [BANKS-1:0] bank_drop;
 
   // miss tables to the walker allocator
@@ -218,8 +220,8 @@ module gcr_l2tlb #(
           .sp_wr_size        (bank_wr_size[b*`GCR_SIZE_W+:`GCR_SIZE_W]),
           .sp_wr_domain      (bank_wr_domain[b*`GCR_DOM_W+:`GCR_DOM_W]),
           .sp_wr_mask        (bank_wr_mask[b*L2_WAYS+:L2_WAYS]),
-          .sp_wr_written     (sp_wr_written),
-          .sp_wr_dropped     (sp_wr_dropped),
+          .sp_wr_written     (bank_wr_written[b]),
+          .sp_wr_dropped     (bank_wr_dropped[b]),
           .walk_queued       (walk_queued[b*MISS_ENTRIES+:MISS_ENTRIES]),
           .walk_ctx          (walk_ctx[b*MISS_ENTRIES*CTX_W+:MISS_ENTRIES*CTX_W]),
           .walk_ct           (walk_ct[b*MISS_ENTRIES+:MISS_ENTRIES]),
@@ -251,10 +253,6 @@ module gcr_l2tlb #(
     end
   endgenerate
 
-  // a superpage fill without room is a drop of the bank that wrote it
-  assign stat_drop = bank_drop | ({BANKS{sp_wr_full}} & bank_wr_valid);
-  assign stat_drop_domain = stat_domain;
-
   // Fills enter s1 one a cycle over all banks, so at most one bank writes the
   // superpage array in a cycle and the write port is a plain merge.
   reg sp_wr_valid;
@@ -285,6 +283,59 @@ module gcr_l2tlb #(
     end
   end
 
+  // The merged write is registered and the array writes it in the cycle after s3, which
+  // keeps the bank's fill checks off the path into the entries. The array drops it there
+  // when the fence or domain flush of that cycle matches it, and fences that ran in s3
+  // were checked by the bank.
+  reg sp_wr_valid_reg;
+  reg [BANKS-1:0] sp_wr_bank_reg;
+  reg [ENTRY_W-1:0] sp_wr_entry_reg;
+  reg [`GCR_KIND_W-1:0] sp_wr_kind_reg;
+  reg [`GCR_SIZE_W-1:0] sp_wr_size_reg;
+  reg [`GCR_DOM_W-1:0] sp_wr_domain_reg;
+  reg [L2_WAYS-1:0] sp_wr_mask_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sp_wr_valid_reg <= 1'b0;
+      sp_wr_bank_reg  <= {BANKS{1'b0}};
+    end else begin
+      sp_wr_valid_reg <= sp_wr_valid;
+      sp_wr_bank_reg  <= bank_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sp_wr_valid) begin
+      sp_wr_entry_reg  <= sp_wr_entry;
+      sp_wr_kind_reg   <= sp_wr_kind;
+      sp_wr_size_reg   <= sp_wr_size;
+      sp_wr_domain_reg <= sp_wr_domain;
+      sp_wr_mask_reg   <= sp_wr_mask;
+    end
+  end
+
+  // write results go back to the bank that sent the write
+  assign bank_wr_written = {BANKS{sp_wr_written}} & sp_wr_bank_reg;
+  assign bank_wr_dropped = {BANKS{sp_wr_dropped}} & sp_wr_bank_reg;
+
+  // A superpage write without room is a drop of its domain. The bank that sent it can
+  // count a drop of its next fill in the same cycle, and the array's drop then takes the
+  // next bank's lane, which is free because one fill reaches s3 a cycle.
+  wire [BANKS-1:0] sp_bank_next = {sp_wr_bank_reg[BANKS-2:0], sp_wr_bank_reg[BANKS-1]};
+  wire sp_bank_busy = |(bank_drop & sp_wr_bank_reg);
+  wire [BANKS-1:0] sp_drop_lane = {BANKS{sp_wr_full}} &
+      (sp_bank_busy ? sp_bank_next : sp_wr_bank_reg);
+
+  assign stat_drop = bank_drop | sp_drop_lane;
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_drop
+      assign stat_drop_domain[b*`GCR_DOM_W+:`GCR_DOM_W] = sp_drop_lane[b] ? sp_wr_domain_reg :
+          stat_domain[b*`GCR_DOM_W+:`GCR_DOM_W];
+    end
+  endgenerate
+
   gcr_l2sp #(
       .SP_ENTRIES(SP_ENTRIES),
       .L2_WAYS   (L2_WAYS),
@@ -301,12 +352,12 @@ module gcr_l2tlb #(
       .cmp_hit           (sp_cmp_hit),
       .cmp_entry         (sp_cmp_entry),
       .cmp_size          (sp_cmp_size),
-      .wr_valid          (sp_wr_valid),
-      .wr_entry          (sp_wr_entry),
-      .wr_kind           (sp_wr_kind),
-      .wr_size           (sp_wr_size),
-      .wr_domain         (sp_wr_domain),
-      .wr_mask           (sp_wr_mask),
+      .wr_valid          (sp_wr_valid_reg),
+      .wr_entry          (sp_wr_entry_reg),
+      .wr_kind           (sp_wr_kind_reg),
+      .wr_size           (sp_wr_size_reg),
+      .wr_domain         (sp_wr_domain_reg),
+      .wr_mask           (sp_wr_mask_reg),
       .wr_written        (sp_wr_written),
       .wr_dropped        (sp_wr_dropped),
       .wr_full           (sp_wr_full),

@@ -3,7 +3,9 @@
 module gcr_l2sp_chk #(
     parameter int SP_ENTRIES = 128,
     parameter int L2_WAYS    = 8,
-    parameter int NDOMAINS   = 16
+    parameter int NDOMAINS   = 16,
+    // stored domain tag width, as the array keeps it
+    parameter int DOMAIN_W   = (NDOMAINS > 2) ? $clog2(NDOMAINS) : 1
 ) (
     input logic                              clk,
     input logic                              rst,
@@ -16,11 +18,13 @@ module gcr_l2sp_chk #(
     input logic                              wr_dropped,
     input logic                              flush_domain_valid,
     input logic [              NDOMAINS-1:0] flush_domains,
+    input logic                              flush_fence_valid,
+    input logic [          `GCR_FENCE_W-1:0] flush_fence,
     input logic [            SP_ENTRIES-1:0] valid_reg,
     input logic [            `GCR_L2E_W-1:0] entry_reg         [SP_ENTRIES],
     input logic [           `GCR_KIND_W-1:0] kind_reg          [SP_ENTRIES],
     input logic [           `GCR_SIZE_W-1:0] size_reg          [SP_ENTRIES],
-    input logic [            `GCR_DOM_W-1:0] domain_reg        [SP_ENTRIES],
+    input logic [              DOMAIN_W-1:0] domain_reg        [SP_ENTRIES],
     input logic [            SP_ENTRIES-1:0] write_hot
 );
 
@@ -30,7 +34,7 @@ module gcr_l2sp_chk #(
     logic [`GCR_L2E_W-1:0]  entry;
     logic [`GCR_KIND_W-1:0] kind;
     logic [`GCR_SIZE_W-1:0] size;
-    logic [`GCR_DOM_W-1:0]  domain;
+    logic [DOMAIN_W-1:0]    domain;
   } slot_t;
 
   // loop callers pass an int index
@@ -50,6 +54,49 @@ module gcr_l2sp_chk #(
   function automatic bit is_global(logic [`GCR_L2E_W-1:0] entry);
     logic [`GCR_S1PERM_W-1:0] perm = entry[`GCR_L2E_S1PERM];
     return perm[`GCR_S1_G];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // stored tag widened to the bus width
+  function automatic logic [`GCR_DOM_W-1:0] widen(logic [DOMAIN_W-1:0] tag);
+    logic [`GCR_DOM_W-1:0] wide;
+    wide = '0;
+    wide[DOMAIN_W-1:0] = tag;
+    return wide;
+  endfunction
+
+  // the matching rules of the interface specification
+  // only the filter fields and the G bit of the entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit fence_matches(logic [`GCR_FENCE_W-1:0] f, slot_t s);
+    logic [`GCR_S1PERM_W-1:0] perm;
+    logic [`GCR_VPN_W-1:0] page;
+    logic [`GCR_VPN_W-1:0] address;
+    int shift;
+    int s1shift;
+    bit asid_ok;
+    bit vmid_eq;
+    perm = s.entry[`GCR_L2E_S1PERM];
+    page = s.entry[`GCR_L2E_VPN];
+    address = f[`GCR_FENCE_VPN];
+    shift = 9 * int'(s.size);
+    s1shift = 9 * int'(s.entry[`GCR_L2E_S1SIZE]);
+    if (f[`GCR_FENCE_DONLY] && widen(s.domain) != f[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] ||
+        (s.entry[`GCR_L2E_ASID] == f[`GCR_FENCE_ASID] && !perm[`GCR_S1_G]);
+    vmid_eq = s.entry[`GCR_L2E_VMID] == f[`GCR_FENCE_VMID];
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE:
+      return s.kind == `GCR_KIND_S && asid_ok &&
+          (!f[`GCR_FENCE_AV] || (page >> shift) == (address >> shift));
+      `GCR_FENCE_VVMA:
+      return s.kind == `GCR_KIND_VS && vmid_eq && asid_ok &&
+          (!f[`GCR_FENCE_AV] || (page >> s1shift) == (address >> s1shift));
+      default:
+      return (s.kind == `GCR_KIND_VS || s.kind == `GCR_KIND_G) &&
+          (!f[`GCR_FENCE_VMV] || vmid_eq) &&
+          (!f[`GCR_FENCE_AV] || s.kind == `GCR_KIND_VS || (page >> shift) == (address >> shift));
+    endcase
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -73,15 +120,19 @@ module gcr_l2sp_chk #(
 
   // state of the previous cycle
   logic [SP_ENTRIES-1:0] valid_prev;
-  logic [`GCR_DOM_W-1:0] domain_prev  [SP_ENTRIES];
+  logic [  DOMAIN_W-1:0] domain_prev  [SP_ENTRIES];
   logic [SP_ENTRIES-1:0] written_prev;
   logic [          15:0] flush_prev;
+  logic                  fence_prev_valid;
+  logic [`GCR_FENCE_W-1:0] fence_prev;
 
   always_ff @(posedge clk) begin
     valid_prev   <= valid_reg;
     domain_prev  <= domain_reg;
     written_prev <= write_hot;
     flush_prev   <= '0;
+    fence_prev_valid <= flush_fence_valid;
+    fence_prev   <= flush_fence;
     for (int d = 0; d < NDOMAINS; d++) flush_prev[d] <= flush_domain_valid && flush_domains[d];
   end
 
@@ -91,6 +142,7 @@ module gcr_l2sp_chk #(
   logic flushed_left;
   logic foreign_write;
   logic outside_groups;
+  logic fenced_left;
 
   always_comb begin
     slot_t written;
@@ -100,6 +152,7 @@ module gcr_l2sp_chk #(
     flushed_left   = 1'b0;
     foreign_write  = 1'b0;
     outside_groups = 1'b0;
+    fenced_left    = 1'b0;
     written_index  = -1;
     written        = '0;
     for (int e = 0; e < SP_ENTRIES; e++) begin
@@ -110,8 +163,11 @@ module gcr_l2sp_chk #(
         domain_changed = 1'b1;
       end
 
-      if (valid_reg[e] && flush_prev[domain_reg[e]]) flushed_left = 1'b1;
-      if (write_hot[e] && valid_reg[e] && domain_reg[e] != wr_domain) foreign_write = 1'b1;
+      if (valid_reg[e] && flush_prev[widen(domain_reg[e])]) flushed_left = 1'b1;
+
+      // entries the fence matched are gone after its cycle, one written in it included
+      if (fence_prev_valid && valid_reg[e] && fence_matches(fence_prev, slot(e))) fenced_left = 1'b1;
+      if (write_hot[e] && valid_reg[e] && widen(domain_reg[e]) != wr_domain) foreign_write = 1'b1;
       if (write_hot[e] && !wr_mask[e/GROUP_SIZE]) outside_groups = 1'b1;
     end
 
@@ -160,12 +216,16 @@ module gcr_l2sp_chk #(
   a_flush_clears :
   assert property (@(posedge clk) disable iff (rst) !flushed_left);
 
+  a_fence_clears :
+  assert property (@(posedge clk) disable iff (rst) !fenced_left);
+
 endmodule
 
 bind gcr_l2sp gcr_l2sp_chk #(
     .SP_ENTRIES(SP_ENTRIES),
     .L2_WAYS   (L2_WAYS),
-    .NDOMAINS  (NDOMAINS)
+    .NDOMAINS  (NDOMAINS),
+    .DOMAIN_W  (DOMAIN_W)
 ) u_gcr_l2sp_chk (
     .clk               (clk),
     .rst               (rst),
@@ -178,6 +238,8 @@ bind gcr_l2sp gcr_l2sp_chk #(
     .wr_dropped        (wr_dropped),
     .flush_domain_valid(flush_domain_valid),
     .flush_domains     (flush_domains),
+    .flush_fence_valid (flush_fence_valid),
+    .flush_fence       (flush_fence),
     .valid_reg         (valid_reg),
     .entry_reg         (entry_reg),
     .kind_reg          (kind_reg),

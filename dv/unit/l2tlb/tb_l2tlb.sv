@@ -145,6 +145,7 @@ module tb_l2tlb #(
   int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
   int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
+  int n_sp_killed;
 
   function automatic void fail(string msg);
     errors++;
@@ -431,6 +432,12 @@ module tb_l2tlb #(
 
   way_t sa[BANKS][SETS][L2_WAYS];
   sp_t spm[$];
+
+  // superpage write sent in s3, and the one the array writes in this cycle
+  bit sp_next_valid;
+  sp_t sp_next;
+  bit sp_pend_valid;
+  sp_t sp_pend;
   mte_t mt[BANKS][$];
   int mt_free[BANKS];
   resv_t resv[BANKS][$];
@@ -646,6 +653,8 @@ module tb_l2tlb #(
       oq[b].delete();
     end
     spm.delete();
+    sp_next_valid = 1'b0;
+    sp_pend_valid = 1'b0;
   endfunction
 
   // responses to the requesters
@@ -707,9 +716,9 @@ module tb_l2tlb #(
     int sp_writes;
     int written_set[BANKS];
     int written_way[BANKS];
-    int sp_new;
+    bit sp_add;
     c = cyc;
-    sp_new = 0;
+    sp_add = 1'b0;
     for (int b = 0; b < BANKS; b++) written_set[b] = -1;
 
     // output heads and wake-ups
@@ -1086,28 +1095,13 @@ module tb_l2tlb #(
           end
         end
         if (cache && size != 0 && op.mask != '0) begin
-          sp_t s;
-          bit  d;
-          s.kind = m.ctx[`GCR_CTX_KIND];
-          s.dom = 4'(dom);
-          s.size = 2'(size);
-          s.e = new_entry(m.ctx, op.xres);
-          d = 1'b0;
-          foreach (spm[j]) if (sp_dup(spm[j], s)) d = 1'b1;
+          sp_next.kind = m.ctx[`GCR_CTX_KIND];
+          sp_next.dom = 4'(dom);
+          sp_next.size = 2'(size);
+          sp_next.e = new_entry(m.ctx, op.xres);
+          sp_next_valid = 1'b1;
           sp_writes++;
-          if (!dut.sp_wr_valid || dut.u_sp.wr_written == d)
-            fail($sformatf(
-                 "superpage write %0b written %0b, model duplicate %0b",
-                 dut.sp_wr_valid,
-                 dut.u_sp.wr_written,
-                 d
-                 ));
-          if (d) n_dup++;
-          else begin
-            spm.push_back(s);
-            sp_new++;
-            n_sp_write++;
-          end
+          if (!dut.sp_wr_valid) fail($sformatf("bank %0d superpage write not sent", b));
         end else if (cache && size != 0) begin
           n_no_way++;
           ev_drop = 1'b1;
@@ -1228,6 +1222,29 @@ module tb_l2tlb #(
       if (oq[b].size() > 4) fail($sformatf("bank %0d output queue over four", b));
     end
 
+    // The array writes the superpage write of the last cycle's s3 now, unless it duplicates
+    // an entry valid at the start of the cycle or this cycle's flush or fence matches it.
+    if (sp_pend_valid) begin
+      bit d, killed;
+      d = 1'b0;
+      foreach (spm[j]) if (sp_dup(spm[j], sp_pend)) d = 1'b1;
+      killed = flushed_now(int'(sp_pend.dom)) ||
+          (flush_fence_valid && fence_hit_sp(flush_fence, sp_pend));
+      if (!dut.sp_wr_valid_reg || dut.u_sp.wr_written != !(d || killed))
+        fail($sformatf(
+             "superpage write %0b written %0b, model duplicate %0b killed %0b",
+             dut.sp_wr_valid_reg,
+             dut.u_sp.wr_written,
+             d,
+             killed
+             ));
+      if (d) n_dup++;
+      else if (killed) n_sp_killed++;
+      else sp_add = 1'b1;
+    end else if (dut.sp_wr_valid_reg) begin
+      fail("superpage write registered without one sent");
+    end
+
     // array updates at the end of the cycle
     if (flush_domain_valid) begin
       n_flush++;
@@ -1248,13 +1265,22 @@ module tb_l2tlb #(
         sa[b][s][w].v = 1'b0;
         n_fence_clear++;
       end
-      for (int j = spm.size() - 1 - sp_new; j >= 0; j--) begin
+      for (int j = spm.size() - 1; j >= 0; j--) begin
         if (fence_hit_sp(flush_fence, spm[j])) begin
           spm.delete(j);
           n_sp_fence_clear++;
         end
       end
     end
+
+    // the superpage write lands after the clears, and the next one moves up
+    if (sp_add) begin
+      spm.push_back(sp_pend);
+      n_sp_write++;
+    end
+    sp_pend = sp_next;
+    sp_pend_valid = sp_next_valid;
+    sp_next_valid = 1'b0;
 
     // wake-ups reach the requesters
     for (int b = 0; b < BANKS; b++) begin
@@ -2085,6 +2111,52 @@ module tb_l2tlb #(
     end
   endtask
 
+  // The array writes a superpage fill in the cycle after its s3. A fence broadcast or a
+  // domain flush in that cycle, which the bank's fill check in s3 did not see, must drop
+  // the write, so a later lookup of the page walks again.
+  task automatic phase_sp_write_race();
+    int d, k, killed;
+    ctx_t cs;
+    region_t r;
+    $display("[%0d] superpage write in the cycle of a fence or flush", cyc);
+    d = dm(0);
+    for (int round = 0; round < 2; round++) begin
+      r.dom = d;
+      r.kind = KIND_S;
+      r.vmid = 0;
+      r.size = 1 + round;
+      r.base = 38'(mix64(64'(round + 4321))) & ~((38'd1 << (9 * r.size)) - 38'd1);
+      regions.push_back(r);
+      cs = make_ctx(r.base | 38'd5, KIND_S, 1, 0, d, 1'b0);
+      killed = n_sp_killed;
+      hold_walks = 1'b1;
+      send(20, cs, 1'b0, 1'b0);
+      step(20);
+      void'(release_walk(-1));
+      hold_walks = 1'b0;
+      for (int t = 0; t < 200 && !dut.sp_wr_valid; t++) step(1);
+      if (!dut.sp_wr_valid) fail("superpage fill did not reach s3");
+      step(1);
+      if (round == 0) begin
+        k = start_fence(make_filter(0, cs, 1'b1, 1'b0, 1'b0, 1'b0), 1, 1'b1);
+        step(1);
+        tb_active[k] = 1'b0;
+      end else begin
+        flush_domain(16'd1 << d);
+      end
+      wait_source(20, 500);
+      if (n_sp_killed != killed + 1)
+        fail($sformatf("superpage write of round %0d was not met by its %s", round,
+                       round == 0 ? "fence" : "flush"));
+      drain("superpage write race");
+      send(21, cs, 1'b0, 1'b0);
+      wait_source(21, 500);
+      if (!ms_rsp[21][`GCR_L2RSP_WALK]) fail("superpage written in the cycle of its fence or flush");
+      drain("superpage write race lookup");
+      regions.delete(regions.size() - 1);
+    end
+  endtask
+
   // random phases
 
   task automatic random_phase(input string name, input int cycles, input int page_count,
@@ -2284,6 +2356,7 @@ module tb_l2tlb #(
     phase_plru_isolation(1'b0);
     phase_plru_isolation(1'b1);
     phase_fences();
+    phase_sp_write_race();
 
     // masks: disjoint, overlapping and zero, with few sets so that fills evict
     mix_domains.delete();
@@ -2346,8 +2419,8 @@ module tb_l2tlb #(
         "faults %0d stale %0d unkeyed %0d flushed %0d wake-ups %0d lapses %0d flushes %0d rekeys %0d resets %0d",
         n_fault, n_stale, n_unkeyed, n_killed, n_wake, n_lapse, n_flush, n_rekey, n_reset);
     $display(
-        "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d",
-        n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost);
+        "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d, superpage writes killed %0d",
+        n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost, n_sp_killed);
     if (n_mop_clear == 0 || n_fence_clear == 0 || n_sp_fence_clear == 0 || n_fill_fenced == 0 ||
         n_hit_lost == 0)
       fail("a fence feature was never exercised");
