@@ -20,7 +20,14 @@ module gcr_l2tlb_chk #(
     input logic [                  `GCR_NBANKS-1:0] fill_valid,
     input logic [                  `GCR_NBANKS-1:0] sp_wr_valid,
     input logic [                  `GCR_NBANKS-1:0] walk_grant_valid,
-    input logic [`GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] walk_queued
+    input logic [`GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] walk_queued,
+
+    // drop events of the banks and of the superpage write, and the counter lanes
+    input logic [            `GCR_NBANKS-1:0] bank_drop,
+    input logic                               sp_wr_full,
+    input logic [             `GCR_DOM_W-1:0] sp_wr_domain,
+    input logic [            `GCR_NBANKS-1:0] stat_drop,
+    input logic [`GCR_NBANKS*`GCR_DOM_W-1:0] stat_drop_domain
 );
 
   localparam int ENTRIES = `GCR_MISS_ENTRIES;
@@ -84,6 +91,20 @@ module gcr_l2tlb_chk #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(walk_grant_valid))
   else $error("l2tlb: more than one walker grant");
 
+  // every drop reaches a counter lane, the superpage write's with its own domain
+  assert property (@(posedge clk) disable iff (rst) $onehot0(bank_drop))
+  else $error("l2tlb: more than one bank dropped a fill");
+
+  assert property (@(posedge clk) disable iff (rst)
+    $countones(stat_drop) == $countones(bank_drop) + int'(sp_wr_full))
+  else $error("l2tlb: a drop event was lost on the counter lanes");
+
+  for (genvar b = 0; b < `GCR_NBANKS; b++) begin : g_drop_lane
+    assert property (@(posedge clk) disable iff (rst)
+      stat_drop[b] && !bank_drop[b] |-> stat_drop_domain[b*`GCR_DOM_W+:`GCR_DOM_W] == sp_wr_domain)
+    else $error("l2tlb: superpage drop counted for another domain on lane %0d", b);
+  end
+
   // progress: a queued entry gets a walker while walkers are free
   logic [NWALKERS-1:0] spare_walkers;
   int                  wait_count    [SLOTS];
@@ -126,5 +147,10 @@ bind gcr_l2tlb gcr_l2tlb_chk #(
     .fill_valid      (fill_valid),
     .sp_wr_valid     (bank_wr_valid),
     .walk_grant_valid(walk_grant_valid),
-    .walk_queued     (walk_queued)
+    .walk_queued     (walk_queued),
+    .bank_drop       (bank_drop),
+    .sp_wr_full      (sp_wr_full),
+    .sp_wr_domain    (sp_wr_domain_reg),
+    .stat_drop       (stat_drop),
+    .stat_drop_domain(stat_drop_domain)
 );
