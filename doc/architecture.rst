@@ -258,6 +258,16 @@ with every valid entry and drops a duplicate, so the array never holds two
 entries that match one lookup. At most one fill enters S1 per cycle over the
 four banks, so superpage writes never collide.
 
+The merged write is registered in ``gcr_l2tlb``, and the array writes a fill in
+the cycle after its S3. This keeps the bank's fill checks off the path into the
+entries. The bank checked the fill in S3 against the fences running then, so the
+array drops the write when the fence broadcast or a domain flush of its own cycle
+matches it. A lookup in S1 in the cycle of the write does not see the new entry
+and goes to the miss table, as a lookup in S1 or S2 during the fill's S3 already
+did. Write results go back to the bank that sent the write, and a write dropped
+for want of room counts as a drop of its domain on that bank's counter lane, or
+on the next bank's lane when the bank drops its own next fill in the same cycle.
+
 Replacement and partitioning
 ----------------------------
 
@@ -479,7 +489,9 @@ that read the set one cycle behind it.
 
 A slot is done when its probes are placed and have passed S2, its scan counts
 are zero, two cycles have passed since its broadcast (so a fill that entered
-S1 in the broadcast cycle has written and been checked), and the L1s' drain
+S1 in the broadcast cycle has been checked, and has written unless it is a
+superpage fill, which writes a cycle later and only if no fence matches it),
+and the L1s' drain
 indication has been low in one of the cycles since then. ``done`` is raised in
 the next cycle. The fill check uses the filters of every running slot, so a
 fill that overlaps several fences is checked against each of them. Progress

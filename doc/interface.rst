@@ -657,8 +657,10 @@ model checks described in the model-checking document.
   not written if one matches. Its response is delivered.
 * ``done`` is raised in the cycle after the last of these: the last probe or
   scan read of the fence is in S3, where it clears; the cycle A+3, by which
-  every fill that entered S1 up to A+1 has written; and a cycle from A+3 on in
-  which no L1 holds a matching response undelivered (the responses above).
+  every fill that entered S1 up to A+1 has been checked against the fence (the
+  superpage array writes a fill one cycle after that check); and a cycle from
+  A+3 on in which no L1 holds a matching response undelivered (the responses
+  above).
   A fence that only clears is therefore done in A+4.
 
 A walk is in flight from the cycle after a walker takes it up to the cycle

@@ -13,6 +13,10 @@ const
   INSERT_A1_CHECK : true;
   FILL_WRITE_CHECK : true;
 
+  -- the superpage array writes a fill in the cycle after its S3, and drops the write
+  -- when the fence of A+1 matches it; false gives that check back
+  SP_WRITE_CHECK : true;
+
   -- fixes found by these models, false gives the counterexample back
   HELD_DRAIN : true;
   HIT_A1_DRAIN : true;
@@ -168,6 +172,7 @@ var
   s3 : stage_t;
   ways : array [vpn_t] of array [way_t] of entry_t;
   sp : array [sp_t] of entry_t;
+  sp_write : entry_t;
   outq : array [queue_t] of out_t;
   miss : array [vpn_t] of miss_t;
 
@@ -391,6 +396,7 @@ begin
   for e : sp_t do
     if sp[e].valid & hits_entry(f, 0, SZ_SUPER) then sp[e].pre := true; end;
   end;
+  if sp_write.valid & hits_entry(f, 0, SZ_SUPER) then sp_write.pre := true; end;
   if s2.kind = OP_FILL & hits_entry(f, s2.vpn, s2.size) then s2.pre := true; end;
   if s3.kind = OP_FILL & hits_entry(f, s3.vpn, s3.size) then s3.pre := true; end;
   if s2.kind = OP_LOOKUP & s2.way_hit & hits_entry(f, s2.vpn, SZ_4K) then s2.pre := true; end;
@@ -459,6 +465,9 @@ begin
     if sp[e].valid & sp[e].pre then
       error "superpage entry read before the fence survives done";
     end;
+  end;
+  if sp_write.valid & sp_write.pre then
+    error "superpage write read before the fence is pending at done";
   end;
   if s2.kind = OP_FILL & s2.pre | s3.kind = OP_FILL & s3.pre then
     error "fill read before the fence still in the pipeline at done";
@@ -712,6 +721,16 @@ begin
     end;
   end;
 
+  -- superpage write of the last cycle's S3
+  if sp_write.valid then
+    if !(SP_WRITE_CHECK & a1 & hits_entry(f, 0, SZ_SUPER)) then
+      if !(exists e : sp_t do sp[e].valid end) then
+        set_entry(sp[0], sp_write.pre);
+      end;
+    end;
+    clear_entry(sp_write);
+  end;
+
   -- S3
   switch s3.kind
   case OP_LOOKUP:
@@ -747,9 +766,7 @@ begin
           end;
         end;
       else
-        if !(exists e : sp_t do sp[e].valid end) then
-          set_entry(sp[0], s3.pre);
-        end;
+        set_entry(sp_write, s3.pre);
       end;
     end;
     push_out(v, s3.size, s3.pre, s3.fresh, miss[v].waiters);
@@ -936,6 +953,7 @@ begin
     clear_miss(v);
   end;
   for e : sp_t do clear_entry(sp[e]); end;
+  clear_entry(sp_write);
   for i : queue_t do clear_out(i); end;
   for w : walker_t do
     free_walker(w);

@@ -25,6 +25,7 @@ cex_starve_b|fence_msg|DISCARD_HOLD=0|request discarded past its limit
 cex_restart_bound|fence_msg|RESTART_LIMIT=RESTART_HOLD+NCORE-1|walk restarted past its limit
 cex_discard_bound|fence_msg|DISCARD_LIMIT=DISCARD_HOLD+NCORE-1|request discarded past its limit
 cex_r2_fill|bank_pipe|FILL_WRITE_CHECK=false|superpage entry read before the fence survives done
+cex_sp_write|bank_pipe|SP_WRITE_CHECK=false|superpage entry read before the fence survives done
 cex_r3_insert|bank_pipe|INSERT_A1_CHECK=false|walk-cache entry read before the fence survives done
 cex_r4_response|bank_pipe|RESPONSE_A1_STALE=false|L1 entry read before the fence survives done
 cex_hit_a1|bank_pipe|HIT_A1_DRAIN=false|translation read before the fence is returned after done
