@@ -73,8 +73,11 @@ def l2sp_overlap(i, j):
 
 def l2sp_job(entries):
     """m27: the two copies hold the same entries, and no valid entry has a domain tag at or above
-    NDOMAINS, which is what makes the extra flush bits unobservable."""
-    job = ["--param", "SP_ENTRIES=%d" % entries, "--param", "L2_WAYS=4", "--param", "NDOMAINS=2",
+    NDOMAINS, which is what makes the extra flush bits unobservable. Stored tags keep only the
+    bits that NDOMAINS needs, so three domains (two-bit tags, one tag value left over) is the
+    smallest count with a flush bit beyond the domains."""
+    domains, tag_width = 3, 2
+    job = ["--param", "SP_ENTRIES=%d" % entries, "--param", "L2_WAYS=4", "--param", "NDOMAINS=%d" % domains,
            "--engine", "smtbmc yices", "--depth", "3", "--timeout", "600",
            "--mask", "cmp_entry=" + each(4, "{{`GCR_L2E_W{{gold_cmp_hit[{e}]}}}}"),
            "--mask", "cmp_size=" + each(4, "{{`GCR_SIZE_W{{gold_cmp_hit[{e}]}}}}"),
@@ -83,12 +86,12 @@ def l2sp_job(entries):
            "--probe", "probe_unique:1=!(%s)" % " || ".join(
                l2sp_overlap(i, j) for i in range(entries) for j in range(i + 1, entries)),
            "--invariant", "gold_probe_unique"]
-    for field, width in (("domain", "`GCR_DOM_W"), ("entry", "`GCR_L2E_W"), ("kind", "`GCR_KIND_W"),
+    for field, width in (("domain", str(tag_width)), ("entry", "`GCR_L2E_W"), ("kind", "`GCR_KIND_W"),
                          ("size", "`GCR_SIZE_W")):
         job += ["--probe", "probe_%s:SP_ENTRIES*%s=%s" % (field, width, each(entries, field + "_reg[{e}]")),
                 "--mask", "probe_%s=%s" % (field, each(entries, "{{%s{{gold_probe_valid[{e}]}}}}" % width))]
-    job += ["--invariant", each(entries, "(!gold_probe_valid[{e}] || gold_probe_domain[{e}*`GCR_DOM_W+:`GCR_DOM_W] < 2)",
-                                " && ")[1:-1]]
+    job += ["--invariant", each(entries, "(!gold_probe_valid[{e}] || gold_probe_domain[{e}*%d+:%d] < %d)"
+                                % (tag_width, tag_width, domains), " && ")[1:-1]]
     return job
 
 
