@@ -110,8 +110,9 @@ reads return, and whether core 0 holds its response channel.
    * - 3
      - S2: a 4 KiB fill drops itself if the set holds a valid entry.
    * - 4
-     - S3: hit, or miss-table join or allocate, fill write and miss-table
-       free, probe clear. One output queue entry is written.
+     - S3: hit, or miss-table join or allocate, set-array fill write and
+       miss-table free, probe clear. One output queue entry is written. A
+       superpage fill is written in the next cycle.
    * - 5
      - Output queue head registered toward each waiting L1.
    * - 6
@@ -357,7 +358,9 @@ follows, and each belongs in the interface specification.
    holds no entry read before the fence.
 #. The fill write check uses the filter of the running fence from A+1 until
    done. A superpage fill that writes in A+1 is checked, because the flush of
-   A+1 only clears entries valid at its start.
+   A+1 only clears entries valid at its start. The superpage array writes a
+   fill in the cycle after its S3, so a fill that left S3 in cycle A is
+   checked against the fence when it writes in A+1.
 #. Under rule B, MSHR stale marks use the context filter of the walkers, and
    the fresh flag is carried as described above.
 #. The request hold counts discards per MSHR for the current request and is

@@ -135,12 +135,12 @@ and `make mutants` report those tests as known rather than failed.
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 42 rows: 39 killed by their tests, m03 and m27 proved equivalent, m41 waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,137,035 cells, 177,866 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | -84 ps before buffering (`gcr_l2sp`, reset input apart), +7 ps by the layout estimate | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | +50 ps before buffering (index lane into an L1 MSHR, reset input apart), +8 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | -27 ps before buffering (index lane into an L1 MSHR), +3 ps by the layout estimate | `make timing` |
+| Worst slack at the layout point | 0 ps | -51 ps before buffering (index lane into an L1 MSHR), +51 ps by the layout estimate (missed before buffering, listed in `dv/known_issues.txt`) | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +36 ps before buffering | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +49 ps before buffering (the whole design meets by 14 ps by the layout estimate) | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +50 ps before buffering | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -138 ps before buffering (missed, listed in `dv/known_issues.txt`), the whole design meets by 2 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,340 ps and 1,375 ps | `make timing-lane` |
 
@@ -164,22 +164,22 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
 |---|---|---|---|
-| reset input | -204 | +629 | `rst` to `u_arb.g_grant.mshr_last_reg`, 39 |
-| `gcr_top` (output ports) | +692 | +958 | `s_xlat_domain` to `s_xlat_ready`, 19 |
-| `gcr_idx` | +1,844 | +1,854 | `s_entropy_valid` to `u_idx.shadow_reg`, 4 |
-| `gcr_arb` | +274 | +1,229 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.mshr_last_reg`, 39 |
-| `gcr_l1tlb` | +36 | -27 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 31 |
-| `gcr_l2tlb` (fill arbiter) | +1,664 | +2,075 | `u_l2tlb.g_bank.u_bank.s3_op_reg` to `u_l2tlb.fill_mask_reg`, 18 |
-| `gcr_l2bank` | +442 | +916 | `u_l2tlb.g_bank.u_bank.s3_op_reg` to `u_l2tlb.g_bank.u_bank.s2_killed_reg`, 32 |
-| `gcr_l2sp` | -84 | +487 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_l2tlb.u_sp.entry_reg`, 50 |
-| `gcr_walloc` | +602 | +1,094 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 26 |
+| reset input | -15 | +723 | `rst` to `u_arb.g_grant.bank_req_reg`, 37 |
+| `gcr_top` (output ports) | +741 | +956 | `s_xlat_domain` to `s_xlat_ready`, 18 |
+| `gcr_idx` | +1,838 | +1,102 | `s_entropy_valid` to `u_idx.shadow_reg`, 4 |
+| `gcr_arb` | +452 | +1,259 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 36 |
+| `gcr_l1tlb` | +50 | -51 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 30 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,402 | +1,519 | `u_sdn.filter_reg` to `u_l2tlb.sp_wr_domain_reg`, 27 |
+| `gcr_l2bank` | +373 | +598 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 32 |
+| `gcr_l2sp` | +557 | +1,315 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 27 |
+| `gcr_walloc` | +543 | +873 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 27 |
 | `gcr_walkers` | none | none | no end point of its own |
-| `gcr_walk` | +1,294 | +1,574 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.s1_base_reg`, 14 |
-| `gcr_pwc` | +165 | +1,450 | `u_walkers.u_gpwc.wr_own` to `u_walkers.u_gpwc.wr_hot_reg`, 39 |
-| `gcr_axi` | +1,392 | +1,835 | `m_axi_arready` to `u_walkers.u_axi.u_ar_rr.above_reg`, 10 |
-| `gcr_sdn` | +615 | +850 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 31 |
-| `gcr_csr` | +618 | +1,123 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_csr.u_cnt.drop_reg`, 45 |
-| `gcr_ctpace` | +292 | +423 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 25 |
+| `gcr_walk` | +1,026 | +1,494 | `u_walkers.g_walker.u_walk.phase_reg` to `u_walkers.g_walker.u_walk.g_base_reg`, 20 |
+| `gcr_pwc` | +238 | +1,574 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_gpwc.ins_ptr_reg`, 28 |
+| `gcr_axi` | +1,376 | +1,574 | `m_axi_arready` to `u_walkers.u_axi.u_ar_rr.above_reg`, 10 |
+| `gcr_sdn` | +676 | +822 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 38 |
+| `gcr_csr` | +1,222 | +892 | `s_apb_paddr` to `u_csr.rdata_reg`, 20 |
+| `gcr_ctpace` | +497 | +472 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 28 |
 
 The index lane runs from
 the core request fields through the key table choice, the two keyed rounds and the
@@ -193,19 +193,25 @@ Built alone, the lanes meet 320 MHz before buffering by 365 ps at eight cores an
 381 ps at sixteen, against 156 ps and -7 ps before the change. In the whole design
 at the default size the synthesis tool still builds the decode in levels (fan-outs
 of 18 to 96). The lane missed by 31 ps before buffering in one build after the
-change and met the clock by 36 ps in the build of the table, against a miss of 27 ps
-in a build before the change.
-In the whole design at sixteen cores the lane now meets the clock by 49 ps before
-buffering, where it missed by 185 ps before the change (`make timing
-TIMING_POINTS=cores16`).
+change, met the clock by 36 ps in a later one and by 50 ps in the build of the table,
+against a miss of 27 ps in a build before the change.
+In the whole design at sixteen cores the lane met the clock by 49 ps before buffering
+in one build after the change, where it missed by 185 ps before the change, and it
+missed by 138 ps in a build after the superpage write below was moved, with the lane
+RTL unchanged (`make timing TIMING_POINTS=cores16`).
 With the period left free and the input delay kept at 20% of it, the synthesis tool
 builds the lanes alone for a period of 1,340 ps at eight cores and 1,375 ps at
 sixteen.
-At the default size `gcr_l2sp` misses by 84 ps before buffering, on a path from a
-bank's S3 context into a superpage entry, and the reset input by 204 ps, which is left
-to the reset tree that layout builds. At the layout point the index lane misses by
-27 ps before buffering. The layout estimate meets the clock at both points, with 7 ps
-and 3 ps to spare. These figures moved by tens of picoseconds between builds of nearly
+The superpage array missed by 84 ps before buffering at the default size and by 75 ps
+at sixteen cores, on a path from a bank's S3 context through the fill checks and the
+write's compare with every entry into an entry. The merged write is now registered in
+`gcr_l2tlb` and written in the next cycle, so the path starts at that register, and
+`gcr_l2sp` meets the clock before buffering by 557 ps at the default size and by
+626 ps at sixteen cores. The reset input misses by 15 ps before buffering at the
+default size, which is left to the reset tree that layout builds. At the layout point
+the index lane misses by 51 ps before buffering. The layout estimate meets the clock
+at the default size, the layout point and sixteen cores, with 8 ps, 51 ps and 2 ps to
+spare. These figures moved by tens of picoseconds between builds of nearly
 the same RTL, because the synthesis tool trades slack for area at this
 period, and every unit of the layout point meets the clock after layout (`make pnr`).
 
@@ -252,7 +258,9 @@ the netlists of the top and of the L2 with their children as black boxes connect
 them. The figures of how the cell count of the point splits over the units are in the
 architecture document, section "Size at the layout point".
 
-Each unit below was laid out by `make pnr`. Cells are the standard cells after layout
+Each unit below was laid out by `make pnr`. The figures of `l2tlb` and `l2sp` come
+from the RTL before the superpage write was registered and its domain tags narrowed,
+and were not measured again. Cells are the standard cells after layout
 (tap cells and the buffers of the flow included, fill cells not), area is that of
 the standard cells and macros in um2, slack is in ps, and routed nets count the nets
 of two or more pins that have wires.
