@@ -406,11 +406,11 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
      - Run time
    * - m27
      - ``m27-l2sp-4``
-     - ``SP_ENTRIES`` 4, ``L2_WAYS`` 4, ``NDOMAINS`` 2
+     - ``SP_ENTRIES`` 4, ``L2_WAYS`` 4, ``NDOMAINS`` 3
      - Valid bits and round-robin pointers are equal, and so are the
        contents of every valid entry. No valid entry has a domain tag at or
        above ``NDOMAINS``, and no two valid entries match one key.
-     - 168 s
+     - 284 s
    * - m03
      - ``m03-l2mt``
      - ``NCORES`` 2, ``NDOMAINS`` 2, ``SET_W`` 2
@@ -419,6 +419,11 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
      - 148 s
 
 The run times are wall-clock times of single runs on a shared machine. The
+superpage array keeps only the domain tag bits that ``NDOMAINS`` needs, so at
+two domains its flush bits all belong to domains and the m27 line changes
+nothing. The m27 job therefore runs at three domains, whose two-bit tags leave
+one flush bit beyond the domains. It was proved at two domains (168 s) before
+the tags were narrowed, and the faulted copy below was run then. The
 m27 job at ``SP_ENTRIES`` 8, with two entries in each way group, was
 undecided after its 600 s limit, so the proof covers only the size in the
 table. Outputs of registers that are not reset are
