@@ -281,27 +281,29 @@ the Counterexamples section, which shows that the property it checks can fail.
      - pass
    * - bank_pipe_b
      - bank_pipe, rule B
-     - 627,354
-     - 79
+     - 625,706
+     - 236
      - pass
    * - bank_pipe_a
      - bank_pipe, rule A
-     - 401,150
-     - 52
+     - 406,694
+     - 135
      - pass
    * - bank_pipe_latency
      - bank_pipe, rule B, latency count in place of liveness
-     - 1,405,621
-     - 43
+     - 1,402,686
+     - 138
      - pass
    * - bank_pipe_latency_a
      - bank_pipe, rule A, latency count in place of liveness
-     - 1,099,567
-     - 32
+     - 1,113,349
+     - 112
      - pass
 
 The whole set, counterexample runs included, takes about ten minutes. Most
-of a pass run of fence_msg goes to the liveness proof.
+of a pass run of fence_msg goes to the liveness proof. The bank_pipe runs of the
+table were run again on one thread after the superpage write moved to the cycle
+after S3, and their times are those of that run.
 
 Each counterexample run stops within about ten seconds.
 
@@ -425,6 +427,11 @@ named in the last column.
        of A+1 has cleared the entries valid at its start
      - Fill write check (architecture)
      - cex_r2_fill
+   * - SP
+     - A superpage fill leaves S3 in cycle A, before the fence runs, and the
+       array writes it in A+1 after the flush of A+1
+     - The array checks its write against the fence of A+1 (architecture)
+     - cex_sp_write
    * - R3
      - The root PTE returns in cycle A and its insert is granted in A+1
      - Insert in A+1 dropped (architecture)
