@@ -110,8 +110,9 @@ reads return, and whether core 0 holds its response channel.
    * - 3
      - S2: a 4 KiB fill drops itself if the set holds a valid entry.
    * - 4
-     - S3: hit, or miss-table join or allocate, fill write and miss-table
-       free, probe clear. One output queue entry is written.
+     - S3: hit, or miss-table join or allocate, set-array fill write and
+       miss-table free, probe clear. One output queue entry is written. A
+       superpage fill is written in the next cycle.
    * - 5
      - Output queue head registered toward each waiting L1.
    * - 6
@@ -280,27 +281,29 @@ the Counterexamples section, which shows that the property it checks can fail.
      - pass
    * - bank_pipe_b
      - bank_pipe, rule B
-     - 627,354
-     - 79
+     - 625,706
+     - 236
      - pass
    * - bank_pipe_a
      - bank_pipe, rule A
-     - 401,150
-     - 52
+     - 406,694
+     - 135
      - pass
    * - bank_pipe_latency
      - bank_pipe, rule B, latency count in place of liveness
-     - 1,405,621
-     - 43
+     - 1,402,686
+     - 138
      - pass
    * - bank_pipe_latency_a
      - bank_pipe, rule A, latency count in place of liveness
-     - 1,099,567
-     - 32
+     - 1,113,349
+     - 112
      - pass
 
 The whole set, counterexample runs included, takes about ten minutes. Most
-of a pass run of fence_msg goes to the liveness proof.
+of a pass run of fence_msg goes to the liveness proof. The bank_pipe runs of the
+table were run again on one thread after the superpage write moved to the cycle
+after S3, and their times are those of that run.
 
 Each counterexample run stops within about ten seconds.
 
@@ -357,7 +360,9 @@ follows, and each belongs in the interface specification.
    holds no entry read before the fence.
 #. The fill write check uses the filter of the running fence from A+1 until
    done. A superpage fill that writes in A+1 is checked, because the flush of
-   A+1 only clears entries valid at its start.
+   A+1 only clears entries valid at its start. The superpage array writes a
+   fill in the cycle after its S3, so a fill that left S3 in cycle A is
+   checked against the fence when it writes in A+1.
 #. Under rule B, MSHR stale marks use the context filter of the walkers, and
    the fresh flag is carried as described above.
 #. The request hold counts discards per MSHR for the current request and is
@@ -422,6 +427,11 @@ named in the last column.
        of A+1 has cleared the entries valid at its start
      - Fill write check (architecture)
      - cex_r2_fill
+   * - SP
+     - A superpage fill leaves S3 in cycle A, before the fence runs, and the
+       array writes it in A+1 after the flush of A+1
+     - The array checks its write against the fence of A+1 (architecture)
+     - cex_sp_write
    * - R3
      - The root PTE returns in cycle A and its insert is granted in A+1
      - Insert in A+1 dropped (architecture)
