@@ -41,6 +41,7 @@ GCR_TEST(vs_fault_causes, "every walk fault cause in the first stage of two-stag
   start(h);
   World world(h);
   std::vector<int> ids;
+  std::vector<std::pair<uint64_t, const char*>> rewritten;
   auto every_access = [&](const Context& context, uint64_t va) {
     for (int access = 0; access < 3; access++) {
       ids.push_back(h.submit(h.random() % Point::ncores, make_request(context, va, access)));
@@ -68,8 +69,9 @@ GCR_TEST(vs_fault_causes, "every walk fault cause in the first stage of two-stag
         uint64_t va = world.fresh_va(context, levels - 1);
         uint64_t value = variant.bits;
         if (pte_ppn(value) == 0) value |= make_pte(world.fresh_gppn(context, 0), 0);
-        world.write_pte(context, va, level, value);
-        every_access(context, va + (h.random() & 0xfff8));
+        rewritten.push_back({world.write_pte(context, va, level, value), variant.what});
+        // an offset within the page, so that a rewritten PTE at level 0 is the one read
+        every_access(context, va + (h.random() & 0xff8));
       }
     }
   }
@@ -102,6 +104,7 @@ GCR_TEST(vs_fault_causes, "every walk fault cause in the first stage of two-stag
         value |= make_pte(world.fresh_ppn(0), 0);
       }
       h.memory.write(address, value);
+      rewritten.push_back({address, variant.what});
       every_access(guest, va);
     }
   }
@@ -129,5 +132,11 @@ GCR_TEST(vs_fault_causes, "every walk fault cause in the first stage of two-stag
   }
   if (faults != (int)ids.size()) {
     h.fail("%d of %zu fault cases answered without a fault", (int)ids.size() - faults, ids.size());
+  }
+  // a case whose walks never read its PTE tests another cause
+  for (const auto& [address, what] : rewritten) {
+    if (h.axi.reads_of(address) == 0) {
+      h.fail("the PTE of case %s at %llx was never read", what, (unsigned long long)address);
+    }
   }
 }
