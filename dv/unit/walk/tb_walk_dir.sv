@@ -1005,6 +1005,84 @@ module tb_walk_dir #(
     end
   endtask
 
+  // 9: a pointer at level 0 ends the walk with a fault, and nothing is read or
+  // translated after it; a constant-time walk pads with reads of the pointer
+  task automatic check_no_leaf(int w, ctx_t c, logic [37:0] vpn, bit ct, bit exact, int status,
+                               logic [55:0] last, string what);
+    addr_q reads;
+    check_walk(w, c, vpn, 0, ct, exact, what, r);
+    reads = seen[w];
+    if (r.status != 2'(status)) fail($sformatf("%s: status %0d, expected %0d", what, r.status, status));
+    if (reads.size() == 0 || reads[reads.size()-1] !== last)
+      fail($sformatf("%s: last read is not the pointer at %014h\n  reads%s", what, last, reads_text(reads)));
+    foreach (reads[k]) begin
+      if (reads[k] === last && !ct && k != reads.size() - 1)
+        fail($sformatf("%s: pointer read %0d of %0d\n  reads%s", what, k + 1, reads.size(), reads_text(reads)));
+    end
+  endtask
+
+  task automatic t_no_leaf();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [37:0] near;
+    logic [43:0] next;
+    logic [55:0] slot;
+    string name;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+        for (int gmode = kind == KIND_VS ? 0 : 1; gmode <= 2; gmode++) begin
+          if (kind == KIND_S && gmode > 1) continue;
+          if (kind == KIND_G && s1mode > 1) continue;
+          // first-stage pointer to a guest page that the g stage maps, then to one it does not
+          for (int mapped = 0; mapped < 2; mapped++) begin
+            if (mapped == 0 && (kind == KIND_S || kind == KIND_G || gmode == 0)) continue;
+            for (int ct = 0; ct < 2; ct++) begin
+              name = $sformatf("pointer at level 0, kind %0d, modes %0d/%0d, target %s, ct %0d", kind, s1mode,
+                               gmode, mapped ? "mapped" : "unmapped", ct);
+              new_test(name);
+              c = kind == KIND_G ? make_ctx(KIND_G, 6, 0, gmode, 14'h0066) : make_space(kind, 6, s1mode, gmode, 14'h0066);
+              vpn = vpn_of(c, 2, 4, 6, 8);
+              near = vpn_of(c, 2, 4, 6, 9);
+              map_page(c, near, 0, F_GDATA);
+              if (kind == KIND_G) begin
+                g_map(c, 44'(vpn), alloc(1), 0, F_PTR);
+                slot = g_leaf_slot(c, 44'(vpn));
+              end else begin
+                if (kind == KIND_S || gmode == 0) next = alloc(1);
+                else if (mapped) next = new_table(c);
+                else next = 44'h3f000;
+                slot = s1_sys(c, s1_map(c, vpn, 0, pte(next, F_PTR)));
+              end
+              check_no_leaf(0, c, vpn, ct, 1, kind == KIND_G ? ST_GPF : ST_PF, slot, "cold");
+              // the pointers above it from the walk cache
+              check_walk(0, c, near, 0, 0, 0, "neighbour", r);
+              check_no_leaf(NW - 1, c, vpn, ct, 0, kind == KIND_G ? ST_GPF : ST_PF, slot, "warm");
+            end
+          end
+        end
+      end
+    end
+    // g-stage pointer at level 0 under a first-stage table page and under the final gpa
+    for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+      for (int gmode = 1; gmode <= 2; gmode++) begin
+        for (int level = -1; level < (s1mode == 2 ? 4 : 3); level++) begin
+          for (int ct = 0; ct < 2; ct++) begin
+            new_test($sformatf("g-stage pointer at level 0, modes %0d/%0d, %s, ct %0d", s1mode, gmode,
+                               level < 0 ? "final gpa" : $sformatf("table of level %0d", level), ct));
+            c = make_space(KIND_VS, 6, s1mode, gmode, 14'h0067);
+            vpn = vpn_of(c, 2, 4, 6, 8);
+            map_page(c, vpn, 0, F_GDATA);
+            next = level < 0 ? s1_leaf(c, vpn) : s1_table(c, vpn, level);
+            slot = g_leaf_slot(c, next);
+            mem[slot>>3] = pte(alloc(1), F_PTR);
+            check_no_leaf(0, c, vpn, ct, 1, ST_GPF, slot, "cold");
+            check_no_leaf(NW - 1, c, vpn, ct, 0, ST_GPF, slot, "again");
+          end
+        end
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
     done = 0;
@@ -1040,6 +1118,7 @@ module tb_walk_dir #(
       t_replace();
       t_hold();
       t_fence_sweep();
+      t_no_leaf();
       $display("directed case %0d (NWALKERS=%0d PWC_ENTRIES=%0d NDOMAINS=%0d): %0d cycles, %0d reads, %0d errors",
                CASE_ID, NWALKERS, PWC_ENTRIES, NDOMAINS, cycle, pte_events, errors);
       done = 1;
