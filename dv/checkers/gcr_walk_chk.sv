@@ -13,8 +13,14 @@ module gcr_walk_chk #(
   input wire [`GCR_WRES_W-1:0]  m_wres,
   input wire                    m_ar_valid,
   input wire                    m_ar_ready,
+  input wire [`GCR_PA_W-1:0]    m_ar_addr,
   input wire                    m_r_valid,
   input wire                    m_r_ready,
+  input wire                    m_r_error,
+  input wire                    read_pointer,
+  input wire [`GCR_SIZE_W-1:0]  read_level,
+  input wire                    read_gstage,
+  input wire                    read_pad,
   input wire                    m_slook_valid,
   input wire                    m_slook_ready,
   input wire                    m_slook_rsp_valid,
@@ -190,6 +196,33 @@ module gcr_walk_chk #(
   assert property (@(posedge clk) disable iff (rst)
     stale && read_out && !m_r_valid |=> stale);
 
+  // A pointer at level 0 ends the walk with a fault of its stage. Nothing is looked
+  // up or read after it but the padding of a constant-time walk, at the same address.
+  logic                 l0_end;
+  logic                 l0_gstage;
+  logic [`GCR_PA_W-1:0] last_addr;
+
+  wire l0_pointer = m_r_valid && m_r_ready && !stale && !read_pad && !m_r_error && read_pointer &&
+      read_level == '0;
+
+  always_ff @(posedge clk) begin
+    if (rst || idle || restart) begin
+      l0_end <= 1'b0;
+    end else if (l0_pointer) begin
+      l0_end <= 1'b1;
+    end
+    if (l0_pointer) l0_gstage <= read_gstage;
+    if (m_ar_valid && m_ar_ready) last_addr <= m_ar_addr;
+  end
+
+  a_l0_pointer_ends :
+  assert property (@(posedge clk) disable iff (rst)
+    l0_end |-> !m_slook_valid && !m_glook_valid && (!m_ar_valid || ct && m_ar_addr == last_addr));
+
+  a_l0_pointer_fault :
+  assert property (@(posedge clk) disable iff (rst)
+    l0_end && m_wres_valid |-> status == (l0_gstage ? `GCR_ST_GPF : `GCR_ST_PF));
+
   a_result_implicit :
   assert property (@(posedge clk) disable iff (rst)
     m_wres_valid && implicit |-> status == `GCR_ST_GPF && !s1valid);
@@ -206,8 +239,14 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .m_wres           (m_wres),
   .m_ar_valid       (m_ar_valid),
   .m_ar_ready       (m_ar_ready),
+  .m_ar_addr        (m_ar_addr),
   .m_r_valid        (m_r_valid),
   .m_r_ready        (m_r_ready),
+  .m_r_error        (m_r_error),
+  .read_pointer     (pte_v && !pte_leaf),
+  .read_level       (pte_level),
+  .read_gstage      (phase_reg == PH_G),
+  .read_pad         (phase_reg == PH_PAD),
   .m_slook_valid    (m_slook_valid),
   .m_slook_ready    (m_slook_ready),
   .m_slook_rsp_valid(m_slook_rsp_valid),
