@@ -273,8 +273,8 @@ Walkers
 
 A walker runs one walk at a time with at most one read outstanding. It faults
 the whole walk only for causes that hold for every access (invalid or reserved
-PTE, misaligned superpage, A=0, G-stage U=0, a G-stage fault on an implicit
-PTE read, bus error), and otherwise returns both stages' leaf bits, the sizes
+PTE, a pointer with A, D or U or at level 0, misaligned superpage, A=0, G-stage
+U=0, a G-stage fault on an implicit PTE read, bus error), and otherwise returns both stages' leaf bits, the sizes
 and the GPA, so the result does not depend on which waiter started the walk.
 The walk cache holds non-leaf PTEs tagged with level, address prefix, kind,
 ASID, VMID and domain, and a walk starts at the deepest level that hits. Each
@@ -940,7 +940,7 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_vs_no_leaf`` (gcr_walk)
      - pointer at level 0, first stage, kind VS
-     - none (listed as a known issue)
+     - ``vs_fault_causes``
    * - walk fault causes
      - ``c_vs_a_clear`` (gcr_walk)
      - leaf with A clear, first stage, kind VS
