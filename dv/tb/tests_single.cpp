@@ -99,22 +99,27 @@ GCR_TEST(malformed_ptes, "every malformed PTE at every level is a page fault for
         {kPteV | kPteU, "pointer with U"},      {kPteV | (1ull << 55), "pointer reserved"},
         {kPteV | (1ull << 62), "pointer PBMT"}, {kPteV | kPteN, "pointer N"}};
     std::vector<int> ids;
+    std::vector<std::pair<uint64_t, const char*>> rewritten;
     for (int level = 0; level < levels; level++) {
       for (const auto& variant : leaves) {
         // top-level cases need their own root slot; keep each in its own region
         uint64_t va = world.fresh_va(context, levels - 1);
         uint64_t ppn = world.fresh_ppn(level);
-        world.write_pte(context, va, level, make_pte(ppn, variant.first));
+        rewritten.push_back({world.write_pte(context, va, level, make_pte(ppn, variant.first)),
+                             variant.second});
+        // a level-0 case keeps its accesses in its own page, so that they read its PTE
+        uint64_t offset_mask = level > 0 ? 0xffff : 0xfff;
         for (int access = 0; access < 3; access++) {
           ids.push_back(h.submit(h.random() % Point::ncores,
-                                 make_request(context, va + (h.random() & 0xffff), access)));
+                                 make_request(context, va + (h.random() & offset_mask), access)));
         }
       }
       if (level > 0) {
         for (const auto& variant : pointers) {
           uint64_t va = world.fresh_va(context, levels - 1);
           uint64_t table = h.tables.alloc_table_pages(1, 1);
-          world.write_pte(context, va, level, make_pte(table, variant.first));
+          rewritten.push_back({world.write_pte(context, va, level, make_pte(table, variant.first)),
+                               variant.second});
           // a good leaf below, so only the pointer is wrong
           uint64_t below = (table << 12) + TableBuilder::index(context.s1, va, level - 1) * 8;
           h.memory.write(below, make_pte(world.fresh_ppn(level - 1), leaf));
@@ -125,14 +130,17 @@ GCR_TEST(malformed_ptes, "every malformed PTE at every level is a page fault for
         // misaligned superpage
         uint64_t va = world.fresh_va(context, levels - 1);
         uint64_t ppn = world.fresh_ppn(level) | (1ull << (h.random() % (9 * level)));
-        world.write_pte(context, va, level, make_pte(ppn, leaf));
+        rewritten.push_back({world.write_pte(context, va, level, make_pte(ppn, leaf)),
+                             "misaligned superpage"});
         for (int access = 0; access < 3; access++) {
           ids.push_back(h.submit(h.random() % Point::ncores, make_request(context, va, access)));
         }
       } else {
         // a pointer at the last level
         uint64_t va = world.fresh_va(context, levels - 1);
-        world.write_pte(context, va, 0, make_pte(h.tables.alloc_table_pages(1, 1), kPteV));
+        rewritten.push_back(
+            {world.write_pte(context, va, 0, make_pte(h.tables.alloc_table_pages(1, 1), kPteV)),
+             "pointer at level 0"});
         for (int access = 0; access < 3; access++) {
           ids.push_back(h.submit(h.random() % Point::ncores, make_request(context, va, access)));
         }
@@ -142,6 +150,12 @@ GCR_TEST(malformed_ptes, "every malformed PTE at every level is a page fault for
     for (int id : ids) {
       const Completion& c = h.completion(id);
       if (c.done && !c.seen.fault) h.fail("malformed PTE translated: %s", c.request.describe().c_str());
+    }
+    // a case whose walks never read its PTE tests another cause
+    for (const auto& [address, what] : rewritten) {
+      if (h.axi.reads_of(address) == 0) {
+        h.fail("the PTE of case %s at %llx was never read", what, (unsigned long long)address);
+      }
     }
   }
 }
