@@ -1033,7 +1033,7 @@ module tb_walk_dir #(
         for (int gmode = kind == KIND_VS ? 0 : 1; gmode <= 2; gmode++) begin
           if (kind == KIND_S && gmode > 1) continue;
           if (kind == KIND_G && s1mode > 1) continue;
-          // first-stage pointer to a guest page that the g stage maps, then to one it does not
+          // first-stage pointer to a guest page that the g stage leaves unmapped, then to one it maps
           for (int mapped = 0; mapped < 2; mapped++) begin
             if (mapped == 0 && (kind == KIND_S || kind == KIND_G || gmode == 0)) continue;
             for (int ct = 0; ct < 2; ct++) begin
