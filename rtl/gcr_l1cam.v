@@ -2,7 +2,8 @@
 
 module gcr_l1cam #(
     parameter L1_ENTRIES = 32,
-    parameter NDOMAINS   = 16
+    parameter NDOMAINS   = 16,
+    parameter TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
 ) (
     input wire clk,
     input wire rst,
@@ -11,7 +12,7 @@ module gcr_l1cam #(
     input  wire                     lookup_valid,
     input  wire [   `GCR_VPN_W-1:0] lookup_vpn,
     input  wire [  `GCR_KIND_W-1:0] lookup_kind,
-    input  wire [   `GCR_DOM_W-1:0] lookup_domain,
+    input  wire [        TAG_W-1:0] lookup_domain,
     input  wire [  `GCR_ASID_W-1:0] lookup_asid,
     input  wire [  `GCR_VMID_W-1:0] lookup_vmid,
     input  wire                     lookup_gmxr,
@@ -25,7 +26,7 @@ module gcr_l1cam #(
     input wire                     fill_valid,
     input wire [   `GCR_VPN_W-1:0] fill_vpn,
     input wire [  `GCR_KIND_W-1:0] fill_kind,
-    input wire [   `GCR_DOM_W-1:0] fill_domain,
+    input wire [        TAG_W-1:0] fill_domain,
     input wire [  `GCR_ASID_W-1:0] fill_asid,
     input wire [  `GCR_VMID_W-1:0] fill_vmid,
     input wire                     fill_gmxr,
@@ -44,13 +45,14 @@ module gcr_l1cam #(
 );
 
   localparam FENCE_TYPE_W = 2;
+  localparam [`GCR_DOM_W-1:0] TAG_MASK = {`GCR_DOM_W{1'b1}} >> (`GCR_DOM_W - TAG_W);
 
   // entry state
   reg [   L1_ENTRIES-1:0] valid_reg;
   reg [   L1_ENTRIES-1:0] referenced_reg;
   reg [   `GCR_VPN_W-1:0] vpn_reg        [0:L1_ENTRIES-1];
   reg [  `GCR_KIND_W-1:0] kind_reg       [0:L1_ENTRIES-1];
-  reg [   `GCR_DOM_W-1:0] domain_reg     [0:L1_ENTRIES-1];
+  reg [        TAG_W-1:0] domain_reg     [0:L1_ENTRIES-1];
   reg [  `GCR_ASID_W-1:0] asid_reg       [0:L1_ENTRIES-1];
   reg [  `GCR_VMID_W-1:0] vmid_reg       [0:L1_ENTRIES-1];
   reg [   L1_ENTRIES-1:0] global_reg;
@@ -114,7 +116,7 @@ module gcr_l1cam #(
 
   // hit touch, applied the cycle after the lookup to keep it off the compare path
   reg [L1_ENTRIES-1:0] touch_reg;
-  reg [`GCR_DOM_W-1:0] touch_domain_reg;
+  reg [     TAG_W-1:0] touch_domain_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -133,6 +135,7 @@ module gcr_l1cam #(
   wire [ `GCR_ASID_W-1:0] fence_asid;
   wire [ `GCR_VMID_W-1:0] fence_vmid;
   wire [  `GCR_DOM_W-1:0] fence_domain;
+  wire                    fence_tag_fits;
   wire [FENCE_TYPE_W-1:0] fence_type;
 
   assign fence_vpn    = flush_fence[`GCR_FENCE_VPN];
@@ -140,6 +143,9 @@ module gcr_l1cam #(
   assign fence_vmid   = flush_fence[`GCR_FENCE_VMID];
   assign fence_domain = flush_fence[`GCR_FENCE_DOM];
   assign fence_type   = flush_fence[`GCR_FENCE_TYPE];
+
+  // a fence domain above the stored tag bits matches no entry
+  assign fence_tag_fits = (fence_domain & ~TAG_MASK) == {`GCR_DOM_W{1'b0}};
 
   reg [L1_ENTRIES-1:0] fence_match;
   reg                  fence_asid_ok;
@@ -170,7 +176,8 @@ module gcr_l1cam #(
         end
       endcase
       fence_match[i] = fence_match[i]
-                     & (~flush_fence[`GCR_FENCE_DONLY] | (domain_reg[i] == fence_domain));
+                     & (~flush_fence[`GCR_FENCE_DONLY]
+                        | (fence_tag_fits & (domain_reg[i] == fence_domain[TAG_W-1:0])));
     end
   end
 
@@ -187,10 +194,10 @@ module gcr_l1cam #(
     for (d = 0; d < NDOMAINS; d = d + 1) begin
       for (i = 0; i < L1_ENTRIES; i = i + 1) begin
         domain_flush_match[i] = domain_flush_match[i]
-                              | (flush_domains[d] & (domain_reg[i] == d[`GCR_DOM_W-1:0]));
+                              | (flush_domains[d] & (domain_reg[i] == d[TAG_W-1:0]));
       end
       fill_domain_flushed = fill_domain_flushed
-                          | (flush_domains[d] & (fill_domain == d[`GCR_DOM_W-1:0]));
+                          | (flush_domains[d] & (fill_domain == d[TAG_W-1:0]));
     end
   end
 

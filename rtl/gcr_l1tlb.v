@@ -72,6 +72,7 @@ module gcr_l1tlb #(
   localparam EPOCH_W = `GCR_EPOCH_W;
   localparam [EPOCH_W-1:0] EPOCH_HALF_LESS = {1'b0, {(EPOCH_W - 1) {1'b1}}};
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
+  localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
 
   // mshr states
   localparam [2:0] MSHR_IDLE = 3'd0;
@@ -169,7 +170,7 @@ module gcr_l1tlb #(
   wire                    fill_valid;
   wire [  `GCR_VPN_W-1:0] fill_vpn;
   wire [ `GCR_KIND_W-1:0] fill_kind;
-  wire [  `GCR_DOM_W-1:0] fill_domain;
+  wire [       TAG_W-1:0] fill_domain;
   wire [ `GCR_ASID_W-1:0] fill_asid;
   wire [ `GCR_VMID_W-1:0] fill_vmid;
   wire                    fill_gmxr;
@@ -187,7 +188,7 @@ module gcr_l1tlb #(
       .lookup_valid      (accept & lookup_needed),
       .lookup_vpn        (req_va[49:12]),
       .lookup_kind       (req_kind),
-      .lookup_domain     (req_domain),
+      .lookup_domain     (req_domain[TAG_W-1:0]),
       .lookup_asid       (req_asid),
       .lookup_vmid       (req_vmid),
       .lookup_gmxr       (req_gmxr),
@@ -311,7 +312,7 @@ module gcr_l1tlb #(
   reg     [    `GCR_MSHRS-1:0] mshr_gmxr_reg;
   reg     [   `GCR_ASID_W-1:0] mshr_asid_reg       [0:`GCR_MSHRS-1];
   reg     [   `GCR_VMID_W-1:0] mshr_vmid_reg       [0:`GCR_MSHRS-1];
-  reg     [    `GCR_DOM_W-1:0] mshr_domain_reg     [0:`GCR_MSHRS-1];
+  reg     [         TAG_W-1:0] mshr_domain_reg     [0:`GCR_MSHRS-1];
   reg     [   `GCR_KIND_W-1:0] mshr_kind_reg       [0:`GCR_MSHRS-1];
   reg     [   `GCR_MODE_W-1:0] mshr_first_mode_reg [0:`GCR_MSHRS-1];
   reg     [    `GCR_PPN_W-1:0] mshr_first_ppn_reg  [0:`GCR_MSHRS-1];
@@ -320,6 +321,15 @@ module gcr_l1tlb #(
   reg     [   `GCR_BANK_W-1:0] mshr_bank_reg       [0:`GCR_MSHRS-1];
   reg     [`GCR_SET_W_MAX-1:0] mshr_set_reg        [0:`GCR_MSHRS-1];
   reg     [ `GCR_KEYGEN_W-1:0] mshr_keygen_reg     [0:`GCR_MSHRS-1];
+
+  // a stored domain tag at the width of the buses
+  function automatic [`GCR_DOM_W-1:0] tag_domain;
+    input [TAG_W-1:0] tag;
+    begin
+      tag_domain = {`GCR_DOM_W{1'b0}};
+      tag_domain[TAG_W-1:0] = tag;
+    end
+  endfunction
 
   // wake-up for each mshr's own bank and domain
   reg     [    `GCR_MSHRS-1:0] wake_match;
@@ -334,14 +344,14 @@ module gcr_l1tlb #(
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
       wake_match[m] = s_wake_valid[mshr_bank_reg[m]]
                     & (s_wake_domain[mshr_bank_reg[m]*`GCR_DOM_W+:`GCR_DOM_W]
-                       == mshr_domain_reg[m]);
+                       == tag_domain(mshr_domain_reg[m]));
       mshr_busy[m] = mshr_state_reg[m] != MSHR_IDLE;
       mshr_held[m] = mshr_state_reg[m] == MSHR_HOLD;
       grant[m] = (mshr_state_reg[m] == MSHR_SEND) & m_l2req_ready[m];
       mshr_quota[m] = {`GCR_QUOTA_W{1'b0}};
       for (d = 0; d < NDOMAINS; d = d + 1) begin
         mshr_quota[m] = mshr_quota[m]
-                      | ({`GCR_QUOTA_W{mshr_domain_reg[m] == d[`GCR_DOM_W-1:0]}}
+                      | ({`GCR_QUOTA_W{mshr_domain_reg[m] == d[TAG_W-1:0]}}
                          & quota[d*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
       end
     end
@@ -359,7 +369,9 @@ module gcr_l1tlb #(
   genvar g;
   generate
     for (g = 0; g < `GCR_MSHRS; g = g + 1) begin : g_fctx
-      gcr_walk_fctx u_fctx (
+      gcr_walk_fctx #(
+          .TAG_W(TAG_W)
+      ) u_fctx (
           .fence_type       (fence_type),
           .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
           .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
@@ -705,7 +717,7 @@ module gcr_l1tlb #(
         mshr_gmxr_reg[m]        <= req_gmxr;
         mshr_asid_reg[m]        <= req_asid;
         mshr_vmid_reg[m]        <= req_vmid;
-        mshr_domain_reg[m]      <= req_domain;
+        mshr_domain_reg[m]      <= req_domain[TAG_W-1:0];
         mshr_kind_reg[m]        <= req_kind;
         mshr_first_mode_reg[m]  <= req_first_mode;
         mshr_first_ppn_reg[m]   <= req_first_ppn;
@@ -739,7 +751,7 @@ module gcr_l1tlb #(
       l2req_one[`GCR_CTX_KIND] = mshr_kind_reg[m];
       l2req_one[`GCR_CTX_ASID] = kind_first ? mshr_asid_reg[m] : {`GCR_ASID_W{1'b0}};
       l2req_one[`GCR_CTX_VMID] = kind_gstage ? mshr_vmid_reg[m] : {`GCR_VMID_W{1'b0}};
-      l2req_one[`GCR_CTX_DOM] = mshr_domain_reg[m];
+      l2req_one[`GCR_CTX_DOM] = tag_domain(mshr_domain_reg[m]);
       l2req_one[`GCR_CTX_GMXR] = gstage_used & mshr_gmxr_reg[m];
       l2req_one[`GCR_CTX_S1MODE] = kind_first ? mshr_first_mode_reg[m] : `GCR_MODE_BARE;
       l2req_one[`GCR_CTX_S1PPN] = kind_first ? mshr_first_ppn_reg[m] : {`GCR_PPN_W{1'b0}};
@@ -787,7 +799,7 @@ module gcr_l1tlb #(
   always @(*) begin
     fault_rec_next                   = {`GCR_FREC_W{1'b0}};
     fault_rec_next[`GCR_FREC_CORE]   = CORE_ID;
-    fault_rec_next[`GCR_FREC_DOM]    = mshr_domain_reg[rsp_index];
+    fault_rec_next[`GCR_FREC_DOM]    = tag_domain(mshr_domain_reg[rsp_index]);
     fault_rec_next[`GCR_FREC_CAUSE]  = rsp_word[`GCR_XRSP_CAUSE];
     fault_rec_next[`GCR_FREC_IMPL]   = rsp_word[`GCR_XRSP_IMPL];
     fault_rec_next[`GCR_FREC_VA]     = {{14{rsp_va[49] & (rsp_kind != `GCR_KIND_G)}}, rsp_va};
@@ -815,7 +827,8 @@ module gcr_l1tlb #(
       fault_rec_reg <= fault_rec_next;
     end
     if (|release_late_taken) begin
-      overrun_domain_reg <= release_late_taken[0] ? mshr_domain_reg[0] : mshr_domain_reg[1];
+      overrun_domain_reg <= tag_domain(release_late_taken[0] ? mshr_domain_reg[0]
+                                                             : mshr_domain_reg[1]);
     end
   end
 

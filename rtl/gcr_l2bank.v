@@ -116,6 +116,8 @@ module gcr_l2bank #(
   localparam KIND_W = `GCR_KIND_W;
   localparam KEYGEN_W = `GCR_KEYGEN_W;
   localparam DOM_SLOTS = 1 << DOM_W;
+  localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
+  localparam TAG_SLOTS = 1 << TAG_W;
   localparam OQ_DEPTH = 4;
 
   // ops of the bank pipeline; probes and scans take the next codes
@@ -148,12 +150,24 @@ module gcr_l2bank #(
     end
   endgenerate
 
+  // flushed domains by stored tag
+  wire [TAG_SLOTS-1:0] flush_tags = flush_all[TAG_SLOTS-1:0];
+
+  // a stored domain tag at the width of the buses
+  function automatic [DOM_W-1:0] tag_domain;
+    input [TAG_W-1:0] tag;
+    begin
+      tag_domain = {DOM_W{1'b0}};
+      tag_domain[TAG_W-1:0] = tag;
+    end
+  endfunction
+
   // entry flops beside the set ram
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES*KIND_W-1:0] kind_reg;
   reg [ENTRIES-1:0] fractured_reg;
   reg [ENTRIES-1:0] valid_next;
-  reg [ENTRIES*DOM_W-1:0] domain_reg;
+  reg [ENTRIES*TAG_W-1:0] domain_reg;
   reg [ENTRIES-1:0] plru_reg;
 
   // miss table
@@ -314,7 +328,7 @@ module gcr_l2bank #(
   wire [KIND_W-1:0] s2_kind = s2_ctx_reg[`GCR_CTX_KIND];
   wire [L2_WAYS-1:0] s2_valid_ways = valid_reg[s2_set_reg*L2_WAYS+:L2_WAYS];
   wire [L2_WAYS*KIND_W-1:0] s2_kind_ways = kind_reg[s2_set_reg*L2_WAYS*KIND_W+:L2_WAYS*KIND_W];
-  wire [L2_WAYS*DOM_W-1:0] s2_domain_ways = domain_reg[s2_set_reg*L2_WAYS*DOM_W+:L2_WAYS*DOM_W];
+  wire [L2_WAYS*TAG_W-1:0] s2_domain_ways = domain_reg[s2_set_reg*L2_WAYS*TAG_W+:L2_WAYS*TAG_W];
   wire [L2_WAYS-1:0] s2_plru = plru_reg[s2_set_reg*L2_WAYS+:L2_WAYS];
   // fields of packed records, not all of them used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -335,7 +349,7 @@ module gcr_l2bank #(
       wire [`GCR_S1PERM_W-1:0] way_s1perm = way_entry[`GCR_L2E_S1PERM];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [KIND_W-1:0] way_kind = s2_kind_ways[w*KIND_W+:KIND_W];
-      wire [DOM_W-1:0] way_domain = s2_domain_ways[w*DOM_W+:DOM_W];
+      wire [TAG_W-1:0] way_domain = s2_domain_ways[w*TAG_W+:TAG_W];
       wire asid_ok = (s2_kind == `GCR_KIND_G) ||
           (way_entry[`GCR_L2E_ASID] == s2_ctx_reg[`GCR_CTX_ASID]) ||
           way_s1perm[`GCR_S1_G] || s2_new_global;
@@ -345,9 +359,9 @@ module gcr_l2bank #(
       wire gmxr_ok = s2_fill || !way_entry[`GCR_L2E_GMXR] || s2_ctx_reg[`GCR_CTX_GMXR];
 
       assign way_match[w] = s2_valid_ways[w] && (way_kind == s2_kind) &&
-          (way_domain == s2_domain) &&
+          (way_domain == s2_domain[TAG_W-1:0]) &&
           (way_entry[`GCR_L2E_VPN] == s2_ctx_reg[`GCR_CTX_VPN]) && asid_ok && vmid_ok && gmxr_ok;
-      assign way_own[w] = s2_valid_ways[w] && (way_domain == s2_domain);
+      assign way_own[w] = s2_valid_ways[w] && (way_domain == s2_domain[TAG_W-1:0]);
     end
   endgenerate
 
@@ -377,7 +391,7 @@ module gcr_l2bank #(
             .asid     (entry[`GCR_L2E_ASID]),
             .vmid     (entry[`GCR_L2E_VMID]),
             .is_global(s1perm[`GCR_S1_G]),
-            .domain   (s2_domain_ways[mwy*DOM_W+:DOM_W]),
+            .domain   (tag_domain(s2_domain_ways[mwy*TAG_W+:TAG_W])),
             .match    (match)
         );
 
@@ -629,19 +643,19 @@ module gcr_l2bank #(
   // entry flops: set write, domain flush, fence clears, maintenance clears
   wire [INDEX_W-1:0] write_index = s3_index;
   reg [KIND_W-1:0] entry_kind;
-  reg [DOM_W-1:0] entry_domain;
+  reg [TAG_W-1:0] entry_domain;
   reg entry_cleared;
   integer fe;
 
   always @* begin
     for (fe = 0; fe < ENTRIES; fe = fe + 1) begin
       entry_kind = kind_reg[fe*KIND_W+:KIND_W];
-      entry_domain = domain_reg[fe*DOM_W+:DOM_W];
+      entry_domain = domain_reg[fe*TAG_W+:TAG_W];
       entry_cleared = ((entry_kind == `GCR_KIND_S) && clear_s) ||
           ((entry_kind == `GCR_KIND_VS) && (clear_vs || (clear_fractured && fractured_reg[fe]))) ||
           ((entry_kind == `GCR_KIND_G) && clear_g);
-      valid_next[fe] = valid_reg[fe] && !flush_all[entry_domain] &&
-          !(entry_cleared && (!clear_own || entry_domain == clear_domain));
+      valid_next[fe] = valid_reg[fe] && !flush_tags[entry_domain] &&
+          !(entry_cleared && (!clear_own || tag_domain(entry_domain) == clear_domain));
     end
     if (s3_maint) begin
       for (fe = 0; fe < L2_WAYS; fe = fe + 1) begin
@@ -670,7 +684,7 @@ module gcr_l2bank #(
   always @(posedge clk) begin
     if (set_write) begin
       kind_reg[write_index*KIND_W+:KIND_W] <= s3_kind;
-      domain_reg[write_index*DOM_W+:DOM_W] <= s3_domain;
+      domain_reg[write_index*TAG_W+:TAG_W] <= s3_domain[TAG_W-1:0];
       fractured_reg[write_index]           <= new_fractured;
     end
   end

@@ -46,6 +46,7 @@ module gcr_l2mt #(
   localparam ENTRY_W = `GCR_MENTRY_W;
   localparam CTX_W = `GCR_CTX_W;
   localparam DOM_W = `GCR_DOM_W;
+  localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
   localparam KEYGEN_W = `GCR_KEYGEN_W;
   localparam WAITERS = 4 * NCORES;
   localparam STATE_W = 2;
@@ -69,8 +70,8 @@ module gcr_l2mt #(
   reg  [         ENTRIES-1:0] ct_next;
   reg  [ ENTRIES*WAITERS-1:0] waiters_reg;
   reg  [ ENTRIES*WAITERS-1:0] waiters_next;
-  reg  [   ENTRIES*DOM_W-1:0] owner_reg;
-  reg  [   ENTRIES*DOM_W-1:0] owner_next;
+  reg  [   ENTRIES*TAG_W-1:0] owner_reg;
+  reg  [   ENTRIES*TAG_W-1:0] owner_next;
   reg  [   ENTRIES*AGE_W-1:0] age_reg;
   reg  [   ENTRIES*AGE_W-1:0] age_next;
   reg  [        NDOMAINS-1:0] record_reg;
@@ -113,7 +114,7 @@ module gcr_l2mt #(
           (ctx[`GCR_CTX_DOM] == miss_ctx[`GCR_CTX_DOM]) &&
           (ctx[`GCR_CTX_GMXR] == miss_ctx[`GCR_CTX_GMXR]);
 
-      assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*DOM_W+:DOM_W] == miss_domain);
+      assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*TAG_W+:TAG_W] == miss_domain[TAG_W-1:0]);
       assign expired_hot[e] = reserved_hot[e] && (age_reg[e*AGE_W+:AGE_W] >= AGE_LAPSE);
     end
   endgenerate
@@ -241,7 +242,7 @@ module gcr_l2mt #(
       if (event_hot[n]) begin
         if (reserve) begin
           state_next[n*STATE_W+:STATE_W] = ST_RESERVED;
-          owner_next[n*DOM_W+:DOM_W] = turn_domain;
+          owner_next[n*TAG_W+:TAG_W] = turn_domain[TAG_W-1:0];
           age_next[n*AGE_W+:AGE_W] = {AGE_W{1'b0}};
         end else begin
           state_next[n*STATE_W+:STATE_W] = ST_FREE;
@@ -261,7 +262,7 @@ module gcr_l2mt #(
       state_reg       <= {ENTRIES * STATE_W{1'b0}};
       ct_reg          <= {ENTRIES{1'b0}};
       waiters_reg     <= {ENTRIES * WAITERS{1'b0}};
-      owner_reg       <= {ENTRIES * DOM_W{1'b0}};
+      owner_reg       <= {ENTRIES * TAG_W{1'b0}};
       age_reg         <= {ENTRIES * AGE_W{1'b0}};
       record_reg      <= {NDOMAINS{1'b0}};
       turn_reg        <= {NDOMAINS{1'b1}};

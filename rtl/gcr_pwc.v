@@ -13,7 +13,10 @@ module gcr_pwc #(
     input wire [            NWALKERS-1:0] s_wide,
     input wire [NWALKERS*`GCR_ASID_W-1:0] s_asid,
     input wire [NWALKERS*`GCR_VMID_W-1:0] s_vmid,
+    // tags are below NDOMAINS, so only the low TAG_W bits of each domain are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [ NWALKERS*`GCR_DOM_W-1:0] s_domain,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [            NWALKERS-1:0] s_gmxr,
 
     // lookups, answered two cycles after the grant
@@ -52,7 +55,8 @@ module gcr_pwc #(
   localparam QUOTA_SHARE = ENTRIES / NDOMAINS;
   localparam QUOTA = (QUOTA_SHARE < 1) ? 1 : QUOTA_SHARE;
   localparam [COUNT_W-1:0] QUOTA_COUNT = QUOTA[COUNT_W-1:0];
-  localparam DOM_SLOTS = 1 << `GCR_DOM_W;
+  localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
+  localparam TAG_SLOTS = 1 << TAG_W;
 
   // every bit above the lowest set bit, through a log-depth prefix or
   function [ENTRIES-1:0] above_lowest;
@@ -73,18 +77,18 @@ module gcr_pwc #(
   reg  [ENTRIES*`GCR_KIND_W-1:0] kind_reg;
   reg  [ENTRIES*`GCR_ASID_W-1:0] asid_reg;
   reg  [ENTRIES*`GCR_VMID_W-1:0] vmid_reg;
-  reg  [ ENTRIES*`GCR_DOM_W-1:0] domain_reg;
+  reg  [      ENTRIES*TAG_W-1:0] domain_reg;
   reg  [            ENTRIES-1:0] global_reg;
   reg  [            ENTRIES-1:0] gmxr_reg;
   reg  [   ENTRIES*PREFIX_W-1:0] prefix_reg;
   reg  [ ENTRIES*`GCR_PPN_W-1:0] ppn_reg;
 
   // flushed domains, widened to every tag value
-  wire [          DOM_SLOTS-1:0] flush_slots;
+  wire [          TAG_SLOTS-1:0] flush_slots;
 
   genvar d;
   generate
-    for (d = 0; d < DOM_SLOTS; d = d + 1) begin : g_slot
+    for (d = 0; d < TAG_SLOTS; d = d + 1) begin : g_slot
       if (d < NDOMAINS) begin : g_used
         assign flush_slots[d] = flush_domain_valid && flush_domains[d];
       end else begin : g_unused
@@ -124,14 +128,14 @@ module gcr_pwc #(
   reg                       look_wide;
   reg     [`GCR_ASID_W-1:0] look_asid;
   reg     [`GCR_VMID_W-1:0] look_vmid;
-  reg     [ `GCR_DOM_W-1:0] look_domain;
+  reg     [      TAG_W-1:0] look_domain;
   reg     [   PREFIX_W-1:0] look_prefix;
   reg                       look_gmxr;
   reg     [`GCR_KIND_W-1:0] ins_kind;
   reg                       ins_wide;
   reg     [`GCR_ASID_W-1:0] ins_asid;
   reg     [`GCR_VMID_W-1:0] ins_vmid;
-  reg     [ `GCR_DOM_W-1:0] ins_domain;
+  reg     [      TAG_W-1:0] ins_domain;
   reg     [   PREFIX_W-1:0] ins_prefix;
   reg     [`GCR_SIZE_W-1:0] ins_level;
   reg                       ins_global;
@@ -144,14 +148,14 @@ module gcr_pwc #(
     look_wide   = 1'b0;
     look_asid   = {`GCR_ASID_W{1'b0}};
     look_vmid   = {`GCR_VMID_W{1'b0}};
-    look_domain = {`GCR_DOM_W{1'b0}};
+    look_domain = {TAG_W{1'b0}};
     look_prefix = {PREFIX_W{1'b0}};
     look_gmxr   = 1'b0;
     ins_kind    = {`GCR_KIND_W{1'b0}};
     ins_wide    = 1'b0;
     ins_asid    = {`GCR_ASID_W{1'b0}};
     ins_vmid    = {`GCR_VMID_W{1'b0}};
-    ins_domain  = {`GCR_DOM_W{1'b0}};
+    ins_domain  = {TAG_W{1'b0}};
     ins_prefix  = {PREFIX_W{1'b0}};
     ins_level   = {`GCR_SIZE_W{1'b0}};
     ins_global  = 1'b0;
@@ -162,14 +166,14 @@ module gcr_pwc #(
       look_wide = look_wide | (look_grant[r] & s_wide[r]);
       look_asid = look_asid | ({`GCR_ASID_W{look_grant[r]}} & s_asid[r*`GCR_ASID_W+:`GCR_ASID_W]);
       look_vmid = look_vmid | ({`GCR_VMID_W{look_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
-      look_domain = look_domain | ({`GCR_DOM_W{look_grant[r]}} & s_domain[r*`GCR_DOM_W+:`GCR_DOM_W]);
+      look_domain = look_domain | ({TAG_W{look_grant[r]}} & s_domain[r*`GCR_DOM_W+:TAG_W]);
       look_prefix = look_prefix | ({PREFIX_W{look_grant[r]}} & s_lookup_prefix[r*PREFIX_W+:PREFIX_W]);
       look_gmxr = look_gmxr | (look_grant[r] & s_gmxr[r]);
       ins_kind = ins_kind | ({`GCR_KIND_W{ins_grant[r]}} & s_kind[r*`GCR_KIND_W+:`GCR_KIND_W]);
       ins_wide = ins_wide | (ins_grant[r] & s_wide[r]);
       ins_asid = ins_asid | ({`GCR_ASID_W{ins_grant[r]}} & s_asid[r*`GCR_ASID_W+:`GCR_ASID_W]);
       ins_vmid = ins_vmid | ({`GCR_VMID_W{ins_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
-      ins_domain = ins_domain | ({`GCR_DOM_W{ins_grant[r]}} & s_domain[r*`GCR_DOM_W+:`GCR_DOM_W]);
+      ins_domain = ins_domain | ({TAG_W{ins_grant[r]}} & s_domain[r*`GCR_DOM_W+:TAG_W]);
       ins_prefix = ins_prefix | ({PREFIX_W{ins_grant[r]}} & s_insert_prefix[r*PREFIX_W+:PREFIX_W]);
       ins_level   = ins_level | ({`GCR_SIZE_W{ins_grant[r]}} & s_insert_level[r*`GCR_SIZE_W+:`GCR_SIZE_W]);
       ins_global = ins_global | (ins_grant[r] & s_insert_global[r]);
@@ -185,7 +189,7 @@ module gcr_pwc #(
   reg                   look_wide_reg;
   reg [`GCR_ASID_W-1:0] look_asid_reg;
   reg [`GCR_VMID_W-1:0] look_vmid_reg;
-  reg [ `GCR_DOM_W-1:0] look_domain_reg;
+  reg [      TAG_W-1:0] look_domain_reg;
   reg [   PREFIX_W-1:0] look_prefix_reg;
   reg                   look_gmxr_reg;
 
@@ -216,7 +220,7 @@ module gcr_pwc #(
   reg                    ins_wide_reg;
   reg  [`GCR_ASID_W-1:0] ins_asid_reg;
   reg  [`GCR_VMID_W-1:0] ins_vmid_reg;
-  reg  [ `GCR_DOM_W-1:0] ins_domain_reg;
+  reg  [      TAG_W-1:0] ins_domain_reg;
   reg  [   PREFIX_W-1:0] ins_prefix_reg;
   reg  [`GCR_SIZE_W-1:0] ins_level_reg;
   reg                    ins_global_reg;
@@ -254,7 +258,7 @@ module gcr_pwc #(
   reg                    wr_wide_reg;
   reg  [`GCR_ASID_W-1:0] wr_asid_reg;
   reg  [`GCR_VMID_W-1:0] wr_vmid_reg;
-  reg  [ `GCR_DOM_W-1:0] wr_domain_reg;
+  reg  [      TAG_W-1:0] wr_domain_reg;
   reg  [   PREFIX_W-1:0] wr_prefix_reg;
   reg  [`GCR_SIZE_W-1:0] wr_level_reg;
   reg                    wr_global_reg;
@@ -308,11 +312,13 @@ module gcr_pwc #(
       wire [`GCR_KIND_W-1:0] kind = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
       wire [`GCR_ASID_W-1:0] asid = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
       wire [`GCR_VMID_W-1:0] vmid = vmid_reg[e*`GCR_VMID_W+:`GCR_VMID_W];
-      wire [ `GCR_DOM_W-1:0] domain = domain_reg[e*`GCR_DOM_W+:`GCR_DOM_W];
+      wire [      TAG_W-1:0] domain = domain_reg[e*TAG_W+:TAG_W];
       wire [   PREFIX_W-1:0] prefix = prefix_reg[e*PREFIX_W+:PREFIX_W];
       wire                   fence_match;
 
-      gcr_walk_fctx u_fctx (
+      gcr_walk_fctx #(
+          .TAG_W(TAG_W)
+      ) u_fctx (
           .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
           .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
           .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
@@ -451,7 +457,7 @@ module gcr_pwc #(
   always @* begin
     grant_ptr = {IDX_W{1'b0}};
     for (p = 0; p < NDOMAINS; p = p + 1) begin
-      if (ins_domain == p[`GCR_DOM_W-1:0]) begin
+      if (ins_domain == p[TAG_W-1:0]) begin
         grant_ptr = ptr_reg[p*IDX_W+:IDX_W];
       end
     end
@@ -543,7 +549,7 @@ module gcr_pwc #(
         kind_reg[u*`GCR_KIND_W+:`GCR_KIND_W]  <= wr_kind_reg;
         asid_reg[u*`GCR_ASID_W+:`GCR_ASID_W]  <= wr_asid_reg;
         vmid_reg[u*`GCR_VMID_W+:`GCR_VMID_W]  <= wr_vmid_reg;
-        domain_reg[u*`GCR_DOM_W+:`GCR_DOM_W]  <= wr_domain_reg;
+        domain_reg[u*TAG_W+:TAG_W]            <= wr_domain_reg;
         global_reg[u]                         <= wr_global_reg;
         gmxr_reg[u]                           <= wr_gmxr_reg;
         prefix_reg[u*PREFIX_W+:PREFIX_W]      <= wr_prefix_reg;
@@ -559,7 +565,7 @@ module gcr_pwc #(
       ptr_reg <= {NDOMAINS * IDX_W{1'b0}};
     end else if (wr_advance_reg) begin
       for (q = 0; q < NDOMAINS; q = q + 1) begin
-        if (wr_domain_reg == q[`GCR_DOM_W-1:0]) begin
+        if (wr_domain_reg == q[TAG_W-1:0]) begin
           ptr_reg[q*IDX_W+:IDX_W] <= wr_after;
         end
       end

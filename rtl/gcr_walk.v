@@ -1,6 +1,8 @@
 `include "gcr_defs.vh"
 
-module gcr_walk (
+module gcr_walk #(
+    parameter NDOMAINS = 16
+) (
     input wire clk,
     input wire rst,
 
@@ -101,13 +103,23 @@ module gcr_walk (
   localparam COUNT_W = 5;
   localparam PREFIX_W = `GCR_VPN_W - 9;
   localparam GPA_W = `GCR_PA_W;
+  localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
+
+  // a stored domain tag at the width of the buses
+  function automatic [`GCR_DOM_W-1:0] tag_domain;
+    input [TAG_W-1:0] tag;
+    begin
+      tag_domain = {`GCR_DOM_W{1'b0}};
+      tag_domain[TAG_W-1:0] = tag;
+    end
+  endfunction
 
   // request
   reg [   `GCR_VPN_W-1:0] vpn_reg;
   reg [  `GCR_KIND_W-1:0] kind_reg;
   reg [  `GCR_ASID_W-1:0] asid_reg;
   reg [  `GCR_VMID_W-1:0] vmid_reg;
-  reg [   `GCR_DOM_W-1:0] domain_reg;
+  reg [        TAG_W-1:0] domain_reg;
   reg                     gmxr_reg;
   reg                     s1wide_reg;
   reg [   `GCR_PPN_W-1:0] s1root_reg;
@@ -249,7 +261,9 @@ module gcr_walk (
   // fence against the walk context
   wire fence_match;
 
-  gcr_walk_fctx u_fctx (
+  gcr_walk_fctx #(
+      .TAG_W(TAG_W)
+  ) u_fctx (
       .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
       .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
       .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
@@ -629,6 +643,11 @@ module gcr_walk (
     end
   end
 
+  // tags are below NDOMAINS, so the bits above TAG_W are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_DOM_W-1:0] req_domain = s_walk_req[`GCR_CTX_DOM];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // request copy
   always @(posedge clk) begin
     if (accept) begin
@@ -636,7 +655,7 @@ module gcr_walk (
       kind_reg   <= s_walk_req[`GCR_CTX_KIND];
       asid_reg   <= s_walk_req[`GCR_CTX_ASID];
       vmid_reg   <= s_walk_req[`GCR_CTX_VMID];
-      domain_reg <= s_walk_req[`GCR_CTX_DOM];
+      domain_reg <= req_domain[TAG_W-1:0];
       gmxr_reg   <= s_walk_req[`GCR_CTX_GMXR];
       s1wide_reg <= (s_walk_req[`GCR_CTX_S1MODE] == `GCR_MODE_SV48);
       s1root_reg <= s_walk_req[`GCR_CTX_S1PPN];
@@ -700,7 +719,7 @@ module gcr_walk (
   assign m_ctx_kind = kind_reg;
   assign m_ctx_asid = asid_reg;
   assign m_ctx_vmid = vmid_reg;
-  assign m_ctx_domain = domain_reg;
+  assign m_ctx_domain = tag_domain(domain_reg);
   assign m_ctx_s1wide = s1wide_reg;
   assign m_ctx_gwide = gwide_reg;
   assign m_ctx_gmxr = gmxr_reg;

@@ -115,7 +115,9 @@ module gcr_walkers #(
       assign g_kind[w*`GCR_KIND_W+:`GCR_KIND_W] = `GCR_KIND_G;
       assign g_asid[w*`GCR_ASID_W+:`GCR_ASID_W] = {`GCR_ASID_W{1'b0}};
 
-      gcr_walk u_walk (
+      gcr_walk #(
+          .NDOMAINS(NDOMAINS)
+      ) u_walk (
           .clk              (clk),
           .rst              (rst),
           .s_walk_valid     (s_walk_valid[w]),

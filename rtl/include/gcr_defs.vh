@@ -36,6 +36,9 @@
 `define GCR_CT_DL_W     16
 `define GCR_PTE_WIDTH   64
 
+// stored domain tag, as wide as NDOMAINS needs
+`define GCR_DOMTAG_W(n) (((n) > 8) ? 4 : (((n) > 4) ? 3 : (((n) > 2) ? 2 : 1)))
+
 // access type
 `define GCR_ACC_FETCH   2'd0
 `define GCR_ACC_LOAD    2'd1
