@@ -4,7 +4,8 @@ module gcr_l1tlb_chk #(
   parameter CORE       = 0,
   parameter TLB        = 0,
   parameter L1_ENTRIES = 32,
-  parameter NDOMAINS   = 16
+  parameter NDOMAINS   = 16,
+  parameter TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
 ) (
   input logic                                clk,
   input logic                                rst,
@@ -37,14 +38,14 @@ module gcr_l1tlb_chk #(
   input logic [L1_ENTRIES-1:0]               entry_valid,
   input logic [`GCR_VPN_W-1:0]               entry_vpn    [L1_ENTRIES],
   input logic [`GCR_KIND_W-1:0]              entry_kind   [L1_ENTRIES],
-  input logic [`GCR_DOM_W-1:0]               entry_domain [L1_ENTRIES],
+  input logic [TAG_W-1:0]                    entry_domain [L1_ENTRIES],
   input logic [`GCR_ASID_W-1:0]              entry_asid   [L1_ENTRIES],
   input logic [`GCR_VMID_W-1:0]              entry_vmid   [L1_ENTRIES],
   input logic [L1_ENTRIES-1:0]               entry_global,
   input logic [`GCR_SIZE_W-1:0]              entry_size   [L1_ENTRIES],
   input logic [L1_ENTRIES-1:0]               fill_target,
   input logic                                fill_free,
-  input logic [`GCR_DOM_W-1:0]               fill_domain,
+  input logic [TAG_W-1:0]                    fill_domain,
 
   // pacing, progress and events
   input logic [NDOMAINS-1:0]                 ct_enable,
@@ -68,7 +69,7 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_MSHRS-1:0]               release_show,
   input logic [`GCR_MSHRS-1:0]               release_shown,
   input logic [`GCR_TAG_W-1:0]               mshr_tag     [`GCR_MSHRS],
-  input logic [`GCR_DOM_W-1:0]               mshr_domain  [`GCR_MSHRS],
+  input logic [TAG_W-1:0]                    mshr_domain  [`GCR_MSHRS],
   input logic [`GCR_MSHRS-1:0]               mshr_discarded,
   input logic [`GCR_MSHRS-1:0]               mshr_allocate,
   input logic                                rsp_hold,
@@ -81,6 +82,12 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_VMID_W-1:0]              mshr_vmid    [`GCR_MSHRS],
   input logic [`GCR_MSHRS-1:0]               mshr_resend
 );
+
+  // a stored domain tag widened to a domain
+  function automatic logic [`GCR_DOM_W-1:0] stored_domain(logic [TAG_W-1:0] stored);
+    stored_domain = '0;
+    stored_domain[TAG_W-1:0] = stored;
+  endfunction
 
   // request handshake, driven by the core side
   req_valid_held: assert property (@(posedge clk) disable iff (rst)
@@ -189,7 +196,7 @@ module gcr_l1tlb_chk #(
     end
     fill_domain_quota = '0;
     for (int d = 0; d < NDOMAINS; d++) begin
-      if (fill_domain == d[`GCR_DOM_W-1:0]) begin
+      if (fill_domain == d[TAG_W-1:0]) begin
         fill_domain_quota = quota[d*`GCR_QUOTA_W+:`GCR_QUOTA_W];
       end
     end
@@ -264,7 +271,7 @@ module gcr_l1tlb_chk #(
   end
   assign first_show = release_show & ~release_shown;
   assign show_tag = first_show[1] ? mshr_tag[1] : mshr_tag[0];
-  assign show_domain = first_show[1] ? mshr_domain[1] : mshr_domain[0];
+  assign show_domain = stored_domain(first_show[1] ? mshr_domain[1] : mshr_domain[0]);
   assign show_late = (now != tag_due[show_tag]) || m_rsp_blocked;
 
   // an overrun is counted when the late response leaves the port
@@ -457,7 +464,8 @@ module gcr_l1tlb_chk #(
   always_comb begin
     for (int m = 0; m < `GCR_MSHRS; m++) begin
       mark_now[m] = flush_fence_valid && mshr_busy[m] &&
-          context_matches(flush_fence, mshr_kind[m], mshr_asid[m], mshr_vmid[m], mshr_domain[m]);
+          context_matches(flush_fence, mshr_kind[m], mshr_asid[m], mshr_vmid[m],
+                          stored_domain(mshr_domain[m]));
     end
   end
 

@@ -3,7 +3,9 @@
 module gcr_l2bank_chk #(
     parameter int NCORES     = 8,
     parameter int L2_ENTRIES = 2048,
-    parameter int L2_WAYS    = 8
+    parameter int L2_WAYS    = 8,
+    parameter int NDOMAINS   = 16,
+    parameter int TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
 ) (
     input logic clk,
     input logic rst,
@@ -35,7 +37,7 @@ module gcr_l2bank_chk #(
     input logic [          L2_WAYS*`GCR_L2E_W-1:0] write_word,
     input logic [                L2_ENTRIES/4-1:0] valid_reg,
     input logic [    L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
-    input logic [     L2_ENTRIES/4*`GCR_DOM_W-1:0] domain_reg,
+    input logic [          L2_ENTRIES/4*TAG_W-1:0] domain_reg,
 
     // way masks and the fill's victim choice in s2
     input logic [        16*L2_WAYS-1:0] way_mask_all,
@@ -65,8 +67,14 @@ module gcr_l2bank_chk #(
     input logic [           `GCR_MISS_ENTRIES-1:0] entry_queued,
     input logic [           `GCR_MISS_ENTRIES-1:0] entry_walking,
     input logic [         `GCR_MISS_ENTRIES*2-1:0] entry_state,
-    input logic [`GCR_MISS_ENTRIES*`GCR_DOM_W-1:0] entry_owner
+    input logic [     `GCR_MISS_ENTRIES*TAG_W-1:0] entry_owner
 );
+
+  // a stored domain tag widened to a domain
+  function automatic logic [`GCR_DOM_W-1:0] stored_domain(logic [TAG_W-1:0] stored);
+    stored_domain = '0;
+    stored_domain[TAG_W-1:0] = stored;
+  endfunction
 
   localparam int ENTRIES = L2_ENTRIES / 4;
   localparam int MISS_ENTRIES = `GCR_MISS_ENTRIES;
@@ -123,9 +131,9 @@ module gcr_l2bank_chk #(
 
   assert property (@(posedge clk) disable iff (rst) set_write && valid_reg[slot(
       int'(write_set), int'(write_way)
-  )] |-> domain_reg[slot(
+  )] |-> stored_domain(domain_reg[slot(
       int'(write_set), int'(write_way)
-  )*`GCR_DOM_W+:`GCR_DOM_W] == write_domain)
+  )*TAG_W+:TAG_W]) == write_domain)
   else $error("l2bank: fill evicted another domain's entry");
 
   // A fill writes only into a way of its domain's mask as it stood at the victim choice in
@@ -197,7 +205,7 @@ module gcr_l2bank_chk #(
   function automatic bit write_overlaps(
       logic [L2_WAYS*`GCR_L2E_W-1:0] word, int set, int way, logic [`GCR_KIND_W-1:0] kind,
       logic [`GCR_DOM_W-1:0] domain, logic [ENTRIES-1:0] valid,
-      logic [ENTRIES*`GCR_KIND_W-1:0] kinds, logic [ENTRIES*`GCR_DOM_W-1:0] domains);
+      logic [ENTRIES*`GCR_KIND_W-1:0] kinds, logic [ENTRIES*TAG_W-1:0] domains);
     logic [`GCR_L2E_W-1:0] written;
     int s;
     written = word[way*`GCR_L2E_W+:`GCR_L2E_W];
@@ -206,7 +214,7 @@ module gcr_l2bank_chk #(
       if (w != way && valid[s] && same_lookup(
               word[w*`GCR_L2E_W+:`GCR_L2E_W],
               kinds[s*`GCR_KIND_W+:`GCR_KIND_W],
-              domains[s*`GCR_DOM_W+:`GCR_DOM_W],
+              stored_domain(domains[s*TAG_W+:TAG_W]),
               written,
               kind,
               domain
@@ -277,13 +285,13 @@ module gcr_l2bank_chk #(
 
   // an allocation takes a free entry or one reserved for the miss's domain
   function automatic logic [MISS_ENTRIES-1:0] takeable(logic [MISS_ENTRIES*2-1:0] states,
-                                                       logic [MISS_ENTRIES*`GCR_DOM_W-1:0] owners,
+                                                       logic [MISS_ENTRIES*TAG_W-1:0] owners,
                                                        logic [`GCR_DOM_W-1:0] domain);
     logic [1:0] state;
     for (int e = 0; e < MISS_ENTRIES; e++) begin
       state = states[e*2+:2];
       takeable[e] = state == ST_FREE ||
-          (state == ST_RESERVED && owners[e*`GCR_DOM_W+:`GCR_DOM_W] == domain);
+          (state == ST_RESERVED && stored_domain(owners[e*TAG_W+:TAG_W]) == domain);
     end
   endfunction
 
@@ -302,7 +310,8 @@ endmodule
 bind gcr_l2bank gcr_l2bank_chk #(
     .NCORES    (NCORES),
     .L2_ENTRIES(L2_ENTRIES),
-    .L2_WAYS   (L2_WAYS)
+    .L2_WAYS   (L2_WAYS),
+    .NDOMAINS  (NDOMAINS)
 ) u_gcr_l2bank_chk (
     .clk            (clk),
     .rst            (rst),

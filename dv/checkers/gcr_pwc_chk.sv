@@ -3,7 +3,8 @@
 module gcr_pwc_chk #(
   parameter int NWALKERS = 6,
   parameter int NDOMAINS = 16,
-  parameter int ENTRIES  = 64
+  parameter int ENTRIES  = 64,
+  parameter int TAG_W    = `GCR_DOMTAG_W(NDOMAINS)
 ) (
   input wire                             clk,
   input wire                             rst,
@@ -22,7 +23,7 @@ module gcr_pwc_chk #(
   input wire [ENTRIES*`GCR_KIND_W-1:0]   kind_reg,
   input wire [ENTRIES*`GCR_ASID_W-1:0]   asid_reg,
   input wire [ENTRIES*`GCR_VMID_W-1:0]   vmid_reg,
-  input wire [ENTRIES*`GCR_DOM_W-1:0]    domain_reg,
+  input wire [ENTRIES*TAG_W-1:0]         domain_reg,
   input wire [ENTRIES-1:0]               global_reg,
   input wire [ENTRIES-1:0]               gmxr_reg,
   input wire [ENTRIES*`GCR_PPN_W-1:0]    ppn_reg,
@@ -31,9 +32,9 @@ module gcr_pwc_chk #(
   input wire [ENTRIES-1:0]               victim,
   input wire [ENTRIES-1:0]               wr_hot_reg,
   input wire                             wr_drop,
-  input wire [`GCR_DOM_W-1:0]            wr_domain_reg,
+  input wire [TAG_W-1:0]                 wr_domain_reg,
   input wire [NDOMAINS*$clog2(ENTRIES)-1:0] ptr_reg,
-  input wire [`GCR_DOM_W-1:0]            ins_domain_reg,
+  input wire [TAG_W-1:0]                 ins_domain_reg,
   input wire [`GCR_KIND_W-1:0]           ins_kind_reg,
   input wire [`GCR_ASID_W-1:0]           ins_asid_reg,
   input wire [`GCR_VMID_W-1:0]           ins_vmid_reg,
@@ -43,13 +44,19 @@ module gcr_pwc_chk #(
   input wire                             look_wide_reg,
   input wire [`GCR_ASID_W-1:0]           look_asid_reg,
   input wire [`GCR_VMID_W-1:0]           look_vmid_reg,
-  input wire [`GCR_DOM_W-1:0]            look_domain_reg,
+  input wire [TAG_W-1:0]                 look_domain_reg,
   input wire [`GCR_VPN_W-10:0]           look_prefix_reg,
   input wire                             look_gmxr_reg,
   input wire                             s_lookup_hit,
   input wire [`GCR_SIZE_W-1:0]           s_lookup_level,
   input wire [`GCR_PPN_W-1:0]            s_lookup_ppn
 );
+
+  // a stored domain tag widened to a domain
+  function automatic logic [`GCR_DOM_W-1:0] stored_domain(logic [TAG_W-1:0] stored);
+    stored_domain = '0;
+    stored_domain[TAG_W-1:0] = stored;
+  endfunction
 
   localparam int PREFIX_W = `GCR_VPN_W - 9;
   localparam int QUOTA = (ENTRIES / NDOMAINS < 1) ? 1 : ENTRIES / NDOMAINS;
@@ -73,7 +80,7 @@ module gcr_pwc_chk #(
     t.kind      = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
     t.asid      = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
     t.vmid      = vmid_reg[e*`GCR_VMID_W+:`GCR_VMID_W];
-    t.domain    = domain_reg[e*`GCR_DOM_W+:`GCR_DOM_W];
+    t.domain    = stored_domain(domain_reg[e*TAG_W+:TAG_W]);
     t.is_global = global_reg[e];
     t.prefix    = prefix_reg[e*PREFIX_W+:PREFIX_W];
     return t;
@@ -112,7 +119,8 @@ module gcr_pwc_chk #(
   function automatic logic looked_up(int e);
     tag_t t = tag(e);
     int drop = 9 * (int'(t.level) - 1);
-    if (t.kind != look_kind_reg || t.wide != look_wide_reg || t.domain != look_domain_reg) return 1'b0;
+    if (t.kind != look_kind_reg || t.wide != look_wide_reg ||
+        t.domain != stored_domain(look_domain_reg)) return 1'b0;
     if (t.kind != `GCR_KIND_S && t.vmid != look_vmid_reg) return 1'b0;
     if (!t.is_global && t.asid != look_asid_reg) return 1'b0;
     if (gmxr_reg[e] && !look_gmxr_reg) return 1'b0;
@@ -198,7 +206,8 @@ module gcr_pwc_chk #(
         end
       end
 
-      if (ins_write && victim[e] && valid_reg[e] && t.domain != ins_domain_reg) foreign_write = 1'b1;
+      if (ins_write && victim[e] && valid_reg[e] && t.domain != stored_domain(ins_domain_reg))
+        foreign_write = 1'b1;
       if (valid_reg[e] && fence_prev && fenced(t, fence_value_prev)) fenced_left = 1'b1;
       if (valid_reg[e] && flush_prev[t.domain]) flushed_left = 1'b1;
     end
@@ -226,7 +235,7 @@ module gcr_pwc_chk #(
     ins_tag.kind      = ins_kind_reg;
     ins_tag.asid      = ins_asid_reg;
     ins_tag.vmid      = ins_vmid_reg;
-    ins_tag.domain    = ins_domain_reg;
+    ins_tag.domain    = stored_domain(ins_domain_reg);
     ins_tag.is_global = ins_global_reg;
   end
 

@@ -2,7 +2,8 @@
 
 module gcr_l1cam #(
     parameter L1_ENTRIES = 32,
-    parameter NDOMAINS   = 16
+    parameter NDOMAINS   = 16,
+    parameter TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
 ) (
     input wire clk,
     input wire rst,
@@ -11,7 +12,7 @@ module gcr_l1cam #(
     input  wire                     lookup_valid,
     input  wire [   `GCR_VPN_W-1:0] lookup_vpn,
     input  wire [  `GCR_KIND_W-1:0] lookup_kind,
-    input  wire [   `GCR_DOM_W-1:0] lookup_domain,
+    input  wire [        TAG_W-1:0] lookup_domain,
     input  wire [  `GCR_ASID_W-1:0] lookup_asid,
     input  wire [  `GCR_VMID_W-1:0] lookup_vmid,
     input  wire                     lookup_gmxr,
@@ -25,7 +26,7 @@ module gcr_l1cam #(
     input wire                     fill_valid,
     input wire [   `GCR_VPN_W-1:0] fill_vpn,
     input wire [  `GCR_KIND_W-1:0] fill_kind,
-    input wire [   `GCR_DOM_W-1:0] fill_domain,
+    input wire [        TAG_W-1:0] fill_domain,
     input wire [  `GCR_ASID_W-1:0] fill_asid,
     input wire [  `GCR_VMID_W-1:0] fill_vmid,
     input wire                     fill_gmxr,
