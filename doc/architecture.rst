@@ -268,6 +268,18 @@ k-1 node bits in the PLRU bits of its own ways, so with disjoint masks no
 domain's accesses change another's victim. The superpage array uses the same
 mask over its ``L2_WAYS`` groups and a per-domain round-robin pointer.
 
+A stored domain tag is only as wide as ``NDOMAINS`` needs: one bit for two
+domains, two bits for three or four, three bits for five to eight and four
+bits above. This holds for the L1 entries and MSHRs, the domain flops beside
+each bank's set array, the miss-table reservations, the walkers' contexts and
+the walk caches (``GCR_DOMTAG_W`` in ``gcr_defs.vh``). Ports and internal buses
+keep the 4-bit tag, and a stored tag is widened with zeros where it goes back
+onto a bus. A request whose tag is at or above ``NDOMAINS`` gets an access
+fault before any lookup, so the bits left out are zero in every tag that is
+looked up, filled or flushed. A fence's domain is not checked at its port, so
+a domain-only fence compares all four bits and removes nothing when its domain
+does not fit in the stored ones.
+
 Walkers
 -------
 
@@ -401,8 +413,9 @@ The L2 banks and the L1 TLBs together make up 60% of the point. In a bank,
 the set array itself is in two RAM macros, and the cells are the flops beside
 it and the logic that reads them: the miss table (8 contexts of 171 bits,
 1,368 flops), the valid, kind, fractured and domain flops of all 128 entries
-(1,024 flops), the S2 and S3 copies of a context and the output queue, and the
-compare and select of a 4-way, 508-bit set word. An L1 TLB is a fully
+(640 flops, with a 1-bit domain tag at two domains), the S2 and S3 copies of a
+context and the output queue, and the compare and select of a 4-way, 508-bit
+set word. An L1 TLB is a fully
 associative CAM of flops with its MSHR and return buffers (the held and hit
 responses alone are 483 flops). The superpage array is the largest single
 unit although it holds only 16 entries, because each of its four compare ports
@@ -415,9 +428,8 @@ Two structures at this point are larger than their job needs. The set array
 of a bank is 32 sets of 508 bits (16,256 bits), but the smallest ASAP7 macro
 is 64 words deep, so it sits in two 64 x 256 macros of which half the words
 are never used (1,517 um2 each, 12,139 um2 over the four banks, 54% of a
-bank's area). Domain tags are ``GCR_DOM_W`` (4) bits whatever ``NDOMAINS``
-is, so at two domains a bank keeps 512 domain flops where 128 would do (1,536
-over the four banks) and the superpage array 64 where 16 would do.
+bank's area). The superpage array keeps 4-bit domain tags whatever
+``NDOMAINS`` is, so at two domains it holds 64 domain flops where 16 would do.
 
 Shootdown
 ---------
