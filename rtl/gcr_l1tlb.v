@@ -74,6 +74,15 @@ module gcr_l1tlb #(
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
   localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
 
+  // a stored domain tag at the width of the buses
+  function automatic [`GCR_DOM_W-1:0] tag_domain;
+    input [TAG_W-1:0] tag;
+    begin
+      tag_domain = {`GCR_DOM_W{1'b0}};
+      tag_domain[TAG_W-1:0] = tag;
+    end
+  endfunction
+
   // mshr states
   localparam [2:0] MSHR_IDLE = 3'd0;
   localparam [2:0] MSHR_SEND = 3'd1;
@@ -321,15 +330,6 @@ module gcr_l1tlb #(
   reg     [   `GCR_BANK_W-1:0] mshr_bank_reg       [0:`GCR_MSHRS-1];
   reg     [`GCR_SET_W_MAX-1:0] mshr_set_reg        [0:`GCR_MSHRS-1];
   reg     [ `GCR_KEYGEN_W-1:0] mshr_keygen_reg     [0:`GCR_MSHRS-1];
-
-  // a stored domain tag at the width of the buses
-  function automatic [`GCR_DOM_W-1:0] tag_domain;
-    input [TAG_W-1:0] tag;
-    begin
-      tag_domain = {`GCR_DOM_W{1'b0}};
-      tag_domain[TAG_W-1:0] = tag;
-    end
-  endfunction
 
   // wake-up for each mshr's own bank and domain
   reg     [    `GCR_MSHRS-1:0] wake_match;
@@ -827,8 +827,8 @@ module gcr_l1tlb #(
       fault_rec_reg <= fault_rec_next;
     end
     if (|release_late_taken) begin
-      overrun_domain_reg <= tag_domain(release_late_taken[0] ? mshr_domain_reg[0]
-                                                             : mshr_domain_reg[1]);
+      overrun_domain_reg <=
+          tag_domain(release_late_taken[0] ? mshr_domain_reg[0] : mshr_domain_reg[1]);
     end
   end
 
