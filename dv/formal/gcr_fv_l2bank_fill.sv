@@ -5,7 +5,6 @@ module gcr_fv_l2bank_fill_prop #(
     parameter ENTRIES = 8,
     parameter INDEX_W = 3,
     parameter WAY_W = 2,
-    parameter NDOMAINS = 4,
     parameter TAG_W = 2
 ) (
     input wire clk,
@@ -15,7 +14,6 @@ module gcr_fv_l2bank_fill_prop #(
     input wire [WAY_W-1:0] write_way,
     input wire [ENTRIES-1:0] valid_reg,
     input wire [ENTRIES*TAG_W-1:0] domain_reg,
-    input wire [`GCR_DOM_W-1:0] s1_domain,
     input wire [`GCR_DOM_W-1:0] s2_domain,
     input wire s2_fill,
     input wire [`GCR_DOM_W-1:0] s3_domain,
@@ -27,7 +25,6 @@ module gcr_fv_l2bank_fill_prop #(
 );
 
   localparam DOM_W = `GCR_DOM_W;
-  localparam [DOM_W:0] DOMAINS = NDOMAINS;
 
   // a stored tag widened back to a domain
   function automatic [DOM_W-1:0] tag_domain;
@@ -37,11 +34,6 @@ module gcr_fv_l2bank_fill_prop #(
       tag_domain[TAG_W-1:0] = tag;
     end
   endfunction
-
-  // requests and fills name a domain below NDOMAINS, as the l1 rejects any other
-  always @(*) begin
-    assume ({1'b0, s1_domain} < DOMAINS);
-  end
 
   // the filling domain's mask as it stood when its victim was chosen in s2
   reg [L2_WAYS-1:0] chosen_mask;
@@ -86,9 +78,8 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .L2_WAYS(L2_WAYS),
     .ENTRIES(ENTRIES),
     .INDEX_W(INDEX_W),
-    .WAY_W   (WAY_W),
-    .NDOMAINS(NDOMAINS),
-    .TAG_W   (TAG_W)
+    .WAY_W  (WAY_W),
+    .TAG_W  (TAG_W)
 ) u_fill_prop (
     .clk         (clk),
     .rst         (rst),
@@ -97,7 +88,6 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .write_way   (s3_way_reg),
     .valid_reg   (valid_reg),
     .domain_reg  (domain_reg),
-    .s1_domain   (s1_domain),
     .s2_domain   (s2_domain),
     .s2_fill     (s2_fill),
     .s3_domain   (s3_domain),
