@@ -47,6 +47,7 @@ module gcr_l2mt #(
   localparam ENTRY_W = `GCR_MENTRY_W;
   localparam CTX_W = `GCR_CTX_W;
   localparam DOM_W = `GCR_DOM_W;
+  localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
   localparam KEYGEN_W = `GCR_KEYGEN_W;
   localparam WAITERS = 4 * NCORES;
   localparam SRC_W = `GCR_SRC_W;
@@ -66,16 +67,16 @@ module gcr_l2mt #(
   reg  [         ENTRIES-1:0] ct_next;
   reg  [ ENTRIES*WAITERS-1:0] waiters_reg;
   reg  [ ENTRIES*WAITERS-1:0] waiters_next;
-  reg  [   ENTRIES*DOM_W-1:0] owner_reg;
-  reg  [   ENTRIES*DOM_W-1:0] owner_next;
+  reg  [   ENTRIES*TAG_W-1:0] owner_reg;
+  reg  [   ENTRIES*TAG_W-1:0] owner_next;
   reg  [   ENTRIES*SRC_W-1:0] holder_reg;
   reg  [   ENTRIES*SRC_W-1:0] holder_next;
   reg  [         ENTRIES-1:0] pass_reg;
   reg  [         ENTRIES-1:0] pass_next;
   reg  [         WAITERS-1:0] waiting_reg;
   reg  [         WAITERS-1:0] waiting_next;
-  reg  [   WAITERS*DOM_W-1:0] waiting_domain_reg;
-  reg  [   WAITERS*DOM_W-1:0] waiting_domain_next;
+  reg  [   WAITERS*TAG_W-1:0] waiting_domain_reg;
+  reg  [   WAITERS*TAG_W-1:0] waiting_domain_next;
   reg  [  NDOMAINS*SRC_W-1:0] last_src_reg;
   reg  [        NDOMAINS-1:0] turn_reg;
   reg                         wake_valid_reg;
@@ -118,7 +119,7 @@ module gcr_l2mt #(
           (ctx[`GCR_CTX_DOM] == miss_ctx[`GCR_CTX_DOM]) &&
           (ctx[`GCR_CTX_GMXR] == miss_ctx[`GCR_CTX_GMXR]);
 
-      assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*DOM_W+:DOM_W] == miss_domain);
+      assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*TAG_W+:TAG_W] == miss_domain[TAG_W-1:0]);
 
       // only the source the entry is reserved for takes it
       assign own_hot[e] = mine_hot[e] && (holder_reg[e*SRC_W+:SRC_W] == miss_src);
@@ -180,20 +181,20 @@ module gcr_l2mt #(
   wire                        answered = lookup_valid && !miss_retry;
   wire                        taken = miss_allocated && (|own_hot);
   reg     [     NDOMAINS-1:0] record_any;
-  reg     [WAITERS*DOM_W-1:0] waiting_domain_now;
+  reg     [WAITERS*TAG_W-1:0] waiting_domain_now;
   integer                     d;
   integer                     r;
 
   always @* begin
     for (r = 0; r < WAITERS; r = r + 1) begin
-      waiting_domain_now[r*DOM_W+:DOM_W] = retry_src[r] ? miss_domain
-                                                        : waiting_domain_reg[r*DOM_W+:DOM_W];
+      waiting_domain_now[r*TAG_W+:TAG_W] = retry_src[r] ? miss_domain[TAG_W-1:0]
+                                                        : waiting_domain_reg[r*TAG_W+:TAG_W];
     end
     for (d = 0; d < NDOMAINS; d = d + 1) begin
       record_any[d] = 1'b0;
       for (r = 0; r < WAITERS; r = r + 1) begin
         record_any[d] = record_any[d] ||
-            (waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == d[DOM_W-1:0]));
+            (waiting_reg[r] && (waiting_domain_reg[r*TAG_W+:TAG_W] == d[TAG_W-1:0]));
       end
     end
   end
@@ -236,7 +237,7 @@ module gcr_l2mt #(
 
   always @* begin
     for (r = 0; r < WAITERS; r = r + 1) begin
-      holder_req[r]  = waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == turn_domain);
+      holder_req[r]  = waiting_reg[r] && (waiting_domain_reg[r*TAG_W+:TAG_W] == turn_domain[TAG_W-1:0]);
       holder_mask[r] = (r[SRC_W-1:0] > turn_last);
     end
   end
@@ -298,7 +299,7 @@ module gcr_l2mt #(
       if (event_hot[n]) begin
         if (reserve) begin
           state_next[n*STATE_W+:STATE_W] = ST_RESERVED;
-          owner_next[n*DOM_W+:DOM_W] = turn_domain;
+          owner_next[n*TAG_W+:TAG_W] = turn_domain[TAG_W-1:0];
           holder_next[n*SRC_W+:SRC_W] = holder_src;
         end else begin
           state_next[n*STATE_W+:STATE_W] = ST_FREE;
@@ -318,7 +319,7 @@ module gcr_l2mt #(
       state_reg       <= {ENTRIES * STATE_W{1'b0}};
       ct_reg          <= {ENTRIES{1'b0}};
       waiters_reg     <= {ENTRIES * WAITERS{1'b0}};
-      owner_reg       <= {ENTRIES * DOM_W{1'b0}};
+      owner_reg       <= {ENTRIES * TAG_W{1'b0}};
       turn_reg        <= {NDOMAINS{1'b1}};
       wake_valid_reg  <= 1'b0;
       wake_domain_reg <= {DOM_W{1'b0}};
@@ -341,7 +342,7 @@ module gcr_l2mt #(
       holder_reg         <= {ENTRIES * SRC_W{1'b0}};
       pass_reg           <= {ENTRIES{1'b0}};
       waiting_reg        <= {WAITERS{1'b0}};
-      waiting_domain_reg <= {WAITERS * DOM_W{1'b0}};
+      waiting_domain_reg <= {WAITERS * TAG_W{1'b0}};
       last_src_reg       <= {NDOMAINS * SRC_W{1'b1}};
       answered_reg       <= 1'b0;
       answered_src_reg   <= {SRC_W{1'b0}};

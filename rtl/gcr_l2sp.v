@@ -45,7 +45,7 @@ module gcr_l2sp #(
   localparam PORTS = `GCR_NBANKS;
 
   // stored domain tags keep only the bits NDOMAINS needs
-  localparam DOMAIN_W = (NDOMAINS > 2) ? $clog2(NDOMAINS) : 1;
+  localparam DOMAIN_W = `GCR_DOMTAG_W(NDOMAINS);
   localparam DOMAIN_TAGS = 1 << DOMAIN_W;
 
   // lowest vpn bit kept by each superpage size
