@@ -84,7 +84,11 @@ module gcr_l2mt #(
   reg                         answered_reg;
   reg  [           SRC_W-1:0] answered_src_reg;
 
+  // domains in range fit the stored tag
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [           DOM_W-1:0] miss_domain = miss_ctx[`GCR_CTX_DOM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           TAG_W-1:0] miss_tag = miss_domain[TAG_W-1:0];
 
   // entry state decode
   wire [         ENTRIES-1:0] free_hot;
@@ -119,7 +123,7 @@ module gcr_l2mt #(
           (ctx[`GCR_CTX_DOM] == miss_ctx[`GCR_CTX_DOM]) &&
           (ctx[`GCR_CTX_GMXR] == miss_ctx[`GCR_CTX_GMXR]);
 
-      assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*TAG_W+:TAG_W] == miss_domain[TAG_W-1:0]);
+      assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*TAG_W+:TAG_W] == miss_tag);
 
       // only the source the entry is reserved for takes it
       assign own_hot[e] = mine_hot[e] && (holder_reg[e*SRC_W+:SRC_W] == miss_src);
@@ -187,7 +191,7 @@ module gcr_l2mt #(
 
   always @* begin
     for (r = 0; r < WAITERS; r = r + 1) begin
-      waiting_domain_now[r*TAG_W+:TAG_W] = retry_src[r] ? miss_domain[TAG_W-1:0]
+      waiting_domain_now[r*TAG_W+:TAG_W] = retry_src[r] ? miss_tag
                                                         : waiting_domain_reg[r*TAG_W+:TAG_W];
     end
     for (d = 0; d < NDOMAINS; d = d + 1) begin
