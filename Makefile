@@ -112,6 +112,10 @@ MAX_TESTS ?= smoke idle_ports sv48_sizes permissions request_errors l1_hit two_m
 # runs shortened by cycles at one point, HARNESS_ARGS_<point>_<test>
 HARNESS_ARGS_max_random_traffic ?= +count=60
 
+# domain tag isolation at every point
+HARNESS_TESTS += dom_alias dom_flush dom_fence
+MAX_TESTS     += dom_alias dom_flush dom_fence
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
