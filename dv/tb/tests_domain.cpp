@@ -19,6 +19,8 @@ constexpr int kMemLatency = 6;
 
 constexpr uint64_t kL2Hit = 7;
 
+constexpr uint64_t kVpnMask = (1ull << 38) - 1;
+
 // a domain flush requested by a register write is applied in a later cycle
 // that the specification does not bound; the tests wait this long
 constexpr uint64_t kFlushCycles = 32;
@@ -99,7 +101,16 @@ Context in_domain(const Context& context, uint32_t domain) {
   return copy;
 }
 
-int levels_of(const Context& context) { return context.s1mode == kModeSv48 ? 4 : 3; }
+bool kind_g(const Context& context) { return context.virt && context.s1mode == kModeBare; }
+
+// levels of the tree that the test maps pages into (the G tree for kind G)
+int levels_of(const Context& context) {
+  int mode = kind_g(context) ? context.gmode : context.s1mode;
+  return mode == kModeSv48 ? 4 : 3;
+}
+
+// a G-stage leaf needs U
+uint64_t leaf_flags(const Context& context) { return kGood | kRwx | (kind_g(context) ? kPteU : 0); }
 
 // root-level indices taken in each context, so that no two chosen pages share a
 // walk-cache entry unless the test means them to
@@ -112,21 +123,23 @@ class Regions {
   // domain in `domains`; returns the VA to request (4 KiB aligned, inside the page)
   uint64_t page(Context& context, int level, const std::vector<uint32_t>& domains) {
     int top_shift = 12 + 9 * (levels_of(context) - 1);
-    auto& used = used_[context.s1.root];
+    auto& used = used_[{context.s1.root, context.g.root}];
+    uint32_t vmid = context.virt ? context.vmid : 0;
     for (long tries = 0; tries < 400000; tries++) {
-      uint64_t top = h.random() % 256;
+      // the lowest region is left out, where a guest's own tables may sit
+      uint64_t top = 1 + h.random() % 255;
       if (used.count(top)) continue;
       uint64_t base = (top << top_shift | (h.random() & ((1ull << top_shift) - 1))) & ~((1ull << (12 + 9 * level)) - 1);
       uint64_t va = base | ((h.random() & ((1ull << (12 + 9 * level)) - 1)) & ~0xfffull);
       bool same = true;
       for (size_t n = 1; n < domains.size() && same; n++) {
-        BankSet first = keyed_bank_set(h.key(domains[0]), va >> 12, 0, Point::set_bits());
-        BankSet other = keyed_bank_set(h.key(domains[n]), va >> 12, 0, Point::set_bits());
+        BankSet first = keyed_bank_set(h.key(domains[0]), (va >> 12) & kVpnMask, vmid, Point::set_bits());
+        BankSet other = keyed_bank_set(h.key(domains[n]), (va >> 12) & kVpnMask, vmid, Point::set_bits());
         same = first.bank == other.bank && first.set == other.set;
       }
       if (!same) continue;
       used.insert(top);
-      world_.map(context, base, level, world_.fresh_ppn(level), kGood | kRwx);
+      world_.map(context, base, level, world_.fresh_ppn(level), leaf_flags(context));
       return va;
     }
     h.fail("no page with one L2 set under the keys of %zu domains", domains.size());
@@ -136,14 +149,14 @@ class Regions {
   // another 4 KiB page in the same leaf table as `va`
   uint64_t sibling(Context& context, uint64_t va, int number) {
     uint64_t other = (va & ~0x1fffffull) | ((((va >> 12) + number) & 0x1ff) << 12);
-    world_.map(context, other, 0, world_.fresh_ppn(0), kGood | kRwx);
+    world_.map(context, other, 0, world_.fresh_ppn(0), leaf_flags(context));
     return other;
   }
 
  private:
   Harness& h;
   World& world_;
-  std::map<uint64_t, std::set<uint64_t>> used_;
+  std::map<std::pair<uint64_t, uint64_t>, std::set<uint64_t>> used_;
 };
 
 // walks issued together: every PTE address of each request must be read once
@@ -193,13 +206,61 @@ class WalkBatch {
   std::vector<int> ids_;
 };
 
-// SFENCE.VMA without filters for every domain: empties every structure of kind S
+// walk caches: for each domain a and b = a + step, a walks a page in a region
+// of its own, b walks a page of the same leaf table, then a walks a third one,
+// which its own entries shorten. Pairs of one group have no domain in common,
+// so no walk evicts an entry that a later walk of the group relies on.
+int walk_cache_pairs(Harness& h, Registers& r, Regions& regions, Context& shared, uint32_t step, int lanes) {
+  uint32_t n = (uint32_t)Point::ndomains;
+  int pairs = 0;
+  std::vector<uint32_t> pending;
+  for (uint32_t a = 0; a < n; a++) pending.push_back(a);
+  while (!pending.empty()) {
+    std::vector<std::pair<uint32_t, uint32_t>> group;
+    std::set<uint32_t> busy;
+    std::vector<uint32_t> later;
+    for (uint32_t a : pending) {
+      uint32_t b = (a + step) % n;
+      if ((int)group.size() < lanes && !busy.count(a) && !busy.count(b)) {
+        group.push_back({a, b});
+        busy.insert(a);
+        busy.insert(b);
+      } else {
+        later.push_back(a);
+      }
+    }
+    pending = later;
+    std::vector<uint64_t> first;
+    for (size_t g = 0; g < group.size(); g++) first.push_back(regions.page(shared, 0, {}));
+    WalkBatch owner(h, r);
+    for (size_t g = 0; g < group.size(); g++) owner.add((int)g, make_request(in_domain(shared, group[g].first), first[g], kLoad));
+    owner.check("walk-cache owner walks");
+    WalkBatch other(h, r);
+    for (size_t g = 0; g < group.size(); g++) {
+      uint64_t va = regions.sibling(shared, first[g], 1);
+      other.add((int)g, make_request(in_domain(shared, group[g].second), va, kLoad));
+    }
+    other.check("other domain in the owner's leaf table must walk in full");
+    for (size_t g = 0; g < group.size(); g++) {
+      uint64_t va = regions.sibling(shared, first[g], 2);
+      expect_at(h, r, (int)g, make_request(in_domain(shared, group[g].first), va, kLoad), Where::Cached,
+                "owner's own walk-cache entries were in place");
+      pairs++;
+    }
+  }
+  return pairs;
+}
+
+// SFENCE.VMA and HFENCE.GVMA without filters for every domain: empty every
+// structure, so that earlier cases take no L1 entry that a later one needs
 void clear_all(Harness& h, Registers& r, uint32_t domain) {
-  FenceRequest fence;
-  fence.type = kSfenceVma;
-  fence.domain = domain;
-  if (!fenced(h, 0, fence)) h.fail("fence without filters never done");
-  r.model.count(domain, kCountFence);
+  for (int type : {kSfenceVma, kHfenceGvma}) {
+    FenceRequest fence;
+    fence.type = type;
+    fence.domain = domain;
+    if (!fenced(h, 0, fence)) h.fail("fence without filters never done");
+    r.model.count(domain, kCountFence);
+  }
 }
 
 std::vector<uint32_t> in_range() {
@@ -294,51 +355,17 @@ GCR_TEST(dom_alias, "for every ordered pair of domains, the same VA, ASID and ta
   h.note("%d ordered pairs: L1, L2 set and superpage entries", pairs_done);
   r.expect_counters("after the L1 and L2 pairs");
 
-  // walk caches: a walks a page in a region of its own, b walks a page of the
-  // same leaf table, then a walks a third one, which its own entries shorten.
-  // Pairs of one group have no domain in common, so no walk evicts an entry
-  // that a later walk of the group relies on.
+  // first-stage and G-stage walk caches
   clear_all(h, r, 0);
   int walk_pairs = 0;
   for (uint32_t step = 1; step < n; step++) {
-    Context shared = world.single(0, step % 2 ? kModeSv39 : kModeSv48);
-    std::vector<uint32_t> pending;
-    for (uint32_t a = 0; a < n; a++) pending.push_back(a);
-    while (!pending.empty()) {
-      std::vector<std::pair<uint32_t, uint32_t>> group;
-      std::set<uint32_t> busy;
-      std::vector<uint32_t> later;
-      for (uint32_t a : pending) {
-        uint32_t b = (a + step) % n;
-        if ((int)group.size() < lanes && !busy.count(a) && !busy.count(b)) {
-          group.push_back({a, b});
-          busy.insert(a);
-          busy.insert(b);
-        } else {
-          later.push_back(a);
-        }
-      }
-      pending = later;
-      std::vector<uint64_t> first;
-      for (size_t g = 0; g < group.size(); g++) first.push_back(regions.page(shared, 0, {}));
-      WalkBatch owner(h, r);
-      for (size_t g = 0; g < group.size(); g++) owner.add((int)g, make_request(in_domain(shared, group[g].first), first[g], kLoad));
-      owner.check("walk-cache owner walks");
-      WalkBatch other(h, r);
-      for (size_t g = 0; g < group.size(); g++) {
-        uint64_t va = regions.sibling(shared, first[g], 1);
-        other.add((int)g, make_request(in_domain(shared, group[g].second), va, kLoad));
-      }
-      other.check("other domain in the owner's leaf table must walk in full");
-      for (size_t g = 0; g < group.size(); g++) {
-        uint64_t va = regions.sibling(shared, first[g], 2);
-        expect_at(h, r, (int)g, make_request(in_domain(shared, group[g].first), va, kLoad), Where::Cached,
-                  "owner's own walk-cache entries were in place");
-        walk_pairs++;
-      }
+    for (int g_stage = 0; g_stage < 2; g_stage++) {
+      int mode = step % 2 ? kModeSv39 : kModeSv48;
+      Context shared = g_stage ? world.guest(0, kModeBare, mode) : world.single(0, mode);
+      walk_pairs += walk_cache_pairs(h, r, regions, shared, step, lanes);
     }
   }
-  h.note("%d ordered pairs: walk caches", walk_pairs);
+  h.note("%d ordered pairs of the first-stage and G-stage walk caches", walk_pairs);
   r.expect_counters("after the walk-cache pairs");
 
   // out-of-range tags: an access fault at once, no read, no counter, and the
@@ -493,9 +520,10 @@ GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: w
 
   int cases = 0;
   for (uint32_t a : issuers) {
-    for (int shape = 0; shape < 4; shape++) {
+    for (int shape = 0; shape < 8; shape++) {
       bool by_address = shape & 1;
       bool only = !(shape & 2);
+      bool g_stage = shape & 4;
       if (a >= n && !only) continue;
       // the partner whose entry shares the probed set differs from a in its
       // highest bit that stays in range, else in its lowest
@@ -509,7 +537,7 @@ GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: w
       }
       if (partner >= n) partner = 0;
       clear_all(h, r, a < n ? a : 0);
-      Context base = world.single(0, kModeSv39);
+      Context base = g_stage ? world.guest(0, kModeBare, kModeSv39) : world.single(0, kModeSv39);
       std::vector<uint32_t> keyed = {partner};
       if (a < n) keyed.push_back(a);
       uint64_t small = regions.page(base, 0, keyed);
@@ -522,7 +550,7 @@ GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: w
         }
         batch.check("every domain fills");
       }
-      FenceRequest fence = fence_for(in_domain(base, a), small, FenceFilter{by_address, true, false, only});
+      FenceRequest fence = fence_for(in_domain(base, a), small, FenceFilter{by_address, !g_stage, g_stage, only});
       if (!fenced(h, 0, fence)) h.fail("%s never done", describe(fence).c_str());
       if (a < n) r.model.count(a, kCountFence);
 
