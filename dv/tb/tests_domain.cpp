@@ -507,7 +507,7 @@ GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: w
   World world(h);
   Regions regions(h, world);
   uint32_t n = (uint32_t)Point::ndomains;
-  int big_core = 1 % Point::ncores;
+  int lanes = std::min(Point::ncores, 4);
 
   std::vector<uint32_t> issuers;
   for (uint32_t d : {0u, 1u, 3u, 5u, n - 1}) {
@@ -545,8 +545,8 @@ GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: w
       {
         WalkBatch batch(h, r);
         for (uint32_t d = 0; d < n; d++) {
-          batch.add(0, make_request(in_domain(base, d), small, kLoad));
-          batch.add(big_core, make_request(in_domain(base, d), big, kLoad));
+          batch.add((int)d % lanes, make_request(in_domain(base, d), small, kLoad));
+          batch.add((int)(d + 1) % lanes, make_request(in_domain(base, d), big, kLoad));
         }
         batch.check("every domain fills");
       }
@@ -557,14 +557,15 @@ GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: w
       char what[200];
       for (uint32_t d = 0; d < n; d++) {
         Context cd = in_domain(base, d);
+        int small_core = (int)d % lanes, big_core = (int)(d + 1) % lanes;
         bool removed = !only || d == a;
         std::snprintf(what, sizeof(what), "%s, domain %u%s", describe(fence).c_str(), d, d == partner ? " (same set)" : "");
         if (removed) {
-          expect_at(h, r, 0, make_request(cd, small, kLoad), Where::Refetch, what);
+          expect_at(h, r, small_core, make_request(cd, small, kLoad), Where::Refetch, what);
           expect_at(h, r, big_core, make_request(cd, big, kLoad), by_address ? Where::L1 : Where::Refetch, what);
         } else {
-          expect_at(h, r, 0, make_request(cd, small, kLoad), Where::L1, what);
-          expect_at(h, r, 0, make_request(cd, small, kFetch), Where::L2, what);
+          expect_at(h, r, small_core, make_request(cd, small, kLoad), Where::L1, what);
+          expect_at(h, r, small_core, make_request(cd, small, kFetch), Where::L2, what);
           expect_at(h, r, big_core, make_request(cd, big, kLoad), Where::L1, what);
           expect_at(h, r, big_core, make_request(cd, big, kFetch), Where::L2, what);
         }
