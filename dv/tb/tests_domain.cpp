@@ -206,6 +206,18 @@ class WalkBatch {
   std::vector<int> ids_;
 };
 
+// SFENCE.VMA and HFENCE.GVMA without filters for every domain: empty every
+// structure, so that earlier cases take no L1 entry that a later one needs
+void clear_all(Harness& h, Registers& r, uint32_t domain) {
+  for (int type : {kSfenceVma, kHfenceGvma}) {
+    FenceRequest fence;
+    fence.type = type;
+    fence.domain = domain;
+    if (!fenced(h, 0, fence)) h.fail("fence without filters never done");
+    r.model.count(domain, kCountFence);
+  }
+}
+
 // walk caches: for each domain a and b = a + step, a walks a page in a region
 // of its own, b walks a page of the same leaf table, then a walks a third one,
 // which its own entries shorten. Pairs of one group have no domain in common,
@@ -213,6 +225,8 @@ class WalkBatch {
 int walk_cache_pairs(Harness& h, Registers& r, Regions& regions, Context& shared, uint32_t step, int lanes) {
   uint32_t n = (uint32_t)Point::ndomains;
   int pairs = 0;
+  // empty L2 sets, so that no fill finds its set full of other domains' entries
+  clear_all(h, r, step % n);
   std::vector<uint32_t> pending;
   for (uint32_t a = 0; a < n; a++) pending.push_back(a);
   while (!pending.empty()) {
@@ -249,18 +263,6 @@ int walk_cache_pairs(Harness& h, Registers& r, Regions& regions, Context& shared
     }
   }
   return pairs;
-}
-
-// SFENCE.VMA and HFENCE.GVMA without filters for every domain: empty every
-// structure, so that earlier cases take no L1 entry that a later one needs
-void clear_all(Harness& h, Registers& r, uint32_t domain) {
-  for (int type : {kSfenceVma, kHfenceGvma}) {
-    FenceRequest fence;
-    fence.type = type;
-    fence.domain = domain;
-    if (!fenced(h, 0, fence)) h.fail("fence without filters never done");
-    r.model.count(domain, kCountFence);
-  }
 }
 
 std::vector<uint32_t> in_range() {
@@ -356,7 +358,6 @@ GCR_TEST(dom_alias, "for every ordered pair of domains, the same VA, ASID and ta
   r.expect_counters("after the L1 and L2 pairs");
 
   // first-stage and G-stage walk caches
-  clear_all(h, r, 0);
   int walk_pairs = 0;
   for (uint32_t step = 1; step < n; step++) {
     for (int g_stage = 0; g_stage < 2; g_stage++) {
@@ -493,6 +494,15 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
       expect_at(h, r, core, make_request(cf, regions.sibling(base, small, number), access), Where::Cached, what);
       number++;
       if (round.kind == kQuota) r.set_l1_quota(f, Point::l1_entries);
+      // no fill of the round finds a full set, so none is dropped
+      r.settle();
+      for (uint32_t d = 0; d < n; d++) {
+        uint32_t dropped = r.apb.read(reg_count(d, kCountFillDropped)).data;
+        if (dropped != r.model.counter(d, kCountFillDropped)) {
+          h.fail("%s of domain %u: domain %u fills dropped counter %u, expected %u", kind_names[round.kind], f, d,
+                 dropped, r.model.counter(d, kCountFillDropped));
+        }
+      }
       h.note("%s of domain %u checked against %u other domains", kind_names[round.kind], f, n - 1);
     }
   }
