@@ -422,6 +422,7 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
   plan.push_back({kQuota, n - 1});
   plan.push_back({kQuota, 0});
   std::vector<std::pair<int, int>> tlbs = spare_tlbs();
+  uint64_t drop_round = plusarg_number("drop_round", ~0ull);
 
   size_t next = 0;
   for (int session = 0; next < plan.size(); session++) {
@@ -494,7 +495,12 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
       expect_at(h, r, core, make_request(cf, regions.sibling(base, small, number), access), Where::Cached, what);
       number++;
       if (round.kind == kQuota) r.set_l1_quota(f, Point::l1_entries);
-      // no fill of the round finds a full set, so none is dropped
+      h.note("%s of domain %u checked against %u other domains", kind_names[round.kind], f, n - 1);
+
+      // no fill finds a full set, so none is dropped. Every counter is read at
+      // the end of a session, and +drop_round=K also reads the dropped fills
+      // after round K alone, which keeps the timing of the rounds before it.
+      if (drop_round != next) continue;
       r.settle();
       for (uint32_t d = 0; d < n; d++) {
         uint32_t dropped = r.apb.read(reg_count(d, kCountFillDropped)).data;
@@ -503,7 +509,6 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
                  dropped, r.model.counter(d, kCountFillDropped));
         }
       }
-      h.note("%s of domain %u checked against %u other domains", kind_names[round.kind], f, n - 1);
     }
   }
   r.expect_counters("end of the last session");
