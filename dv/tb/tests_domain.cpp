@@ -445,12 +445,41 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
       }
       batch.check("every domain fills");
     }
-    int number = 1;
+    // L2 entries of each domain as filled, and the keys they were indexed with.
+    // Each sibling page is picked where its domain's set has room, because the
+    // keyed index can put many neighbouring pages of one domain into one set,
+    // and a fill into a set full of other domains' entries is dropped.
+    std::vector<std::vector<uint64_t>> resident(n, std::vector<uint64_t>{small});
+    std::vector<DomainKey> keys(n);
+    for (uint32_t d = 0; d < n; d++) keys[d] = h.key(d);
+    std::map<int, uint64_t> siblings;
+    std::vector<std::set<int>> used(n);
+    auto sibling = [&](uint32_t d) -> uint64_t {
+      BankSet at;
+      for (int number = 1; number < 512; number++) {
+        if (used[d].count(number)) continue;
+        uint64_t va = (small & ~0x1fffffull) | ((((small >> 12) + number) & 0x1ff) << 12);
+        at = keyed_bank_set(keys[d], (va >> 12) & kVpnMask, 0, Point::set_bits());
+        int held = 0;
+        for (uint32_t e = 0; e < n; e++) {
+          for (uint64_t page : resident[e]) {
+            BankSet other = keyed_bank_set(keys[e], (page >> 12) & kVpnMask, 0, Point::set_bits());
+            held += other.bank == at.bank && other.set == at.set;
+          }
+        }
+        if (held >= Point::l2_ways - 1) continue;
+        used[d].insert(number);
+        if (!siblings.count(number)) siblings[number] = regions.sibling(base, small, number);
+        resident[d].push_back(va);
+        return va;
+      }
+      h.fail("no sibling page of domain %u in a set with room", d);
+      return small;
+    };
     for (uint32_t d = 0; d < n; d++) {
-      expect_at(h, r, 0, make_request(in_domain(base, d), regions.sibling(base, small, number), kFetch), Where::Cached,
+      expect_at(h, r, 0, make_request(in_domain(base, d), sibling(d), kFetch), Where::Cached,
                 "walk-cache entries in place before the flush");
     }
-    number++;
 
     for (size_t t = 0; t < tlbs.size() && next < plan.size(); t++, next++) {
       const Round& round = plan[next];
@@ -474,6 +503,10 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
             switched = status.completed && !status.error && !(status.data >> 16 & (1u << f));
           }
           if (!switched) h.fail("rekey of domain %u never switched in", f);
+          size_t words = h.entropy.words.size();
+          keys[f].w0 = h.entropy.words[words - 3];
+          keys[f].w1 = h.entropy.words[words - 2];
+          keys[f].p = h.entropy.words[words - 1];
           h.run(4);
           break;
         }
@@ -486,14 +519,14 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
         expect_at(h, r, 0, make_request(cd, small, kLoad), Where::L1, what);
         expect_at(h, r, core, make_request(cd, small, access), Where::L2, what);
         expect_at(h, r, core, make_request(cd, big, access), Where::L2, what);
-        expect_at(h, r, core, make_request(cd, regions.sibling(base, small, number), access), Where::Cached, what);
+        expect_at(h, r, core, make_request(cd, sibling(d), access), Where::Cached, what);
       }
       std::snprintf(what, sizeof(what), "%s of domain %u, the domain itself", kind_names[round.kind], f);
       Context cf = in_domain(base, f);
+      resident[f] = {small};
       expect_at(h, r, 0, make_request(cf, small, kLoad), Where::Walk, what);
       expect_at(h, r, core, make_request(cf, big, access), Where::Walk, what);
-      expect_at(h, r, core, make_request(cf, regions.sibling(base, small, number), access), Where::Cached, what);
-      number++;
+      expect_at(h, r, core, make_request(cf, sibling(f), access), Where::Cached, what);
       if (round.kind == kQuota) r.set_l1_quota(f, Point::l1_entries);
       h.note("%s of domain %u checked against %u other domains", kind_names[round.kind], f, n - 1);
 
