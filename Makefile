@@ -116,6 +116,10 @@ HARNESS_ARGS_max_random_traffic ?= +count=60
 HARNESS_ARGS_max_retry_storm ?= +cycles=2000
 HARNESS_ARGS_max_retry_race ?= +offsets=6
 
+# domain tag isolation at every point
+HARNESS_TESTS += dom_alias dom_flush dom_fence
+MAX_TESTS     += dom_alias dom_flush dom_fence
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
