@@ -454,7 +454,7 @@ layout are in the README.
      - 0
 
 The L2 banks and the L1 TLBs together make up 60% of the point. In a bank,
-the set array itself is in two RAM macros, and the cells are the flops beside
+the set array itself is in twelve RAM macros, and the cells are the flops beside
 it and the logic that reads them: the miss table (8 contexts of 171 bits,
 1,368 flops), the valid, kind, fractured and domain flops of all 128 entries
 (640 flops, with a 1-bit domain tag at two domains), the S2 and S3 copies of a
@@ -468,12 +468,11 @@ checks every entry again. The walker allocator has almost no registers, and its
 cells are the read of one 171-bit walk context out of the 32 miss-table
 entries of the four banks.
 
-Two structures at this point are larger than their job needs. The set array
-of a bank is 32 sets of 508 bits (16,256 bits), but the smallest ASAP7 macro
-is 64 words deep, so it sits in two 64 x 256 macros of which half the words
-are never used (1,517 um2 each, 12,139 um2 over the four banks, 54% of a
-bank's area). The superpage array keeps 4-bit domain tags whatever
-``NDOMAINS`` is, so at two domains it holds 64 domain flops where 16 would do.
+The set array of a bank is 32 sets of 508 bits (16,256 bits). It sits in
+twelve 32 x 46 macros (61.8 um2 each, 742 um2 a bank), which leave no word
+unused. The 64 x 256 macros that the wrapper took before need two a bank and
+leave half their words unused (3,035 um2 a bank). Stored domain tags keep only
+the bits that ``NDOMAINS`` needs, one bit at this point.
 
 Shootdown
 ---------
