@@ -567,7 +567,10 @@ Matching
    * - HFENCE.GVMA
      - kinds VS and G, of the given VMID when ``vmid_valid``; with an address, kind G entries whose page covers the GPA and every VS entry of the VMID filter
 
-With ``domain_only`` set, only entries of the issuing domain are removed.
+With ``domain_only`` set, only entries of the issuing domain are removed. A
+fence whose ``s_fence_domain`` is at or above ``NDOMAINS`` is accepted and
+completes like any other, but with ``domain_only`` set it removes nothing, and
+it adds to no ``FENCE`` counter.
 Entries may be removed beyond these rules (walk caches, and VS entries under
 HFENCE.GVMA with an address), never fewer.
 
