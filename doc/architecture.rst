@@ -382,12 +382,8 @@ Size at the layout point
 The layout point has two cores, a 512-entry L2 and every other parameter at
 its minimum. Each unit is synthesized alone for ``make pnr`` with the
 parameters that its parent gives it, and the table gives those figures before
-layout. The sum, 208,231 cells, is larger than the 193,499 of the whole block
-(``make synth``), because no logic is shared or removed across unit borders.
-The table was measured before the fence stamp of L2 fills, the kept domain
-decode of the index lanes and the ``VERSION`` register were added. With them
-the whole block synthesizes to 202,020 cells, and the cells of each unit after
-layout are in the README.
+layout, from the run of the README's layout table. The sum is 197,273 cells.
+The cells of each unit after layout are in the README.
 
 .. list-table::
    :header-rows: 1
@@ -399,44 +395,44 @@ layout are in the README.
      - Share of the point
    * - ``gcr_l2bank``
      - 4
-     - 19,628
-     - 3,771
-     - 37.7%
+     - 17,435
+     - 3,437
+     - 35.4%
    * - ``gcr_l1tlb``
      - 4
-     - 11,810
-     - 2,453
-     - 22.7%
+     - 11,656
+     - 2,436
+     - 23.6%
    * - ``gcr_l2sp``
      - 1
-     - 23,590
-     - 2,724
-     - 11.3%
+     - 22,551
+     - 2,676
+     - 11.4%
    * - ``gcr_walkers``
      - 1
-     - 16,630
-     - 3,809
+     - 15,833
+     - 3,737
      - 8.0%
    * - ``gcr_csr``
      - 1
-     - 13,358
-     - 3,466
-     - 6.4%
+     - 13,320
+     - 3,426
+     - 6.8%
    * - ``gcr_walloc``
      - 1
      - 11,181
      - 85
-     - 5.4%
+     - 5.7%
    * - ``gcr_arb``
      - 1
-     - 8,253
-     - 1,258
-     - 4.0%
+     - 8,388
+     - 1,282
+     - 4.3%
    * - ``gcr_idx``
      - 1
-     - 6,813
+     - 6,630
      - 594
-     - 3.3%
+     - 3.4%
    * - ``gcr_sdn``
      - 1
      - 2,207
@@ -444,16 +440,16 @@ layout are in the README.
      - 1.1%
    * - ``gcr_l2tlb`` (own logic)
      - 1
-     - 447
-     - 2
-     - 0.2%
+     - 799
+     - 153
+     - 0.4%
    * - ``gcr_top`` (own logic)
      - 1
      - 0
      - 0
      - 0
 
-The L2 banks and the L1 TLBs together make up 60% of the point. In a bank,
+The L2 banks and the L1 TLBs together make up 59% of the point. In a bank,
 the set array itself is in twelve RAM macros, and the cells are the flops beside
 it and the logic that reads them: the miss table (8 contexts of 171 bits,
 1,368 flops), the valid, kind, fractured and domain flops of all 128 entries

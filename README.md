@@ -138,7 +138,7 @@ and `make mutants` report those tests as known rather than failed.
 | Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
 | Worst slack at the layout point | 0 ps | -51 ps before buffering (index lane into an L1 MSHR), +51 ps by the layout estimate (missed before buffering, listed in `dv/known_issues.txt`) | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,573.3 ps (a bank through the L2's write merge into the superpage array) | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,226.6 ps (a bank's fill ready through the L2's fill arbiter into a bank) | `make pnr` |
 | Index lane slack from the core port, 8 cores (default size) | 0 ps | +50 ps before buffering | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -138 ps before buffering (missed, listed in `dv/known_issues.txt`), the whole design meets by 2 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
@@ -268,9 +268,7 @@ the edge, which is as early as any input is taken to arrive, so the minimum dela
 compose along a chain. The figures of how the cell count of the point splits over the
 units are in the architecture document, section "Size at the layout point".
 
-Each unit below was laid out by `make pnr`. The figures of `l2tlb` and `l2sp` come
-from the RTL before the superpage write was registered and its domain tags narrowed,
-and were not measured again. Cells are the standard cells after layout
+Each unit below was laid out by `make pnr`. Cells are the standard cells after layout
 (tap cells and the buffers of the flow included, fill cells not), area is that of
 the standard cells and macros in um2, slack is in ps, and routed nets count the nets
 of two or more pins that have wires.
@@ -280,12 +278,12 @@ of two or more pins that have wires.
 | `idx` | 1 | 7,689 | 0 | 895.1 | +324.2 | +35.8 | +1,127.5 | +35.1 | 0 | 7,512 of 7,512 | proved |
 | `arb` | 1 | 17,521 | 0 | 1,807.7 | +712.0 | +15.5 | +1,314.6 | +25.6 | 0 | 18,467 of 18,467 | proved |
 | `sdn` | 1 | 3,207 | 0 | 378.0 | +1,514.5 | +17.4 | +1,707.4 | +30.1 | 0 | 3,161 of 3,161 | proved |
-| `l1tlb` | 4 | 15,155 | 0 | 1,868.5 | +1,109.4 | +36.4 | +1,506.9 | +25.3 | 0 | 14,989 of 14,989 | proved |
-| `l2tlb` (own logic) | 1 | 2,525 | 0 | 165.7 | +1,438.5 | +59.5 | +1,661.8 | +30.0 | 0 | 2,349 of 2,349 | proved |
-| `l2bank` | 4 | 28,263 | 2 | 6,343.9 | +1,027.7 | +63.7 | +1,468.1 | +34.7 | 0 | 27,093 of 27,093 | proved |
-| `l2sp` | 1 | 27,796 | 0 | 3,340.5 | +1,058.2 | +30.4 | +1,486.5 | +33.1 | 0 | 27,188 of 27,188 | proved |
+| `l1tlb` | 4 | 14,844 | 0 | 1,837.0 | +1,094.3 | +30.9 | +1,499.2 | +27.7 | 0 | 14,684 of 14,684 | proved |
+| `l2tlb` (own logic) | 1 | 3,837 | 0 | 276.9 | +1,368.1 | +41.4 | +1,627.6 | +31.5 | 0 | 3,049 of 3,049 | proved |
+| `l2bank` | 4 | 25,024 | 12 | 3,717.4 | +1,219.0 | +55.8 | +1,562.1 | +33.9 | 0 | 24,561 of 24,561 | proved |
+| `l2sp` | 1 | 26,287 | 0 | 3,192.1 | +1,085.9 | +43.8 | +1,504.7 | +36.0 | 0 | 25,703 of 25,703 | proved |
 | `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
-| `walkers` | 1 | 20,436 | 0 | 2,657.3 | +1,686.6 | +38.1 | +1,777.5 | +32.9 | 0 | 19,918 of 19,918 | proved |
+| `walkers` | 1 | 19,596 | 0 | 2,585.4 | +1,578.5 | +39.4 | +1,722.9 | +33.7 | 0 | 19,092 of 19,092 | proved |
 | `csr` | 1 | 17,289 | 0 | 2,202.0 | +1,782.9 | +33.7 | +1,828.6 | +30.9 | 0 | 17,231 of 17,231 | proved |
 
 The worst port path times of each unit at the slow corner, in ps, from the same run
@@ -297,35 +295,36 @@ setup time, the output time from the clock to the output port):
 | `idx` | 720.2 | 1,744.7 | 1,550.8 |
 | `arb` | 1,662.6 | 1,111.9 | 1,163.0 |
 | `sdn` | 764.8 | 756.4 | 360.5 |
-| `l1tlb` | 1,357.7 | 1,106.1 | 765.6 |
-| `l2tlb` (own logic) | 328.9 | 392.9 | 436.5 |
-| `l2bank` | 1,373.9 | 1,164.3 | 847.3 |
-| `l2sp` | 1,305.8 | 1,139.7 | 816.8 |
+| `l1tlb` | 1,333.1 | 1,069.1 | 780.7 |
+| `l2tlb` (own logic) | 448.6 | 558.3 | 506.9 |
+| `l2bank` | 1,027.1 | 1,153.6 | 656.0 |
+| `l2sp` | 1,341.3 | 1,064.2 | 789.1 |
 | `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
-| `walkers` | 813.4 | 633.5 | 187.9 |
+| `walkers` | 915.9 | 685.0 | 296.5 |
 | `csr` | 672.9 | 414.9 | 92.1 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
-7,213 unit inputs, and the longest takes 2,573.3 ps, which leaves 551.7 ps for the
+7,736 unit inputs, and the longest takes 2,226.6 ps, which leaves 898.4 ps for the
 wires and the clock skew between the units that it does not count. The table gives the
 longest chain from a register of each unit, with its port path times in ps.
 
 | From (register to output) | Through (input to output) | To (input to register) | Chain |
 |---|---|---|---|
-| `l2bank` `sp_wr_valid` 1,142.0 | `l2tlb` to `wr_domain` 288.8 | `l2sp` `wr_domain` 1,142.5 | 2,573.3 |
-| `sdn` `flush_domain_valid` 206.9 | `l2bank` to `sp_wr_valid` 847.3, `l2tlb` to `wr_domain` 288.8 | `l2sp` `wr_domain` 1,142.5 | 2,485.5 |
-| `idx` `key_valid` 280.7 | `l2bank` to `sp_wr_valid` 525.1, `l2tlb` to `wr_domain` 288.8 | `l2sp` `wr_domain` 1,142.5 | 2,237.1 |
-| `l1tlb` `m_rsp_release` 805.7 | `arb` to `s_l1rsp_ready` 514.0 | `l1tlb` `m_rsp_ready` 735.6 | 2,055.3 |
-| `walkers` `m_wres_valid` 606.7 | `l2tlb` to `fill_valid` 310.1, `l2bank` to `s_req_ready` 120.5, `arb` to `s_l2req_ready` 653.1 | `l1tlb` `m_l2req_ready` 212.4 | 1,902.8 |
-| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 244.3 | 1,864.2 |
-| `arb` `m_l2rsp_mshr` 289.9 | none | `l1tlb` `s_l2rsp_mshr` 1,307.0 | 1,596.9 |
-| `l2tlb` `fill_valid` 386.1 | `l2bank` to `s_req_ready` 120.5, `arb` to `s_l2req_ready` 653.1 | `l1tlb` `m_l2req_ready` 212.4 | 1,372.1 |
-| `csr` `quota` 294.5 | none | `l1tlb` `quota` 1,044.5 | 1,339.0 |
-| `l2sp` `wr_full` 1,038.5 | `l2tlb` to `stat_drop` 120.3 | `csr` `stat_drop` 18.5 | 1,177.3 |
+| `l2bank` `fill_ready` 774.9 | `l2tlb` to `fill_entry` 482.3 | `l2bank` `fill_entry` 969.4 | 2,226.6 |
+| `l1tlb` `m_rsp_release` 798.7 | `arb` to `s_l1rsp_ready` 514.0 | `l1tlb` `m_rsp_ready` 784.2 | 2,096.9 |
+| `sdn` `mop_valid` 459.2 | `l2bank` to `fill_ready` 114.0, `l2tlb` to `fill_entry` 481.7 | `l2bank` `fill_entry` 969.4 | 2,024.3 |
+| `walkers` `m_wres_valid` 539.2 | `l2tlb` to `fill_entry` 369.4 | `l2bank` `fill_entry` 969.4 | 1,878.0 |
+| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 174.8 | 1,794.7 |
+| `idx` `fence_set` 1,744.7 | none | `sdn` `lane_set` 13.8 | 1,758.5 |
+| `arb` `m_bank_req` 285.2 | `l2bank` to `sp_cmp_vmid` 96.9 | `l2sp` `cmp_vmid` 1,292.4 | 1,674.5 |
+| `l2tlb` `fill_entry` 513.0 | none | `l2bank` `fill_entry` 969.4 | 1,482.4 |
+| `csr` `quota` 294.3 | none | `l1tlb` `quota` 1,029.2 | 1,323.5 |
+| `l2sp` `wr_full` 1,034.6 | `l2tlb` to `stat_drop_domain` 201.9 | `csr` `stat_drop_domain` 31.3 | 1,267.8 |
 
 The granted entry of the walker allocator is the latest output of any unit, but it
-drives only the walk grant inputs of the banks, which reach a register in 244.3 ps.
-The allocator has no net to the arbiter.
+drives only the walk grant inputs of the banks, which reach a register in 174.8 ps.
+The allocator has no net to the arbiter. Each L2 bank holds its 32 x 508-bit set
+array in twelve 32 x 46 macros, 741.7 um2 of the bank's 3,717.4 um2.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
 index unit at the slow corner (+324.2 ps) and the smallest hold slack that of the
@@ -334,8 +333,7 @@ netlist in mode replace with registers free (not paired one to one), the RTL's u
 values not taken as don't-cares, and the L2's banks, superpage array and walker
 allocator compared at their pins. `make pnr` then runs `make gate` on the whole layout
 point's synthesized netlist, and both of its checks passed. With 3 units at once on 1
-core each, `make pnr` took 28 minutes on this 8-core machine, which other jobs shared:
-1 for synthesis, 23 for the layouts and proofs and 4 for `make gate`.
+core each, `make pnr` took 25 minutes on this 8-core machine, which other jobs shared.
 
 ## Layout of the repository
 
