@@ -268,7 +268,10 @@ given an entry or when any lookup of it is answered without a retry.
 
 Each domain has a register with the last source it was given, so the
 choice within a domain is a second round robin over a mask of the sources
-above it. Both choices read only the registered record, which keeps the S3
+above it. This second round robin runs for every domain at once, beside the
+one over domains, whose grant then selects the result. Run one after the
+other, the two choices missed the clock before buffering at the default
+size. Both choices read only the registered record, which keeps the S3
 match and retry out of the reservation path. A retry in the cycle of a free
 is therefore recorded a cycle too late for that free, and the entry is left
 free. An entry left free while sources are recorded is reserved in the next

@@ -189,12 +189,20 @@ module gcr_l2mt #(
       waiting_domain_now[r*DOM_W+:DOM_W] = retry_src[r] ? miss_domain
                                                         : waiting_domain_reg[r*DOM_W+:DOM_W];
     end
+  end
+
+  // recorded sources of each domain, and those after the last one it was given
+  reg [NDOMAINS*WAITERS-1:0] domain_req;
+  reg [NDOMAINS*WAITERS-1:0] domain_mask;
+
+  always @* begin
     for (d = 0; d < NDOMAINS; d = d + 1) begin
-      record_any[d] = 1'b0;
       for (r = 0; r < WAITERS; r = r + 1) begin
-        record_any[d] = record_any[d] ||
-            (waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == d[DOM_W-1:0]));
+        domain_req[d*WAITERS+r] = waiting_reg[r] &&
+            (waiting_domain_reg[r*DOM_W+:DOM_W] == d[DOM_W-1:0]);
+        domain_mask[d*WAITERS+r] = (r[SRC_W-1:0] > last_src_reg[d*SRC_W+:SRC_W]);
       end
+      record_any[d] = |domain_req[d*WAITERS+:WAITERS];
     end
   end
 
@@ -218,42 +226,45 @@ module gcr_l2mt #(
 
   wire                reserve = event_valid && recorded;
   reg     [DOM_W-1:0] turn_domain;
-  reg     [SRC_W-1:0] turn_last;
   integer             t;
 
   always @* begin
     turn_domain = {DOM_W{1'b0}};
-    turn_last   = {SRC_W{1'b0}};
     for (t = 0; t < NDOMAINS; t = t + 1) begin
       turn_domain = turn_domain | ({DOM_W{turn_grant[t]}} & t[DOM_W-1:0]);
-      turn_last   = turn_last | ({SRC_W{turn_grant[t]}} & last_src_reg[t*SRC_W+:SRC_W]);
     end
   end
 
-  // then round robin over the sources of that domain, after the last one served
-  reg [WAITERS-1:0] holder_req;
-  reg [WAITERS-1:0] holder_mask;
+  // The round robin over the sources runs for every domain beside the one over domains, and
+  // the domain's grant picks its result. Run in series, the two missed the clock.
+  wire [NDOMAINS*WAITERS-1:0] domain_grant;
+
+  genvar g;
+  generate
+    for (g = 0; g < NDOMAINS; g = g + 1) begin : g_domain
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WAITERS-1:0] holder_above;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      gcr_rr #(
+          .N(WAITERS)
+      ) u_holder (
+          .req        (domain_req[g*WAITERS+:WAITERS]),
+          .mask       (domain_mask[g*WAITERS+:WAITERS]),
+          .grant      (domain_grant[g*WAITERS+:WAITERS]),
+          .grant_above(holder_above)
+      );
+    end
+  endgenerate
+
+  reg [WAITERS-1:0] holder_grant;
 
   always @* begin
-    for (r = 0; r < WAITERS; r = r + 1) begin
-      holder_req[r]  = waiting_reg[r] && (waiting_domain_reg[r*DOM_W+:DOM_W] == turn_domain);
-      holder_mask[r] = (r[SRC_W-1:0] > turn_last);
+    holder_grant = {WAITERS{1'b0}};
+    for (t = 0; t < NDOMAINS; t = t + 1) begin
+      holder_grant = holder_grant | ({WAITERS{turn_grant[t]}} & domain_grant[t*WAITERS+:WAITERS]);
     end
   end
-
-  wire [WAITERS-1:0] holder_grant;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WAITERS-1:0] holder_above;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  gcr_rr #(
-      .N(WAITERS)
-  ) u_holder (
-      .req        (holder_req),
-      .mask       (holder_mask),
-      .grant      (holder_grant),
-      .grant_above(holder_above)
-  );
 
   reg [SRC_W-1:0] holder_src;
 
