@@ -170,7 +170,7 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 | `gcr_arb` | +452 | +1,259 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 36 |
 | `gcr_l1tlb` | +50 | -51 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 30 |
 | `gcr_l2tlb` (fill arbiter, superpage write register) | +1,402 | +1,519 | `u_sdn.filter_reg` to `u_l2tlb.sp_wr_domain_reg`, 27 |
-| `gcr_l2bank` | +314 | +598 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
+| `gcr_l2bank` | +314 | +666 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
 | `gcr_l2sp` | +557 | +1,315 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 27 |
 | `gcr_walloc` | +543 | +873 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 27 |
 | `gcr_walkers` | none | none | no end point of its own |
@@ -221,11 +221,12 @@ through the round robin over domains and then the round robin over that
 domain's sources into the last-source registers. The round robin over sources
 now runs for every domain beside the one over domains, and the domain's grant
 selects its result, so the choice and the registers are unchanged. The bank then
-meets the clock by 314 ps before buffering (`make timing TIMING_POINTS=default`),
-and its worst path no longer runs through the choice. The `gcr_l2bank` figure at
-the default size comes from that later build, in which the index lane met the
-clock by 79 ps and the reset input missed by 80 ps. Its layout point figure was
-not measured again.
+meets the clock by 314 ps before buffering at the default size and by 666 ps at
+the layout point (`make timing`), and its worst path no longer runs through the
+choice. The `gcr_l2bank` figures come from these later builds, in which the
+index lane met the clock by 79 ps at the default size and by 133 ps at the
+layout point with its RTL unchanged, and the reset input missed by 80 ps at the
+default size.
 
 The walker allocator picks a domain a cycle ahead of its bank and entry,
 so that no path runs from one bank's miss table through the allocator into another's,
