@@ -223,10 +223,13 @@ now runs for every domain beside the one over domains, and the domain's grant
 selects its result, so the choice and the registers are unchanged. The bank then
 meets the clock by 314 ps before buffering at the default size and by 666 ps at
 the layout point (`make timing`), and its worst path no longer runs through the
-choice. The `gcr_l2bank` figures come from these later builds, in which the
-index lane met the clock by 79 ps at the default size and by 133 ps at the
-layout point with its RTL unchanged, and the reset input missed by 80 ps at the
-default size.
+choice. At sixteen cores the choice is the bank's worst path, 45 cells from the
+last-source registers back into them, and meets the clock by 220 ps
+(`make timing TIMING_POINTS=cores16`). The `gcr_l2bank` figures come from these
+later builds, in which the index lane met the clock by 79 ps at the default
+size, by 133 ps at the layout point and by 82 ps at sixteen cores with its RTL
+unchanged, and the reset input missed by 80 ps at the default size and by
+136 ps at sixteen cores.
 
 The walker allocator picks a domain a cycle ahead of its bank and entry,
 so that no path runs from one bank's miss table through the allocator into another's,
