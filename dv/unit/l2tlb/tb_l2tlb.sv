@@ -943,7 +943,7 @@ module tb_l2tlb #(
     for (int b = 0; b < BANKS; b++) begin
       bit freed, retried, has_s3, expect_write, answered, taken;
       bit ev_lookup, ev_hit, ev_drop;
-      int retry_dom, retry_src, lookup_src, passing;
+      int retry_dom, retry_src, lookup_src, passing, given;
       op_t op;
       logic [15:0] record_now;
       freed = 1'b0;
@@ -953,6 +953,7 @@ module tb_l2tlb #(
       retry_dom = 0;
       retry_src = 0;
       lookup_src = 0;
+      given = -1;
       // the registered record, before this cycle's retry and answers
       record_now = '0;
       for (int s = 0; s < WAITERS; s++) if (rec_src[b][s]) record_now[rec_dom[b][s]] = 1'b1;
@@ -1198,8 +1199,11 @@ module tb_l2tlb #(
             holder = s;
           for (int s = 0; s < WAITERS; s++)
           if (holder < 0 && rec_src[b][s] && rec_dom[b][s] == pick) holder = s;
+          for (int i = 0; i < resv[b].size(); i++)
+          if (resv[b][i].src == holder) fail("source given a second reservation");
           rec_src[b][holder] = 1'b0;
           last_src[b][pick] = holder;
+          given = holder;
           rv.dom = pick;
           rv.src = holder;
           rv.pass = 1'b0;
@@ -1212,7 +1216,8 @@ module tb_l2tlb #(
           mt_free[b]++;
         end
       end
-      if (retried) begin
+      // a source retried again in the cycle it is given an entry leaves the record all the same
+      if (retried && retry_src != given) begin
         rec_src[b][retry_src] = 1'b1;
         rec_dom[b][retry_src] = retry_dom;
       end
