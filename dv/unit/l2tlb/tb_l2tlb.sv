@@ -1613,6 +1613,8 @@ module tb_l2tlb #(
     bit saved;
     saved = random_mode;
     random_mode = 1'b0;
+    // the fence driver stops with random mode, so a lookup block it left raised would stay
+    lookup_block = 1'b0;
     hold_walks = 1'b0;
     for (int w = 0; w < NWALKERS; w++)
       if (wk_state[w] == W_BUSY && wk_due[w] == NEVER) wk_due[w] = cyc;
