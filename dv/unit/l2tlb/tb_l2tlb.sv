@@ -143,7 +143,7 @@ module tb_l2tlb #(
 
   int n_lookup, n_hit, n_sp_hit, n_join, n_alloc, n_retry, n_fill, n_set_write, n_sp_write;
   int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
-  int n_resv, n_resv_taken, n_spare;
+  int n_resv, n_resv_taken, n_spare, n_resv_retried;
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
   int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
   int n_sp_killed;
@@ -1217,6 +1217,7 @@ module tb_l2tlb #(
         end
       end
       // a source retried again in the cycle it is given an entry leaves the record all the same
+      if (retried && retry_src == given) n_resv_retried++;
       if (retried && retry_src != given) begin
         rec_src[b][retry_src] = 1'b1;
         rec_dom[b][retry_src] = retry_dom;
@@ -2528,6 +2529,7 @@ module tb_l2tlb #(
         n_fault, n_stale, n_unkeyed, n_killed, n_wake, n_lapse, n_flush, n_rekey, n_reset);
     $display("reservations %0d taken by their holders %0d, made on an entry left free %0d", n_resv,
              n_resv_taken, n_spare);
+    $display("reservations given in the cycle of the holder's own retry %0d", n_resv_retried);
     $display(
         "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d, superpage writes killed %0d",
         n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost, n_sp_killed);
