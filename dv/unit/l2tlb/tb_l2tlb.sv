@@ -143,7 +143,7 @@ module tb_l2tlb #(
 
   int n_lookup, n_hit, n_sp_hit, n_join, n_alloc, n_retry, n_fill, n_set_write, n_sp_write;
   int n_dup, n_no_way, n_stale, n_unkeyed, n_fault, n_killed, n_wake, n_lapse, n_walk;
-  int n_resv, n_resv_taken, n_spare;
+  int n_resv, n_resv_taken, n_spare, n_resv_retried;
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
   int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
   int n_sp_killed;
@@ -943,7 +943,7 @@ module tb_l2tlb #(
     for (int b = 0; b < BANKS; b++) begin
       bit freed, retried, has_s3, expect_write, answered, taken;
       bit ev_lookup, ev_hit, ev_drop;
-      int retry_dom, retry_src, lookup_src, passing;
+      int retry_dom, retry_src, lookup_src, passing, given;
       op_t op;
       logic [15:0] record_now;
       freed = 1'b0;
@@ -953,6 +953,7 @@ module tb_l2tlb #(
       retry_dom = 0;
       retry_src = 0;
       lookup_src = 0;
+      given = -1;
       // the registered record, before this cycle's retry and answers
       record_now = '0;
       for (int s = 0; s < WAITERS; s++) if (rec_src[b][s]) record_now[rec_dom[b][s]] = 1'b1;
@@ -1198,8 +1199,11 @@ module tb_l2tlb #(
             holder = s;
           for (int s = 0; s < WAITERS; s++)
           if (holder < 0 && rec_src[b][s] && rec_dom[b][s] == pick) holder = s;
+          for (int i = 0; i < resv[b].size(); i++)
+          if (resv[b][i].src == holder) fail("source given a second reservation");
           rec_src[b][holder] = 1'b0;
           last_src[b][pick] = holder;
+          given = holder;
           rv.dom = pick;
           rv.src = holder;
           rv.pass = 1'b0;
@@ -1212,7 +1216,9 @@ module tb_l2tlb #(
           mt_free[b]++;
         end
       end
-      if (retried) begin
+      // a source retried again in the cycle it is given an entry leaves the record all the same
+      if (retried && retry_src == given) n_resv_retried++;
+      if (retried && retry_src != given) begin
         rec_src[b][retry_src] = 1'b1;
         rec_dom[b][retry_src] = retry_dom;
       end
@@ -1608,6 +1614,8 @@ module tb_l2tlb #(
     bit saved;
     saved = random_mode;
     random_mode = 1'b0;
+    // the fence driver stops with random mode, so a lookup block it left raised would stay
+    lookup_block = 1'b0;
     hold_walks = 1'b0;
     for (int w = 0; w < NWALKERS; w++)
       if (wk_state[w] == W_BUSY && wk_due[w] == NEVER) wk_due[w] = cyc;
@@ -2521,6 +2529,7 @@ module tb_l2tlb #(
         n_fault, n_stale, n_unkeyed, n_killed, n_wake, n_lapse, n_flush, n_rekey, n_reset);
     $display("reservations %0d taken by their holders %0d, made on an entry left free %0d", n_resv,
              n_resv_taken, n_spare);
+    $display("reservations given in the cycle of the holder's own retry %0d", n_resv_retried);
     $display(
         "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d, superpage writes killed %0d",
         n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost, n_sp_killed);
