@@ -385,7 +385,7 @@ Size at the layout point
 The layout point has two cores, a 512-entry L2 and every other parameter at
 its minimum. Each unit is synthesized alone for ``make pnr`` with the
 parameters that its parent gives it, and the table gives those figures before
-layout, from the run of the README's layout table. The sum is 197,273 cells.
+layout, from the run of the README's layout table. The sum is 197,609 cells.
 The cells of each unit after layout are in the README.
 
 .. list-table::
@@ -398,9 +398,9 @@ The cells of each unit after layout are in the README.
      - Share of the point
    * - ``gcr_l2bank``
      - 4
-     - 17,435
+     - 17,519
      - 3,437
-     - 35.4%
+     - 35.5%
    * - ``gcr_l1tlb``
      - 4
      - 11,656
@@ -420,7 +420,7 @@ The cells of each unit after layout are in the README.
      - 1
      - 13,320
      - 3,426
-     - 6.8%
+     - 6.7%
    * - ``gcr_walloc``
      - 1
      - 11,181
@@ -430,7 +430,7 @@ The cells of each unit after layout are in the README.
      - 1
      - 8,388
      - 1,282
-     - 4.3%
+     - 4.2%
    * - ``gcr_idx``
      - 1
      - 6,630

@@ -138,7 +138,7 @@ and `make mutants` report those tests as known rather than failed.
 | Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
 | Worst slack at the layout point | 0 ps | -51 ps before buffering (index lane into an L1 MSHR), +51 ps by the layout estimate (missed before buffering, listed in `dv/known_issues.txt`) | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,226.6 ps (a bank's fill ready through the L2's fill arbiter into a bank) | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,227.3 ps (a bank's fill ready through the L2's fill arbiter into a bank) | `make pnr` |
 | Index lane slack from the core port, 8 cores (default size) | 0 ps | +50 ps before buffering | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -138 ps before buffering (missed, listed in `dv/known_issues.txt`), the whole design meets by 2 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
@@ -296,7 +296,7 @@ of two or more pins that have wires.
 | `sdn` | 1 | 3,207 | 0 | 378.0 | +1,514.5 | +17.4 | +1,707.4 | +30.1 | 0 | 3,161 of 3,161 | proved |
 | `l1tlb` | 4 | 14,844 | 0 | 1,837.0 | +1,094.3 | +30.9 | +1,499.2 | +27.7 | 0 | 14,684 of 14,684 | proved |
 | `l2tlb` (own logic) | 1 | 3,837 | 0 | 276.9 | +1,368.1 | +41.4 | +1,627.6 | +31.5 | 0 | 3,049 of 3,049 | proved |
-| `l2bank` | 4 | 25,024 | 12 | 3,717.4 | +1,219.0 | +55.8 | +1,562.1 | +33.9 | 0 | 24,561 of 24,561 | proved |
+| `l2bank` | 4 | 25,154 | 12 | 3,699.8 | +1,228.8 | +47.7 | +1,565.2 | +34.2 | 0 | 24,556 of 24,556 | proved |
 | `l2sp` | 1 | 26,287 | 0 | 3,192.1 | +1,085.9 | +43.8 | +1,504.7 | +36.0 | 0 | 25,703 of 25,703 | proved |
 | `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
 | `walkers` | 1 | 19,596 | 0 | 2,585.4 | +1,578.5 | +39.4 | +1,722.9 | +33.7 | 0 | 19,092 of 19,092 | proved |
@@ -313,34 +313,34 @@ setup time, the output time from the clock to the output port):
 | `sdn` | 764.8 | 756.4 | 360.5 |
 | `l1tlb` | 1,333.1 | 1,069.1 | 780.7 |
 | `l2tlb` (own logic) | 448.6 | 558.3 | 506.9 |
-| `l2bank` | 1,027.1 | 1,153.6 | 656.0 |
+| `l2bank` | 1,113.2 | 1,149.3 | 646.2 |
 | `l2sp` | 1,341.3 | 1,064.2 | 789.1 |
 | `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
 | `walkers` | 915.9 | 685.0 | 296.5 |
 | `csr` | 672.9 | 414.9 | 92.1 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
-7,736 unit inputs, and the longest takes 2,226.6 ps, which leaves 898.4 ps for the
+7,736 unit inputs, and the longest takes 2,227.3 ps, which leaves 897.7 ps for the
 wires and the clock skew between the units that it does not count. The table gives the
 longest chain from a register of each unit, with its port path times in ps.
 
 | From (register to output) | Through (input to output) | To (input to register) | Chain |
 |---|---|---|---|
-| `l2bank` `fill_ready` 774.9 | `l2tlb` to `fill_entry` 482.3 | `l2bank` `fill_entry` 969.4 | 2,226.6 |
+| `l2bank` `fill_ready` 738.2 | `l2tlb` to `fill_entry` 479.6 | `l2bank` `fill_entry` 1,009.5 | 2,227.3 |
 | `l1tlb` `m_rsp_release` 798.7 | `arb` to `s_l1rsp_ready` 514.0 | `l1tlb` `m_rsp_ready` 784.2 | 2,096.9 |
-| `sdn` `mop_valid` 459.2 | `l2bank` to `fill_ready` 114.0, `l2tlb` to `fill_entry` 481.7 | `l2bank` `fill_entry` 969.4 | 2,024.3 |
-| `walkers` `m_wres_valid` 539.2 | `l2tlb` to `fill_entry` 369.4 | `l2bank` `fill_entry` 969.4 | 1,878.0 |
-| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 174.8 | 1,794.7 |
+| `sdn` `mop_valid` 459.2 | `l2bank` to `fill_ready` 126.3, `l2tlb` to `fill_entry` 479.0 | `l2bank` `fill_entry` 1,009.5 | 2,074.0 |
+| `walkers` `m_wres_valid` 539.2 | `l2tlb` to `fill_entry` 366.7 | `l2bank` `fill_entry` 1,009.5 | 1,915.4 |
+| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 146.5 | 1,766.4 |
 | `idx` `fence_set` 1,744.7 | none | `sdn` `lane_set` 13.8 | 1,758.5 |
-| `arb` `m_bank_req` 285.2 | `l2bank` to `sp_cmp_vmid` 96.9 | `l2sp` `cmp_vmid` 1,292.4 | 1,674.5 |
-| `l2tlb` `fill_entry` 513.0 | none | `l2bank` `fill_entry` 969.4 | 1,482.4 |
+| `arb` `m_bank_req` 285.2 | `l2bank` to `sp_cmp_vmid` 94.8 | `l2sp` `cmp_vmid` 1,292.4 | 1,672.4 |
+| `l2tlb` `fill_entry` 510.3 | none | `l2bank` `fill_entry` 1,009.5 | 1,519.8 |
 | `csr` `quota` 294.3 | none | `l1tlb` `quota` 1,029.2 | 1,323.5 |
 | `l2sp` `wr_full` 1,034.6 | `l2tlb` to `stat_drop_domain` 201.9 | `csr` `stat_drop_domain` 31.3 | 1,267.8 |
 
 The granted entry of the walker allocator is the latest output of any unit, but it
-drives only the walk grant inputs of the banks, which reach a register in 174.8 ps.
+drives only the walk grant inputs of the banks, which reach a register in 146.5 ps.
 The allocator has no net to the arbiter. Each L2 bank holds its 32 x 508-bit set
-array in twelve 32 x 46 macros, 741.7 um2 of the bank's 3,717.4 um2.
+array in twelve 32 x 46 macros, 741.7 um2 of the bank's 3,699.8 um2.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
 index unit at the slow corner (+324.2 ps) and the smallest hold slack that of the
@@ -350,6 +350,9 @@ values not taken as don't-cares, and the L2's banks, superpage array and walker
 allocator compared at their pins. `make pnr` then runs `make gate` on the whole layout
 point's synthesized netlist, and both of its checks passed. With 3 units at once on 1
 core each, `make pnr` took 25 minutes on this 8-core machine, which other jobs shared.
+The bank was laid out again (`make pnr-l2bank`, then the report) after the last change
+to the miss table, and its rows and chains are from that run. `make gate` ran on the
+netlist of that RTL.
 
 ## Layout of the repository
 
