@@ -72,9 +72,9 @@ corruption or hang.
 `bash .ci/run` installs what the build needs and runs lint, the structural
 check, the mutation run, the tests, the coverage gate and the proofs in one
 `make -k` call, so that they share the cores. The test command is `make test`.
-The last run of `bash .ci/run` took 1,313 s on this 8-core machine, as measured
-by `.ci/run`: 273 tests passed and 1 known, 10 proofs passed, 43 mutation
-results passed, and the coverage gate passed.
+The last run of `bash .ci/run` took 1,866 s on this 8-core machine, which other
+jobs shared, as measured by `.ci/run`: 297 tests passed and 1 known, 10 proofs
+passed, 43 mutation results passed, and the coverage gate passed.
 
 | Target | What it does |
 |---|---|
@@ -128,19 +128,19 @@ and `make mutants` report those tests as known rather than failed.
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
 | Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.4% lines (497 of 532), 98.5% branches (577 of 586), no exclusions | `make coverage` |
-| Test-plan cover points hit | every one | 97 of 98 (one listed in `dv/known_issues.txt`) | `make coverage` |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 92.7% lines (510 of 550), 97.7% branches (586 of 600), no exclusions | `make coverage` |
+| Test-plan cover points hit | every one | 98 of 98 | `make coverage` |
 | Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask, `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker | every job passes | 10 of 10 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 42 rows: 39 killed by their tests, m03 and m27 proved equivalent, m41 waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
-| Cells at the default size | none | 1,137,035 cells, 177,866 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | +50 ps before buffering (index lane into an L1 MSHR, reset input apart), +8 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 202,020 cells | `make synth` |
-| Worst slack at the layout point | 0 ps | -51 ps before buffering (index lane into an L1 MSHR), +51 ps by the layout estimate (missed before buffering, listed in `dv/known_issues.txt`) | `make timing` |
+| Cells at the default size | none | 1,156,475 cells, 179,015 registers | `make synth` |
+| Worst slack at the default size, 320 MHz | 0 ps | +78 ps before buffering (index lane into an L1 MSHR; the reset input, -80 ps, is left to the reset tree), +22 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 184,711 cells (laid out unit by unit) | `make synth` |
+| Worst slack at the layout point | 0 ps | +116 ps before buffering (index lane into an L1 MSHR), +32 ps by the layout estimate | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
 | Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,227.3 ps (a bank's fill ready through the L2's fill arbiter into a bank) | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +50 ps before buffering | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | -138 ps before buffering (missed, listed in `dv/known_issues.txt`), the whole design meets by 2 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +78 ps before buffering (moves by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +82 ps before buffering (moves by up to 220 ps between builds, listed in `dv/known_issues.txt`), the whole design meets by 1 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,340 ps and 1,375 ps | `make timing-lane` |
 
@@ -164,72 +164,49 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
 |---|---|---|---|
-| reset input | -15 | +723 | `rst` to `u_arb.g_grant.bank_req_reg`, 37 |
-| `gcr_top` (output ports) | +741 | +956 | `s_xlat_domain` to `s_xlat_ready`, 18 |
-| `gcr_idx` | +1,838 | +1,102 | `s_entropy_valid` to `u_idx.shadow_reg`, 4 |
-| `gcr_arb` | +452 | +1,259 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 36 |
-| `gcr_l1tlb` | +50 | -51 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 30 |
-| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,402 | +1,519 | `u_sdn.filter_reg` to `u_l2tlb.sp_wr_domain_reg`, 27 |
-| `gcr_l2bank` | +314 | +666 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
-| `gcr_l2sp` | +557 | +1,315 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 27 |
-| `gcr_walloc` | +543 | +873 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 27 |
+| reset input | -80 | +548 | `rst` to `g_l1.u_l1tlb.hold_reg`, 39 |
+| `gcr_top` (output ports) | +756 | +1,061 | `s_xlat_domain` to `s_xlat_ready`, 17 |
+| `gcr_idx` | +1,522 | +1,849 | `s_entropy_valid` to `u_idx.key_reg`, 9 |
+| `gcr_arb` | +450 | +1,197 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.mshr_last_reg`, 37 |
+| `gcr_l1tlb` | +78 | +116 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_bank_reg`, 31 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,198 | +1,228 | `u_sdn.bc_domains_reg` to `u_l2tlb.sp_wr_kind_reg`, 22 |
+| `gcr_l2bank` | +314 | +621 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
+| `gcr_l2sp` | +547 | +1,197 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 29 |
+| `gcr_walloc` | +471 | +992 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 28 |
 | `gcr_walkers` | none | none | no end point of its own |
-| `gcr_walk` | +1,026 | +1,494 | `u_walkers.g_walker.u_walk.phase_reg` to `u_walkers.g_walker.u_walk.g_base_reg`, 20 |
-| `gcr_pwc` | +238 | +1,574 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_gpwc.ins_ptr_reg`, 28 |
-| `gcr_axi` | +1,376 | +1,574 | `m_axi_arready` to `u_walkers.u_axi.u_ar_rr.above_reg`, 10 |
-| `gcr_sdn` | +676 | +822 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 38 |
-| `gcr_csr` | +1,222 | +892 | `s_apb_paddr` to `u_csr.rdata_reg`, 20 |
-| `gcr_ctpace` | +497 | +472 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 28 |
+| `gcr_walk` | +1,106 | +1,066 | `u_walkers.u_axi.rbuf_data_reg` to `u_walkers.g_walker.u_walk.rd_addr_reg`, 22 |
+| `gcr_pwc` | +543 | +1,478 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_spwc.ins_ptr_reg`, 26 |
+| `gcr_axi` | +1,555 | +1,776 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.u_axi.u_ar_rr.above_reg`, 15 |
+| `gcr_sdn` | +676 | +897 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 31 |
+| `gcr_csr` | +1,382 | +1,429 | `s_apb_paddr` to `u_csr.rdata_reg`, 15 |
+| `gcr_ctpace` | +421 | +728 | `s_xlat_satp_mode` to `g_l1.u_l1tlb.u_pace.remain_reg`, 28 |
 
-The index lane runs from
-the core request fields through the key table choice, the two keyed rounds and the
-fold into the bank, set and key generation registers of the L1 MSHRs. Its misses
-before buffering came from the domain decode, whose nets reached every key bit of a
-lane in levels of fan-outs from 29 to 133, about 700 ps of the path at sixteen cores.
-The decode now takes the key valid bit and is kept as a net for each group of 16 key
-bits. In the lanes built alone the synthesis tool then builds it as one gate ahead of
-the key choice, and it joins most of the copies, whose nets drive up to 160 loads.
-Built alone, the lanes meet 320 MHz before buffering by 365 ps at eight cores and
-381 ps at sixteen, against 156 ps and -7 ps before the change. In the whole design
-at the default size the synthesis tool still builds the decode in levels (fan-outs
-of 18 to 96). The lane missed by 31 ps before buffering in one build after the
-change, met the clock by 36 ps in a later one and by 50 ps in the build of the table,
-against a miss of 27 ps in a build before the change.
-In the whole design at sixteen cores the lane met the clock by 49 ps before buffering
-in one build after the change, where it missed by 185 ps before the change, and it
-missed by 138 ps in a build after the superpage write below was moved, with the lane
-RTL unchanged (`make timing TIMING_POINTS=cores16`).
-With the period left free and the input delay kept at 20% of it, the synthesis tool
-builds the lanes alone for a period of 1,340 ps at eight cores and 1,375 ps at
-sixteen.
-The superpage array missed by 84 ps before buffering at the default size and by 75 ps
-at sixteen cores, on a path from a bank's S3 context through the fill checks and the
-write's compare with every entry into an entry. The merged write is now registered in
-`gcr_l2tlb` and written in the next cycle, so the path starts at that register, and
-`gcr_l2sp` meets the clock before buffering by 557 ps at the default size and by
-626 ps at sixteen cores. The reset input misses by 15 ps before buffering at the
-default size, which is left to the reset tree that layout builds. At the layout point
-the index lane misses by 51 ps before buffering. The layout estimate meets the clock
-at the default size, the layout point and sixteen cores, with 8 ps, 51 ps and 2 ps to
-spare. These figures moved by tens of picoseconds between builds of nearly
-the same RTL, because the synthesis tool trades slack for area at this
-period, and every unit of the layout point meets the clock after layout (`make pnr`).
+The table is from one `make timing` run of the released RTL. Every unit meets
+320 MHz before buffering at both points. The reset input misses by 80 ps at the
+default size, which is left to the reset tree that layout builds. The layout
+estimate meets the clock with 22 ps to spare at the default size and 32 ps at the
+layout point.
 
-The reservation choice of the miss table missed the clock by 137 ps before
-buffering at the default size, on a path of 53 cells from the recorded domains
-through the round robin over domains and then the round robin over that
-domain's sources into the last-source registers. The round robin over sources
-now runs for every domain beside the one over domains, and the domain's grant
-selects its result, so the choice and the registers are unchanged. The bank then
-meets the clock by 314 ps before buffering at the default size and by 666 ps at
-the layout point (`make timing`), and its worst path no longer runs through the
-choice. At sixteen cores the choice is the bank's worst path, 45 cells from the
-last-source registers back into them, and meets the clock by 220 ps
-(`make timing TIMING_POINTS=cores16`). The `gcr_l2bank` figures come from these
-later builds, in which the index lane met the clock by 79 ps at the default
-size, by 133 ps at the layout point and by 82 ps at sixteen cores with its RTL
-unchanged, and the reset input missed by 80 ps at the default size and by
-136 ps at sixteen cores.
+The index lane runs from the core request fields through the key table choice, the
+two keyed rounds and the fold into the bank, set and key generation registers of the
+L1 MSHRs, and it is the tightest unit path at both points (+78 ps and +116 ps). Its
+domain decode is kept as a net for each group of 16 key bits, but in the whole
+design the synthesis tool still builds the decode in levels, and the lane's slack
+has moved by up to 220 ps between builds with its RTL unchanged: it missed by 51 ps
+at the layout point and by 138 ps at sixteen cores in two earlier builds
+(`dv/known_issues.txt`). Built alone, the lanes meet 320 MHz before buffering by
+365 ps at eight cores and 381 ps at sixteen, and with the period left free the
+synthesis tool builds them for 1,340 ps and 1,375 ps (`make timing-lane`). At
+sixteen cores (`make timing TIMING_POINTS=cores16`) the lane meets the clock by
+82 ps and the bank by 220 ps, the tightest unit path is the arbiter's return register
+into the L1 CAM's referenced bits (+12 ps), and the reset input misses by 136 ps.
+
+The superpage array's fill is registered in `gcr_l2tlb` and written a cycle after the
+bank's S3, so its worst path starts at that register; before, a path from a bank's
+S3 context through the fill checks and the write's compare into an entry missed by
+84 ps. The miss table's two round robins for a reservation (over domains, and over
+the recorded sources of each domain) run side by side, and the domain's grant picks
+the source; run in series they missed by 137 ps at the default size.
 
 The walker allocator picks a domain a cycle ahead of its bank and entry,
 so that no path runs from one bank's miss table through the allocator into another's,
@@ -238,7 +215,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-202,020 cells as one block, far above the 40,000 of a whole-block layout, so it is
+184,711 cells as one block, far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
