@@ -425,9 +425,9 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
   uint64_t drop_round = plusarg_number("drop_round", ~0ull);
 
   size_t next = 0;
-  for (int session = 0; next < plan.size(); session++) {
-    if (session > 0) {
-      r.expect_counters("end of a session");
+  for (int phase = 0; next < plan.size(); phase++) {
+    if (phase > 0) {
+      r.expect_counters("end of a phase");
       start(h);
       r.model.reset();
       r.sync_keys_from_entropy();
@@ -531,7 +531,7 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
       h.note("%s of domain %u checked against %u other domains", kind_names[round.kind], f, n - 1);
 
       // no fill finds a full set, so none is dropped. Every counter is read at
-      // the end of a session, and +drop_round=K also reads the dropped fills
+      // the end of a phase, and +drop_round=K also reads the dropped fills
       // after round K alone, which keeps the timing of the rounds before it.
       if (drop_round != next) continue;
       r.settle();
@@ -544,7 +544,7 @@ GCR_TEST(dom_flush, "a way-mask write, a rekey or a lowered quota of one domain 
       }
     }
   }
-  r.expect_counters("end of the last session");
+  r.expect_counters("end of the last phase");
 }
 
 GCR_TEST(dom_fence, "address and ASID fences issued with one domain's context: with domain_only only that domain's entries go, otherwise every domain's matching entries go; an out-of-range issuing domain removes no in-range entry") {
