@@ -69,7 +69,8 @@ module gcr_l1cam #(
     input [`GCR_VPN_W-1:0] b;
     input [`GCR_SIZE_W-1:0] size;
     begin
-      segments_equal = ((a[8:0] == b[8:0]) | (size >= `GCR_SIZE_2M))
+      segments_equal = ((a[3:0] == b[3:0]) | (size >= `GCR_SIZE_64K))
+                     & ((a[8:4] == b[8:4]) | (size >= `GCR_SIZE_2M))
                      & ((a[17:9] == b[17:9]) | (size >= `GCR_SIZE_1G))
                      & ((a[26:18] == b[26:18]) | (size == `GCR_SIZE_512G))
                      & (a[37:27] == b[37:27]);

@@ -259,7 +259,8 @@ module gcr_l1tlb #(
         ppn[43:27],
         (size == `GCR_SIZE_512G) ? va[38:30] : ppn[26:18],
         (size >= `GCR_SIZE_1G) ? va[29:21] : ppn[17:9],
-        (size >= `GCR_SIZE_2M) ? va[20:12] : ppn[8:0],
+        (size >= `GCR_SIZE_2M) ? va[20:16] : ppn[8:4],
+        (size >= `GCR_SIZE_64K) ? va[15:12] : ppn[3:0],
         va[11:0]
       };
     end

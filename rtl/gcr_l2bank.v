@@ -387,7 +387,7 @@ module gcr_l2bank #(
             .kind     (s2_kind_ways[mwy*KIND_W+:KIND_W]),
             .vpn      (entry[`GCR_L2E_VPN]),
             .size     (`GCR_SIZE_4K),
-            .s1size   (entry[`GCR_L2E_S1SIZE]),
+            .s1size   (`GCR_S1CODE_SIZE(entry[`GCR_L2E_S1SIZE], `GCR_SIZE_4K)),
             .asid     (entry[`GCR_L2E_ASID]),
             .vmid     (entry[`GCR_L2E_VMID]),
             .is_global(s1perm[`GCR_S1_G]),
@@ -431,7 +431,7 @@ module gcr_l2bank #(
     s2_hit_xres[`GCR_XRES_STATUS] = `GCR_ST_OK;
     s2_hit_xres[`GCR_XRES_PPN] = s2_rsp_entry[`GCR_L2E_PPN];
     s2_hit_xres[`GCR_XRES_SIZE] = s2_rsp_size;
-    s2_hit_xres[`GCR_XRES_S1SIZE] = s2_rsp_entry[`GCR_L2E_S1SIZE];
+    s2_hit_xres[`GCR_XRES_S1SIZE] = `GCR_S1CODE_SIZE(s2_rsp_entry[`GCR_L2E_S1SIZE], s2_rsp_size);
     s2_hit_xres[`GCR_XRES_S1PERM] = s2_rsp_entry[`GCR_L2E_S1PERM];
     s2_hit_xres[`GCR_XRES_GPERM] = s2_rsp_entry[`GCR_L2E_GPERM];
     s2_hit_xres[`GCR_XRES_S1VALID] = (s2_kind != `GCR_KIND_G);
@@ -515,7 +515,7 @@ module gcr_l2bank #(
   // current and has a place; its response goes out in every case
   wire [KEYGEN_W-1:0] fill_keygen = mt_keygen[s3_entry_reg*KEYGEN_W+:KEYGEN_W];
   wire fill_ok = (s3_xres_reg[`GCR_XRES_STATUS] == `GCR_ST_OK);
-  wire fill_super = (s3_xres_reg[`GCR_XRES_SIZE] != `GCR_SIZE_4K);
+  wire fill_super = (s3_xres_reg[`GCR_XRES_SIZE] >= `GCR_SIZE_2M);
   wire fill_current = s3_keyed && (fill_keygen == s3_key_gen);
   wire fill_fenced;
   wire fill_live = !s3_killed_reg && !flush_all[s3_domain] && !fill_fenced;
@@ -533,13 +533,13 @@ module gcr_l2bank #(
     new_entry[`GCR_L2E_ASID] = s3_ctx_reg[`GCR_CTX_ASID];
     new_entry[`GCR_L2E_VMID] = s3_ctx_reg[`GCR_CTX_VMID];
     new_entry[`GCR_L2E_PPN] = s3_xres_reg[`GCR_XRES_PPN];
-    new_entry[`GCR_L2E_S1SIZE] = s3_xres_reg[`GCR_XRES_S1SIZE];
+    new_entry[`GCR_L2E_S1SIZE] = `GCR_S1CODE(s3_xres_reg[`GCR_XRES_S1SIZE]);
     new_entry[`GCR_L2E_S1PERM] = s3_xres_reg[`GCR_XRES_S1PERM];
     new_entry[`GCR_L2E_GPERM] = s3_xres_reg[`GCR_XRES_GPERM];
     new_entry[`GCR_L2E_GMXR] = (s3_kind != `GCR_KIND_S) && s3_ctx_reg[`GCR_CTX_GMXR];
   end
 
-  wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] != `GCR_SIZE_4K);
+  wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] > s3_xres_reg[`GCR_XRES_SIZE]);
 
   // fill write check against every running fence, superpages included
   /* verilator lint_off UNUSEDSIGNAL */

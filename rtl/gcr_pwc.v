@@ -25,7 +25,7 @@ module gcr_pwc #(
     input  wire [NWALKERS*(`GCR_VPN_W-9)-1:0] s_lookup_prefix,
     output wire [               NWALKERS-1:0] s_lookup_rsp_valid,
     output wire                               s_lookup_hit,
-    output wire [            `GCR_SIZE_W-1:0] s_lookup_level,
+    output wire [            `GCR_LEVEL_W-1:0] s_lookup_level,
     output wire                               s_lookup_global,
     output wire                               s_lookup_gmxr,
     output wire [             `GCR_PPN_W-1:0] s_lookup_ppn,
@@ -34,7 +34,7 @@ module gcr_pwc #(
     input  wire [               NWALKERS-1:0] s_insert_valid,
     output wire [               NWALKERS-1:0] s_insert_ready,
     input  wire [NWALKERS*(`GCR_VPN_W-9)-1:0] s_insert_prefix,
-    input  wire [   NWALKERS*`GCR_SIZE_W-1:0] s_insert_level,
+    input  wire [   NWALKERS*`GCR_LEVEL_W-1:0] s_insert_level,
     input  wire [               NWALKERS-1:0] s_insert_global,
     input  wire [               NWALKERS-1:0] s_insert_gmxr,
     input  wire [    NWALKERS*`GCR_PPN_W-1:0] s_insert_ppn,
@@ -72,7 +72,7 @@ module gcr_pwc #(
 
   // entries
   reg  [            ENTRIES-1:0] valid_reg;
-  reg  [ENTRIES*`GCR_SIZE_W-1:0] level_reg;
+  reg  [ENTRIES*`GCR_LEVEL_W-1:0] level_reg;
   reg  [            ENTRIES-1:0] wide_reg;
   reg  [ENTRIES*`GCR_KIND_W-1:0] kind_reg;
   reg  [ENTRIES*`GCR_ASID_W-1:0] asid_reg;
@@ -137,7 +137,7 @@ module gcr_pwc #(
   reg     [`GCR_VMID_W-1:0] ins_vmid;
   reg     [      TAG_W-1:0] ins_domain;
   reg     [   PREFIX_W-1:0] ins_prefix;
-  reg     [`GCR_SIZE_W-1:0] ins_level;
+  reg     [`GCR_LEVEL_W-1:0] ins_level;
   reg                       ins_global;
   reg                       ins_gmxr;
   reg     [ `GCR_PPN_W-1:0] ins_ppn;
@@ -157,7 +157,7 @@ module gcr_pwc #(
     ins_vmid    = {`GCR_VMID_W{1'b0}};
     ins_domain  = {TAG_W{1'b0}};
     ins_prefix  = {PREFIX_W{1'b0}};
-    ins_level   = {`GCR_SIZE_W{1'b0}};
+    ins_level   = {`GCR_LEVEL_W{1'b0}};
     ins_global  = 1'b0;
     ins_gmxr    = 1'b0;
     ins_ppn     = {`GCR_PPN_W{1'b0}};
@@ -175,7 +175,7 @@ module gcr_pwc #(
       ins_vmid = ins_vmid | ({`GCR_VMID_W{ins_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
       ins_domain = ins_domain | ({TAG_W{ins_grant[r]}} & s_domain[r*`GCR_DOM_W+:TAG_W]);
       ins_prefix = ins_prefix | ({PREFIX_W{ins_grant[r]}} & s_insert_prefix[r*PREFIX_W+:PREFIX_W]);
-      ins_level   = ins_level | ({`GCR_SIZE_W{ins_grant[r]}} & s_insert_level[r*`GCR_SIZE_W+:`GCR_SIZE_W]);
+      ins_level   = ins_level | ({`GCR_LEVEL_W{ins_grant[r]}} & s_insert_level[r*`GCR_LEVEL_W+:`GCR_LEVEL_W]);
       ins_global = ins_global | (ins_grant[r] & s_insert_global[r]);
       ins_gmxr = ins_gmxr | (ins_grant[r] & s_insert_gmxr[r]);
       ins_ppn = ins_ppn | ({`GCR_PPN_W{ins_grant[r]}} & s_insert_ppn[r*`GCR_PPN_W+:`GCR_PPN_W]);
@@ -222,7 +222,7 @@ module gcr_pwc #(
   reg  [`GCR_VMID_W-1:0] ins_vmid_reg;
   reg  [      TAG_W-1:0] ins_domain_reg;
   reg  [   PREFIX_W-1:0] ins_prefix_reg;
-  reg  [`GCR_SIZE_W-1:0] ins_level_reg;
+  reg  [`GCR_LEVEL_W-1:0] ins_level_reg;
   reg                    ins_global_reg;
   reg                    ins_gmxr_reg;
   reg  [ `GCR_PPN_W-1:0] ins_ppn_reg;
@@ -260,7 +260,7 @@ module gcr_pwc #(
   reg  [`GCR_VMID_W-1:0] wr_vmid_reg;
   reg  [      TAG_W-1:0] wr_domain_reg;
   reg  [   PREFIX_W-1:0] wr_prefix_reg;
-  reg  [`GCR_SIZE_W-1:0] wr_level_reg;
+  reg  [`GCR_LEVEL_W-1:0] wr_level_reg;
   reg                    wr_global_reg;
   reg                    wr_gmxr_reg;
   reg  [ `GCR_PPN_W-1:0] wr_ppn_reg;
@@ -308,7 +308,7 @@ module gcr_pwc #(
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
-      wire [`GCR_SIZE_W-1:0] level = level_reg[e*`GCR_SIZE_W+:`GCR_SIZE_W];
+      wire [`GCR_LEVEL_W-1:0] level = level_reg[e*`GCR_LEVEL_W+:`GCR_LEVEL_W];
       wire [`GCR_KIND_W-1:0] kind = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
       wire [`GCR_ASID_W-1:0] asid = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
       wire [`GCR_VMID_W-1:0] vmid = vmid_reg[e*`GCR_VMID_W+:`GCR_VMID_W];
@@ -382,7 +382,7 @@ module gcr_pwc #(
   wire    [    ENTRIES-1:0] hit2 = look_hit & level2;
   wire    [    ENTRIES-1:0] hit3 = look_hit & ~level1 & ~level2;
   wire    [    ENTRIES-1:0] hit_sel = (|hit1) ? hit1 : ((|hit2) ? hit2 : hit3);
-  wire    [`GCR_SIZE_W-1:0] hit_level = (|hit1) ? 2'd1 : ((|hit2) ? 2'd2 : 2'd3);
+  wire    [`GCR_LEVEL_W-1:0] hit_level = (|hit1) ? 2'd1 : ((|hit2) ? 2'd2 : 2'd3);
 
   reg     [ `GCR_PPN_W-1:0] hit_ppn;
   reg                       hit_global;
@@ -403,7 +403,7 @@ module gcr_pwc #(
   // lookup response register
   reg [   NWALKERS-1:0] rsp_valid_reg;
   reg                   rsp_hit_reg;
-  reg [`GCR_SIZE_W-1:0] rsp_level_reg;
+  reg [`GCR_LEVEL_W-1:0] rsp_level_reg;
   reg                   rsp_global_reg;
   reg                   rsp_gmxr_reg;
   reg [ `GCR_PPN_W-1:0] rsp_ppn_reg;
@@ -544,7 +544,7 @@ module gcr_pwc #(
   always @(posedge clk) begin
     for (u = 0; u < ENTRIES; u = u + 1) begin
       if (wr_hot_reg[u]) begin
-        level_reg[u*`GCR_SIZE_W+:`GCR_SIZE_W] <= wr_level_reg;
+        level_reg[u*`GCR_LEVEL_W+:`GCR_LEVEL_W] <= wr_level_reg;
         wide_reg[u]                           <= wr_wide_reg;
         kind_reg[u*`GCR_KIND_W+:`GCR_KIND_W]  <= wr_kind_reg;
         asid_reg[u*`GCR_ASID_W+:`GCR_ASID_W]  <= wr_asid_reg;

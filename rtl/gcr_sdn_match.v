@@ -14,6 +14,7 @@ module gcr_sdn_match (
 );
 
   // lowest vpn bit kept by each page size
+  localparam VPN_64K_LSB = 4;
   localparam VPN_2M_LSB = 9;
   localparam VPN_1G_LSB = 18;
   localparam VPN_512G_LSB = 27;
@@ -28,7 +29,8 @@ module gcr_sdn_match (
            page[VPN_512G_LSB-1:VPN_1G_LSB] == address[VPN_512G_LSB-1:VPN_1G_LSB]) &&
           (page_size >= `GCR_SIZE_1G ||
            page[VPN_1G_LSB-1:VPN_2M_LSB] == address[VPN_1G_LSB-1:VPN_2M_LSB]) &&
-          (page_size != `GCR_SIZE_4K || page[VPN_2M_LSB-1:0] == address[VPN_2M_LSB-1:0]);
+          (page_size >= `GCR_SIZE_2M || page[VPN_2M_LSB-1:VPN_64K_LSB] == address[VPN_2M_LSB-1:VPN_64K_LSB]) &&
+          (page_size >= `GCR_SIZE_64K || page[VPN_64K_LSB-1:0] == address[VPN_64K_LSB-1:0]);
     end
   endfunction
 

@@ -32,14 +32,14 @@ module gcr_walk #(
     output wire [`GCR_VPN_W-10:0] m_slook_prefix,
     input  wire                   m_slook_rsp_valid,
     input  wire                   m_slook_hit,
-    input  wire [`GCR_SIZE_W-1:0] m_slook_level,
+    input  wire [`GCR_LEVEL_W-1:0] m_slook_level,
     input  wire                   m_slook_global,
     input  wire                   m_slook_gmxr,
     input  wire [ `GCR_PPN_W-1:0] m_slook_ppn,
     output wire                   m_sins_valid,
     input  wire                   m_sins_ready,
     output wire [`GCR_VPN_W-10:0] m_sins_prefix,
-    output wire [`GCR_SIZE_W-1:0] m_sins_level,
+    output wire [`GCR_LEVEL_W-1:0] m_sins_level,
     output wire                   m_sins_global,
     output wire                   m_sins_gmxr,
     output wire [ `GCR_PPN_W-1:0] m_sins_ppn,
@@ -50,12 +50,12 @@ module gcr_walk #(
     output wire [`GCR_VPN_W-10:0] m_glook_prefix,
     input  wire                   m_glook_rsp_valid,
     input  wire                   m_glook_hit,
-    input  wire [`GCR_SIZE_W-1:0] m_glook_level,
+    input  wire [`GCR_LEVEL_W-1:0] m_glook_level,
     input  wire [ `GCR_PPN_W-1:0] m_glook_ppn,
     output wire                   m_gins_valid,
     input  wire                   m_gins_ready,
     output wire [`GCR_VPN_W-10:0] m_gins_prefix,
-    output wire [`GCR_SIZE_W-1:0] m_gins_level,
+    output wire [`GCR_LEVEL_W-1:0] m_gins_level,
     output wire                   m_gins_global,
     output wire [ `GCR_PPN_W-1:0] m_gins_ppn,
 
@@ -140,8 +140,8 @@ module gcr_walk #(
   reg                     stale_reg;
   reg [      PHASE_W-1:0] phase_reg;
   reg [      PHASE_W-1:0] phase_next;
-  reg [  `GCR_SIZE_W-1:0] s1_level_reg;
-  reg [  `GCR_SIZE_W-1:0] s1_level_next;
+  reg [  `GCR_LEVEL_W-1:0] s1_level_reg;
+  reg [  `GCR_LEVEL_W-1:0] s1_level_next;
   reg [   `GCR_PPN_W-1:0] s1_base_reg;
   reg [   `GCR_PPN_W-1:0] s1_base_next;
   reg                     s1_global_reg;
@@ -152,8 +152,8 @@ module gcr_walk #(
   reg [        GPA_W-1:0] gpa_next;
   reg                     gpa_final_reg;
   reg                     gpa_final_next;
-  reg [  `GCR_SIZE_W-1:0] g_level_reg;
-  reg [  `GCR_SIZE_W-1:0] g_level_next;
+  reg [  `GCR_LEVEL_W-1:0] g_level_reg;
+  reg [  `GCR_LEVEL_W-1:0] g_level_next;
   reg [   `GCR_PPN_W-1:0] g_base_reg;
   reg [   `GCR_PPN_W-1:0] g_base_next;
   reg [    `GCR_PA_W-1:0] rd_addr_reg;
@@ -184,8 +184,8 @@ module gcr_walk #(
   // pending walk-cache inserts
   reg                     sins_pending_reg;
   reg                     sins_pending_next;
-  reg [  `GCR_SIZE_W-1:0] sins_level_reg;
-  reg [  `GCR_SIZE_W-1:0] sins_level_next;
+  reg [  `GCR_LEVEL_W-1:0] sins_level_reg;
+  reg [  `GCR_LEVEL_W-1:0] sins_level_next;
   reg                     sins_global_reg;
   reg                     sins_global_next;
   reg                     sins_gmxr_reg;
@@ -196,8 +196,8 @@ module gcr_walk #(
   reg                     gins_pending_next;
   reg [     PREFIX_W-1:0] gins_prefix_reg;
   reg [     PREFIX_W-1:0] gins_prefix_next;
-  reg [  `GCR_SIZE_W-1:0] gins_level_reg;
-  reg [  `GCR_SIZE_W-1:0] gins_level_next;
+  reg [  `GCR_LEVEL_W-1:0] gins_level_reg;
+  reg [  `GCR_LEVEL_W-1:0] gins_level_next;
   reg [   `GCR_PPN_W-1:0] gins_ppn_reg;
   reg [   `GCR_PPN_W-1:0] gins_ppn_next;
 
@@ -205,7 +205,7 @@ module gcr_walk #(
   function [`GCR_PPN_W-1:0] leaf_page;
     input [`GCR_PPN_W-1:0] ppn;
     input [26:0] page;
-    input [`GCR_SIZE_W-1:0] level;
+    input [`GCR_LEVEL_W-1:0] level;
     begin
       case (level)
         2'd0: leaf_page = ppn;
@@ -216,10 +216,18 @@ module gcr_walk #(
     end
   endfunction
 
+  // page size of a leaf level
+  function [`GCR_SIZE_W-1:0] level_size;
+    input [`GCR_LEVEL_W-1:0] level;
+    begin
+      level_size = (level == 2'd0) ? `GCR_SIZE_4K : {1'b0, level} + 3'd1;
+    end
+  endfunction
+
   // nine-bit table index of a level
   function [8:0] level_index;
     input [35:0] page;
-    input [`GCR_SIZE_W-1:0] level;
+    input [`GCR_LEVEL_W-1:0] level;
     begin
       case (level)
         2'd0: level_index = page[8:0];
@@ -235,8 +243,8 @@ module gcr_walk #(
   wire                   kind_g = (kind_reg == `GCR_KIND_G);
   // a bare g stage passes every gpa through unchanged
   wire                   two_stage = kind_vs && !gbare_reg;
-  wire [`GCR_SIZE_W-1:0] s1_top = s1wide_reg ? 2'd3 : 2'd2;
-  wire [`GCR_SIZE_W-1:0] g_top = gwide_reg ? 2'd3 : 2'd2;
+  wire [`GCR_LEVEL_W-1:0] s1_top = s1wide_reg ? 2'd3 : 2'd2;
+  wire [`GCR_LEVEL_W-1:0] g_top = gwide_reg ? 2'd3 : 2'd2;
 
   // full read count of a constant-time walk
   reg  [    COUNT_W-1:0] full_count;
@@ -293,7 +301,7 @@ module gcr_walk #(
   wire pte_g = m_r_data[`GCR_PTE_G];
   wire pte_a = m_r_data[`GCR_PTE_A];
   wire pte_d = m_r_data[`GCR_PTE_D];
-  wire [`GCR_SIZE_W-1:0] pte_level = (phase_reg == PH_G) ? g_level_reg : s1_level_reg;
+  wire [`GCR_LEVEL_W-1:0] pte_level = (phase_reg == PH_G) ? g_level_reg : s1_level_reg;
 
   // pte checks common to both stages
   wire pte_malformed = !pte_v || (pte_w && !pte_r) || (|m_r_data[`GCR_PTE_RSVD]) ||
@@ -321,7 +329,8 @@ module gcr_walk #(
   wire [`GCR_PA_W-1:0] g_root_addr = {g_base_reg[`GCR_PPN_W-1:2], g_top_index, 3'b000};
   wire [`GCR_PA_W-1:0] g_next_addr = {g_base_reg, level_index(gpa_page[35:0], g_level_reg), 3'b000};
   wire gpa_in_range = gwide_reg ? ~|gpa_reg[GPA_W-1:50] : ~|gpa_reg[GPA_W-1:41];
-  wire [`GCR_SIZE_W-1:0] g_size = (res_s1size_reg < g_level_reg && kind_vs) ? res_s1size_reg : g_level_reg;
+  wire [`GCR_SIZE_W-1:0] g_leaf_size = level_size(g_level_reg);
+  wire [`GCR_SIZE_W-1:0] g_size = (res_s1size_reg < g_leaf_size && kind_vs) ? res_s1size_reg : g_leaf_size;
   // a guest-page fault carries the offset of its gpa in the ppn field
   wire [`GCR_PPN_W-1:0] gpf_offset = {{(`GCR_PPN_W - 12) {1'b0}}, gpa_reg[11:0]};
 
@@ -524,7 +533,7 @@ module gcr_walk #(
               state_next        = ST_S1_ADDR;
             end else begin
               res_s1perm_next  = {pte_d, pte_a, s1_global_reg || pte_g, pte_u, pte_x, pte_w, pte_r};
-              res_s1size_next  = s1_level_reg;
+              res_s1size_next  = level_size(s1_level_reg);
               res_s1valid_next = 1'b1;
               if (two_stage) begin
                 gpa_next       = {s1_leaf_page, 12'h000};
@@ -532,13 +541,13 @@ module gcr_walk #(
                 state_next     = ST_G_START;
               end else if (kind_vs) begin
                 res_ppn_next   = s1_leaf_page;
-                res_size_next  = s1_level_reg;
+                res_size_next  = level_size(s1_level_reg);
                 res_gperm_next = {`GCR_GPERM_W{1'b1}};
                 res_gpage_next = s1_leaf_page[`GCR_VPN_W-1:0];
                 state_next     = ST_FINISH;
               end else begin
                 res_ppn_next  = s1_leaf_page;
-                res_size_next = s1_level_reg;
+                res_size_next = level_size(s1_level_reg);
                 state_next    = ST_FINISH;
               end
             end
@@ -567,7 +576,7 @@ module gcr_walk #(
             end else begin
               res_ppn_next    = g_leaf_page;
               res_size_next   = g_size;
-              res_s1size_next = kind_vs ? res_s1size_reg : g_level_reg;
+              res_s1size_next = kind_vs ? res_s1size_reg : g_leaf_size;
               res_gperm_next  = {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
               res_gpage_next  = gpa_reg[49:12];
               state_next      = ST_FINISH;

@@ -64,14 +64,14 @@ module gcr_walkers #(
   wire [      NWALKERS*PREFIX_W-1:0] slook_prefix;
   wire [               NWALKERS-1:0] slook_rsp_valid;
   wire                               slook_hit;
-  wire [            `GCR_SIZE_W-1:0] slook_level;
+  wire [            `GCR_LEVEL_W-1:0] slook_level;
   wire                               slook_global;
   wire                               slook_gmxr;
   wire [             `GCR_PPN_W-1:0] slook_ppn;
   wire [               NWALKERS-1:0] sins_valid;
   wire [               NWALKERS-1:0] sins_ready;
   wire [      NWALKERS*PREFIX_W-1:0] sins_prefix;
-  wire [   NWALKERS*`GCR_SIZE_W-1:0] sins_level;
+  wire [   NWALKERS*`GCR_LEVEL_W-1:0] sins_level;
   wire [               NWALKERS-1:0] sins_global;
   wire [               NWALKERS-1:0] sins_gmxr;
   wire [    NWALKERS*`GCR_PPN_W-1:0] sins_ppn;
@@ -82,7 +82,7 @@ module gcr_walkers #(
   wire [      NWALKERS*PREFIX_W-1:0] glook_prefix;
   wire [               NWALKERS-1:0] glook_rsp_valid;
   wire                               glook_hit;
-  wire [            `GCR_SIZE_W-1:0] glook_level;
+  wire [            `GCR_LEVEL_W-1:0] glook_level;
   // g-stage entries are always global
   /* verilator lint_off UNUSEDSIGNAL */
   wire                               glook_global;
@@ -92,7 +92,7 @@ module gcr_walkers #(
   wire [               NWALKERS-1:0] gins_valid;
   wire [               NWALKERS-1:0] gins_ready;
   wire [      NWALKERS*PREFIX_W-1:0] gins_prefix;
-  wire [   NWALKERS*`GCR_SIZE_W-1:0] gins_level;
+  wire [   NWALKERS*`GCR_LEVEL_W-1:0] gins_level;
   wire [               NWALKERS-1:0] gins_global;
   wire [    NWALKERS*`GCR_PPN_W-1:0] gins_ppn;
 
@@ -146,7 +146,7 @@ module gcr_walkers #(
           .m_sins_valid     (sins_valid[w]),
           .m_sins_ready     (sins_ready[w]),
           .m_sins_prefix    (sins_prefix[w*PREFIX_W+:PREFIX_W]),
-          .m_sins_level     (sins_level[w*`GCR_SIZE_W+:`GCR_SIZE_W]),
+          .m_sins_level     (sins_level[w*`GCR_LEVEL_W+:`GCR_LEVEL_W]),
           .m_sins_global    (sins_global[w]),
           .m_sins_gmxr      (sins_gmxr[w]),
           .m_sins_ppn       (sins_ppn[w*`GCR_PPN_W+:`GCR_PPN_W]),
@@ -160,7 +160,7 @@ module gcr_walkers #(
           .m_gins_valid     (gins_valid[w]),
           .m_gins_ready     (gins_ready[w]),
           .m_gins_prefix    (gins_prefix[w*PREFIX_W+:PREFIX_W]),
-          .m_gins_level     (gins_level[w*`GCR_SIZE_W+:`GCR_SIZE_W]),
+          .m_gins_level     (gins_level[w*`GCR_LEVEL_W+:`GCR_LEVEL_W]),
           .m_gins_global    (gins_global[w]),
           .m_gins_ppn       (gins_ppn[w*`GCR_PPN_W+:`GCR_PPN_W]),
           .m_ar_valid       (ar_valid[w]),

@@ -47,6 +47,17 @@ module gcr_l2bank_fence_chk #(
     input logic [             1:0] oq_tail
 );
 
+  // vpn bits below a page size
+  function automatic int size_shift(logic [`GCR_SIZE_W-1:0] size);
+    case (size)
+      `GCR_SIZE_4K: return 0;
+      `GCR_SIZE_64K: return 4;
+      `GCR_SIZE_2M: return 9;
+      `GCR_SIZE_1G: return 18;
+      default: return 27;
+    endcase
+  endfunction
+
   // the matching rules of the interface specification
   // only the filter fields and the G bit of the entry are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -63,8 +74,8 @@ module gcr_l2bank_fence_chk #(
     perm = e[`GCR_L2E_S1PERM];
     page = e[`GCR_L2E_VPN];
     address = f[`GCR_FENCE_VPN];
-    shift = 9 * int'(size);
-    s1shift = 9 * int'(e[`GCR_L2E_S1SIZE]);
+    shift = size_shift(size);
+    s1shift = (e[`GCR_L2E_S1SIZE] == `GCR_S1CODE_OWN) ? shift : 9 * int'(e[`GCR_L2E_S1SIZE]);
     if (f[`GCR_FENCE_DONLY] && domain != f[`GCR_FENCE_DOM]) return 1'b0;
     asid_ok = !f[`GCR_FENCE_ASV] || (e[`GCR_L2E_ASID] == f[`GCR_FENCE_ASID] && !perm[`GCR_S1_G]);
     vmid_eq = e[`GCR_L2E_VMID] == f[`GCR_FENCE_VMID];

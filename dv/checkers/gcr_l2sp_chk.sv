@@ -65,6 +65,17 @@ module gcr_l2sp_chk #(
     return wide;
   endfunction
 
+  // vpn bits below a page size
+  function automatic int size_shift(logic [`GCR_SIZE_W-1:0] size);
+    case (size)
+      `GCR_SIZE_4K: return 0;
+      `GCR_SIZE_64K: return 4;
+      `GCR_SIZE_2M: return 9;
+      `GCR_SIZE_1G: return 18;
+      default: return 27;
+    endcase
+  endfunction
+
   // the matching rules of the interface specification
   // only the filter fields and the G bit of the entry are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,8 +90,8 @@ module gcr_l2sp_chk #(
     perm = s.entry[`GCR_L2E_S1PERM];
     page = s.entry[`GCR_L2E_VPN];
     address = f[`GCR_FENCE_VPN];
-    shift = 9 * int'(s.size);
-    s1shift = 9 * int'(s.entry[`GCR_L2E_S1SIZE]);
+    shift = size_shift(s.size);
+    s1shift = (s.entry[`GCR_L2E_S1SIZE] == `GCR_S1CODE_OWN) ? shift : 9 * int'(s.entry[`GCR_L2E_S1SIZE]);
     if (f[`GCR_FENCE_DONLY] && widen(s.domain) != f[`GCR_FENCE_DOM]) return 1'b0;
     asid_ok = !f[`GCR_FENCE_ASV] ||
         (s.entry[`GCR_L2E_ASID] == f[`GCR_FENCE_ASID] && !perm[`GCR_S1_G]);
@@ -105,7 +116,7 @@ module gcr_l2sp_chk #(
     logic [ `GCR_VPN_W-1:0] vpn_a = a.entry[`GCR_L2E_VPN];
     logic [ `GCR_VPN_W-1:0] vpn_b = b.entry[`GCR_L2E_VPN];
     logic [`GCR_SIZE_W-1:0] larger = (a.size > b.size) ? a.size : b.size;
-    int                     shift = 9 * int'(larger);
+    int                     shift = size_shift(larger);
     if (a.kind != b.kind || a.domain != b.domain) return 1'b0;
     if (a.kind != `GCR_KIND_S && a.entry[`GCR_L2E_VMID] != b.entry[`GCR_L2E_VMID]) return 1'b0;
     if (a.kind != `GCR_KIND_G && !is_global(

@@ -18,7 +18,7 @@ module gcr_pwc_chk #(
   input wire                             flush_domain_valid,
   input wire [NDOMAINS-1:0]              flush_domains,
   input wire [ENTRIES-1:0]               valid_reg,
-  input wire [ENTRIES*`GCR_SIZE_W-1:0]   level_reg,
+  input wire [ENTRIES*`GCR_LEVEL_W-1:0]   level_reg,
   input wire [ENTRIES-1:0]               wide_reg,
   input wire [ENTRIES*`GCR_KIND_W-1:0]   kind_reg,
   input wire [ENTRIES*`GCR_ASID_W-1:0]   asid_reg,
@@ -48,7 +48,7 @@ module gcr_pwc_chk #(
   input wire [`GCR_VPN_W-10:0]           look_prefix_reg,
   input wire                             look_gmxr_reg,
   input wire                             s_lookup_hit,
-  input wire [`GCR_SIZE_W-1:0]           s_lookup_level,
+  input wire [`GCR_LEVEL_W-1:0]           s_lookup_level,
   input wire [`GCR_PPN_W-1:0]            s_lookup_ppn
 );
 
@@ -63,7 +63,7 @@ module gcr_pwc_chk #(
   localparam int DOMAIN_INDEX_W = (NDOMAINS > 1) ? $clog2(NDOMAINS) : 1;
 
   typedef struct packed {
-    logic [`GCR_SIZE_W-1:0] level;
+    logic [`GCR_LEVEL_W-1:0] level;
     logic                   wide;
     logic [`GCR_KIND_W-1:0] kind;
     logic [`GCR_ASID_W-1:0] asid;
@@ -75,7 +75,7 @@ module gcr_pwc_chk #(
 
   function automatic tag_t tag(int e);
     tag_t t;
-    t.level     = level_reg[e*`GCR_SIZE_W+:`GCR_SIZE_W];
+    t.level     = level_reg[e*`GCR_LEVEL_W+:`GCR_LEVEL_W];
     t.wide      = wide_reg[e];
     t.kind      = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
     t.asid      = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
@@ -143,11 +143,11 @@ module gcr_pwc_chk #(
 
   // expected lookup answer: the deepest matching entry that no flush removes this cycle
   logic                   expect_hit;
-  logic [`GCR_SIZE_W-1:0] expect_level;
+  logic [`GCR_LEVEL_W-1:0] expect_level;
   logic [`GCR_PPN_W-1:0]  expect_ppn;
   logic                   expect_valid_q;
   logic                   expect_hit_q;
-  logic [`GCR_SIZE_W-1:0] expect_level_q;
+  logic [`GCR_LEVEL_W-1:0] expect_level_q;
   logic [`GCR_PPN_W-1:0]  expect_ppn_q;
 
   always_comb begin

@@ -18,7 +18,7 @@ module gcr_walk_chk #(
   input wire                    m_r_ready,
   input wire                    m_r_error,
   input wire                    read_pointer,
-  input wire [`GCR_SIZE_W-1:0]  read_level,
+  input wire [`GCR_LEVEL_W-1:0] read_level,
   input wire                    read_gstage,
   input wire                    read_pad,
   input wire                    m_slook_valid,

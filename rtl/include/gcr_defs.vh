@@ -14,7 +14,8 @@
 `define GCR_CAUSE_W     5
 `define GCR_MODE_W      4
 `define GCR_KIND_W      2
-`define GCR_SIZE_W      2
+`define GCR_SIZE_W      3
+`define GCR_LEVEL_W     2
 `define GCR_ACC_W       2
 `define GCR_PRIV_W      2
 `define GCR_STATUS_W    2
@@ -61,10 +62,23 @@
 `define GCR_KIND_G      2'd2
 
 // page size
-`define GCR_SIZE_4K     2'd0
-`define GCR_SIZE_2M     2'd1
-`define GCR_SIZE_1G     2'd2
-`define GCR_SIZE_512G   2'd3
+`define GCR_SIZE_4K     3'd0
+`define GCR_SIZE_64K    3'd1
+`define GCR_SIZE_2M     3'd2
+`define GCR_SIZE_1G     3'd3
+`define GCR_SIZE_512G   3'd4
+
+// first-stage size in a stored l2 entry: 0 is the entry's own size (4 KiB, or 64 KiB when
+// marked napot), 1 to 3 are 2 MiB to 512 GiB
+`define GCR_S1CODE_W    2
+`define GCR_S1CODE_OWN  2'd0
+`define GCR_S1CODE(size) \
+  {((size) == `GCR_SIZE_1G) || ((size) == `GCR_SIZE_512G), ((size) == `GCR_SIZE_2M) || ((size) == `GCR_SIZE_512G)}
+`define GCR_S1CODE_SIZE(code, own) (((code) == `GCR_S1CODE_OWN) ? (own) : ({1'b0, (code)} + 3'd1))
+
+// svnapot: a level-0 leaf with n set and this ppn[3:0] is a 64 KiB page
+`define GCR_NAPOT_BITS  4
+`define GCR_NAPOT_PPN   4'b1000
 
 // translation status
 `define GCR_ST_OK       2'd0
@@ -177,24 +191,24 @@
 // translation result, shared by walk results and l2 responses
 `define GCR_XRES_STATUS  1:0
 `define GCR_XRES_PPN     45:2
-`define GCR_XRES_SIZE    47:46
-`define GCR_XRES_S1SIZE  49:48
-`define GCR_XRES_S1PERM  56:50
-`define GCR_XRES_GPERM   62:57
-`define GCR_XRES_GPAGE   100:63
-`define GCR_XRES_IMPL    101
-`define GCR_XRES_S1VALID 102
-`define GCR_XRES_W       103
+`define GCR_XRES_SIZE    48:46
+`define GCR_XRES_S1SIZE  51:49
+`define GCR_XRES_S1PERM  58:52
+`define GCR_XRES_GPERM   64:59
+`define GCR_XRES_GPAGE   102:65
+`define GCR_XRES_IMPL    103
+`define GCR_XRES_S1VALID 104
+`define GCR_XRES_W       105
 
 // on a guest-page fault from a walk the ppn field carries the gpa page offset
 `define GCR_XRES_GOFF    13:2
 
 // l2 response, bank to l1; a fill carries the fence epoch of its s1 cycle
-`define GCR_L2RSP_XRES   102:0
-`define GCR_L2RSP_RETRY  103
-`define GCR_L2RSP_WALK   104
-`define GCR_L2RSP_EPOCH  110:105
-`define GCR_L2RSP_W      111
+`define GCR_L2RSP_XRES   104:0
+`define GCR_L2RSP_RETRY  105
+`define GCR_L2RSP_WALK   106
+`define GCR_L2RSP_EPOCH  112:107
+`define GCR_L2RSP_W      113
 
 // fence broadcasts counted modulo 2^GCR_EPOCH_W
 `define GCR_EPOCH_W      6
@@ -207,10 +221,10 @@
 `define GCR_WREQ_W       177
 
 // walk result, walker to bank
-`define GCR_WRES_XRES    102:0
-`define GCR_WRES_BANK    104:103
-`define GCR_WRES_ENTRY   107:105
-`define GCR_WRES_W       108
+`define GCR_WRES_XRES    104:0
+`define GCR_WRES_BANK    106:105
+`define GCR_WRES_ENTRY   109:107
+`define GCR_WRES_W       110
 
 // fence and flush filter
 `define GCR_FENCE_TYPE   1:0
@@ -258,6 +272,10 @@
 
 // release, read from VERSION
 `define GCR_VERSION_MAJOR 8'd1
-`define GCR_VERSION_MINOR 8'd0
+`define GCR_VERSION_MINOR 8'd1
+
+// features, read from FEATURES
+`define GCR_FEATURE_SVNAPOT 0
+`define GCR_FEATURES_W      1
 
 `endif
