@@ -384,8 +384,8 @@ Walk faults
 A walk follows the RISC-V privileged specification for Sv39, Sv48, Sv39x4 and
 Sv48x4 without hardware A/D update. The whole translation faults, whatever the
 access, when the walk meets any of these: a PTE with V=0 or with W=1 and R=0;
-nonzero bits 60:54; nonzero PBMT (bits 62:61); N set (bit 63, Svnapot is not
-implemented); a non-leaf PTE with A, D or U set; a leaf at level 0 that is not
+nonzero bits 60:54; nonzero PBMT (bits 62:61); a reserved use of N (bit 63,
+see Svnapot below); a non-leaf PTE with A, D or U set; a leaf at level 0 that is not
 found (a non-leaf at level 0); a misaligned superpage; a leaf with A=0; a
 G-stage leaf with U=0; a G-stage leaf that denies the implicit read of a
 first-stage PTE (R=0, unless X=1 and ``gmxr``); and a bus error on any read.
@@ -398,6 +398,52 @@ When the final G-stage translation faults, the first-stage leaf has already
 been read. The block then checks the first-stage permissions and D bit of the
 request first, and reports a page fault if they fail. Only if they pass is the
 guest-page fault (or access fault, for a bus error) reported.
+
+Svnapot
+~~~~~~~
+
+The block implements Svnapot with 64 KiB pages at the first stage (kinds S and
+VS) and at the G stage, including the G-stage translation of the addresses of
+VS-stage PTEs. A leaf with N=1 is a 64 KiB NAPOT page only at level 0 and only
+when its ``ppn[3:0]`` is 1000. The leaf page number then takes bits 3:0 from
+the page being translated (VA bits 15:12 at the first stage, GPA bits 15:12 at
+the G stage). Every other use of N=1 is reserved and faults as any reserved
+encoding does:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PTE
+     - First stage
+     - G stage
+   * - leaf with N=1 at level 1 or above
+     - page fault
+     - guest-page fault
+   * - leaf with N=1 at level 0 and ``ppn[3:0]`` other than 1000
+     - page fault
+     - guest-page fault
+   * - non-leaf PTE with N=1
+     - page fault
+     - guest-page fault
+
+A G-stage fault met while translating the address of a VS-stage PTE sets
+``implicit``, as for any other G-stage fault on an implicit read. A NAPOT leaf
+sits at level 0, so it changes no read count, in constant-time mode included.
+
+The effective page sizes are 4 KiB, 64 KiB, 2 MiB, 1 GiB and 512 GiB, in that
+order, and a two-stage translation takes the smaller of its two leaf sizes.
+A NAPOT first-stage leaf over a 4 KiB G-stage page therefore gives a 4 KiB
+translation, and such a translation stands for its own page only (see
+Matching).
+
+Software must write the sixteen PTEs of a NAPOT range alike. Where they
+differ, a translation of a page p may come from p's own PTE or, as the
+Svnapot chapter of the privileged specification allows, from the PTE of any
+other page of p's 64 KiB range that is a valid NAPOT leaf reached through the
+same tables, with that PTE's ``ppn[3:0]`` replaced by p's. No L1 TLB and no
+superpage array ever holds two entries that match one lookup. When a lookup
+hits both the L2 set array and the superpage array, the superpage array's
+entry is used.
 
 Permission checks
 ~~~~~~~~~~~~~~~~~
@@ -421,9 +467,9 @@ a guest-page fault with the GPA of the access.
 Physical address
 ~~~~~~~~~~~~~~~~
 
-For a page of size 4 KiB, 2 MiB, 1 GiB or 512 GiB, PA is the leaf PPN with the
-low 0, 9, 18 or 27 bits replaced by the VA's (or GPA's) page number bits, and
-the 12-bit offset appended. The effective page size of a two-stage translation
+For a page of size 4 KiB, 64 KiB, 2 MiB, 1 GiB or 512 GiB, PA is the leaf PPN
+with the low 0, 4, 9, 18 or 27 bits replaced by the VA's (or GPA's) page number
+bits, and the 12-bit offset appended. The effective page size of a two-stage translation
 is the smaller of the two leaf sizes. PA is 56 bits.
 
 Timing
@@ -567,6 +613,14 @@ Matching
    * - HFENCE.GVMA
      - kinds VS and G, of the given VMID when ``vmid_valid``; with an address, kind G entries whose page covers the GPA and every VS entry of the VMID filter
 
+An entry covers an address under its effective page size, so an address
+fence of any of the sixteen pages of a 64 KiB entry removes it. Under
+HFENCE.VVMA a VS entry covers the address under its first-stage leaf size,
+except that an entry of effective size 4 KiB whose first-stage leaf was a
+NAPOT PTE covers its own 4 KiB page only. That is enough because every page
+of a NAPOT range has a PTE of its own, which software fences when it changes
+it.
+
 With ``domain_only`` set, only entries of the issuing domain are removed. A
 fence whose ``s_fence_domain`` is at or above ``NDOMAINS`` is accepted and
 completes like any other, but with ``domain_only`` set it removes nothing, and
@@ -599,6 +653,18 @@ The L2 set array applies a fence as follows.
      - scan
    * - HFENCE.GVMA without filters
      - clear kinds VS and G in one cycle
+
+A 64 KiB translation is kept in the set array as the one 4 KiB page that was
+walked, at that page's set, and marked NAPOT. A lookup of that page that hits
+it returns the whole 64 KiB page. Because a marked entry stands for sixteen
+pages whose sets differ, every fence with an address also clears, in its
+broadcast cycle, every marked entry of the kind that it probes or clears: kind
+S for SFENCE.VMA, kind VS for HFENCE.VVMA and kind G for HFENCE.GVMA, of the
+issuing domain only when ``domain_only`` is set, whatever their ASID and VMID.
+This removes more than the matching rules require and adds no cycle to the
+fence. Translations of 2 MiB and larger are kept in the superpage array, never
+in the set array. A fill that is checked against a fence's filter is checked
+under its own effective size, 64 KiB included.
 
 An address fence probes one set in each domain whose key is valid when its
 probes are placed, or in the issuing domain only. A domain without a valid key
@@ -954,8 +1020,13 @@ Map
    * - 0x030
      - ``VERSION``
      - RO
-     - 0x00000100
-     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.0
+     - 0x00000101
+     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.1
+   * - 0x034
+     - ``FEATURES``
+     - RO
+     - 0x00000001
+     - [0] ``SVNAPOT``: Svnapot built
    * - 0x040
      - ``KEY_STATUS``
      - RO
@@ -990,6 +1061,11 @@ Map
 Every other offset is unmapped, including 0x10C + 16d, 0x200 to 0x3FC, and
 counters ``k`` = 9 to 15. The per-domain and counter blocks exist for
 ``d`` below ``NDOMAINS``; ``KEY_STATUS`` bits of higher domains read as zero.
+
+``FEATURES`` has one bit for each optional extension, which reads as one when
+the extension is built. Bits are assigned in the order in which extensions
+were added, starting with Svnapot in bit 0, and unassigned bits read as zero.
+Software can test these bits rather than compare ``VERSION``.
 
 Policy
 ~~~~~~
@@ -1145,6 +1221,10 @@ Where requests meet
      - Free order; the lookup's result is unaffected.
    * - Two fills of one page
      - The second is dropped; the set never holds two matching entries.
+   * - Walks of two pages of one NAPOT range, in any order or at once
+     - Each page is walked and filled into the L2 on its own. No L1 ever holds two entries that match one lookup; where a fill overlaps an entry of the L1, which of the two the L1 keeps is free.
+   * - A NAPOT range whose sixteen PTEs differ
+     - Each translation is one that the Svnapot rules allow for some PTE of the range (see Svnapot); which one is free.
    * - The L2 miss table of a bank is full
      - The miss is retried inside the block and is never lost. A domain waits at most ``NDOMAINS - 1`` entry frees of that bank before it gets an entry.
    * - A core holds its response channel
