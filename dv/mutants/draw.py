@@ -538,6 +538,17 @@ def patch(path, number, new):
         f.write("\n".join(lines))
 
 
+def changed_lines(root, rel, base):
+    """Line numbers of a file that were added or changed since the commit base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", rel], cwd=root,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for first, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        count = 1 if count == "" else int(count)
+        numbers.update(range(int(first), int(first) + count))
+    return numbers
+
+
 def draw(args):
     root = args.root
     table = read_table(args.table)
@@ -552,6 +563,9 @@ def draw(args):
             continue
         unit_of(rel)
         lines_of[rel] = logic_lines(os.path.join(root, rel))
+        if args.changed_since:
+            changed = changed_lines(root, rel, args.changed_since)
+            lines_of[rel] = {n: l for n, l in lines_of[rel].items() if n in changed}
         with open(os.path.join(root, rel)) as f:
             regs[rel] = set(re.findall(r"\b\w+_reg\b", f.read()))
         candidates += ["%s:%d" % (rel, n) for n in sorted(lines_of[rel])]
@@ -602,9 +616,11 @@ def draw(args):
     with open(args.table, "a") as f:
         if fresh:
             f.write("\n".join(TABLE_NOTE) + "\n" + "\t".join(COLUMNS) + "\n")
-        f.write("# draw with seed %s, %d control and %d data lines%s\n"
+        f.write("# draw with seed %s, %d control and %d data lines%s%s\n"
                 % (args.seed, args.control, args.count - args.control,
-                   "".join(", %d from %s" % (args.count // len(groups), " ".join(g)) for g in groups)))
+                   "".join(", %d from %s" % (args.count // len(groups), " ".join(g)) for g in groups),
+                   ", from lines added or changed since %s" % args.changed_since
+                   if args.changed_since else ""))
         for r in rows:
             f.write("\t".join(r[c] for c in COLUMNS) + "\n")
     for r in rows:
@@ -618,6 +634,8 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--group", action="append", default=[],
                         help="comma-separated files of rtl/ that share the rows equally with the other groups")
+    parser.add_argument("--changed-since", default="",
+                        help="draw only from lines added or changed since this commit")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
