@@ -61,6 +61,29 @@ The command was::
      --group gcr_csr.v,gcr_csr_cnt.v,gcr_csr_fq.v,gcr_csr_evinc.v,gcr_csr_popcount.v \
      --group gcr_ctpace.v,gcr_l1ret.v,gcr_l1rsp.v
 
+A draw with the seed ``goldcrest-4`` takes one row from each of four modules
+that no earlier draw had reached, each module a group of its own: 4 rows, 2
+control and 2 datapath (m44 to m47).
+
+.. list-table:: Groups of the draw with the seed goldcrest-4
+   :header-rows: 1
+
+   * - Group
+     - Files
+   * - L2 request arbiter
+     - ``gcr_arb``
+   * - AXI read master
+     - ``gcr_axi``
+   * - replacement
+     - ``gcr_repl``
+   * - L2 output queue
+     - ``gcr_l2oq``
+
+The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-4 --count 4 --control 2 \
+     --group gcr_arb.v --group gcr_axi.v --group gcr_repl.v --group gcr_l2oq.v
+
 .. list-table:: Operators
    :header-rows: 1
 
