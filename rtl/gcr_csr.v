@@ -82,6 +82,7 @@ module gcr_csr #(
   // register words
   localparam [31:0] ID_VALUE = 32'h47435442;
   localparam [31:0] VERSION_VALUE = {16'd0, `GCR_VERSION_MAJOR, `GCR_VERSION_MINOR};
+  localparam [31:0] FEATURES_VALUE = 32'd1 << `GCR_FEATURE_SVNAPOT;
   localparam [5:0] W_ID = 6'd0;
   localparam [5:0] W_PARAM0 = 6'd1;
   localparam [5:0] W_PARAM1 = 6'd2;
@@ -95,6 +96,7 @@ module gcr_csr #(
   localparam [5:0] W_FQ_GPA_LO = 6'd10;
   localparam [5:0] W_FQ_GPA_HI = 6'd11;
   localparam [5:0] W_VERSION = 6'd12;
+  localparam [5:0] W_FEATURES = 6'd13;
   localparam [5:0] W_KEY_STATUS = 6'd16;
   localparam [5:0] W_REKEY = 6'd17;
   localparam [1:0] D_WAY_MASK = 2'd0;
@@ -226,6 +228,7 @@ module gcr_csr #(
         W_PARAM1: dec_rdata = PARAM1;
         W_PARAM2: dec_rdata = PARAM2;
         W_VERSION: dec_rdata = VERSION_VALUE;
+        W_FEATURES: dec_rdata = FEATURES_VALUE;
         W_IRQ_EN: begin
           dec_readonly = 1'b0;
           dec_target = T_IRQ_EN;

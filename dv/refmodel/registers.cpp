@@ -46,6 +46,7 @@ RegisterModel::RegisterModel(const RegisterParams& params) : params_(params) {
   fixed("PARAM1", kRegParam1, param1());
   fixed("PARAM2", kRegParam2, param2());
   fixed("VERSION", kRegVersion, kVersionValue);
+  fixed("FEATURES", kRegFeatures, kFeaturesValue);
   RegisterInfo irq;
   irq.name = "IRQ_EN";
   irq.offset = kRegIrqEn;

@@ -24,10 +24,10 @@ constexpr uint32_t kRegFqVaHi = GCR_REG_FQ_VA_HI;
 constexpr uint32_t kRegFqGpaLo = GCR_REG_FQ_GPA_LO;
 constexpr uint32_t kRegFqGpaHi = GCR_REG_FQ_GPA_HI;
 constexpr uint32_t kRegVersion = GCR_REG_VERSION;
+constexpr uint32_t kRegFeatures = GCR_REG_FEATURES;
 constexpr uint32_t kRegKeyStatus = GCR_REG_KEY_STATUS;
 constexpr uint32_t kRegRekey = GCR_REG_REKEY;
 constexpr uint32_t kIdValue = GCR_ID_VALUE;
-constexpr uint32_t kVersionValue = GCR_VERSION_VALUE;
 
 constexpr uint32_t reg_way_mask(uint32_t domain) { return GCR_REG_WAY_MASK(domain); }
 constexpr uint32_t reg_l1_quota(uint32_t domain) { return GCR_REG_L1_QUOTA(domain); }
@@ -57,7 +57,7 @@ static_assert(kRegIrqEn == 0x010 && kRegFqStatus == 0x014 && kRegFqPop == 0x018 
               "fault queue registers");
 static_assert(kRegKeyStatus == 0x040 && kRegRekey == 0x044, "key registers");
 static_assert(kIdValue == 0x47435442, "ID value");
-static_assert(kRegVersion == 0x030 && kVersionValue == 0x00000100, "release 1.0");
+static_assert(kRegVersion == 0x030 && kRegFeatures == 0x034, "release registers");
 static_assert(reg_way_mask(0) == 0x100 && reg_way_mask(15) == 0x1f0 && reg_l1_quota(3) == 0x134 &&
                   reg_ct_ctrl(7) == 0x178,
               "per-domain registers at 0x100 + 16d");
@@ -102,6 +102,15 @@ static_assert(GCR_L1_QUOTA_QUOTA_MASK == 0x7fu &&
                   field(~0u, GCR_CT_CTRL_ENABLE_SHIFT, GCR_CT_CTRL_ENABLE_MASK) == 1u &&
                   field(~0u, GCR_CT_CTRL_DEADLINE_SHIFT, GCR_CT_CTRL_DEADLINE_MASK) == 0xffffu << 16,
               "policy fields");
+
+// release 1.1, built with Svnapot
+constexpr uint32_t kVersionMajor = 1;
+constexpr uint32_t kVersionMinor = 1;
+constexpr uint32_t kVersionValue = field(kVersionMajor, GCR_VERSION_MAJOR_SHIFT, GCR_VERSION_MAJOR_MASK) |
+                                   field(kVersionMinor, GCR_VERSION_MINOR_SHIFT, GCR_VERSION_MINOR_MASK);
+constexpr uint32_t kFeaturesValue = field(1, GCR_FEATURES_SVNAPOT_SHIFT, GCR_FEATURES_SVNAPOT_MASK);
+static_assert(kVersionValue == 0x00000101 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.1");
+static_assert(kFeaturesValue == 0x00000001 && GCR_FEATURES_SVNAPOT == 1u, "FEATURES: Svnapot in bit 0");
 
 const char* counter_name(int kind);
 

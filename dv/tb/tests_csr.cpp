@@ -118,13 +118,27 @@ void expect_irq(Harness& h, bool level, const char* what) {
 
 }  // namespace
 
-GCR_TEST(csr_id_param, "ID, VERSION and PARAM0 to PARAM2 against the build's parameters") {
+GCR_TEST(csr_id_param, "ID, VERSION, FEATURES and PARAM0 to PARAM2 against the build's parameters; writes to them refused") {
   start(h);
   Registers r(h);
-  for (uint32_t offset : {kRegId, kRegVersion, kRegParam0, kRegParam1, kRegParam2}) r.expect(offset, "identity");
+  for (uint32_t offset : {kRegId, kRegVersion, kRegFeatures, kRegParam0, kRegParam1, kRegParam2}) {
+    r.expect(offset, "identity");
+  }
   // read twice more, back to back
   r.expect(kRegParam0, "identity repeated");
   r.expect(kRegId, "identity repeated");
+
+  // release registers refuse writes of any value and strobes
+  for (uint32_t offset : {kRegVersion, kRegFeatures}) {
+    for (uint32_t strobe : {0xfu, 0x1u}) {
+      uint32_t data = ~r.model.read(offset);
+      if (!r.model.error(true, offset, strobe, data)) {
+        h.fail("test error: write to %03x accepted by the model", offset);
+      }
+      r.access(true, offset, data, strobe, "write to a release register");
+      r.expect(offset, "release register after a write");
+    }
+  }
 }
 
 GCR_TEST(csr_rw_reset, "reset values of every register, read and write of every RW register, partial strobes, reset again") {
@@ -146,7 +160,8 @@ GCR_TEST(csr_rw_reset, "reset values of every register, read and write of every 
     r.expect(info->offset, "after a partial-strobe write");
   }
   // read-only registers keep their value under writes
-  for (uint32_t offset : {kRegId, kRegVersion, kRegParam0, kRegParam1, kRegParam2, kRegFqStatus, kRegKeyStatus}) {
+  for (uint32_t offset :
+       {kRegId, kRegVersion, kRegFeatures, kRegParam0, kRegParam1, kRegParam2, kRegFqStatus, kRegKeyStatus}) {
     r.access(true, offset, (uint32_t)h.random(), 0xf, "write to RO");
     r.expect(offset, "RO after write");
   }

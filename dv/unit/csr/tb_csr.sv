@@ -44,6 +44,7 @@ module csr_env #(
   localparam logic [11:0] A_FQ_GPA_LO = 12'h028;
   localparam logic [11:0] A_FQ_GPA_HI = 12'h02C;
   localparam logic [11:0] A_VERSION = 12'h030;
+  localparam logic [11:0] A_FEATURES = 12'h034;
   localparam logic [11:0] A_KEY_STATUS = 12'h040;
   localparam logic [11:0] A_REKEY = 12'h044;
 
@@ -221,6 +222,8 @@ module csr_env #(
   int                    cov_rekey_again;
   int                    cov_counter_reads;
   int                    cov_multi_events;
+  int                    cov_release_reads;
+  int                    cov_release_writes;
 
   task automatic model_reset();
     m_irq_en = 1'b0;
@@ -263,6 +266,7 @@ module csr_env #(
     R_NONE,
     R_ID,
     R_VERSION,
+    R_FEATURES,
     R_PARAM0,
     R_PARAM1,
     R_PARAM2,
@@ -302,6 +306,7 @@ module csr_env #(
       'h028: return R_FQ_GPA_LO;
       'h02C: return R_FQ_GPA_HI;
       'h030: return R_VERSION;
+      'h034: return R_FEATURES;
       'h040: return R_KEY_STATUS;
       'h044: return R_REKEY;
       default: ;
@@ -358,7 +363,8 @@ module csr_env #(
     value = '0;
     case (r)
       R_ID: value = 32'h47435442;
-      R_VERSION: value = 32'h00000100;
+      R_VERSION: value = 32'h00000101;
+      R_FEATURES: value = 32'h00000001;
       R_PARAM0: begin
         value[4:0] = 5'(NCORES);
         value[12:8] = 5'(NDOMAINS);
@@ -464,6 +470,10 @@ module csr_env #(
         else cov_reads++;
         r = decode(t_addr, domain, code);
         if (!t_write && !t_error && r == R_COUNT) cov_counter_reads++;
+        if (r inside {R_VERSION, R_FEATURES}) begin
+          if (t_write && t_error) cov_release_writes++;
+          else if (!t_write && !t_error) cov_release_reads++;
+        end
         if (t_write && !t_error) begin
           case (r)
             R_IRQ_EN: m_irq_en = t_wdata[0];
@@ -858,6 +868,8 @@ module csr_env #(
     cov_rekey_again = 0;
     cov_counter_reads = 0;
     cov_multi_events = 0;
+    cov_release_reads = 0;
+    cov_release_writes = 0;
     repeat (3) @(negedge clk);
     rst = 1'b0;
     @(negedge clk);
@@ -867,6 +879,19 @@ module csr_env #(
     transfer(1'b0, A_PARAM0, 0);
     transfer(1'b0, A_PARAM1, 0);
     transfer(1'b0, A_PARAM2, 0);
+
+    // release registers are read-only, writes change nothing
+    transfer(1'b0, A_VERSION, 0);
+    transfer(1'b0, A_FEATURES, 0);
+    transfer(1'b1, A_VERSION, 32'h00000100);
+    transfer(1'b1, A_FEATURES, '1);
+    apb(1'b1, A_FEATURES, 32'd0, 4'h1, 1'b0);
+    transfer(1'b0, A_FEATURES, 0);
+    transfer(1'b0, A_VERSION, 0);
+    if (cov_release_reads != 4 || cov_release_writes != 3) begin
+      fail($sformatf("release registers: %0d reads and %0d refused writes, expected 4 and 3",
+                     cov_release_reads, cov_release_writes));
+    end
     for (int d = 0; d < 16; d++) begin
       transfer(1'b0, a_way_mask(d), 0);
       transfer(1'b0, a_l1_quota(d), 0);
