@@ -70,7 +70,7 @@ module gcr_l2bank #(
     input wire                flush_domain_valid,
     input wire [NDOMAINS-1:0] flush_domains,
 
-    // fence broadcast, for the one-cycle clears by kind, fractured flag and domain
+    // fence broadcast, for the one-cycle clears by kind, fractured and napot flags and domain
     input wire                    flush_fence_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`GCR_FENCE_W-1:0] flush_fence,
@@ -166,6 +166,8 @@ module gcr_l2bank #(
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES*KIND_W-1:0] kind_reg;
   reg [ENTRIES-1:0] fractured_reg;
+  reg [ENTRIES-1:0] napot_reg;
+  reg [ENTRIES-1:0] valid_kept;
   reg [ENTRIES-1:0] valid_next;
   reg [ENTRIES*TAG_W-1:0] domain_reg;
   reg [ENTRIES-1:0] plru_reg;
@@ -330,6 +332,7 @@ module gcr_l2bank #(
   wire [L2_WAYS*KIND_W-1:0] s2_kind_ways = kind_reg[s2_set_reg*L2_WAYS*KIND_W+:L2_WAYS*KIND_W];
   wire [L2_WAYS*TAG_W-1:0] s2_domain_ways = domain_reg[s2_set_reg*L2_WAYS*TAG_W+:L2_WAYS*TAG_W];
   wire [L2_WAYS-1:0] s2_plru = plru_reg[s2_set_reg*L2_WAYS+:L2_WAYS];
+  wire [L2_WAYS-1:0] s2_napot_ways = napot_reg[s2_set_reg*L2_WAYS+:L2_WAYS];
   // fields of packed records, not all of them used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_S1PERM_W-1:0] s2_new_s1perm = s2_xres_reg[`GCR_XRES_S1PERM];
@@ -377,6 +380,7 @@ module gcr_l2bank #(
       wire [ENTRY_W-1:0] entry = ram_rdata[mwy*ENTRY_W+:ENTRY_W];
       wire [`GCR_S1PERM_W-1:0] s1perm = entry[`GCR_L2E_S1PERM];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [`GCR_SIZE_W-1:0] size = s2_napot_ways[mwy] ? `GCR_SIZE_64K : `GCR_SIZE_4K;
       wire [NCORES-1:0] slot_match;
 
       for (msl = 0; msl < NCORES; msl = msl + 1) begin : g_slot
@@ -386,8 +390,8 @@ module gcr_l2bank #(
             .fence    (fence_filters[msl*FENCE_W+:FENCE_W]),
             .kind     (s2_kind_ways[mwy*KIND_W+:KIND_W]),
             .vpn      (entry[`GCR_L2E_VPN]),
-            .size     (`GCR_SIZE_4K),
-            .s1size   (`GCR_S1CODE_SIZE(entry[`GCR_L2E_S1SIZE], `GCR_SIZE_4K)),
+            .size     (size),
+            .s1size   (`GCR_S1CODE_SIZE(entry[`GCR_L2E_S1SIZE], size)),
             .asid     (entry[`GCR_L2E_ASID]),
             .vmid     (entry[`GCR_L2E_VMID]),
             .is_global(s1perm[`GCR_S1_G]),
@@ -418,12 +422,15 @@ module gcr_l2bank #(
     end
   end
 
+  // a marked way stands for its whole 64 KiB page
   wire s2_set_hit = |way_match;
+  wire s2_set_napot = |(way_match & s2_napot_ways);
+  wire [`GCR_SIZE_W-1:0] s2_set_size = s2_set_napot ? `GCR_SIZE_64K : `GCR_SIZE_4K;
   wire s2_sp_hit = sp_cmp_hit && (!sp_cmp_entry[`GCR_L2E_GMXR] || s2_ctx_reg[`GCR_CTX_GMXR]);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRY_W-1:0] s2_rsp_entry = s2_sp_hit ? sp_cmp_entry : s2_hit_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`GCR_SIZE_W-1:0] s2_rsp_size = s2_sp_hit ? sp_cmp_size : `GCR_SIZE_4K;
+  wire [`GCR_SIZE_W-1:0] s2_rsp_size = s2_sp_hit ? sp_cmp_size : s2_set_size;
   reg [XRES_W-1:0] s2_hit_xres;
 
   always @* begin
@@ -539,7 +546,9 @@ module gcr_l2bank #(
     new_entry[`GCR_L2E_GMXR] = (s3_kind != `GCR_KIND_S) && s3_ctx_reg[`GCR_CTX_GMXR];
   end
 
-  wire new_fractured = (s3_kind == `GCR_KIND_VS) && (s3_xres_reg[`GCR_XRES_S1SIZE] > s3_xres_reg[`GCR_XRES_SIZE]);
+  wire new_fractured = (s3_kind == `GCR_KIND_VS) &&
+      (s3_xres_reg[`GCR_XRES_S1SIZE] > s3_xres_reg[`GCR_XRES_SIZE]);
+  wire new_napot = (s3_xres_reg[`GCR_XRES_SIZE] == `GCR_SIZE_64K);
 
   // fill write check against every running fence, superpages included
   /* verilator lint_off UNUSEDSIGNAL */
@@ -628,15 +637,19 @@ module gcr_l2bank #(
       .plru_next   (s3_plru_next)
   );
 
-  // one-cycle fence clears by kind, fractured flag and domain
+  // one-cycle fence clears by kind, fractured and napot flags and domain
+  // A marked entry stands for sixteen pages whose sets differ, so an address
+  // fence clears every marked entry of the kind it probes or clears.
   wire [1:0] clear_type = flush_fence[`GCR_FENCE_TYPE];
+  wire clear_address = flush_fence_valid && flush_fence[`GCR_FENCE_AV];
   wire clear_gvma = flush_fence_valid && clear_type[1];
   wire clear_s = flush_fence_valid && (clear_type == `GCR_FENCE_SFENCE) &&
       !flush_fence[`GCR_FENCE_AV] && !flush_fence[`GCR_FENCE_ASV];
   wire clear_vs = clear_gvma && (flush_fence[`GCR_FENCE_AV] || !flush_fence[`GCR_FENCE_VMV]);
   wire clear_g = clear_gvma && !flush_fence[`GCR_FENCE_VMV];
-  wire clear_fractured = flush_fence_valid && (clear_type == `GCR_FENCE_VVMA) &&
-      flush_fence[`GCR_FENCE_AV];
+  wire clear_fractured = clear_address && (clear_type == `GCR_FENCE_VVMA);
+  wire clear_napot_s = clear_address && (clear_type == `GCR_FENCE_SFENCE);
+  wire clear_napot_g = clear_address && clear_type[1];
   wire [DOM_W-1:0] clear_domain = flush_fence[`GCR_FENCE_DOM];
   wire clear_own = flush_fence[`GCR_FENCE_DONLY];
 
@@ -651,19 +664,22 @@ module gcr_l2bank #(
     for (fe = 0; fe < ENTRIES; fe = fe + 1) begin
       entry_kind = kind_reg[fe*KIND_W+:KIND_W];
       entry_domain = domain_reg[fe*TAG_W+:TAG_W];
-      entry_cleared = ((entry_kind == `GCR_KIND_S) && clear_s) ||
-          ((entry_kind == `GCR_KIND_VS) && (clear_vs || (clear_fractured && fractured_reg[fe]))) ||
-          ((entry_kind == `GCR_KIND_G) && clear_g);
-      valid_next[fe] = valid_reg[fe] && !flush_tags[entry_domain] &&
+      entry_cleared =
+          ((entry_kind == `GCR_KIND_S) && (clear_s || (clear_napot_s && napot_reg[fe]))) ||
+          ((entry_kind == `GCR_KIND_VS) &&
+           (clear_vs || (clear_fractured && (fractured_reg[fe] || napot_reg[fe])))) ||
+          ((entry_kind == `GCR_KIND_G) && (clear_g || (clear_napot_g && napot_reg[fe])));
+      valid_kept[fe] = valid_reg[fe] && !flush_tags[entry_domain] &&
           !(entry_cleared && (!clear_own || tag_domain(entry_domain) == clear_domain));
     end
     if (s3_maint) begin
       for (fe = 0; fe < L2_WAYS; fe = fe + 1) begin
         if (s3_clear_reg[fe]) begin
-          valid_next[{{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT + fe[INDEX_W-1:0]] = 1'b0;
+          valid_kept[{{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT + fe[INDEX_W-1:0]] = 1'b0;
         end
       end
     end
+    valid_next = valid_kept;
     if (set_write) begin
       valid_next[write_index] = 1'b1;
     end
@@ -677,6 +693,18 @@ module gcr_l2bank #(
       valid_reg <= valid_next;
       if (touch) begin
         plru_reg[s3_set_reg*L2_WAYS+:L2_WAYS] <= s3_plru_next;
+      end
+    end
+  end
+
+  // the napot flag is cleared with valid, so it never marks a free way
+  always @(posedge clk) begin
+    if (rst) begin
+      napot_reg <= {ENTRIES{1'b0}};
+    end else begin
+      napot_reg <= napot_reg & valid_kept;
+      if (set_write) begin
+        napot_reg[write_index] <= new_napot;
       end
     end
   end

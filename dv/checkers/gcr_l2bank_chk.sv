@@ -39,6 +39,12 @@ module gcr_l2bank_chk #(
     input logic [    L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
     input logic [          L2_ENTRIES/4*TAG_W-1:0] domain_reg,
 
+    // a set-array hit resolved in s3 and the napot flag of its entry
+    input logic                   lookup_hit,
+    input logic                   s3_set_hit,
+    input logic                   hit_napot,
+    input logic [`GCR_SIZE_W-1:0] hit_size,
+
     // way masks and the fill's victim choice in s2
     input logic [        16*L2_WAYS-1:0] way_mask_all,
     input logic                          s2_fill,
@@ -245,6 +251,12 @@ module gcr_l2bank_chk #(
         write_way
     );
 
+  // a set-array hit on a marked entry returns the whole 64 KiB page
+  a_napot_hit_size :
+  assert property (@(posedge clk) disable iff (rst)
+    lookup_hit && s3_set_hit |-> hit_size == (hit_napot ? `GCR_SIZE_64K : `GCR_SIZE_4K))
+  else $error("l2bank: set hit of size %0d on an entry marked %0d", hit_size, hit_napot);
+
   // miss table: a shadow of live entries, each freed exactly once per allocation
   logic [MISS_ENTRIES-1:0] live_reg;
   logic [MISS_ENTRIES-1:0] free_hot;
@@ -346,6 +358,10 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .valid_reg      (valid_reg),
     .kind_reg       (kind_reg),
     .domain_reg     (domain_reg),
+    .lookup_hit     (lookup_hit),
+    .s3_set_hit     (s3_set_hit_reg),
+    .hit_napot      (napot_reg[s3_index]),
+    .hit_size       (s3_xres_reg[`GCR_XRES_SIZE]),
     .way_mask_all   (way_mask_all),
     .s2_fill        (s2_fill),
     .s2_mask        (s2_mask),

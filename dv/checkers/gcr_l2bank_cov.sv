@@ -1,8 +1,10 @@
 `include "gcr_defs.vh"
 
 module gcr_l2bank_cov #(
-    parameter L2_WAYS  = 8,
-    parameter NDOMAINS = 16
+    parameter L2_ENTRIES = 2048,
+    parameter L2_WAYS    = 8,
+    parameter NDOMAINS   = 16,
+    parameter TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
 ) (
     input wire clk,
     input wire rst,
@@ -32,7 +34,18 @@ module gcr_l2bank_cov #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     input wire                  stat_drop,
-    input wire [`GCR_DOM_W-1:0] stat_domain
+    input wire [`GCR_DOM_W-1:0] stat_domain,
+
+    // napot entries: fills, set hits and the entry flops
+    input wire                                set_write,
+    input wire                                new_napot,
+    input wire                                lookup_hit,
+    input wire                                s3_set_hit,
+    input wire                                hit_napot,
+    input wire [            L2_ENTRIES/4-1:0] valid_reg,
+    input wire [            L2_ENTRIES/4-1:0] napot_reg,
+    input wire [L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
+    input wire [      L2_ENTRIES/4*TAG_W-1:0] domain_reg
 );
 
   // a lookup counts as traffic of its domain for this many cycles
@@ -118,11 +131,58 @@ module gcr_l2bank_cov #(
   c_global_under_vmid_fence :
   cover property (@(posedge clk) disable iff (rst) global_under_vmid_fence);
 
+  // 64 KiB translations in the set array
+  c_napot_fill :
+  cover property (@(posedge clk) disable iff (rst) set_write && new_napot);
+
+  c_napot_hit :
+  cover property (@(posedge clk) disable iff (rst) lookup_hit && s3_set_hit && hit_napot);
+
+  // marked entries of each kind in the fence's domain, cleared by an address fence
+  localparam int ENTRIES = L2_ENTRIES / 4;
+  logic napot_s;
+  logic napot_vs;
+  logic napot_g;
+
+  always_comb begin
+    logic [`GCR_DOM_W-1:0] domain;
+    logic [`GCR_KIND_W-1:0] kind;
+    logic reach;
+    napot_s  = 1'b0;
+    napot_vs = 1'b0;
+    napot_g  = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      domain = '0;
+      domain[TAG_W-1:0] = domain_reg[e*TAG_W+:TAG_W];
+      kind = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
+      reach = valid_reg[e] && napot_reg[e] &&
+          (!flush_fence[`GCR_FENCE_DONLY] || domain == flush_fence[`GCR_FENCE_DOM]);
+      if (reach && kind == `GCR_KIND_S) napot_s = 1'b1;
+      if (reach && kind == `GCR_KIND_VS) napot_vs = 1'b1;
+      if (reach && kind == `GCR_KIND_G) napot_g = 1'b1;
+    end
+  end
+
+  wire address_fence = flush_fence_valid && flush_fence[`GCR_FENCE_AV];
+
+  c_napot_cleared_sfence :
+  cover property (@(posedge clk) disable iff (rst)
+    address_fence && fence_type == `GCR_FENCE_SFENCE && napot_s);
+
+  c_napot_cleared_hfence_vvma :
+  cover property (@(posedge clk) disable iff (rst)
+    address_fence && fence_type == `GCR_FENCE_VVMA && napot_vs);
+
+  c_napot_cleared_hfence_gvma :
+  cover property (@(posedge clk) disable iff (rst)
+    address_fence && fence_type[1] && napot_g);
+
 endmodule
 
 bind gcr_l2bank gcr_l2bank_cov #(
-    .L2_WAYS (L2_WAYS),
-    .NDOMAINS(NDOMAINS)
+    .L2_ENTRIES(L2_ENTRIES),
+    .L2_WAYS   (L2_WAYS),
+    .NDOMAINS  (NDOMAINS)
 ) u_l2bank_cov (
     .clk              (clk),
     .rst              (rst),
@@ -140,5 +200,14 @@ bind gcr_l2bank gcr_l2bank_cov #(
     .flush_fence_valid(flush_fence_valid),
     .flush_fence      (flush_fence),
     .stat_drop        (stat_drop),
-    .stat_domain      (stat_domain)
+    .stat_domain      (stat_domain),
+    .set_write        (set_write),
+    .new_napot        (new_napot),
+    .lookup_hit       (lookup_hit),
+    .s3_set_hit       (s3_set_hit_reg),
+    .hit_napot        (napot_reg[s3_index]),
+    .valid_reg        (valid_reg),
+    .napot_reg        (napot_reg),
+    .kind_reg         (kind_reg),
+    .domain_reg       (domain_reg)
 );

@@ -3,7 +3,9 @@
 module gcr_l2bank_fence_chk #(
     parameter int NCORES     = 8,
     parameter int L2_ENTRIES = 2048,
-    parameter int L2_WAYS    = 8
+    parameter int L2_WAYS    = 8,
+    parameter int NDOMAINS   = 16,
+    parameter int TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
 ) (
     input logic clk,
     input logic rst,
@@ -28,6 +30,17 @@ module gcr_l2bank_fence_chk #(
     input logic [           `GCR_DOM_W-1:0] write_domain,
     input logic [          `GCR_L2E_W-1:0] write_entry,
     input logic [          `GCR_SIZE_W-1:0] write_size,
+    input logic [  $clog2(L2_ENTRIES/4)-1:0] write_index,
+
+    // entry flops
+    input logic [                 L2_ENTRIES/4-1:0] valid_reg,
+    input logic [                 L2_ENTRIES/4-1:0] napot_reg,
+    input logic [     L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
+    input logic [           L2_ENTRIES/4*TAG_W-1:0] domain_reg,
+    // only the type, address flag, domain and domain-only flag take part
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                 `GCR_FENCE_W-1:0] flush_fence,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // a set hit resolved in s3 and the valid flop of its entry
     input logic lookup_hit,
@@ -126,11 +139,77 @@ module gcr_l2bank_fence_chk #(
   assert property (@(posedge clk) disable iff (rst) lookup_issue |-> !mop_valid && !lookup_block)
   else $error("l2bank: lookup issued ahead of a maintenance op or while lookups were held");
 
-  // no fill is written that a running fence matches
+  // no fill is written that a running fence matches, a napot fill under 64 KiB
   assert property (@(posedge clk) disable iff (rst) set_write |-> !any_fence_matches(
-      fence_filters, fence_active, write_kind, write_domain, write_entry, `GCR_SIZE_4K
+      fence_filters, fence_active, write_kind, write_domain, write_entry, write_size
   ))
   else $error("l2bank: set-array fill written that a running fence matches");
+
+  // the set array takes 4 KiB and 64 KiB translations only
+  assert property (@(posedge clk) disable iff (rst)
+    set_write |-> write_size == `GCR_SIZE_4K || write_size == `GCR_SIZE_64K)
+  else $error("l2bank: set-array fill of size %0d", write_size);
+
+  assert property (@(posedge clk) disable iff (rst) sp_wr_valid |-> write_size >= `GCR_SIZE_2M)
+  else $error("l2bank: superpage fill of size %0d", write_size);
+
+  // A fence with an address clears every marked entry of the kind it stands for (S for
+  // SFENCE.VMA, VS for HFENCE.VVMA, G for HFENCE.GVMA) in its own domain, or in every domain
+  // without domain_only, whatever the ASID and VMID. Only a fill written in that cycle may
+  // hold the entry after it.
+  localparam int ENTRIES = L2_ENTRIES / 4;
+
+  function automatic logic [`GCR_KIND_W-1:0] napot_kind(logic [1:0] fence_type);
+    case (fence_type)
+      `GCR_FENCE_SFENCE: return `GCR_KIND_S;
+      `GCR_FENCE_VVMA: return `GCR_KIND_VS;
+      default: return `GCR_KIND_G;
+    endcase
+  endfunction
+
+  function automatic logic [`GCR_DOM_W-1:0] widen(logic [TAG_W-1:0] tag);
+    logic [`GCR_DOM_W-1:0] wide;
+    wide = '0;
+    wide[TAG_W-1:0] = tag;
+    return wide;
+  endfunction
+
+  logic [ENTRIES-1:0] napot_doomed;
+  logic [ENTRIES-1:0] doomed_prev;
+  logic [ENTRIES-1:0] written_prev;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      napot_doomed[e] = flush_fence_valid && flush_fence[`GCR_FENCE_AV] && valid_reg[e] &&
+          napot_reg[e] && kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W] ==
+          napot_kind(flush_fence[`GCR_FENCE_TYPE]) &&
+          (!flush_fence[`GCR_FENCE_DONLY] ||
+           widen(domain_reg[e*TAG_W+:TAG_W]) == flush_fence[`GCR_FENCE_DOM]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    doomed_prev  <= napot_doomed;
+    written_prev <= '0;
+    if (set_write) written_prev[write_index] <= 1'b1;
+  end
+
+  a_napot_fenced :
+  assert property (@(posedge clk) disable iff (rst)
+    $past(!rst) |-> (doomed_prev & ~written_prev & valid_reg) == '0)
+  else $error("l2bank: a marked entry survived an address fence of its kind and domain");
+
+  // the flag marks valid entries only
+  a_napot_valid :
+  assert property (@(posedge clk) disable iff (rst) (napot_reg & ~valid_reg) == '0)
+  else $error("l2bank: napot flag on an invalid entry");
+
+  // a written entry is marked exactly when it is a 64 KiB translation
+  a_napot_written :
+  assert property (@(posedge clk) disable iff (rst)
+    $past(!rst && set_write) |->
+        napot_reg[$past(write_index)] == ($past(write_size) == `GCR_SIZE_64K))
+  else $error("l2bank: napot flag differs from the size of the fill written");
 
   assert property (@(posedge clk) disable iff (rst) sp_wr_valid |-> !any_fence_matches(
       fence_filters, fence_active, write_kind, write_domain, write_entry, write_size
@@ -182,7 +261,8 @@ endmodule
 bind gcr_l2bank gcr_l2bank_fence_chk #(
     .NCORES    (NCORES),
     .L2_ENTRIES(L2_ENTRIES),
-    .L2_WAYS   (L2_WAYS)
+    .L2_WAYS   (L2_WAYS),
+    .NDOMAINS  (NDOMAINS)
 ) u_gcr_l2bank_fence_chk (
     .clk           (clk),
     .rst           (rst),
@@ -203,6 +283,12 @@ bind gcr_l2bank gcr_l2bank_fence_chk #(
     .write_domain  (s3_domain),
     .write_entry   (new_entry),
     .write_size    (sp_wr_size),
+    .write_index   (write_index),
+    .valid_reg     (valid_reg),
+    .napot_reg     (napot_reg),
+    .kind_reg      (kind_reg),
+    .domain_reg    (domain_reg),
+    .flush_fence   (flush_fence),
     .lookup_hit    (lookup_hit),
     .s3_set_hit    (s3_set_hit_reg),
     .s3_entry_valid(valid_reg[s3_index]),

@@ -13,6 +13,7 @@ module gcr_l2sp_chk #(
     input logic [`GCR_NBANKS*SP_ENTRIES-1:0] cmp_match,
     input logic                              wr_valid,
     input logic [            `GCR_DOM_W-1:0] wr_domain,
+    input logic [           `GCR_SIZE_W-1:0] wr_size,
     input logic [               L2_WAYS-1:0] wr_mask,
     input logic                              wr_written,
     input logic                              wr_dropped,
@@ -154,6 +155,7 @@ module gcr_l2sp_chk #(
   logic foreign_write;
   logic outside_groups;
   logic fenced_left;
+  logic small_held;
 
   always_comb begin
     slot_t written;
@@ -164,6 +166,7 @@ module gcr_l2sp_chk #(
     foreign_write  = 1'b0;
     outside_groups = 1'b0;
     fenced_left    = 1'b0;
+    small_held     = 1'b0;
     written_index  = -1;
     written        = '0;
     for (int e = 0; e < SP_ENTRIES; e++) begin
@@ -175,6 +178,7 @@ module gcr_l2sp_chk #(
       end
 
       if (valid_reg[e] && flush_prev[widen(domain_reg[e])]) flushed_left = 1'b1;
+      if (valid_reg[e] && size_reg[e] < `GCR_SIZE_2M) small_held = 1'b1;
 
       // entries the fence matched are gone after its cycle, one written in it included
       if (fence_prev_valid && valid_reg[e] && fence_matches(fence_prev, slot(e))) fenced_left = 1'b1;
@@ -230,6 +234,13 @@ module gcr_l2sp_chk #(
   a_fence_clears :
   assert property (@(posedge clk) disable iff (rst) !fenced_left);
 
+  // 64 KiB pages stay in the set array, so the array holds 2 MiB and up only
+  a_write_superpage :
+  assert property (@(posedge clk) disable iff (rst) wr_valid |-> wr_size >= `GCR_SIZE_2M);
+
+  a_superpages_only :
+  assert property (@(posedge clk) disable iff (rst) !small_held);
+
 endmodule
 
 bind gcr_l2sp gcr_l2sp_chk #(
@@ -244,6 +255,7 @@ bind gcr_l2sp gcr_l2sp_chk #(
     .cmp_match         (cmp_match),
     .wr_valid          (wr_valid),
     .wr_domain         (wr_domain),
+    .wr_size           (wr_size),
     .wr_mask           (wr_mask),
     .wr_written        (wr_written),
     .wr_dropped        (wr_dropped),

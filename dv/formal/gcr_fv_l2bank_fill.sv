@@ -13,6 +13,8 @@ module gcr_fv_l2bank_fill_prop #(
     input wire [INDEX_W-1:0] write_index,
     input wire [WAY_W-1:0] write_way,
     input wire [ENTRIES-1:0] valid_reg,
+    input wire [ENTRIES-1:0] napot_reg,
+    input wire [`GCR_SIZE_W-1:0] write_size,
     input wire [ENTRIES*TAG_W-1:0] domain_reg,
     input wire [`GCR_DOM_W-1:0] s2_domain,
     input wire s2_fill,
@@ -46,6 +48,17 @@ module gcr_fv_l2bank_fill_prop #(
     chosen_domain <= s2_domain;
   end
 
+  // the last set write, for the napot flag it leaves
+  reg written_valid;
+  reg [INDEX_W-1:0] written_index;
+  reg written_napot;
+
+  always @(posedge clk) begin
+    written_valid <= !rst && set_write;
+    written_index <= write_index;
+    written_napot <= (write_size == `GCR_SIZE_64K);
+  end
+
   reg first = 1'b1;
 
   always @(posedge clk) begin
@@ -62,12 +75,21 @@ module gcr_fv_l2bank_fill_prop #(
                 tag_domain(domain_reg[write_index*TAG_W+:TAG_W]) == s3_domain);
         // only in a way of the domain's mask, so an empty mask never fills
         assert (chosen_mask[write_way]);
+        // the set array takes 4 KiB and 64 KiB translations only
+        assert (write_size == `GCR_SIZE_4K || write_size == `GCR_SIZE_64K);
       end
+      // a written entry is marked exactly when it is a 64 KiB translation
+      if (written_valid) begin
+        assert (napot_reg[written_index] == written_napot);
+      end
+      // the napot flag marks valid entries only
+      assert ((napot_reg & ~valid_reg) == {ENTRIES{1'b0}});
       // the superpage array is offered a fill only with the domain's nonempty mask
       if (sp_wr_valid) begin
         assert (s3_fill && chosen_valid && sp_wr_domain == s3_domain);
         assert (sp_wr_mask == chosen_mask);
         assert (chosen_mask != {L2_WAYS{1'b0}});
+        assert (write_size >= `GCR_SIZE_2M);
       end
     end
   end
@@ -87,6 +109,8 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .write_index (write_index),
     .write_way   (s3_way_reg),
     .valid_reg   (valid_reg),
+    .napot_reg   (napot_reg),
+    .write_size  (s3_xres_reg[`GCR_XRES_SIZE]),
     .domain_reg  (domain_reg),
     .s2_domain   (s2_domain),
     .s2_fill     (s2_fill),

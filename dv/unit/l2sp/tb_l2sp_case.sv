@@ -17,6 +17,8 @@ module tb_l2sp_case #(
   localparam int PORTS = `GCR_NBANKS;
   localparam int EW = `GCR_L2E_W;
   localparam int GROUP_SIZE = SP_ENTRIES / L2_WAYS;
+  localparam int SW = `GCR_SIZE_W;
+  localparam int FW = `GCR_FENCE_W;
 
   // dut
   logic                         rst;
@@ -40,6 +42,8 @@ module tb_l2sp_case #(
   logic                         wr_full;
   logic                         flush_domain_valid;
   logic [         NDOMAINS-1:0] flush_domains;
+  logic                         flush_fence_valid;
+  logic [               FW-1:0] flush_fence;
 
   gcr_l2sp #(
       .SP_ENTRIES(SP_ENTRIES),
@@ -68,8 +72,8 @@ module tb_l2sp_case #(
       .wr_full           (wr_full),
       .flush_domain_valid(flush_domain_valid),
       .flush_domains     (flush_domains),
-      .flush_fence_valid (1'b0),
-      .flush_fence       ({`GCR_FENCE_W{1'b0}})
+      .flush_fence_valid (flush_fence_valid),
+      .flush_fence       (flush_fence)
   );
 
   // reference model: entries, replacement pointers, results due next cycle
@@ -85,7 +89,7 @@ module tb_l2sp_case #(
   int             pointer           [  NDOMAINS];
   bit             due_hit           [     PORTS];
   logic  [EW-1:0] due_entry         [     PORTS];
-  logic  [   1:0] due_size          [     PORTS];
+  logic  [SW-1:0] due_size          [     PORTS];
   bit             reset_seen = 1'b0;
 
   // event counts, every one must be seen
@@ -98,15 +102,61 @@ module tb_l2sp_case #(
   int             dropped_flush;
   int             flushed_entries;
   int             resets;
+  int             fenced_entries;
+  int             dropped_fence;
 
   function automatic bit global_of(logic [EW-1:0] entry);
     logic [`GCR_S1PERM_W-1:0] perm = entry[`GCR_L2E_S1PERM];
     return perm[`GCR_S1_G];
   endfunction
 
+  // page-number bits below a page size
+  function automatic int shift_of(logic [SW-1:0] size);
+    case (size)
+      `GCR_SIZE_4K: return 0;
+      `GCR_SIZE_64K: return 4;
+      `GCR_SIZE_2M: return 9;
+      `GCR_SIZE_1G: return 18;
+      default: return 27;
+    endcase
+  endfunction
+
   function automatic bit page_same(logic [`GCR_VPN_W-1:0] a, logic [`GCR_VPN_W-1:0] b,
-                                   logic [1:0] size);
-    return (a >> (9 * size)) == (b >> (9 * size));
+                                   logic [SW-1:0] size);
+    return (a >> shift_of(size)) == (b >> shift_of(size));
+  endfunction
+
+  // the first-stage size kept in an entry: code 0 is the entry's own size
+  function automatic logic [SW-1:0] s1_size(logic [EW-1:0] entry, logic [SW-1:0] size);
+    logic [1:0] code = entry[`GCR_L2E_S1SIZE];
+    return (code == 2'd0) ? size : SW'(code) + SW'(1);
+  endfunction
+
+  // the fence matching rules of the interface specification
+  function automatic bit fence_hits(slot_t s, logic [FW-1:0] f);
+    logic [`GCR_VPN_W-1:0] address = f[`GCR_FENCE_VPN];
+    bit asid_ok, vmid_eq;
+    if (!s.valid) return 1'b0;
+    if (f[`GCR_FENCE_DONLY] && s.domain != f[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] ||
+        (s.entry[`GCR_L2E_ASID] == f[`GCR_FENCE_ASID] && !global_of(s.entry));
+    vmid_eq = s.entry[`GCR_L2E_VMID] == f[`GCR_FENCE_VMID];
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE:
+      return s.kind == `GCR_KIND_S && asid_ok &&
+          (!f[`GCR_FENCE_AV] || page_same(s.entry[`GCR_L2E_VPN], address, s.size));
+      `GCR_FENCE_VVMA:
+      return s.kind == `GCR_KIND_VS && vmid_eq && asid_ok &&
+          (!f[`GCR_FENCE_AV] || page_same(s.entry[`GCR_L2E_VPN], address, s1_size(s.entry, s.size)));
+      default:
+      return (s.kind == `GCR_KIND_VS || s.kind == `GCR_KIND_G) &&
+          (!f[`GCR_FENCE_VMV] || vmid_eq) && (!f[`GCR_FENCE_AV] || s.kind == `GCR_KIND_VS ||
+          page_same(s.entry[`GCR_L2E_VPN], address, s.size));
+    endcase
+  endfunction
+
+  function automatic bit fencing(slot_t s);
+    return flush_fence_valid && fence_hits(s, flush_fence);
   endfunction
 
   function automatic bit lookup_hits(slot_t s, logic [`GCR_VPN_W-1:0] vpn, logic [1:0] kind,
@@ -142,13 +192,13 @@ module tb_l2sp_case #(
           if (cmp_entry[b*EW+:EW] !== due_entry[b]) begin
             fail($sformatf("port %0d entry %h, expected %h", b, cmp_entry[b*EW+:EW], due_entry[b]));
           end
-          if (cmp_size[b*2+:2] !== due_size[b]) begin
-            fail($sformatf("port %0d size %0d, expected %0d", b, cmp_size[b*2+:2], due_size[b]));
+          if (cmp_size[b*SW+:SW] !== due_size[b]) begin
+            fail($sformatf("port %0d size %0d, expected %0d", b, cmp_size[b*SW+:SW], due_size[b]));
           end
         end
       end
 
-      // lookups of this cycle see the array before the write and after the flush
+      // lookups of this cycle see the array before the write and after the flush and fence
       for (int b = 0; b < PORTS; b++) begin
         int found;
         found = 0;
@@ -157,6 +207,8 @@ module tb_l2sp_case #(
           for (int e = 0; e < SP_ENTRIES; e++) begin
             if (!flushing(
                     model[e].domain
+                ) && !fencing(
+                    model[e]
                 ) && lookup_hits(
                     model[e],
                     cmp_vpn[b*`GCR_VPN_W+:`GCR_VPN_W],
@@ -189,7 +241,7 @@ module tb_l2sp_case #(
         incoming.size   = wr_size;
         incoming.domain = wr_domain;
         for (int e = 0; e < SP_ENTRIES; e++) begin
-          logic [1:0] larger;
+          logic [SW-1:0] larger;
           larger = (model[e].size > wr_size) ? model[e].size : wr_size;
           if (model[e].valid && model[e].kind == wr_kind && model[e].domain == wr_domain &&
               (wr_kind == `GCR_KIND_S || model[e].entry[`GCR_L2E_VMID] == wr_entry[`GCR_L2E_VMID]) &&
@@ -207,6 +259,9 @@ module tb_l2sp_case #(
           dropped_flush++;
         end else if (duplicate) begin
           dropped_duplicate++;
+        end else if (fencing(incoming)) begin
+          // the fence of this cycle matches the write, which the bank could not see
+          dropped_fence++;
         end else begin
           for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
             if (!model[e].valid && wr_mask[e/GROUP_SIZE]) victim = e;
@@ -234,11 +289,14 @@ module tb_l2sp_case #(
           fail("model evicted another domain's entry");
         end
         if (victim >= 0) begin
-          // flush first, the written entry survives it
+          // flush and fence first, the written entry survives them
           for (int e = 0; e < SP_ENTRIES; e++) begin
             if (model[e].valid && flushing(model[e].domain)) begin
               model[e].valid = 1'b0;
               flushed_entries++;
+            end else if (fencing(model[e])) begin
+              model[e].valid = 1'b0;
+              fenced_entries++;
             end
           end
           model[victim] = incoming;
@@ -253,11 +311,14 @@ module tb_l2sp_case #(
              ));
       end
 
-      // flush
+      // flush and fence
       for (int e = 0; e < SP_ENTRIES; e++) begin
         if (model[e].valid && flushing(model[e].domain)) begin
           model[e].valid = 1'b0;
           flushed_entries++;
+        end else if (fencing(model[e])) begin
+          model[e].valid = 1'b0;
+          fenced_entries++;
         end
       end
 
@@ -306,7 +367,7 @@ module tb_l2sp_case #(
     wr_valid  = 1'b1;
     wr_entry  = entry;
     wr_kind   = 2'($urandom_range(0, 2));
-    wr_size   = 2'($urandom_range(1, 3));
+    wr_size   = SW'($urandom_range(`GCR_SIZE_2M, `GCR_SIZE_512G));
     wr_domain = 4'($urandom_range(0, NDOMAINS - 1));
     if (NDOMAINS < 16 && $urandom_range(0, 49) == 0) wr_domain = 4'($urandom_range(NDOMAINS, 15));
     wr_mask = domain_mask[wr_domain%NDOMAINS];
@@ -321,8 +382,9 @@ module tb_l2sp_case #(
     logic [3:0] domain = 4'($urandom_range(0, NDOMAINS - 1));
     int e = $urandom_range(0, SP_ENTRIES - 1);
     if ($urandom_range(0, 9) < 7 && model[e].valid) begin
-      logic [`GCR_VPN_W-1:0] offset_bits = `GCR_VPN_W'($urandom()) & ((38'd1 << (9 * model[e].size)) - 1);
-      vpn = model[e].entry[`GCR_L2E_VPN] & ~((38'd1 << (9 * model[e].size)) - 1) | offset_bits;
+      logic [`GCR_VPN_W-1:0] low = (38'd1 << shift_of(model[e].size)) - 1;
+      logic [`GCR_VPN_W-1:0] offset_bits = `GCR_VPN_W'($urandom()) & low;
+      vpn = model[e].entry[`GCR_L2E_VPN] & ~low | offset_bits;
       kind = model[e].kind;
       domain = model[e].domain;
       vmid = model[e].entry[`GCR_L2E_VMID];
@@ -352,6 +414,36 @@ module tb_l2sp_case #(
     wr_mask = '0;
     flush_domain_valid = 1'b0;
     flush_domains = '0;
+    flush_fence_valid = 1'b0;
+    flush_fence = '0;
+  endtask
+
+  // One fence broadcast, mostly aimed at a model entry: an address inside the entry's page or
+  // 2 MiB beside it, and the entry's ASID, VMID and domain or others.
+  task automatic drive_fence();
+    logic [FW-1:0] f;
+    int e = $urandom_range(0, SP_ENTRIES - 1);
+    int ftype = $urandom_range(0, 3);
+    f = '0;
+    f[`GCR_FENCE_TYPE] = 2'(ftype);
+    f[`GCR_FENCE_AV] = ($urandom_range(0, 9) < 7);
+    f[`GCR_FENCE_VPN] = random_vpn();
+    f[`GCR_FENCE_ASV] = ftype < 2 && $urandom_range(0, 1) == 0;
+    f[`GCR_FENCE_ASID] = 16'($urandom_range(1, 3));
+    f[`GCR_FENCE_VMV] = ftype == 1 || (ftype >= 2 && $urandom_range(0, 1) == 0);
+    f[`GCR_FENCE_VMID] = 14'($urandom_range(1, 3));
+    f[`GCR_FENCE_DOM] = 4'($urandom_range(0, NDOMAINS - 1));
+    f[`GCR_FENCE_DONLY] = $urandom_range(0, 2) == 0;
+    if (model[e].valid && $urandom_range(0, 3) != 0) begin
+      logic [`GCR_VPN_W-1:0] low = (38'd1 << shift_of(model[e].size)) - 1;
+      f[`GCR_FENCE_VPN] = model[e].entry[`GCR_L2E_VPN] & ~low | (`GCR_VPN_W'($urandom()) & low);
+      if ($urandom_range(0, 3) == 0) f[`GCR_FENCE_VPN] = f[`GCR_FENCE_VPN] ^ (38'd1 << 9);
+      if ($urandom_range(0, 1) == 0) f[`GCR_FENCE_ASID] = model[e].entry[`GCR_L2E_ASID];
+      if ($urandom_range(0, 1) == 0) f[`GCR_FENCE_VMID] = model[e].entry[`GCR_L2E_VMID];
+      if ($urandom_range(0, 1) == 0) f[`GCR_FENCE_DOM] = model[e].domain;
+    end
+    flush_fence_valid = 1'b1;
+    flush_fence = f;
   endtask
 
   // random traffic for one cycle; a mask change flushes the domain, as the register file does
@@ -359,6 +451,7 @@ module tb_l2sp_case #(
     drive_idle();
     for (int b = 0; b < PORTS; b++) if (all_ports || $urandom_range(0, 9) < 6) drive_lookup(b);
     if ($urandom_range(0, 99) < write_percent) drive_write();
+    if ($urandom_range(0, 99) < 3) drive_fence();
     if ($urandom_range(0, 99) < 2) begin
       int d = $urandom_range(0, NDOMAINS - 1);
       flush_domain_valid = 1'b1;
@@ -417,11 +510,12 @@ module tb_l2sp_case #(
     @(negedge clk);
     @(negedge clk);
     $display(
-        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d dropped dup %0d full %0d flush %0d flushed %0d resets %0d",
+        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d dropped dup %0d full %0d flush %0d fence %0d flushed %0d fenced %0d resets %0d",
         CASE_ID, hits, misses, written_free, written_own, dropped_duplicate, dropped_full,
-        dropped_flush, flushed_entries, resets);
+        dropped_flush, dropped_fence, flushed_entries, fenced_entries, resets);
     if (hits == 0 || misses == 0 || written_free == 0 || written_own == 0 ||
-        dropped_duplicate == 0 || dropped_full == 0 || flushed_entries == 0) begin
+        dropped_duplicate == 0 || dropped_full == 0 || flushed_entries == 0 ||
+        fenced_entries == 0 || dropped_fence == 0) begin
       fail("some event was never exercised");
     end
     done = 1'b1;

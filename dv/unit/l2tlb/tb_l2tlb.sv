@@ -30,6 +30,13 @@ module tb_l2tlb #(
   localparam int KIND_VS = 1;
   localparam int KIND_G = 2;
 
+  // page sizes in the shared encoding
+  localparam int SIZE_4K = 0;
+  localparam int SIZE_64K = 1;
+  localparam int SIZE_2M = 2;
+  localparam int SIZE_1G = 3;
+  localparam int SIZE_512G = 4;
+
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [XRES_W-1:0] xres_t;
   typedef logic [REQ_W-1:0] req_t;
@@ -147,6 +154,8 @@ module tb_l2tlb #(
   int n_forced_join, n_flush, n_rekey, n_delivered, n_reset;
   int n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost;
   int n_sp_killed;
+  int n_napot_fill, n_napot_hit, n_napot_mop_clear;
+  int n_napot_clear[3];
 
   function automatic void fail(string msg);
     errors++;
@@ -173,6 +182,30 @@ module tb_l2tlb #(
 
   function automatic bit chance(input int percent);
     return rnd(100) < percent;
+  endfunction
+
+  // page-number bits below a page size
+  function automatic int shift_of(input int size);
+    case (size)
+      SIZE_4K: return 0;
+      SIZE_64K: return 4;
+      SIZE_2M: return 9;
+      SIZE_1G: return 18;
+      default: return 27;
+    endcase
+  endfunction
+
+  function automatic logic [37:0] low_mask(input int size);
+    return (38'd1 << shift_of(size)) - 38'd1;
+  endfunction
+
+  // first-stage size as an l2 entry keeps it: 0 for the entry's own size, else 2M to 512G
+  function automatic logic [1:0] s1_code(input int s1size);
+    return (s1size >= SIZE_2M) ? 2'(s1size - 1) : 2'd0;
+  endfunction
+
+  function automatic int s1_decode(input logic [1:0] code, input int own);
+    return (code == 2'd0) ? own : int'(code) + 1;
   endfunction
 
   // page tables and index
@@ -246,12 +279,12 @@ module tb_l2tlb #(
     region = 1'b0;
     foreach (regions[i]) begin
       if (regions[i].dom == dom && regions[i].kind == kind && regions[i].vmid == vmid &&
-          (vpn >> (9 * regions[i].size)) == (regions[i].base >> (9 * regions[i].size))) begin
+          (vpn >> shift_of(regions[i].size)) == (regions[i].base >> shift_of(regions[i].size))) begin
         size   = regions[i].size;
         region = 1'b1;
       end
     end
-    g = mix64(64'(vpn >> (9 * size)) ^ (64'(dom) << 40) ^ (64'(kind) << 44) ^ (64'(vmid) << 46) ^
+    g = mix64(64'(vpn >> shift_of(size)) ^ (64'(dom) << 40) ^ (64'(kind) << 44) ^ (64'(vmid) << 46) ^
               64'h1234_5678);
     glob = (kind != KIND_G) && (region || g[3:0] == 4'd0);
     foreach (force_global[i]) if (force_global[i] == vpn) glob = 1'b1;
@@ -265,12 +298,17 @@ module tb_l2tlb #(
         default: r[`GCR_XRES_STATUS] = `GCR_ST_AF;
       endcase
     end
-    r[`GCR_XRES_PPN] = h[63:20] & ~((44'd1 << (9 * size)) - 44'd1);
-    r[`GCR_XRES_SIZE] = 2'(size);
+    // a 64 KiB page takes ppn bits 3:0 from the page walked
+    r[`GCR_XRES_PPN] = h[63:20] & ~44'(low_mask(size));
+    if (size == SIZE_64K) r[`GCR_XRES_PPN] = r[`GCR_XRES_PPN] | 44'(vpn[3:0]);
+    r[`GCR_XRES_SIZE] = 3'(size);
+    // a vs translation may sit under a larger first-stage leaf (fractured)
     s1size = size;
-    if (kind == KIND_VS && h[18]) s1size = (size < 2) ? size + 1 : size;
-    if (kind == KIND_G) s1size = 0;
-    r[`GCR_XRES_S1SIZE] = 2'(s1size);
+    if (kind == KIND_VS && h[18]) begin
+      if (size <= SIZE_64K) s1size = SIZE_2M;
+      else if (size == SIZE_2M) s1size = SIZE_1G;
+    end
+    r[`GCR_XRES_S1SIZE] = 3'(s1size);
     s1perm = {h[30], 1'b1, glob, h[31], h[32], h[33], 1'b1};
     gperm = {h[34], 1'b1, 1'b1, h[35], h[36], 1'b1};
     r[`GCR_XRES_S1PERM] = (kind == KIND_G) ? 7'd0 : s1perm;
@@ -374,6 +412,7 @@ module tb_l2tlb #(
 
   typedef struct packed {
     logic v;
+    logic n;
     logic [1:0] kind;
     logic [3:0] dom;
     entry_t e;
@@ -382,7 +421,7 @@ module tb_l2tlb #(
   typedef struct packed {
     logic [1:0] kind;
     logic [3:0] dom;
-    logic [1:0] size;
+    logic [2:0] size;
     entry_t e;
   } sp_t;
 
@@ -496,7 +535,12 @@ module tb_l2tlb #(
   endfunction
 
   function automatic bit vpn_same(input logic [37:0] a, input logic [37:0] b, input int size);
-    return (a >> (9 * size)) == (b >> (9 * size));
+    return (a >> shift_of(size)) == (b >> shift_of(size));
+  endfunction
+
+  // a set-array entry's own size: the walked page, or its 64 KiB page when marked
+  function automatic int way_size(input way_t w);
+    return w.n ? SIZE_64K : SIZE_4K;
   endfunction
 
   function automatic bit sp_match(input ctx_t c, input sp_t s);
@@ -546,31 +590,40 @@ module tb_l2tlb #(
   endfunction
 
   function automatic bit fence_hit_way(input logic [F_W-1:0] f, input way_t w);
-    return fence_hit(f, int'(w.kind), w.e[`GCR_L2E_VPN], 0, int'(w.e[`GCR_L2E_S1SIZE]),
+    return fence_hit(f, int'(w.kind), w.e[`GCR_L2E_VPN], way_size(w),
+                     s1_decode(w.e[`GCR_L2E_S1SIZE], way_size(w)),
                      int'(w.e[`GCR_L2E_ASID]), int'(w.e[`GCR_L2E_VMID]), global_of(w.e),
                      int'(w.dom));
   endfunction
 
   function automatic bit fence_hit_sp(input logic [F_W-1:0] f, input sp_t e);
     return fence_hit(f, int'(e.kind), e.e[`GCR_L2E_VPN], int'(e.size),
-                     int'(e.e[`GCR_L2E_S1SIZE]), int'(e.e[`GCR_L2E_ASID]),
+                     s1_decode(e.e[`GCR_L2E_S1SIZE], int'(e.size)), int'(e.e[`GCR_L2E_ASID]),
                      int'(e.e[`GCR_L2E_VMID]), global_of(e.e), int'(e.dom));
   endfunction
 
-  // the one-cycle clears of the set array table
+  // The one-cycle clears of the set array table. A fence with an address also clears the
+  // marked entries of the kind it stands for, whatever their ASID and VMID.
   function automatic bit fence_clears(input logic [F_W-1:0] f, input way_t w);
     int ftype, kind;
-    bit fractured, hit;
+    bit fractured, hit, av;
     ftype = int'(f[`GCR_FENCE_TYPE]);
     kind = int'(w.kind);
-    fractured = (kind == KIND_VS) && (w.e[`GCR_L2E_S1SIZE] != 2'd0);
+    av = f[`GCR_FENCE_AV];
+    fractured = (kind == KIND_VS) && s1_decode(w.e[`GCR_L2E_S1SIZE], way_size(w)) > way_size(w);
     if (f[`GCR_FENCE_DONLY] && int'(w.dom) != int'(f[`GCR_FENCE_DOM])) return 1'b0;
     hit = 1'b0;
-    if (ftype == 0 && !f[`GCR_FENCE_AV] && !f[`GCR_FENCE_ASV]) hit = (kind == KIND_S);
-    if (ftype == 1 && f[`GCR_FENCE_AV]) hit = fractured;
-    if (ftype >= 2 && f[`GCR_FENCE_AV] && f[`GCR_FENCE_VMV]) hit = (kind == KIND_VS);
+    if (ftype == 0 && !av && !f[`GCR_FENCE_ASV]) hit = (kind == KIND_S);
+    if (ftype == 0 && av) hit = (kind == KIND_S) && w.n;
+    if (ftype == 1 && av) hit = (kind == KIND_VS) && (fractured || w.n);
+    if (ftype >= 2 && av && f[`GCR_FENCE_VMV]) hit = (kind == KIND_VS) || (kind == KIND_G && w.n);
     if (ftype >= 2 && !f[`GCR_FENCE_VMV]) hit = (kind == KIND_VS || kind == KIND_G);
     return hit;
+  endfunction
+
+  // the kind whose marked entries an address fence of a type clears
+  function automatic int napot_kind(input int ftype);
+    return (ftype == 0) ? KIND_S : ((ftype == 1) ? KIND_VS : KIND_G);
   endfunction
 
   function automatic bit fill_fenced(input ctx_t c, input xres_t x);
@@ -606,7 +659,7 @@ module tb_l2tlb #(
     e[`GCR_L2E_ASID] = c[`GCR_CTX_ASID];
     e[`GCR_L2E_VMID] = c[`GCR_CTX_VMID];
     e[`GCR_L2E_PPN] = x[`GCR_XRES_PPN];
-    e[`GCR_L2E_S1SIZE] = x[`GCR_XRES_S1SIZE];
+    e[`GCR_L2E_S1SIZE] = s1_code(int'(x[`GCR_XRES_S1SIZE]));
     e[`GCR_L2E_S1PERM] = x[`GCR_XRES_S1PERM];
     e[`GCR_L2E_GPERM] = x[`GCR_XRES_GPERM];
     e[`GCR_L2E_GMXR] = field_kind(c) != KIND_S && c[`GCR_CTX_GMXR];
@@ -618,8 +671,8 @@ module tb_l2tlb #(
     x = '0;
     x[`GCR_XRES_STATUS] = `GCR_ST_OK;
     x[`GCR_XRES_PPN] = e[`GCR_L2E_PPN];
-    x[`GCR_XRES_SIZE] = 2'(size);
-    x[`GCR_XRES_S1SIZE] = e[`GCR_L2E_S1SIZE];
+    x[`GCR_XRES_SIZE] = 3'(size);
+    x[`GCR_XRES_S1SIZE] = 3'(s1_decode(e[`GCR_L2E_S1SIZE], size));
     x[`GCR_XRES_S1PERM] = e[`GCR_L2E_S1PERM];
     x[`GCR_XRES_GPERM] = e[`GCR_L2E_GPERM];
     x[`GCR_XRES_S1VALID] = (kind != KIND_G);
@@ -977,6 +1030,7 @@ module tb_l2tlb #(
       if (has_s3 && op.maint) begin
         for (int w = 0; w < L2_WAYS; w++) begin
           if (op.clear[w]) begin
+            if (sa[b][op.mset][w].n) n_napot_mop_clear++;
             sa[b][op.mset][w].v = 1'b0;
             n_mop_clear++;
           end
@@ -1004,7 +1058,9 @@ module tb_l2tlb #(
                 hit_xres(op.sp_ent.e, int'(op.sp_ent.size), field_kind(op.ctx));
             n_sp_hit++;
           end else begin
-            q.rsp[`GCR_L2RSP_XRES] = hit_xres(op.set_ent.e, 0, field_kind(op.ctx));
+            q.rsp[`GCR_L2RSP_XRES] =
+                hit_xres(op.set_ent.e, way_size(op.set_ent), field_kind(op.ctx));
+            if (op.set_ent.n) n_napot_hit++;
           end
           q.waiters = 64'd1 << src;
           oq[b].push_back(q);
@@ -1085,7 +1141,7 @@ module tb_l2tlb #(
         else if (!key_valid[dom]) n_unkeyed++;
         else if (!current) n_stale++;
         else if (!live) n_killed++;
-        if (cache && size == 0 && !op.dup && (op.inv_cands | op.own_cands) != '0) begin
+        if (cache && size <= SIZE_64K && !op.dup && (op.inv_cands | op.own_cands) != '0) begin
           expect_write = 1'b1;
           way = int'(obs_way[b*4+:4]);
           if (!obs_set_write[b]) begin
@@ -1113,6 +1169,8 @@ module tb_l2tlb #(
             fail($sformatf(
                  "bank %0d fill evicted domain %0d for domain %0d", b, sa[b][set][way].dom, dom));
           sa[b][set][way].v = 1'b1;
+          sa[b][set][way].n = (size == SIZE_64K);
+          if (size == SIZE_64K) n_napot_fill++;
           sa[b][set][way].kind = m.ctx[`GCR_CTX_KIND];
           sa[b][set][way].dom = 4'(dom);
           sa[b][set][way].e = new_entry(m.ctx, op.xres);
@@ -1120,21 +1178,21 @@ module tb_l2tlb #(
           written_way[b] = way;
           n_set_write++;
         end else begin
-          if (cache && size == 0 && op.dup) n_dup++;
-          if (cache && size == 0 && !op.dup) begin
+          if (cache && size <= SIZE_64K && op.dup) n_dup++;
+          if (cache && size <= SIZE_64K && !op.dup) begin
             n_no_way++;
             ev_drop = 1'b1;
           end
         end
-        if (cache && size != 0 && op.mask != '0) begin
+        if (cache && size >= SIZE_2M && op.mask != '0) begin
           sp_next.kind = m.ctx[`GCR_CTX_KIND];
           sp_next.dom = 4'(dom);
-          sp_next.size = 2'(size);
+          sp_next.size = 3'(size);
           sp_next.e = new_entry(m.ctx, op.xres);
           sp_next_valid = 1'b1;
           sp_writes++;
           if (!dut.sp_wr_valid) fail($sformatf("bank %0d superpage write not sent", b));
-        end else if (cache && size != 0) begin
+        end else if (cache && size >= SIZE_2M) begin
           n_no_way++;
           ev_drop = 1'b1;
         end
@@ -1321,7 +1379,11 @@ module tb_l2tlb #(
       for (int w = 0; w < L2_WAYS; w++)
       if (sa[b][s][w].v && fence_clears(flush_fence, sa[b][s][w]) &&
           !(written_set[b] == s && written_way[b] == w)) begin
+        if (sa[b][s][w].n && flush_fence[`GCR_FENCE_AV] &&
+            int'(sa[b][s][w].kind) == napot_kind(int'(flush_fence[`GCR_FENCE_TYPE])))
+          n_napot_clear[int'(sa[b][s][w].kind)]++;
         sa[b][s][w].v = 1'b0;
+        sa[b][s][w].n = 1'b0;
         n_fence_clear++;
       end
       for (int j = spm.size() - 1; j >= 0; j--) begin
@@ -1482,7 +1544,7 @@ module tb_l2tlb #(
       dom = regions[i].dom;
       kind = regions[i].kind;
       if (kind != KIND_S) vmid = regions[i].vmid;
-      vpn = regions[i].base + 38'(rnd(4) * 17);
+      vpn = regions[i].base + (38'(rnd(4) * 17) & low_mask(regions[i].size));
     end else begin
       vpn = mix_pages[rnd(mix_pages.size())];
     end
@@ -2233,8 +2295,8 @@ module tb_l2tlb #(
       r.dom = d;
       r.kind = KIND_S;
       r.vmid = 0;
-      r.size = 1 + round;
-      r.base = 38'(mix64(64'(round + 4321))) & ~((38'd1 << (9 * r.size)) - 38'd1);
+      r.size = SIZE_2M + round;
+      r.base = 38'(mix64(64'(round + 4321))) & ~low_mask(r.size);
       regions.push_back(r);
       cs = make_ctx(r.base | 38'd5, KIND_S, 1, 0, d, 1'b0);
       killed = n_sp_killed;
@@ -2264,6 +2326,217 @@ module tb_l2tlb #(
       drain("superpage write race lookup");
       regions.delete(regions.size() - 1);
     end
+  endtask
+
+  // 64 KiB pages
+
+  // a page of a fresh 64 KiB region; for kind VS, fractured picks a first-stage leaf above
+  // 64 KiB (1), of 64 KiB (0), or either (-1)
+  function automatic ctx_t napot_page(input int kind, input int dom, input int vmid,
+                                      input int salt, input int page, input int fractured);
+    region_t r;
+    ctx_t c;
+    xres_t x;
+    for (int i = 0; i < 1000; i++) begin
+      r.dom = dom;
+      r.kind = kind;
+      r.vmid = (kind == KIND_S) ? 0 : vmid;
+      r.size = SIZE_64K;
+      r.base = 38'(mix64(64'(salt * 7727 + i))) & 38'h0f_ffff_fff0;
+      regions.push_back(r);
+      c = make_ctx(r.base | 38'(page), kind, 1, vmid, dom, 1'b0);
+      x = page_table(c);
+      if (fractured < 0 || (int'(x[`GCR_XRES_S1SIZE]) > SIZE_64K) == (fractured != 0)) return c;
+      regions.delete(regions.size() - 1);
+    end
+    $fatal(1, "no 64 KiB region found for salt %0d", salt);
+    return '0;
+  endfunction
+
+  // a 4 KiB page outside every region, with a first-stage leaf of its own size for kind VS
+  function automatic ctx_t plain_page(input int kind, input int dom, input int vmid,
+                                      input int salt);
+    ctx_t c;
+    xres_t x;
+    for (int i = 0; i < 100000; i++) begin
+      c = make_ctx(38'(mix64(64'(salt * 1000003 + i)) & 64'h0f_ffff_ffff), kind, 1, vmid, dom,
+                   1'b0);
+      x = page_table(c);
+      if (x[`GCR_XRES_STATUS] == `GCR_ST_OK && x[`GCR_XRES_SIZE] == `GCR_SIZE_4K &&
+          x[`GCR_XRES_S1SIZE] == `GCR_SIZE_4K)
+        return c;
+    end
+    $fatal(1, "no 4 KiB page found for salt %0d", salt);
+    return '0;
+  endfunction
+
+  // one lookup from a source, answered by a walk or a hit as expected
+  task automatic lookup_expect(input int src, input ctx_t c, input bit walk, input string what);
+    send(src, c, 1'b0, 1'b0);
+    wait_source(src, 2000);
+    if (ms_rsp[src][`GCR_L2RSP_RETRY] || ms_rsp[src][`GCR_L2RSP_WALK] != walk)
+      fail($sformatf("%s: %s, expected a %s", what,
+                     ms_rsp[src][`GCR_L2RSP_WALK] ? "walk" : "hit", walk ? "walk" : "hit"));
+  endtask
+
+  task automatic phase_napot();
+    ctx_t cn[3][2], cp[3][2], c, cq;
+    int kinds[3];
+    int doms[2];
+    int vmids[3];
+    int k, bank, set, cleared, fenced;
+    logic [F_W-1:0] f;
+    xres_t x;
+    $display("[%0d] 64 KiB pages: marked fills and hits, clears, probes and the fill check", cyc);
+    kinds = '{KIND_S, KIND_VS, KIND_G};
+    vmids = '{0, 3, 5};
+    doms = '{dm(0), dm(1)};
+
+    // a marked fill answers its own page only, and a hit returns the 64 KiB size
+    for (int i = 0; i < 4; i++) begin
+      int kind;
+      kind = (i == 3) ? KIND_VS : kinds[i];
+      c = napot_page(kind, doms[0], vmids[kind], 80 + i, 3 + i, (i == 3) ? 1 : 0);
+      cq = c;
+      cq[`GCR_CTX_VPN] = c[`GCR_CTX_VPN] ^ 38'd8;
+      lookup_expect(0, c, 1'b1, "first lookup of a 64 KiB page");
+      drain("napot fill");
+      lookup_expect(1, c, 1'b0, "second lookup of a 64 KiB page");
+      x = ms_rsp[1][`GCR_L2RSP_XRES];
+      if (x[`GCR_XRES_SIZE] != `GCR_SIZE_64K)
+        fail($sformatf("hit on a marked entry of kind %0d returned size %0d", kind,
+                       x[`GCR_XRES_SIZE]));
+      if (i == 3 && x[`GCR_XRES_S1SIZE] != `GCR_SIZE_2M)
+        fail($sformatf("fractured marked hit returned first-stage size %0d", x[`GCR_XRES_S1SIZE]));
+      if (i < 3 && x[`GCR_XRES_S1SIZE] != `GCR_SIZE_64K)
+        fail($sformatf("marked hit returned first-stage size %0d", x[`GCR_XRES_S1SIZE]));
+      lookup_expect(2, cq, 1'b1, "another page of a cached 64 KiB page");
+      drain("napot other page");
+    end
+
+    // one-cycle clears: an address fence of each type, with an address that covers no entry
+    // and ASID and VMID filters that match none, clears the marked entries of its kind
+    for (int i = 0; i < 3; i++) begin
+      for (int d = 0; d < 2; d++) begin
+        cn[i][d] = napot_page(kinds[i], doms[d], vmids[i], 100 + 2 * i + d, 5, 0);
+        cp[i][d] = plain_page(kinds[i], doms[d], vmids[i], 110 + 2 * i + d);
+      end
+    end
+    for (int ftype = 0; ftype < 4; ftype++) begin
+      for (int donly = 0; donly < 2; donly++) begin
+        for (int i = 0; i < 3; i++) begin
+          for (int d = 0; d < 2; d++) begin
+            send(4 * i + 2 * d, cn[i][d], 1'b0, 1'b0);
+            send(4 * i + 2 * d + 1, cp[i][d], 1'b0, 1'b0);
+          end
+        end
+        for (int s = 0; s < 12; s++) wait_source(s, 2000);
+        drain("napot clear setup");
+        for (int i = 0; i < 3; i++) begin
+          for (int d = 0; d < 2; d++) begin
+            lookup_expect(4 * i + 2 * d, cn[i][d], 1'b0, "marked entry before the fence");
+            lookup_expect(4 * i + 2 * d + 1, cp[i][d], 1'b0, "plain entry before the fence");
+          end
+        end
+        drain("napot clear resident");
+        f = '0;
+        f[`GCR_FENCE_TYPE] = 2'(ftype);
+        f[`GCR_FENCE_AV] = 1'b1;
+        f[`GCR_FENCE_VPN] = 38'h3f_0123_4560;
+        f[`GCR_FENCE_ASV] = (ftype < 2);
+        f[`GCR_FENCE_ASID] = (ftype < 2) ? 16'd7 : 16'd0;
+        f[`GCR_FENCE_VMV] = (ftype != 0);
+        f[`GCR_FENCE_VMID] = (ftype != 0) ? 14'd9 : 14'd0;
+        f[`GCR_FENCE_DOM] = 4'(doms[0]);
+        f[`GCR_FENCE_DONLY] = donly[0];
+        cleared = n_napot_clear[napot_kind(ftype)];
+        k = start_fence(f, 3, 1'b1);
+        step(5);
+        tb_active[k] = 1'b0;
+        if (n_napot_clear[napot_kind(ftype)] == cleared)
+          fail($sformatf("fence type %0d cleared no marked entry", ftype));
+        for (int i = 0; i < 3; i++) begin
+          for (int d = 0; d < 2; d++) begin
+            bit reach, napot_gone, plain_gone;
+            // the marked entries of the fence's kind in its reach, and every VS entry under
+            // HFENCE.GVMA with an address
+            reach = (d == 0) || (donly == 0);
+            napot_gone = reach && (kinds[i] == napot_kind(ftype) ||
+                                   (ftype >= 2 && kinds[i] == KIND_VS));
+            plain_gone = reach && ftype >= 2 && kinds[i] == KIND_VS;
+            lookup_expect(4 * i + 2 * d, cn[i][d], napot_gone,
+                          $sformatf("marked entry of kind %0d domain %0d after fence type %0d%s",
+                                    kinds[i], doms[d], ftype, donly ? " domain only" : ""));
+            lookup_expect(4 * i + 2 * d + 1, cp[i][d], plain_gone,
+                          $sformatf("plain entry of kind %0d domain %0d after fence type %0d%s",
+                                    kinds[i], doms[d], ftype, donly ? " domain only" : ""));
+          end
+        end
+        drain("napot clear");
+      end
+    end
+
+    // a probe compares a marked entry under 64 KiB: a fence of another page of the range
+    // clears it, and the same offset from a plain entry does not
+    cleared = n_napot_mop_clear;
+    c = cn[0][0];
+    cq = cp[0][0];
+    lookup_expect(0, c, 1'b0, "marked entry before the probe");
+    lookup_expect(1, cq, 1'b0, "plain entry before the probe");
+    drain("napot probe setup");
+    f = '0;
+    f[`GCR_FENCE_TYPE] = 2'd0;
+    f[`GCR_FENCE_AV] = 1'b1;
+    f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ 38'd10;
+    k = start_fence(f, 1000, 1'b0);
+    index_of(c[`GCR_CTX_VPN], KIND_S, 0, field_dom(c), tb_key_gen[field_dom(c)], bank, set);
+    fence_op(bank, set, NCORES'(1) << k);
+    step(4);
+    tb_filter[k][`GCR_FENCE_VPN] = cq[`GCR_CTX_VPN] ^ 38'd10;
+    index_of(cq[`GCR_CTX_VPN], KIND_S, 0, field_dom(cq), tb_key_gen[field_dom(cq)], bank, set);
+    fence_op(bank, set, NCORES'(1) << k);
+    step(4);
+    tb_active[k] = 1'b0;
+    if (n_napot_mop_clear == cleared) fail("probe did not clear the marked entry");
+    lookup_expect(2, c, 1'b1, "marked entry after a probe of its 64 KiB page");
+    lookup_expect(3, cq, 1'b0, "plain entry after a probe of another page");
+    drain("napot probe");
+
+    // a fill checked against a running fence of another page of its range is not written,
+    // at the first stage and at the G stage, and a 4 KiB fill beside the same offset is
+    for (int i = 0; i < 4; i++) begin
+      bit napot;
+      int kind;
+      napot = (i < 2);
+      kind = (i % 2 == 0) ? KIND_S : KIND_G;
+      c = napot ? napot_page(kind, doms[0], vmids[kind], 130 + i, 6, 0) :
+                  plain_page(kind, doms[0], vmids[kind], 140 + i);
+      f = '0;
+      f[`GCR_FENCE_TYPE] = (kind == KIND_S) ? 2'd0 : 2'd2;
+      f[`GCR_FENCE_AV] = 1'b1;
+      f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ 38'd3;
+      f[`GCR_FENCE_VMV] = (kind == KIND_G);
+      f[`GCR_FENCE_VMID] = (kind == KIND_G) ? 14'(vmids[kind]) : 14'd0;
+      f[`GCR_FENCE_DOM] = 4'(doms[0]);
+      hold_walks = 1'b1;
+      send(4, c, 1'b0, 1'b0);
+      step(20);
+      fenced = n_fill_fenced;
+      k = start_fence(f, 1000, 1'b0);
+      step(1);
+      void'(release_walk(-1));
+      hold_walks = 1'b0;
+      wait_source(4, 2000);
+      if ((n_fill_fenced != fenced) != napot)
+        fail($sformatf("%s fill of kind %0d %s by a fence of another page of its 64 KiB range",
+                       napot ? "64 KiB" : "4 KiB", kind, napot ? "written" : "dropped"));
+      tb_active[k] = 1'b0;
+      drain("napot fill check");
+      lookup_expect(5, c, napot, "page filled while a fence of its range ran");
+      drain("napot fill check lookup");
+    end
+
+    regions.delete();
   endtask
 
   // random phases
@@ -2466,6 +2739,7 @@ module tb_l2tlb #(
     phase_plru_isolation(1'b1);
     phase_fences();
     phase_sp_write_race();
+    phase_napot();
 
     // masks: disjoint, overlapping and zero, with few sets so that fills evict
     mix_domains.delete();
@@ -2490,11 +2764,20 @@ module tb_l2tlb #(
     for (int d = 0; d < NDOMAINS && d < 5; d++) mix_domains.push_back(d);
     key_valid[mix_domains[mix_domains.size()-1]] = 1'b0;
     regions.push_back('{dom: 0, kind: KIND_S, vmid: 0, base: 38'h12_3400_0000 & ~38'h1ff,
-                      size: 1});
+                      size: SIZE_2M});
     regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_VS, vmid: 3,
-                      base: 38'h00_5500_0000 & ~38'h3ffff, size: 2});
+                      base: 38'h00_5500_0000 & ~38'h3ffff, size: SIZE_1G});
     regions.push_back('{dom: 0, kind: KIND_G, vmid: 5, base: 38'h01_0000_0200 & ~38'h1ff,
-                      size: 1});
+                      size: SIZE_2M});
+    // 64 KiB pages of every kind, in the set array
+    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_S, vmid: 0, base: 38'h00_0000_1230,
+                      size: SIZE_64K});
+    regions.push_back('{dom: 0, kind: KIND_VS, vmid: 5, base: 38'h00_0777_0040,
+                      size: SIZE_64K});
+    regions.push_back('{dom: 2 % NDOMAINS, kind: KIND_VS, vmid: 3, base: 38'h00_0777_0050,
+                      size: SIZE_64K});
+    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_G, vmid: 3, base: 38'h00_0042_1110,
+                      size: SIZE_64K});
     fault_pct = 8;
     set_span  = 4;
     random_phase("mixed, small page set", 8000, 40, 1, 0);
@@ -2533,9 +2816,15 @@ module tb_l2tlb #(
     $display(
         "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d, superpage writes killed %0d",
         n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost, n_sp_killed);
+    $display("64 KiB fills %0d marked hits %0d, marked entries cleared by SFENCE.VMA %0d, HFENCE.VVMA %0d, HFENCE.GVMA %0d, by probes %0d",
+             n_napot_fill, n_napot_hit, n_napot_clear[KIND_S], n_napot_clear[KIND_VS],
+             n_napot_clear[KIND_G], n_napot_mop_clear);
     if (n_mop_clear == 0 || n_fence_clear == 0 || n_sp_fence_clear == 0 || n_fill_fenced == 0 ||
         n_hit_lost == 0)
       fail("a fence feature was never exercised");
+    if (n_napot_fill == 0 || n_napot_hit == 0 || n_napot_clear[KIND_S] == 0 ||
+        n_napot_clear[KIND_VS] == 0 || n_napot_clear[KIND_G] == 0 || n_napot_mop_clear == 0)
+      fail("a 64 KiB feature was never exercised");
     if (n_hit == 0 || n_join == 0 || n_set_write == 0 || n_sp_write == 0 || n_dup == 0 ||
         n_fault == 0 || n_stale + n_unkeyed == 0 || n_sp_hit == 0)
       fail("a feature was never exercised");

@@ -1,4 +1,5 @@
 +incdir+../../../rtl/include
+../../../rtl/gcr_sdn_match.v
 ../../../rtl/gcr_sdn_ops.v
 ../../../rtl/gcr_sdn.v
 ../../checkers/gcr_sdn_chk.sv

@@ -602,6 +602,164 @@ module sdn_env #(
 
 endmodule
 
+// the filter compare that the banks and the superpage array apply to entries and fills,
+// against the matching rules, with 64 KiB pages and first-stage sizes of every order
+module sdn_match_env (
+    input  logic        clk,
+    input  int unsigned seed,
+    output logic        done,
+    output int          errors
+);
+
+  localparam int FENCE_W = `GCR_FENCE_W;
+  localparam int VPN_W = `GCR_VPN_W;
+  localparam int SIZE_W = `GCR_SIZE_W;
+  localparam int VECTORS = 40000;
+
+  logic [FENCE_W-1:0] fence;
+  logic [`GCR_KIND_W-1:0] kind;
+  logic [VPN_W-1:0] vpn;
+  logic [SIZE_W-1:0] size;
+  logic [SIZE_W-1:0] s1size;
+  logic [`GCR_ASID_W-1:0] asid;
+  logic [`GCR_VMID_W-1:0] vmid;
+  logic is_global;
+  logic [`GCR_DOM_W-1:0] domain;
+  logic match;
+
+  gcr_sdn_match u_match (
+      .fence    (fence),
+      .kind     (kind),
+      .vpn      (vpn),
+      .size     (size),
+      .s1size   (s1size),
+      .asid     (asid),
+      .vmid     (vmid),
+      .is_global(is_global),
+      .domain   (domain),
+      .match    (match)
+  );
+
+  // page-number bits below a page size
+  function automatic int shift_of(logic [SIZE_W-1:0] page_size);
+    case (page_size)
+      `GCR_SIZE_4K: return 0;
+      `GCR_SIZE_64K: return 4;
+      `GCR_SIZE_2M: return 9;
+      `GCR_SIZE_1G: return 18;
+      default: return 27;
+    endcase
+  endfunction
+
+  function automatic bit covers(logic [VPN_W-1:0] page, logic [VPN_W-1:0] address,
+                                logic [SIZE_W-1:0] page_size);
+    return (page >> shift_of(page_size)) == (address >> shift_of(page_size));
+  endfunction
+
+  // an entry covers an address under its own size, and a VS entry under HFENCE.VVMA under
+  // its first-stage leaf size
+  function automatic bit expected();
+    bit asid_ok, vmid_eq;
+    logic [VPN_W-1:0] address = fence[`GCR_FENCE_VPN];
+    if (fence[`GCR_FENCE_DONLY] && domain != fence[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !fence[`GCR_FENCE_ASV] || (asid == fence[`GCR_FENCE_ASID] && !is_global);
+    vmid_eq = vmid == fence[`GCR_FENCE_VMID];
+    case (fence[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE:
+      return kind == `GCR_KIND_S && asid_ok &&
+          (!fence[`GCR_FENCE_AV] || covers(vpn, address, size));
+      `GCR_FENCE_VVMA:
+      return kind == `GCR_KIND_VS && vmid_eq && asid_ok &&
+          (!fence[`GCR_FENCE_AV] || covers(vpn, address, s1size));
+      default:
+      return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) &&
+          (!fence[`GCR_FENCE_VMV] || vmid_eq) &&
+          (!fence[`GCR_FENCE_AV] || kind == `GCR_KIND_VS || covers(vpn, address, size));
+    endcase
+  endfunction
+
+  // outcomes that must each be seen
+  int napot_in_range;
+  int napot_outside;
+  int small_beside;
+  int vs_first_stage;
+
+  initial begin
+    int unsigned state;
+    logic [VPN_W-1:0] base;
+    errors = 0;
+    done = 1'b0;
+    napot_in_range = 0;
+    napot_outside = 0;
+    small_beside = 0;
+    vs_first_stage = 0;
+    @(posedge clk);
+    state = $urandom(seed * 4099 + 17);
+    for (int i = 0; i < VECTORS; i++) begin
+      bit want, address_only;
+      base = VPN_W'({$urandom(), $urandom()});
+      kind = 2'($urandom_range(0, 2));
+      size = SIZE_W'($urandom_range(0, 4));
+      if ($urandom_range(0, 1) == 0) size = `GCR_SIZE_64K;
+      s1size = (kind == `GCR_KIND_VS && $urandom_range(0, 1) == 0) ?
+          SIZE_W'($urandom_range(int'(size), 4)) : size;
+      vpn = base;
+      asid = 16'($urandom_range(1, 3));
+      vmid = 14'($urandom_range(1, 3));
+      is_global = ($urandom_range(0, 4) == 0);
+      domain = 4'($urandom_range(0, 3));
+      fence = '0;
+      fence[`GCR_FENCE_TYPE] = 2'($urandom_range(0, 3));
+      fence[`GCR_FENCE_AV] = ($urandom_range(0, 9) < 8);
+      // another page of the entry's 64 KiB range, a page beside it, or an address elsewhere
+      case ($urandom_range(0, 3))
+        0: fence[`GCR_FENCE_VPN] = base ^ VPN_W'($urandom_range(1, 15));
+        1: fence[`GCR_FENCE_VPN] = base ^ (VPN_W'($urandom_range(1, 31)) << 4);
+        2: fence[`GCR_FENCE_VPN] = base ^ (VPN_W'(1) << $urandom_range(9, 30));
+        default: fence[`GCR_FENCE_VPN] = VPN_W'({$urandom(), $urandom()});
+      endcase
+      fence[`GCR_FENCE_ASV] = ($urandom_range(0, 1) == 0);
+      fence[`GCR_FENCE_ASID] = 16'($urandom_range(1, 3));
+      fence[`GCR_FENCE_VMV] = ($urandom_range(0, 1) == 0);
+      fence[`GCR_FENCE_VMID] = 14'($urandom_range(1, 3));
+      fence[`GCR_FENCE_DOM] = 4'($urandom_range(0, 3));
+      fence[`GCR_FENCE_DONLY] = ($urandom_range(0, 2) == 0);
+      #1;
+      want = expected();
+      if (match !== want) begin
+        errors++;
+        if (errors <= 20)
+          $error("sdn match: fence %h kind %0d vpn %h size %0d s1size %0d asid %0d vmid %0d global %0b domain %0d: match %b, expected %b",
+                 fence, kind, vpn, size, s1size, asid, vmid, is_global, domain, match, want);
+      end
+      address_only = fence[`GCR_FENCE_AV] && fence[`GCR_FENCE_TYPE] == `GCR_FENCE_SFENCE &&
+          kind == `GCR_KIND_S && !fence[`GCR_FENCE_ASV] && !fence[`GCR_FENCE_DONLY];
+      if (address_only && size == `GCR_SIZE_64K && vpn != fence[`GCR_FENCE_VPN]) begin
+        if (vpn[VPN_W-1:4] == fence[`GCR_FENCE_VPN] >> 4) begin
+          if (match) napot_in_range++;
+        end else if (!match) begin
+          napot_outside++;
+        end
+      end
+      if (address_only && size == `GCR_SIZE_4K && vpn[VPN_W-1:4] == fence[`GCR_FENCE_VPN] >> 4 &&
+          vpn != fence[`GCR_FENCE_VPN] && !match)
+        small_beside++;
+      if (fence[`GCR_FENCE_AV] && fence[`GCR_FENCE_TYPE] == `GCR_FENCE_VVMA &&
+          kind == `GCR_KIND_VS && s1size > size && match && !covers(vpn, fence[`GCR_FENCE_VPN], size))
+        vs_first_stage++;
+      @(posedge clk);
+    end
+    $display("sdn match: 64 KiB matched in its range %0d, missed outside %0d, 4 KiB missed beside %0d, vs matched under its first-stage size %0d",
+             napot_in_range, napot_outside, small_beside, vs_first_stage);
+    if (napot_in_range == 0 || napot_outside == 0 || small_beside == 0 || vs_first_stage == 0) begin
+      errors++;
+      $error("sdn match: some outcome was never seen");
+    end
+    done = 1'b1;
+  end
+
+endmodule
+
 module tb_sdn;
 
   localparam int NENVS = 2;
@@ -632,6 +790,16 @@ module tb_sdn;
       .errors(errors[0])
   );
 
+  logic match_done;
+  int   match_errors;
+
+  sdn_match_env u_match_env (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (match_done),
+      .errors(match_errors)
+  );
+
   sdn_env #(
       .NCORES  (4),
       .NDOMAINS(5),
@@ -652,8 +820,8 @@ module tb_sdn;
   initial begin
     int total;
     cycles = 0;
-    wait (done[0] && done[1]);
-    total = 0;
+    wait (done[0] && done[1] && match_done);
+    total = match_errors;
     foreach (errors[i]) total += errors[i];
     if (total == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", total);
