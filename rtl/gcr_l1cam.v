@@ -63,8 +63,9 @@ module gcr_l1cam #(
   reg [`GCR_S1PERM_W-1:0] s1perm_reg     [0:L1_ENTRIES-1];
   reg [ `GCR_GPERM_W-1:0] gperm_reg      [0:L1_ENTRIES-1];
 
-  // vpn segments of 9 bits, the top one 11 bits
-  function segments_equal;
+  // Vpn compare under a page size, the low segment split at 64 KiB. Both functions are
+  // automatic because the proof flow keeps one copy of a static function for every caller.
+  function automatic segments_equal;
     input [`GCR_VPN_W-1:0] a;
     input [`GCR_VPN_W-1:0] b;
     input [`GCR_SIZE_W-1:0] size;
@@ -77,7 +78,7 @@ module gcr_l1cam #(
     end
   endfunction
 
-  function [`GCR_SIZE_W-1:0] larger_size;
+  function automatic [`GCR_SIZE_W-1:0] larger_size;
     input [`GCR_SIZE_W-1:0] a;
     input [`GCR_SIZE_W-1:0] b;
     begin
@@ -203,8 +204,11 @@ module gcr_l1cam #(
   end
 
   // Duplicate check: an entry that some lookup would match together with the fill. The
-  // g-stage mxr mark is left out, so an entry of either mark keeps the page.
+  // g-stage mxr mark is left out, so an entry of either mark keeps the page. The fill is
+  // dropped under an entry at least as large, and otherwise replaces every duplicate, so a
+  // 4 KiB entry never keeps the other pages of a 64 KiB fill out of the L1.
   reg [L1_ENTRIES-1:0] duplicate;
+  reg [L1_ENTRIES-1:0] covering;
   reg [L1_ENTRIES-1:0] own;
 
   always @(*) begin
@@ -216,6 +220,7 @@ module gcr_l1cam #(
                    & ((fill_kind == `GCR_KIND_G) | global_reg[i]
                       | fill_s1perm[`GCR_S1_G] | (asid_reg[i] == fill_asid))
                    & segments_equal(vpn_reg[i], fill_vpn, larger_size(size_reg[i], fill_size));
+      covering[i] = duplicate[i] & (size_reg[i] >= fill_size);
     end
   end
 
@@ -239,14 +244,17 @@ module gcr_l1cam #(
     own_count = count_level[0];
   end
 
-  // placement: a free entry under quota, else one of the domain's own
+  // placement: the first smaller duplicate, else a free entry under quota, else one of the
+  // domain's own
   wire [L1_ENTRIES-1:0] free_entries;
   wire [L1_ENTRIES-1:0] free_first;
   wire [L1_ENTRIES-1:0] own_unreferenced;
   wire [L1_ENTRIES-1:0] own_untouched;
   wire [L1_ENTRIES-1:0] own_candidates;
   wire [L1_ENTRIES-1:0] own_first;
+  wire [L1_ENTRIES-1:0] duplicate_first;
   wire                  use_free;
+  wire                  replace_smaller;
   wire                  fill_write;
   wire [L1_ENTRIES-1:0] fill_target;
 
@@ -259,15 +267,19 @@ module gcr_l1cam #(
                         : ((|own_untouched) ? own_untouched : own);
   assign own_first = own_candidates & (~own_candidates + 1'b1);
 
+  assign duplicate_first = duplicate & (~duplicate + 1'b1);
+
   assign use_free = (|free_entries) & (own_count < fill_quota);
+  assign replace_smaller = |duplicate;
 
   assign fill_write = fill_valid
-                    & ~(|duplicate)
+                    & ~(|covering)
                     & (fill_quota != {`GCR_QUOTA_W{1'b0}})
                     & (use_free | (|own))
                     & ~(flush_domain_valid & fill_domain_flushed);
 
-  assign fill_target = {L1_ENTRIES{fill_write}} & (use_free ? free_first : own_first);
+  assign fill_target = {L1_ENTRIES{fill_write}}
+                     & (replace_smaller ? duplicate_first : (use_free ? free_first : own_first));
 
   // not recently used: once every entry of a domain is marked, the domain's other marks are
   // cleared, so the entry used last is never its next victim. A fill is newer than a hit
@@ -304,15 +316,17 @@ module gcr_l1cam #(
   assign fill_own = own | fill_target;
   assign referenced_set = referenced_reg | touch_reg | fill_target;
   assign touch_round = (|touch_reg) & (&(referenced_set | ~touch_own));
-  assign fill_round = fill_write & (use_free ? ~(|own_unreferenced) : ~unreferenced_several);
+  assign fill_round = fill_write & (replace_smaller ? ~(|(own_unreferenced & ~duplicate))
+                                  : (use_free ? ~(|own_unreferenced) : ~unreferenced_several));
   assign referenced_clear = (({L1_ENTRIES{touch_round}} & touch_own & ~touch_reg)
                            | ({L1_ENTRIES{fill_round}} & fill_own)) & ~fill_target;
 
-  // entry update
+  // entry update; the replaced duplicates other than the target are cleared
   wire [L1_ENTRIES-1:0] invalidate;
 
   assign invalidate = ({L1_ENTRIES{flush_fence_valid}} & fence_match)
-                    | ({L1_ENTRIES{flush_domain_valid}} & domain_flush_match);
+                    | ({L1_ENTRIES{flush_domain_valid}} & domain_flush_match)
+                    | ({L1_ENTRIES{fill_write}} & duplicate);
 
   always @(posedge clk) begin
     if (rst) begin

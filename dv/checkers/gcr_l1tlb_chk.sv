@@ -43,6 +43,8 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_VMID_W-1:0]              entry_vmid   [L1_ENTRIES],
   input logic [L1_ENTRIES-1:0]               entry_global,
   input logic [`GCR_SIZE_W-1:0]              entry_size   [L1_ENTRIES],
+  input logic [`GCR_SIZE_W-1:0]              entry_s1size [L1_ENTRIES],
+  input logic [L1_ENTRIES-1:0]               lookup_match,
   input logic [L1_ENTRIES-1:0]               fill_target,
   input logic                                fill_free,
   input logic [TAG_W-1:0]                    fill_domain,
@@ -178,6 +180,33 @@ module gcr_l1tlb_chk #(
   end
 
   no_duplicate_entries: assert property (@(posedge clk) disable iff (rst) !duplicate_pair);
+  lookup_one_entry: assert property (@(posedge clk) disable iff (rst) $onehot0(lookup_match));
+
+  logic size_unknown;
+
+  always_comb begin
+    size_unknown = 1'b0;
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (entry_valid[i] && entry_size[i] > `GCR_SIZE_512G) size_unknown = 1'b1;
+    end
+  end
+
+  entry_size_known: assert property (@(posedge clk) disable iff (rst) !size_unknown);
+
+  // a napot first-stage leaf over a 4 KiB g-stage page is kept as a 4 KiB first-stage page
+  logic napot_widened;
+
+  always_comb begin
+    napot_widened = 1'b0;
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (entry_valid[i] && entry_kind[i] == `GCR_KIND_VS && entry_s1size[i] == `GCR_SIZE_64K
+          && entry_size[i] != `GCR_SIZE_64K) begin
+        napot_widened = 1'b1;
+      end
+    end
+  end
+
+  napot_first_stage_own_page: assert property (@(posedge clk) disable iff (rst) !napot_widened);
 
   // quota and ownership of fills
   logic [6:0] fill_domain_count;
@@ -559,8 +588,10 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .entry_vmid    (u_cam.vmid_reg),
   .entry_global  (u_cam.global_reg),
   .entry_size    (u_cam.size_reg),
+  .entry_s1size  (u_cam.s1size_reg),
+  .lookup_match  (u_cam.lookup_match),
   .fill_target   (u_cam.fill_target),
-  .fill_free     (u_cam.use_free),
+  .fill_free     (u_cam.use_free & ~u_cam.replace_smaller),
   .fill_domain   (u_cam.fill_domain),
   .ct_enable        (ct_enable),
   .ct_deadline      (ct_deadline),

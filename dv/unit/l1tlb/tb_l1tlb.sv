@@ -185,8 +185,8 @@ module tb_l1tlb #(
     logic [37:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
-    logic [1:0]  s1size;
-    logic [1:0]  size;
+    logic [2:0]  s1size;
+    logic [2:0]  size;
     logic [43:0] ppn;
     logic [1:0]  status;
   } xres_t;
@@ -200,8 +200,8 @@ module tb_l1tlb #(
     logic [15:0] asid;
     logic        g;
     logic [37:0] vpn;
-    logic [1:0]  size;
-    logic [1:0]  s1size;
+    logic [2:0]  size;
+    logic [2:0]  s1size;
     xres_t       xres;
     bit          gmxr;
     bit          maybe;
@@ -343,11 +343,22 @@ module tb_l1tlb #(
     return kind_of(r) != `GCR_KIND_S && r.gmode != `GCR_MODE_BARE;
   endfunction
 
-  function automatic logic [55:0] translate_pa(logic [43:0] ppn, logic [1:0] size, logic [63:0] va);
+  // page number bits below a page size: 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB
+  function automatic int size_shift(logic [2:0] size);
+    case (size)
+      `GCR_SIZE_4K: return 0;
+      `GCR_SIZE_64K: return 4;
+      `GCR_SIZE_2M: return 9;
+      `GCR_SIZE_1G: return 18;
+      default: return 27;
+    endcase
+  endfunction
+
+  function automatic logic [55:0] translate_pa(logic [43:0] ppn, logic [2:0] size, logic [63:0] va);
     logic [67:0] base;
     logic [67:0] keep;
     base = {12'b0, ppn, 12'b0};
-    keep = (68'd1 << (12 + 9 * int'(size))) - 68'd1;
+    keep = (68'd1 << (12 + size_shift(size))) - 68'd1;
     return 56'((base & ~keep) | ({4'b0, va} & keep));
   endfunction
 
@@ -424,8 +435,8 @@ module tb_l1tlb #(
   endfunction
 
   // reference: entry matching, duplicates and the fence filter
-  function automatic bit covers(logic [37:0] vpn, logic [1:0] size, logic [37:0] other);
-    return (vpn >> (9 * int'(size))) == (other >> (9 * int'(size)));
+  function automatic bit covers(logic [37:0] vpn, logic [2:0] size, logic [37:0] other);
+    return (vpn >> size_shift(size)) == (other >> size_shift(size));
   endfunction
 
   function automatic bit entry_matches(entry_t e, req_t r);
@@ -439,7 +450,7 @@ module tb_l1tlb #(
   endfunction
 
   function automatic bit entries_collide(entry_t a, entry_t b);
-    logic [1:0] larger;
+    logic [2:0] larger;
     if (a.kind != b.kind || a.dom != b.dom) return 0;
     if (a.kind != `GCR_KIND_S && a.vmid != b.vmid) return 0;
     if (a.kind != `GCR_KIND_G && !a.g && !b.g && a.asid != b.asid) return 0;
@@ -502,10 +513,11 @@ module tb_l1tlb #(
                      (kind == `GCR_KIND_G) ? 0 : r.asid, r.va[49:12]);
   endfunction
 
-  function automatic logic [1:0] region_size(longint unsigned key, logic [37:0] vpn);
+  function automatic logic [2:0] region_size(longint unsigned key, logic [37:0] vpn);
     if (mix(key ^ 64'h11 ^ longint'(vpn >> 27)) % 16 == 0) return `GCR_SIZE_512G;
     if (mix(key ^ 64'h22 ^ longint'(vpn >> 18)) % 6 == 0) return `GCR_SIZE_1G;
     if (mix(key ^ 64'h33 ^ longint'(vpn >> 9)) % 3 == 0) return `GCR_SIZE_2M;
+    if (mix(key ^ 64'h55 ^ longint'(vpn >> 4)) % 3 == 0) return `GCR_SIZE_64K;
     return `GCR_SIZE_4K;
   endfunction
 
@@ -517,22 +529,24 @@ module tb_l1tlb #(
     longint unsigned h1;
     longint unsigned h2;
     longint unsigned h3;
-    logic [1:0] first_size;
-    logic [1:0] gstage_size;
+    logic [2:0] first_size;
+    logic [2:0] gstage_size;
     bit global_page;
     int pick;
     kind = kind_of(r);
     vpn = r.va[49:12];
     if (world_override.exists(page_key(r))) return world_override[page_key(r)];
     key = mix({32'(world_epoch), 20'(kind), 4'(r.dom)} ^ (longint'(kind == `GCR_KIND_S ? 14'd0 : r.vmid) << 40));
-    first_size = (kind == `GCR_KIND_G) ? 2'd0 : region_size(key ^ 64'h100, vpn);
-    gstage_size = (kind == `GCR_KIND_S) ? 2'd3 : region_size(key ^ 64'h200, vpn);
+    first_size = (kind == `GCR_KIND_G) ? `GCR_SIZE_4K : region_size(key ^ 64'h100, vpn);
+    gstage_size = (kind == `GCR_KIND_S) ? `GCR_SIZE_512G : region_size(key ^ 64'h200, vpn);
     x = '0;
     x.size = (first_size < gstage_size) ? first_size : gstage_size;
     if (kind == `GCR_KIND_G) x.size = gstage_size;
     x.s1size = (kind == `GCR_KIND_G) ? x.size : first_size;
-    global_page = (kind != `GCR_KIND_G) && (mix(key ^ 64'h44 ^ longint'(vpn >> (9 * int'(first_size)))) % 4 == 0);
-    h1 = mix(key ^ mix(longint'(vpn >> (9 * int'(x.size))) ^ (longint'((kind == `GCR_KIND_G || global_page) ? 16'd0 : r.asid) << 40)));
+    // a napot first-stage leaf over a 4 KiB g-stage page stands for its own page only
+    if (first_size == `GCR_SIZE_64K && x.size == `GCR_SIZE_4K) x.s1size = `GCR_SIZE_4K;
+    global_page = (kind != `GCR_KIND_G) && (mix(key ^ 64'h44 ^ longint'(vpn >> size_shift(first_size))) % 4 == 0);
+    h1 = mix(key ^ mix(longint'(vpn >> size_shift(x.size)) ^ (longint'((kind == `GCR_KIND_G || global_page) ? 16'd0 : r.asid) << 40)));
     h2 = mix(h1);
     h3 = mix(h2);
     pick = int'(h1 % 100);
@@ -696,6 +710,12 @@ module tb_l1tlb #(
   int cov_reset_traffic;
   int cov_first_after_reset;
   int cov_dup_dropped;
+  int cov_napot_dropped;
+  int cov_replace_smaller;
+  int cov_napot_replace;
+  int cov_napot_hit;
+  int cov_napot_fence_other;
+  int cov_napot_s1_own_page;
   int cov_quota_zero;
   int cov_replace;
   int cov_held_full;
@@ -782,7 +802,9 @@ module tb_l1tlb #(
     end
   endfunction
 
-  // reference fill with the quota rule; only what is certain is kept as certain
+  // Reference fill with the quota rule; only what is certain is kept as certain. A fill is
+  // dropped under a colliding entry at least as large, and otherwise replaces every smaller
+  // colliding entry, taking the place of one of them.
   function automatic void reference_fill(req_t r, xres_t x, int now, logic [NDOMAINS-1:0] flushed,
                                          logic [`GCR_QUOTA_W-1:0] domain_quota);
     entry_t fresh;
@@ -790,8 +812,11 @@ module tb_l1tlb #(
     int own_all;
     int total_present;
     int total_all;
-    bit dup_present;
-    bit dup_maybe;
+    bit large_present;
+    bit large_maybe;
+    bit small_present;
+    bit small_maybe;
+    bit napot_under;
     bit sure_free;
     bit replace_possible;
     bit insert_sure;
@@ -818,8 +843,11 @@ module tb_l1tlb #(
     own_all = 0;
     total_present = 0;
     total_all = 0;
-    dup_present = 0;
-    dup_maybe = 0;
+    large_present = 0;
+    large_maybe = 0;
+    small_present = 0;
+    small_maybe = 0;
+    napot_under = 0;
     foreach (cache[i]) begin
       total_all++;
       if (!cache[i].maybe) total_present++;
@@ -828,18 +856,51 @@ module tb_l1tlb #(
         if (!cache[i].maybe) own_present++;
       end
       if (entries_collide(cache[i], fresh)) begin
-        if (cache[i].maybe) dup_maybe = 1;
-        else dup_present = 1;
+        if (cache[i].size >= fresh.size) begin
+          if (cache[i].maybe) large_maybe = 1;
+          else large_present = 1;
+          if (!cache[i].maybe && cache[i].size == `GCR_SIZE_64K && fresh.size == `GCR_SIZE_4K) napot_under = 1;
+        end else begin
+          if (cache[i].maybe) small_maybe = 1;
+          else small_present = 1;
+        end
       end
     end
-    if (dup_present) begin
+    if (large_present) begin
       cov_dup_dropped++;
+      if (napot_under) cov_napot_dropped++;
       return;
     end
+
+    // a smaller entry that is surely present takes the fill, and nothing else is evicted
+    if (small_present && !large_maybe) begin
+      for (int i = cache.size() - 1; i >= 0; i--) begin
+        if (entries_collide(cache[i], fresh)) cache.delete(i);
+      end
+      cache.push_back(fresh);
+      mru[r.dom] = fresh.uid;
+      cov_replace_smaller++;
+      if (fresh.size == `GCR_SIZE_64K) cov_napot_replace++;
+      return;
+    end
+
+    // Without a larger entry every smaller one that is present is replaced, so those only
+    // maybe present can be dropped from the reference. Under a larger entry only maybe
+    // present, the fill itself and every smaller entry become uncertain.
+    for (int i = cache.size() - 1; i >= 0; i--) begin
+      if (entries_collide(cache[i], fresh)) begin
+        if (!large_maybe) begin
+          cache.delete(i);
+        end else if (cache[i].size < fresh.size) begin
+          cache[i].maybe = 1;
+          cache[i].maybe_cycle = now;
+        end
+      end
+    end
     sure_free = own_all < int'(domain_quota) && total_all < L1_ENTRIES;
-    replace_possible = !sure_free && own_all > 0;
-    insert_sure = !dup_maybe && (sure_free || own_present > 0);
-    insert_possible = sure_free || own_all > 0
+    replace_possible = !sure_free && own_all > 0 && !small_present;
+    insert_sure = !large_maybe && (sure_free || own_present > 0);
+    insert_possible = sure_free || own_all > 0 || small_maybe
                    || (own_present < int'(domain_quota) && total_present < L1_ENTRIES);
     if (replace_possible) begin
       cov_replace++;
@@ -1079,6 +1140,7 @@ module tb_l1tlb #(
         end
         mru[r.dom] = (consistent.size() == 1) ? consistent[0].uid : -1;
         if (consistent.size() == 1) begin
+          if (consistent[0].size == `GCR_SIZE_64K) cov_napot_hit++;
           confirm_uid(consistent[0].uid, pend_cycle);
           foreach (pend_entries[i]) begin
             if (pend_entries[i].uid != consistent[0].uid) remove_uid(pend_entries[i].uid);
@@ -1477,8 +1539,22 @@ module tb_l1tlb #(
           else if (fence_removes(private_copy, p_fence)) cov_global_kept++;
         end
         if (fence_removes(cache[i], p_fence)) begin
+          if (p_fence[`GCR_FENCE_AV] && p_fence[`GCR_FENCE_VPN] != cache[i].vpn
+              && covers(cache[i].vpn, `GCR_SIZE_64K, p_fence[`GCR_FENCE_VPN])
+              && (cache[i].size == `GCR_SIZE_64K || cache[i].s1size == `GCR_SIZE_64K)
+              && !(cache[i].kind == `GCR_KIND_VS && p_fence[`GCR_FENCE_TYPE] >= `GCR_FENCE_GVMA)) begin
+            cov_napot_fence_other++;
+          end
           mru[cache[i].dom] = -1;
           cache.delete(i);
+        end else if (p_fence[`GCR_FENCE_TYPE] == `GCR_FENCE_VVMA && p_fence[`GCR_FENCE_AV]
+                     && cache[i].kind == `GCR_KIND_VS && cache[i].s1size == `GCR_SIZE_4K
+                     && covers(cache[i].vpn, `GCR_SIZE_64K, p_fence[`GCR_FENCE_VPN])) begin
+          // kept only by its address: the same fence at its own page removes it
+          logic [`GCR_FENCE_W-1:0] own_page;
+          own_page = p_fence;
+          own_page[`GCR_FENCE_VPN] = cache[i].vpn;
+          if (fence_removes(cache[i], own_page)) cov_napot_s1_own_page++;
         end
       end
       for (int m = 0; m < 2; m++) begin
@@ -1938,7 +2014,7 @@ module tb_l1tlb #(
     wait_cycles(2);
   endtask
 
-  function automatic xres_t ok_page(logic [1:0] size, logic [1:0] s1size, bit global_page);
+  function automatic xres_t ok_page(logic [2:0] size, logic [2:0] s1size, bit global_page);
     xres_t x;
     x = '0;
     x.status = `GCR_ST_OK;
@@ -2230,7 +2306,7 @@ module tb_l1tlb #(
   task automatic test_fence_filter(int rounds);
     context_t fill_context[$];
     logic [37:0] fill_vpn[$];
-    logic [3:0] fill_sizes[$];
+    logic [5:0] fill_sizes[$];
     $display("test: fence filter");
     set_knobs_quiet();
     set_quota_all(L1_ENTRIES);
@@ -2248,18 +2324,18 @@ module tb_l1tlb #(
         req_t r;
         xres_t x;
         logic [1:0] kind;
-        logic [1:0] size;
-        logic [1:0] s1size;
+        logic [2:0] size;
+        logic [2:0] s1size;
         kind = 2'(rnd(3));
         c = context_of(kind, 4'(rnd(2)), 16'(1 + rnd(2)), 14'(7 + 2 * rnd(2)));
-        size = 2'(rnd(3));
+        size = 3'(rnd(4));
         s1size = size;
         if (kind == `GCR_KIND_VS && chance(50)) begin
-          size = 0;
-          s1size = 2'(1 + rnd(2));
+          size = 3'(rnd(2));
+          s1size = 3'(2 + rnd(2));
         end
-        r = make_req(c, {12'b0, 26'(rnd64())} & ~((38'd1 << (9 * int'(s1size))) - 1)
-                        | 38'(rnd(1 << (9 * int'(size)))), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        r = make_req(c, {12'b0, 26'(rnd64())} & ~((38'd1 << size_shift(s1size)) - 1)
+                        | 38'(rnd(1 << size_shift(size))), `GCR_ACC_LOAD, `GCR_PRIV_S);
         x = ok_page(size, s1size, kind != `GCR_KIND_G && chance(30));
         world_override[page_key(r)] = x;
         run_one(r, result);
@@ -2270,7 +2346,7 @@ module tb_l1tlb #(
       begin
         int pick;
         logic [1:0] wanted;
-        logic [1:0] region;
+        logic [2:0] region;
         f = random_fence();
         f[`GCR_FENCE_TYPE] = 2'(round % 3);
         f[`GCR_FENCE_AV] = round / 3 % 2;
@@ -2289,11 +2365,11 @@ module tb_l1tlb #(
           end
         end
         // the fence page is the entry's own page, another page of its first-stage leaf, or elsewhere
-        region = 2'(fill_sizes[pick] >> 2);
+        region = 3'(fill_sizes[pick] >> 3);
         case (rnd(3))
           0: f[`GCR_FENCE_VPN] = fill_vpn[pick];
-          1: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ 38'(1 + rnd((1 << (9 * int'(region))) - 1));
-          default: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ (38'd1 << (9 * int'(region) + rnd(9)));
+          1: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ 38'(1 + rnd((1 << size_shift(region)) - 1));
+          default: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ (38'd1 << (size_shift(region) + rnd(9)));
         endcase
         f[`GCR_FENCE_ASID] = chance(80) ? fill_context[pick].asid : 16'(3);
         f[`GCR_FENCE_VMID] = chance(80) ? fill_context[pick].vmid : 14'(3);
@@ -2831,9 +2907,31 @@ module tb_l1tlb #(
     wait_cycles(2);
     if (fence_drain) fail("drain still high after the held responses left");
 
-    // fences that keep reaching a request in flight: the hold rises after two discards
+    // a paced release offered and not taken counts at a fence until the core takes it
+    ct_en_value[0] = 1;
+    ct_dl_value[0] = 20;
+    wait_cycles(2);
+    knob_walk = 100;
+    r = make_req(c, 38'hf010, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    knob_rsp_ready = 0;
+    issue(r);
+    while (!((v_state[0] == ST_HOLD && v_shown[0]) || (v_state[1] == ST_HOLD && v_shown[1]))) begin
+      @(negedge clk);
+    end
+    fence_now(f);
+    if (!fence_drain) fail("drain low with a release offered at the fence");
+    knob_rsp_ready = 100;
+    wait_idle();
+    set_pacing_off();
+    knob_walk = 50;
+    wait_cycles(2);
+
+    // fences that keep reaching a request in flight: the hold rises after two discards. The
+    // answers are l2 hits, because a walk that entered its bank after a mark is kept.
     knob_delay_min = 12;
     knob_delay_max = 12;
+    knob_walk = 0;
     r = make_req(c, 38'hf100, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = ok_page(0, 0, 0);
     issue(r);
@@ -2842,6 +2940,7 @@ module tb_l1tlb #(
       fence_now(f);
     end
     wait_idle();
+    knob_walk = 50;
     if (cov_hold == 0) fail("discard hold never rose");
   endtask
 
@@ -2882,6 +2981,168 @@ module tb_l1tlb #(
     if (result != OUT_HIT) fail("entry filled without g-stage mxr missed a request with it");
   endtask
 
+  // 64 KiB pages: every page of a range hits one entry, overlapping fills keep one entry, and
+  // a fence of any page removes it
+  task automatic napot_fill(context_t c, logic [37:0] vpn, logic [2:0] size, logic [2:0] s1size,
+                            output xres_t x);
+    req_t r;
+    int result;
+    r = make_req(c, vpn, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    x = ok_page(size, s1size, 0);
+    world_override[page_key(r)] = x;
+    run_one(r, result);
+    if (result != OUT_MISS) fail($sformatf("fill of page %h did not miss", vpn));
+  endtask
+
+  task automatic napot_expect(context_t c, logic [37:0] base, int count, int expected, string what);
+    int hits;
+    logic [63:0] mask;
+    probe_pages(c, base, count, hits, mask);
+    if (hits != expected) fail($sformatf("%s: %0d of %0d pages hit, expected %0d", what, hits, count, expected));
+  endtask
+
+  task automatic test_napot();
+    logic [37:0] base;
+    xres_t x;
+    $display("test: 64 KiB pages");
+    set_knobs_quiet();
+    set_quota_all(L1_ENTRIES);
+    base = 38'h52340;
+
+    // a hit on each of the sixteen pages, for every kind
+    for (int kind = 0; kind < 3; kind++) begin
+      context_t c;
+      int walked;
+      flush_all();
+      c = context_of(2'(kind), 0, 1, 7);
+      walked = rnd(16);
+      napot_fill(c, base + 38'(walked), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      for (int page = 0; page < 16; page++) begin
+        int result;
+        run_one(make_req(c, base + 38'(page), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+        if (result != OUT_HIT) fail($sformatf("kind %0d page %0d of a 64 KiB entry missed", kind, page));
+      end
+      // the neighbouring ranges are not covered
+      napot_expect(c, base - 38'd1, 1, 0, "page below a 64 KiB range");
+      napot_expect(c, base + 38'd16, 1, 0, "page above a 64 KiB range");
+    end
+
+    // a 4 KiB entry, then a 64 KiB fill of its range: the 64 KiB entry serves every page
+    for (int variant = 0; variant < 2; variant++) begin
+      context_t c;
+      int narrow;
+      int wide;
+      flush_all();
+      c = context_of(variant == 0 ? `GCR_KIND_S : `GCR_KIND_VS, 1 % NDOMAINS, 2, 9);
+      narrow = rnd(16);
+      wide = (narrow + 1 + rnd(15)) % 16;
+      napot_fill(c, base + 38'(narrow), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 38'(wide), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      napot_expect(c, base, 16, 16, "4 KiB then 64 KiB");
+    end
+
+    // several 4 KiB entries under one 64 KiB fill at quota: every one of them leaves, so a
+    // later fill takes a free entry and the 64 KiB entry stays
+    if (L1_ENTRIES >= 4) begin
+      context_t c;
+      flush_all();
+      quota_value[0] = 7'd3;
+      wait_cycles(2);
+      c = context_of(`GCR_KIND_S, 0, 3, 0);
+      napot_fill(c, base + 38'd2, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 38'd5, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 38'd9, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 38'd12, `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      napot_fill(c, base + 38'h100, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 38'h200, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_expect(c, base, 16, 16, "64 KiB over three 4 KiB entries");
+      napot_expect(c, base + 38'h100, 1, 1, "fill after the replacement");
+      napot_expect(c, base + 38'h200, 1, 1, "second fill after the replacement");
+      set_quota_all(L1_ENTRIES);
+      wait_cycles(2);
+    end
+
+    // both misses outstanding, answered 64 KiB first (the 4 KiB fill is dropped) and 4 KiB
+    // first (the 64 KiB fill replaces it)
+    for (int order = 0; order < 2; order++) begin
+      context_t c;
+      int narrow;
+      int wide;
+      req_t first;
+      req_t second;
+      flush_all();
+      c = context_of(`GCR_KIND_S, 0, 1, 0);
+      narrow = rnd(16);
+      wide = (narrow + 1 + rnd(15)) % 16;
+      first = make_req(c, base + 38'(order == 0 ? wide : narrow), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      second = make_req(c, base + 38'(order == 0 ? narrow : wide), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(first)] = ok_page(order == 0 ? `GCR_SIZE_64K : `GCR_SIZE_4K,
+                                                order == 0 ? `GCR_SIZE_64K : `GCR_SIZE_4K, 0);
+      world_override[page_key(second)] = ok_page(order == 0 ? `GCR_SIZE_4K : `GCR_SIZE_64K,
+                                                 order == 0 ? `GCR_SIZE_4K : `GCR_SIZE_64K, 0);
+      knob_delay_min = 20;
+      knob_delay_max = 20;
+      issue(first);
+      issue(second);
+      wait_idle();
+      knob_delay_min = 5;
+      knob_delay_max = 5;
+      if (outcome[int'(first.id)] != OUT_MISS || outcome[int'(second.id)] != OUT_MISS) begin
+        fail("overlapping misses not both sent");
+      end else if (answer_cycle_of[int'(first.id)] >= answer_cycle_of[int'(second.id)]) begin
+        fail("overlapping misses answered out of order");
+      end
+      napot_expect(c, base, 16, 16, order == 0 ? "64 KiB then 4 KiB" : "4 KiB then 64 KiB, both outstanding");
+    end
+
+    // a fence of each page removes the entry, for each fence type and its kind
+    for (int type_index = 0; type_index < 3; type_index++) begin
+      for (int page = 0; page < 16; page++) begin
+        context_t c;
+        logic [`GCR_FENCE_W-1:0] f;
+        flush_all();
+        c = context_of(2'(type_index), 0, 1, 7);
+        napot_fill(c, base + 38'(rnd(16)), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+        napot_fill(c, base + 38'd16 + 38'(page), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+        f = '0;
+        f[`GCR_FENCE_TYPE] = 2'(type_index);
+        f[`GCR_FENCE_AV] = 1'b1;
+        f[`GCR_FENCE_VPN] = base + 38'(page);
+        f[`GCR_FENCE_VMV] = type_index != 0;
+        f[`GCR_FENCE_VMID] = c.vmid;
+        f[`GCR_FENCE_ASV] = type_index == 0 && chance(50);
+        f[`GCR_FENCE_ASID] = c.asid;
+        fence_now(f);
+        napot_expect(c, base, 16, 0, $sformatf("fence type %0d of page %0d", type_index, page));
+        napot_expect(c, base + 38'd16 + 38'(page), 1, 1, "4 KiB entry beside a fenced 64 KiB range");
+      end
+    end
+
+    // a vs entry of a napot first-stage leaf over a 4 KiB g-stage page is its own page only
+    begin
+      context_t c;
+      logic [`GCR_FENCE_W-1:0] f;
+      int own;
+      int other;
+      flush_all();
+      c = context_of(`GCR_KIND_VS, 0, 1, 7);
+      own = rnd(16);
+      other = (own + 1 + rnd(15)) % 16;
+      napot_fill(c, base + 38'(own), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_expect(c, base + 38'(other), 1, 0, "another page of a napot leaf over a 4 KiB g-stage page");
+      f = '0;
+      f[`GCR_FENCE_TYPE] = `GCR_FENCE_VVMA;
+      f[`GCR_FENCE_AV] = 1'b1;
+      f[`GCR_FENCE_VPN] = base + 38'(other);
+      f[`GCR_FENCE_VMID] = c.vmid;
+      fence_now(f);
+      napot_expect(c, base + 38'(own), 1, 1, "vs 4 KiB entry after a fence of another page of its range");
+      f[`GCR_FENCE_VPN] = base + 38'(own);
+      fence_now(f);
+      napot_expect(c, base + 38'(own), 1, 0, "vs 4 KiB entry after a fence of its page");
+    end
+  endtask
+
   // permission and cause sweep over fresh pages
   task automatic test_permissions(int count);
     $display("test: permissions and causes");
@@ -2906,7 +3167,7 @@ module tb_l1tlb #(
       x = '0;
       x.status = chance(70) ? `GCR_ST_OK : 2'(rnd(4));
       x.ppn = 44'(rnd64());
-      x.size = 2'(rnd(4));
+      x.size = 3'(rnd(5));
       x.s1size = x.size;
       x.s1perm = 7'(rnd(128));
       x.s1perm[`GCR_S1_A] = chance(95);
@@ -3079,6 +3340,12 @@ module tb_l1tlb #(
     require(cov_reset_traffic > 0, "reset under traffic");
     require(cov_first_after_reset > 0, "request in the first cycle after reset");
     require(cov_dup_dropped > 0, "duplicate fill dropped");
+    require(cov_napot_dropped > 0, "4 KiB fill dropped under a 64 KiB entry");
+    require(cov_replace_smaller > 0, "fill replacing smaller entries");
+    require(cov_napot_replace > 0, "64 KiB fill replacing a 4 KiB entry");
+    require(cov_napot_hit > 0, "hit on a 64 KiB entry");
+    require(cov_napot_fence_other > 0, "64 KiB entry removed by a fence of another page");
+    require(cov_napot_s1_own_page > 0, "vs entry of a napot first-stage leaf kept by a fence of another page");
     require(cov_quota_zero > 0, "quota zero");
     require(cov_replace > 0, "replacement");
     require(cov_held_full > 0, "outstanding and held at the limit");
@@ -3174,6 +3441,7 @@ module tb_l1tlb #(
     test_retry();
     test_forced_walk();
     test_gmxr_history();
+    test_napot();
     test_constant_time();
     test_fence_progress();
     test_permissions(1200);
@@ -3190,6 +3458,8 @@ module tb_l1tlb #(
                kinds[OUT_NONE]);
       $display("tb_l1tlb: retries latched %0d waited %0d, forced from l2 %0d, duplicates %0d, replacements %0d",
                cov_retry_latched, cov_retry_waited, cov_forced_l2, cov_dup_dropped, cov_replace);
+      $display("tb_l1tlb: 64 KiB hits %0d, fills over smaller entries %0d (64 KiB %0d), small fills dropped %0d, fences of another page %0d",
+               cov_napot_hit, cov_replace_smaller, cov_napot_replace, cov_napot_dropped, cov_napot_fence_other);
     end
     $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, offered and waiting %0d, held back %0d/%0d, drain %0d (hit at fence %0d), hold %0d, fault records %0d",
              cov_ct_ontime, cov_ct_late, cov_ct_port_blocked, cov_ct_refetch, cov_ct_shown_pending, cov_ct_collision,

@@ -1,0 +1,106 @@
+`include "gcr_defs.vh"
+
+// No two valid entries of the L1 CAM answer one lookup, whatever the lookups, fills, fences
+// and domain flushes. The pairwise rule is the inductive one; the lookup rule follows.
+module gcr_fv_l1cam_prop #(
+    parameter L1_ENTRIES = 4,
+    parameter TAG_W      = 1
+) (
+    input wire clk,
+    input wire rst,
+
+    input wire [L1_ENTRIES-1:0] lookup_match,
+    input wire [`GCR_SIZE_W-1:0] fill_size,
+
+    input wire [  L1_ENTRIES-1:0] entry_valid,
+    input wire [  `GCR_VPN_W-1:0] entry_vpn   [0:L1_ENTRIES-1],
+    input wire [ `GCR_KIND_W-1:0] entry_kind  [0:L1_ENTRIES-1],
+    input wire [       TAG_W-1:0] entry_domain[0:L1_ENTRIES-1],
+    input wire [ `GCR_ASID_W-1:0] entry_asid  [0:L1_ENTRIES-1],
+    input wire [ `GCR_VMID_W-1:0] entry_vmid  [0:L1_ENTRIES-1],
+    input wire [  L1_ENTRIES-1:0] entry_global,
+    input wire [ `GCR_SIZE_W-1:0] entry_size  [0:L1_ENTRIES-1]
+);
+
+  reg init_reg = 1'b1;
+
+  always @(posedge clk) begin
+    init_reg <= 1'b0;
+  end
+
+  // reset in the first cycle
+  always @(*) begin
+    if (init_reg) assume (rst);
+  end
+
+  // the L2 returns only the five page sizes of the size encoding
+  always @(*) begin
+    assume (fill_size <= `GCR_SIZE_512G);
+  end
+
+  function overlap;
+    input [`GCR_VPN_W-1:0] a;
+    input [`GCR_VPN_W-1:0] b;
+    input [`GCR_SIZE_W-1:0] size;
+    begin
+      overlap = ((a[3:0] == b[3:0]) || (size >= `GCR_SIZE_64K))
+             && ((a[8:4] == b[8:4]) || (size >= `GCR_SIZE_2M))
+             && ((a[17:9] == b[17:9]) || (size >= `GCR_SIZE_1G))
+             && ((a[26:18] == b[26:18]) || (size == `GCR_SIZE_512G))
+             && (a[37:27] == b[37:27]);
+    end
+  endfunction
+
+  reg duplicate_pair;
+  reg size_out_of_range;
+  integer i;
+  integer j;
+
+  always @(*) begin
+    duplicate_pair = 1'b0;
+    size_out_of_range = 1'b0;
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      if (entry_valid[i] && (entry_size[i] > `GCR_SIZE_512G)) size_out_of_range = 1'b1;
+      for (j = i + 1; j < L1_ENTRIES; j = j + 1) begin
+        if (entry_valid[i] && entry_valid[j]
+            && (entry_kind[i] == entry_kind[j])
+            && (entry_domain[i] == entry_domain[j])
+            && ((entry_kind[i] == `GCR_KIND_S) || (entry_vmid[i] == entry_vmid[j]))
+            && ((entry_kind[i] == `GCR_KIND_G) || entry_global[i] || entry_global[j]
+                || (entry_asid[i] == entry_asid[j]))
+            && overlap(entry_vpn[i], entry_vpn[j],
+                       (entry_size[i] > entry_size[j]) ? entry_size[i] : entry_size[j])) begin
+          duplicate_pair = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!init_reg) begin
+      assert (!duplicate_pair);
+      assert ((lookup_match & (lookup_match - 1'b1)) == {L1_ENTRIES{1'b0}});
+      // helper: a valid entry holds one of the five sizes
+      assert (!size_out_of_range);
+    end
+  end
+
+endmodule
+
+bind gcr_l1cam gcr_fv_l1cam_prop #(
+    .L1_ENTRIES(L1_ENTRIES),
+    .TAG_W     (TAG_W)
+) u_l1cam_prop (
+    .clk         (clk),
+    .rst         (rst),
+    .lookup_match(lookup_match),
+    .fill_size   (fill_size),
+    .entry_valid (valid_reg),
+    .entry_vpn   (vpn_reg),
+    .entry_kind  (kind_reg),
+    .entry_domain(domain_reg),
+    .entry_asid  (asid_reg),
+    .entry_vmid  (vmid_reg),
+    .entry_global(global_reg),
+    .entry_size  (size_reg)
+);
