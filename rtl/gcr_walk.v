@@ -201,14 +201,16 @@ module gcr_walk #(
   reg [   `GCR_PPN_W-1:0] gins_ppn_reg;
   reg [   `GCR_PPN_W-1:0] gins_ppn_next;
 
-  // leaf page number: ppn with the low bits of a superpage taken from the page
+  // leaf page number: ppn with the low bits of a superpage or napot page taken from the page
   function [`GCR_PPN_W-1:0] leaf_page;
     input [`GCR_PPN_W-1:0] ppn;
     input [26:0] page;
     input [`GCR_LEVEL_W-1:0] level;
+    input napot;
     begin
       case (level)
-        2'd0: leaf_page = ppn;
+        2'd0:
+        leaf_page = napot ? {ppn[`GCR_PPN_W-1:`GCR_NAPOT_BITS], page[`GCR_NAPOT_BITS-1:0]} : ppn;
         2'd1: leaf_page = {ppn[`GCR_PPN_W-1:9], page[8:0]};
         2'd2: leaf_page = {ppn[`GCR_PPN_W-1:18], page[17:0]};
         default: leaf_page = {ppn[`GCR_PPN_W-1:27], page[26:0]};
@@ -216,11 +218,14 @@ module gcr_walk #(
     end
   endfunction
 
-  // page size of a leaf level
-  function [`GCR_SIZE_W-1:0] level_size;
+  // page size of a leaf
+  function [`GCR_SIZE_W-1:0] leaf_size;
     input [`GCR_LEVEL_W-1:0] level;
+    input napot;
     begin
-      level_size = (level == 2'd0) ? `GCR_SIZE_4K : {1'b0, level} + 3'd1;
+      if (napot) leaf_size = `GCR_SIZE_64K;
+      else if (level == 2'd0) leaf_size = `GCR_SIZE_4K;
+      else leaf_size = {1'b0, level} + 3'd1;
     end
   endfunction
 
@@ -301,16 +306,19 @@ module gcr_walk #(
   wire pte_g = m_r_data[`GCR_PTE_G];
   wire pte_a = m_r_data[`GCR_PTE_A];
   wire pte_d = m_r_data[`GCR_PTE_D];
+  wire pte_n = m_r_data[`GCR_PTE_N];
   wire [`GCR_LEVEL_W-1:0] pte_level = (phase_reg == PH_G) ? g_level_reg : s1_level_reg;
 
   // pte checks common to both stages
   wire pte_malformed = !pte_v || (pte_w && !pte_r) || (|m_r_data[`GCR_PTE_RSVD]) ||
-      (|m_r_data[`GCR_PTE_PBMT]) || m_r_data[`GCR_PTE_N];
+      (|m_r_data[`GCR_PTE_PBMT]);
   wire pte_leaf = pte_r || pte_x;
   wire pte_misaligned = ((pte_level == 2'd1) && (|pte_ppn[8:0])) ||
       ((pte_level == 2'd2) && (|pte_ppn[17:0])) || ((pte_level == 2'd3) && (|pte_ppn[26:0]));
-  wire pte_pointer_bad = pte_a || pte_d || pte_u || (pte_level == 2'd0);
-  wire pte_leaf_bad = pte_misaligned || !pte_a;
+  // n is reserved on a pointer, and on a leaf other than a level-0 one with ppn[3:0] = 1000
+  wire pte_napot_bad = (pte_level != 2'd0) || (pte_ppn[`GCR_NAPOT_BITS-1:0] != `GCR_NAPOT_PPN);
+  wire pte_pointer_bad = pte_a || pte_d || pte_u || pte_n || (pte_level == 2'd0);
+  wire pte_leaf_bad = pte_misaligned || !pte_a || (pte_n && pte_napot_bad);
 
   // g-stage extras: user page, and read permission for an implicit pte read
   wire g_read_ok = pte_r || (pte_x && gmxr_reg);
@@ -320,8 +328,8 @@ module gcr_walk #(
 
   // page numbers
   wire [`GCR_VPN_W-1:0] gpa_page = gpa_reg[49:12];
-  wire [`GCR_PPN_W-1:0] s1_leaf_page = leaf_page(pte_ppn, vpn_reg[26:0], s1_level_reg);
-  wire [`GCR_PPN_W-1:0] g_leaf_page = leaf_page(pte_ppn, gpa_page[26:0], g_level_reg);
+  wire [`GCR_PPN_W-1:0] s1_leaf_page = leaf_page(pte_ppn, vpn_reg[26:0], s1_level_reg, pte_n);
+  wire [`GCR_PPN_W-1:0] g_leaf_page = leaf_page(pte_ppn, gpa_page[26:0], g_level_reg, pte_n);
   wire [`GCR_PA_W-1:0] s1_pte_addr = {
     s1_base_reg, level_index(vpn_reg[35:0], s1_level_reg), 3'b000
   };
@@ -329,8 +337,14 @@ module gcr_walk #(
   wire [`GCR_PA_W-1:0] g_root_addr = {g_base_reg[`GCR_PPN_W-1:2], g_top_index, 3'b000};
   wire [`GCR_PA_W-1:0] g_next_addr = {g_base_reg, level_index(gpa_page[35:0], g_level_reg), 3'b000};
   wire gpa_in_range = gwide_reg ? ~|gpa_reg[GPA_W-1:50] : ~|gpa_reg[GPA_W-1:41];
-  wire [`GCR_SIZE_W-1:0] g_leaf_size = level_size(g_level_reg);
+  wire [`GCR_SIZE_W-1:0] s1_leaf_size = leaf_size(s1_level_reg, pte_n);
+  wire [`GCR_SIZE_W-1:0] g_leaf_size = leaf_size(g_level_reg, pte_n);
   wire [`GCR_SIZE_W-1:0] g_size = (res_s1size_reg < g_leaf_size && kind_vs) ? res_s1size_reg : g_leaf_size;
+  // a napot first-stage leaf over a 4 KiB g page is kept as its own page only
+  wire g_leaf_4k = (g_level_reg == 2'd0) && !pte_n;
+  wire s1_napot_split = (res_s1size_reg == `GCR_SIZE_64K) && g_leaf_4k;
+  wire [`GCR_SIZE_W-1:0] g_s1size =
+      !kind_vs ? g_leaf_size : (s1_napot_split ? `GCR_SIZE_4K : res_s1size_reg);
   // a guest-page fault carries the offset of its gpa in the ppn field
   wire [`GCR_PPN_W-1:0] gpf_offset = {{(`GCR_PPN_W - 12) {1'b0}}, gpa_reg[11:0]};
 
@@ -533,7 +547,7 @@ module gcr_walk #(
               state_next        = ST_S1_ADDR;
             end else begin
               res_s1perm_next  = {pte_d, pte_a, s1_global_reg || pte_g, pte_u, pte_x, pte_w, pte_r};
-              res_s1size_next  = level_size(s1_level_reg);
+              res_s1size_next  = s1_leaf_size;
               res_s1valid_next = 1'b1;
               if (two_stage) begin
                 gpa_next       = {s1_leaf_page, 12'h000};
@@ -541,13 +555,13 @@ module gcr_walk #(
                 state_next     = ST_G_START;
               end else if (kind_vs) begin
                 res_ppn_next   = s1_leaf_page;
-                res_size_next  = level_size(s1_level_reg);
+                res_size_next  = s1_leaf_size;
                 res_gperm_next = {`GCR_GPERM_W{1'b1}};
                 res_gpage_next = s1_leaf_page[`GCR_VPN_W-1:0];
                 state_next     = ST_FINISH;
               end else begin
                 res_ppn_next  = s1_leaf_page;
-                res_size_next = level_size(s1_level_reg);
+                res_size_next = s1_leaf_size;
                 state_next    = ST_FINISH;
               end
             end
@@ -576,7 +590,7 @@ module gcr_walk #(
             end else begin
               res_ppn_next    = g_leaf_page;
               res_size_next   = g_size;
-              res_s1size_next = kind_vs ? res_s1size_reg : g_leaf_size;
+              res_s1size_next = g_s1size;
               res_gperm_next  = {pte_d, pte_a, pte_u, pte_x, pte_w, pte_r};
               res_gpage_next  = gpa_reg[49:12];
               state_next      = ST_FINISH;

@@ -17,10 +17,17 @@ module gcr_walk_chk #(
   input wire                    m_r_valid,
   input wire                    m_r_ready,
   input wire                    m_r_error,
+  // only the flags, n and ppn[3:0] are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [`GCR_PTE_WIDTH-1:0] m_r_data,
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire                    read_pointer,
   input wire [`GCR_LEVEL_W-1:0] read_level,
   input wire                    read_gstage,
   input wire                    read_pad,
+  input wire                    read_final,
+  input wire [`GCR_NAPOT_BITS-1:0] vpn_low,
+  input wire [`GCR_NAPOT_BITS-1:0] gpa_low,
   input wire                    m_slook_valid,
   input wire                    m_slook_ready,
   input wire                    m_slook_rsp_valid,
@@ -52,6 +59,9 @@ module gcr_walk_chk #(
   wire [`GCR_GPERM_W-1:0] gperm = m_wres[`GCR_XRES_GPERM];
   wire implicit = m_wres[`GCR_XRES_IMPL];
   wire s1valid = m_wres[`GCR_XRES_S1VALID];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_PPN_W-1:0] ppn = m_wres[`GCR_XRES_PPN];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // reads of a constant-time walk: 3 or 4 for one stage, 15, 19 or 24 for two
   int s1_levels;
@@ -148,7 +158,110 @@ module gcr_walk_chk #(
 
   a_result_sizes :
   assert property (@(posedge clk) disable iff (rst)
-    m_wres_valid && status == `GCR_ST_OK |-> s1valid == (kind != `GCR_KIND_G) && size <= s1size);
+    m_wres_valid && status == `GCR_ST_OK |->
+      s1valid == (kind != `GCR_KIND_G) && size <= s1size && s1size <= `GCR_SIZE_512G);
+
+  // one leaf gives both sizes
+  a_result_one_leaf_sizes :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && (kind != `GCR_KIND_VS || gbare) |-> size == s1size);
+
+  // Leaves of the current attempt, read straight off the PTE data. A NAPOT leaf is a
+  // level-0 leaf with N set and ppn[3:0] = 1000; any other N ends the walk with a fault.
+  wire r_taken = m_r_valid && m_r_ready && !stale && !read_pad && !m_r_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_PPN_W-1:0] r_ppn = m_r_data[`GCR_PTE_PPN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire r_leaf = m_r_data[`GCR_PTE_R] || m_r_data[`GCR_PTE_X];
+  wire r_napot = r_leaf && m_r_data[`GCR_PTE_N] && read_level == '0 &&
+      r_ppn[`GCR_NAPOT_BITS-1:0] == `GCR_NAPOT_PPN;
+  wire r_napot_reserved = m_r_data[`GCR_PTE_N] && !r_napot;
+
+  logic                        s1_napot;
+  logic                        g_napot;
+  logic                        g_leaf_4k;
+  logic                        implicit_napot;
+  logic [`GCR_NAPOT_BITS-1:0]  implicit_bits;
+
+  always_ff @(posedge clk) begin
+    if (rst || idle || restart) begin
+      s1_napot       <= 1'b0;
+      g_napot        <= 1'b0;
+      g_leaf_4k      <= 1'b0;
+      implicit_napot <= 1'b0;
+    end else if (r_taken && r_leaf && !read_gstage) begin
+      s1_napot <= r_napot;
+    end else if (r_taken && r_leaf && read_gstage && read_final) begin
+      g_napot   <= r_napot;
+      g_leaf_4k <= read_level == '0 && !m_r_data[`GCR_PTE_N];
+    end else if (r_taken && r_leaf && read_gstage) begin
+      implicit_napot <= r_napot;
+      implicit_bits  <= gpa_low;
+    end else if (m_ar_valid && m_ar_ready) begin
+      implicit_napot <= 1'b0;
+    end
+  end
+
+  // A reserved N ends the walk with a fault of its stage, implicit for a G-stage PTE
+  // met while reading a first-stage PTE. Only padding reads follow it.
+  logic                 napot_end;
+  logic                 napot_end_gstage;
+  logic                 napot_end_implicit;
+  logic [`GCR_PA_W-1:0] napot_end_addr;
+
+  always_ff @(posedge clk) begin
+    if (rst || idle || restart) begin
+      napot_end <= 1'b0;
+    end else if (r_taken && r_napot_reserved) begin
+      napot_end <= 1'b1;
+    end
+    if (r_taken && r_napot_reserved) begin
+      napot_end_gstage   <= read_gstage;
+      napot_end_implicit <= read_gstage && !read_final;
+    end
+    if (m_ar_valid && m_ar_ready) napot_end_addr <= m_ar_addr;
+  end
+
+  a_napot_reserved_ends :
+  assert property (@(posedge clk) disable iff (rst)
+    napot_end |-> !m_slook_valid && !m_glook_valid && (!m_ar_valid || ct && m_ar_addr == napot_end_addr));
+
+  a_napot_reserved_fault :
+  assert property (@(posedge clk) disable iff (rst)
+    napot_end && m_wres_valid |->
+      status == (napot_end_gstage ? `GCR_ST_GPF : `GCR_ST_PF) && implicit == napot_end_implicit);
+
+  // a 64 KiB size comes only from a NAPOT leaf
+  a_napot_size_source :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && size == `GCR_SIZE_64K |-> s1_napot || g_napot);
+
+  a_napot_s1size_source :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && s1size == `GCR_SIZE_64K |->
+      size == `GCR_SIZE_64K && (kind == `GCR_KIND_G ? g_napot : s1_napot));
+
+  // a NAPOT first-stage leaf gives 64 KiB, or 4 KiB for both sizes over a 4 KiB G-stage page
+  a_napot_s1_leaf_size :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && kind != `GCR_KIND_G && s1_napot |->
+      (g_leaf_4k ? size == `GCR_SIZE_4K && s1size == `GCR_SIZE_4K : size == `GCR_SIZE_64K && s1size == `GCR_SIZE_64K));
+
+  a_napot_g_leaf_size :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && kind != `GCR_KIND_S && g_napot |->
+      size <= `GCR_SIZE_64K && (kind == `GCR_KIND_VS || s1size == `GCR_SIZE_64K));
+
+  // a NAPOT translation takes bits 3:0 of its page number from the page translated
+  a_napot_ppn_bits :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && size == `GCR_SIZE_64K |->
+      ppn[`GCR_NAPOT_BITS-1:0] == vpn_low);
+
+  // and so does the read of a first-stage PTE through a NAPOT G-stage leaf
+  a_napot_implicit_read_bits :
+  assert property (@(posedge clk) disable iff (rst)
+    implicit_napot && m_ar_valid && !read_pad |-> m_ar_addr[12+:`GCR_NAPOT_BITS] == implicit_bits);
 
   a_result_leaf_accessed :
   assert property (@(posedge clk) disable iff (rst)
@@ -243,10 +356,14 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .m_r_valid        (m_r_valid),
   .m_r_ready        (m_r_ready),
   .m_r_error        (m_r_error),
+  .m_r_data         (m_r_data),
   .read_pointer     (pte_v && !pte_leaf),
   .read_level       (pte_level),
   .read_gstage      (phase_reg == PH_G),
   .read_pad         (phase_reg == PH_PAD),
+  .read_final       (gpa_final_reg),
+  .vpn_low          (vpn_reg[`GCR_NAPOT_BITS-1:0]),
+  .gpa_low          (gpa_reg[12+:`GCR_NAPOT_BITS]),
   .m_slook_valid    (m_slook_valid),
   .m_slook_ready    (m_slook_ready),
   .m_slook_rsp_valid(m_slook_rsp_valid),

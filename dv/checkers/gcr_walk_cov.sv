@@ -18,26 +18,65 @@ module gcr_walk_cov (
     input wire                    m_r_valid,
     input wire                    m_r_ready,
     input wire [`GCR_PTE_WIDTH-1:0] m_r_data,
+    input wire                    m_r_error,
+    input wire [`GCR_LEVEL_W-1:0] read_level,
+    input wire                    read_gstage,
+    input wire                    read_final,
+    input wire                    read_pad,
+    input wire                    restart,
+    input wire                    gbare,
     input wire                    flush_fence_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`GCR_FENCE_W-1:0] flush_fence
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // last PTE read of the current walk
+  // last PTE read of the current walk; a padding read repeats it
   logic read_seen_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [`GCR_PTE_WIDTH-1:0] pte_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [`GCR_LEVEL_W-1:0] level_reg;
 
   initial read_seen_reg = 1'b0;
 
   always @(posedge clk) begin
     if (rst || (s_walk_valid && s_walk_ready)) begin
       read_seen_reg <= 1'b0;
-    end else if (m_r_valid && m_r_ready) begin
+    end else if (m_r_valid && m_r_ready && !read_pad) begin
       read_seen_reg <= 1'b1;
       pte_reg       <= m_r_data;
+      level_reg     <= read_level;
+    end
+  end
+
+  // leaves of the current attempt: NAPOT first-stage leaf, final G-stage leaf, and a
+  // NAPOT G-stage leaf under a first-stage PTE read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_PPN_W-1:0] r_ppn = m_r_data[`GCR_PTE_PPN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire r_leaf = m_r_valid && m_r_ready && !read_pad && !m_r_error
+    && (m_r_data[`GCR_PTE_R] || m_r_data[`GCR_PTE_X]);
+  wire r_napot = m_r_data[`GCR_PTE_N] && read_level == '0
+    && r_ppn[`GCR_NAPOT_BITS-1:0] == `GCR_NAPOT_PPN;
+  logic s1_napot_reg;
+  logic g_napot_reg;
+  logic [`GCR_LEVEL_W-1:0] g_level_reg;
+  logic implicit_napot_reg;
+
+  always @(posedge clk) begin
+    if (rst || restart) begin
+      s1_napot_reg       <= 1'b0;
+      g_napot_reg        <= 1'b0;
+      g_level_reg        <= '0;
+      implicit_napot_reg <= 1'b0;
+    end else if (r_leaf && !read_gstage) begin
+      s1_napot_reg <= r_napot;
+    end else if (r_leaf && read_final) begin
+      g_napot_reg <= r_napot;
+      g_level_reg <= read_level;
+    end else if (r_leaf && r_napot) begin
+      implicit_napot_reg <= 1'b1;
     end
   end
 
@@ -57,8 +96,19 @@ module gcr_walk_cov (
 
   wire cause_bus = status == `GCR_ST_AF;
   wire cause_invalid = !cause_bus && read_seen_reg && (!pte_v || (pte_w && !pte_r));
+  // N is reserved on a pointer, above level 0 and with ppn[3:0] other than 1000
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_PPN_W-1:0] pte_ppn = pte_reg[`GCR_PTE_PPN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire napot_other_bits = pte_reg[`GCR_PTE_RSVD] != '0 || pte_reg[`GCR_PTE_PBMT] != '0;
+  wire napot_reserved = pte_reg[`GCR_PTE_N]
+    && (!pte_leaf || level_reg != '0 || pte_ppn[`GCR_NAPOT_BITS-1:0] != `GCR_NAPOT_PPN);
   wire cause_reserved = !cause_bus && read_seen_reg && !cause_invalid
-    && (pte_reg[`GCR_PTE_RSVD] != '0 || pte_reg[`GCR_PTE_PBMT] != '0 || pte_reg[`GCR_PTE_N]);
+    && (napot_other_bits || napot_reserved);
+  wire cause_napot = cause_reserved && !napot_other_bits;
+  wire cause_napot_pointer = cause_napot && !pte_leaf;
+  wire cause_napot_above = cause_napot && pte_leaf && level_reg != '0;
+  wire cause_napot_ppn = cause_napot && pte_leaf && level_reg == '0;
   wire well_formed = !cause_bus && read_seen_reg && !cause_invalid && !cause_reserved;
   wire cause_nonleaf_bits = well_formed && !pte_leaf && (pte_a || pte_d || pte_u);
   wire cause_no_leaf = well_formed && !pte_leaf && !(pte_a || pte_d || pte_u);
@@ -111,6 +161,53 @@ module gcr_walk_cov (
   c_g_final_fault :
   cover property (@(posedge clk) disable iff (rst) stage_g && !implicit);
 
+  // reserved N at each stage
+  wire stage_s1 = stage_s || stage_vs;
+  c_s1_napot_above :
+  cover property (@(posedge clk) disable iff (rst) stage_s1 && cause_napot_above);
+  c_s1_napot_ppn : cover property (@(posedge clk) disable iff (rst) stage_s1 && cause_napot_ppn);
+  c_s1_napot_pointer :
+  cover property (@(posedge clk) disable iff (rst) stage_s1 && cause_napot_pointer);
+  c_g_napot_above :
+  cover property (@(posedge clk) disable iff (rst) stage_g && !implicit && cause_napot_above);
+  c_g_napot_ppn :
+  cover property (@(posedge clk) disable iff (rst) stage_g && !implicit && cause_napot_ppn);
+  c_g_napot_pointer :
+  cover property (@(posedge clk) disable iff (rst) stage_g && !implicit && cause_napot_pointer);
+  c_g_napot_implicit :
+  cover property (@(posedge clk) disable iff (rst) stage_g && implicit && cause_napot);
+
+  // NAPOT sizes: first stage over G stage, by effective and first-stage size
+  wire [`GCR_SIZE_W-1:0] size = m_wres[`GCR_XRES_SIZE];
+  wire [`GCR_SIZE_W-1:0] s1size = m_wres[`GCR_XRES_S1SIZE];
+  wire translated = m_wres_valid && m_wres_ready && status == `GCR_ST_OK;
+  wire two_stage = translated && m_ctx_kind == `GCR_KIND_VS && !gbare;
+  wire g_4k = !g_napot_reg && g_level_reg == '0;
+  wire g_2m = !g_napot_reg && g_level_reg == 2'd1;
+
+  c_napot_s_64k :
+  cover property (@(posedge clk) disable iff (rst)
+    translated && m_ctx_kind == `GCR_KIND_S && size == `GCR_SIZE_64K);
+  c_napot_vs_bare_64k :
+  cover property (@(posedge clk) disable iff (rst)
+    translated && m_ctx_kind == `GCR_KIND_VS && gbare && size == `GCR_SIZE_64K);
+  c_napot_64k_2m :
+  cover property (@(posedge clk) disable iff (rst) two_stage && s1_napot_reg && g_2m);
+  c_napot_2m_64k :
+  cover property (@(posedge clk) disable iff (rst) two_stage && s1size == `GCR_SIZE_2M && g_napot_reg);
+  c_napot_64k_64k :
+  cover property (@(posedge clk) disable iff (rst) two_stage && s1_napot_reg && g_napot_reg);
+  c_napot_64k_4k :
+  cover property (@(posedge clk) disable iff (rst) two_stage && s1_napot_reg && g_4k);
+  c_napot_4k_64k :
+  cover property (@(posedge clk) disable iff (rst)
+    two_stage && !s1_napot_reg && s1size == `GCR_SIZE_4K && g_napot_reg);
+  c_napot_g_64k :
+  cover property (@(posedge clk) disable iff (rst)
+    translated && m_ctx_kind == `GCR_KIND_G && size == `GCR_SIZE_64K);
+  c_napot_g_implicit :
+  cover property (@(posedge clk) disable iff (rst) two_stage && implicit_napot_reg);
+
   // a fence of the walk's context while its result waits for the bank
   wire [1:0] fence_type = flush_fence[`GCR_FENCE_TYPE];
   wire fence_kind_match = fence_type == `GCR_FENCE_SFENCE ? m_ctx_kind == `GCR_KIND_S
@@ -145,6 +242,13 @@ bind gcr_walk gcr_walk_cov u_walk_cov (
     .m_r_valid        (m_r_valid),
     .m_r_ready        (m_r_ready),
     .m_r_data         (m_r_data),
+    .m_r_error        (m_r_error),
+    .read_level       (pte_level),
+    .read_gstage      (phase_reg == PH_G),
+    .read_final       (gpa_final_reg),
+    .read_pad         (phase_reg == PH_PAD),
+    .restart          (state_reg == ST_START),
+    .gbare            (gbare_reg),
     .flush_fence_valid(flush_fence_valid),
     .flush_fence      (flush_fence)
 );

@@ -27,7 +27,15 @@ module tb_walk_case #(
   localparam int KIND_S = 0;
   localparam int KIND_VS = 1;
   localparam int KIND_G = 2;
-  localparam int V = 0, R = 1, W = 2, X = 3, U = 4, G = 5, A = 6, D = 7;
+  localparam int V = 0, R = 1, W = 2, X = 3, U = 4, G = 5, A = 6, D = 7, N = 63;
+
+  // page sizes, smallest first
+  localparam int SZ_4K = 0;
+  localparam int SZ_64K = 1;
+  localparam int SZ_2M = 2;
+  localparam int SZ_1G = 3;
+  localparam int SZ_512G = 4;
+  localparam int NSIZES = 5;
 
   // phases
   localparam int PH_WARM = 0;
@@ -44,8 +52,8 @@ module tb_walk_case #(
     logic [37:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
-    logic [1:0]  s1size;
-    logic [1:0]  size;
+    logic [2:0]  s1size;
+    logic [2:0]  size;
     logic [43:0] ppn;
     logic [1:0]  status;
   } res_t;
@@ -168,6 +176,7 @@ module tb_walk_case #(
   int          fault_permille;
   int          gfault_permille;
   int          leaf_permille;
+  int          napot_permille;
 
   function automatic logic [43:0] alloc_page();
     logic [43:0] page = next_table_page;
@@ -188,12 +197,30 @@ module tb_walk_case #(
     return pte[53:10];
   endfunction
 
+  // sixteen fresh system pages, aligned for a NAPOT g leaf
+  function automatic logic [43:0] alloc_napot();
+    logic [43:0] page = (next_table_page + 44'hf) & ~44'hf;
+    next_table_page = page + 44'd16;
+    return page;
+  endfunction
+
   function automatic logic [63:0] make_pte(logic [43:0] ppn, logic [7:0] flags);
     return {10'b0, ppn, 2'b0, flags};
   endfunction
 
   function automatic bit malformed(logic [63:0] pte);
-    return !pte[V] || (pte[W] && !pte[R]) || pte[60:54] != 0 || pte[62:61] != 0 || pte[63];
+    return !pte[V] || (pte[W] && !pte[R]) || pte[60:54] != 0 || pte[62:61] != 0;
+  endfunction
+
+  // Svnapot: N is allowed only on a level-0 leaf with ppn[3:0] = 1000 (a 64 KiB page)
+  function automatic bit napot_reserved(logic [63:0] pte, int level);
+    return pte[N] && (!(pte[R] || pte[X]) || level != 0 || pte[13:10] != 4'b1000);
+  endfunction
+
+  // page-number bits that a leaf takes from the page translated
+  function automatic logic [43:0] leaf_mask(logic [63:0] pte, int level);
+    if (pte[N]) return 44'hf;
+    return (44'(1) << (9 * level)) - 1;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -244,6 +271,7 @@ module tb_walk_case #(
     logic [43:0] ppn;
     logic [7:0] flags;
     bit leaf;
+    bit napot = 0;
     int fault;
     bus_error = 0;
     fault = chance(fault_permille) ? range(0, 10) : -1;
@@ -272,6 +300,12 @@ module tb_walk_case #(
       ppn &= ~((44'(1) << (9 * level)) - 1);
       if (fault == 6) ppn |= 44'(1) << misaligned_bit(level);
       if (fault == 7) flags[A] = 0;
+      if (level == 0 && (fault < 0 || fault == 7 || fault == 8) && chance(napot_permille)) begin
+        ppn[3:0] = 4'b1000;
+        napot = 1;
+      end
+      // a reserved N on a level-0 leaf: any ppn[3:0] but 1000
+      if (fault == 4 && level == 0 && ppn[3:0] == 4'b1000) ppn[3:0] = 4'(range(0, 7) * 2 + 1);
     end else begin
       flags = 8'h01;
       if (kernel && (top || chance(300))) flags[G] = 1;
@@ -291,10 +325,11 @@ module tb_walk_case #(
       end
       2: pte[54+range(0, 6)] = 1;
       3: pte[62:61] = 2'(range(1, 3));
-      4: pte[63] = 1;
+      4: pte[N] = 1;
       8: bus_error = 1;
       default: ;
     endcase
+    if (napot) pte[N] = 1;
     return pte;
   endfunction
 
@@ -304,6 +339,7 @@ module tb_walk_case #(
     logic [43:0] ppn;
     logic [7:0] flags;
     bit leaf;
+    bit napot = 0;
     int fault;
     bus_error = 0;
     fault = (chance(gfault_permille) && !safe_build) ? range(0, 13) : -1;
@@ -318,7 +354,13 @@ module tb_walk_case #(
       if (fault == 9) flags[R] = 0;
       if (fault == 9) flags[W] = 0;
       if (fault == 9) flags[X] = 1;
-      ppn = alloc_region(level);
+      if (level == 0 && fault != 4 && chance(napot_permille)) begin
+        ppn = alloc_napot() | 44'b1000;
+        napot = 1;
+      end else begin
+        ppn = alloc_region(level);
+      end
+      if (fault == 4 && level == 0 && ppn[3:0] == 4'b1000) ppn[3:0] = 4'(range(0, 7) * 2 + 1);
       if (fault == 6) ppn |= 44'(1) << misaligned_bit(level);
       if (fault == 7) flags[A] = 0;
       if (fault == 8) flags[U] = 0;
@@ -336,10 +378,11 @@ module tb_walk_case #(
       end
       2: pte[54+range(0, 6)] = 1;
       3: pte[62:61] = 2'(range(1, 3));
-      4: pte[63] = 1;
+      4: pte[N] = 1;
       10: bus_error = 1;
       default: ;
     endcase
+    if (napot) pte[N] = 1;
     return pte;
   endfunction
 
@@ -370,7 +413,7 @@ module tb_walk_case #(
         mem[slot>>3] = pte;
       end
       pte = mem[slot>>3];
-      if (malformed(pte)) return 0;
+      if (malformed(pte) || napot_reserved(pte, level)) return 0;
       if (!pte[R] && !pte[X]) begin
         if (pte[A] || pte[D] || pte[U] || level == 0) return 0;
         table_addr = {pte_ppn(pte), 12'h000};
@@ -378,6 +421,7 @@ module tb_walk_case #(
       end
       mask = (44'(1) << (9 * level)) - 1;
       if ((pte_ppn(pte) & mask) != 0) return 0;
+      mask = leaf_mask(pte, level);
       spa = {(pte_ppn(pte) & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
       return 1;
     end
@@ -427,9 +471,9 @@ module tb_walk_case #(
         end
       end
       pte = mem[spa>>3];
-      if (malformed(pte)) return;
+      if (malformed(pte) || napot_reserved(pte, level)) return;
       if (pte[R] || pte[X]) begin
-        mask = (44'(1) << (9 * level)) - 1;
+        mask = leaf_mask(pte, level);
         page = (pte_ppn(pte) & ~mask) | (44'(vpn) & mask);
         if (sp.kind == KIND_VS) void'(g_build(si, {page, 12'h000}, spa));
         return;
@@ -463,7 +507,7 @@ module tb_walk_case #(
 
   // G-stage translation, every access as U mode; implicit: a VS-stage pte read
   function automatic int m_gstage(space_t sp, bit gmxr, logic [55:0] gpa, bit implicit,
-                                  output logic [55:0] spa, output int leaf_level,
+                                  output logic [55:0] spa, output int gsize,
                                   output logic [63:0] leaf);
     int levels = sp.gwide ? 4 : 3;
     int gpa_bits = sp.gwide ? 50 : 41;
@@ -472,25 +516,28 @@ module tb_walk_case #(
     logic [43:0] mask;
     longint unsigned vpn_i;
     spa = '0;
-    leaf_level = 0;
+    gsize = SZ_4K;
     leaf = '0;
     if ((gpa >> gpa_bits) != 0) return ST_GPF;
     a = {sp.groot[43:2], 2'b00, 12'h000};
     for (int i = levels - 1; i >= 0; i--) begin
       vpn_i = (gpa >> (12 + 9 * i)) & ((i == levels - 1) ? 64'h7ff : 64'h1ff);
       if (!m_read(a + 56'(vpn_i * 8), 1, i, pte)) return ST_AF;
-      if (!pte[V] || (!pte[R] && pte[W]) || pte[60:54] != 0 || pte[62:61] != 0 || pte[63]) return ST_GPF;
+      if (!pte[V] || (!pte[R] && pte[W]) || pte[60:54] != 0 || pte[62:61] != 0) return ST_GPF;
       if (!pte[R] && !pte[X]) begin
-        if (pte[A] || pte[D] || pte[U]) return ST_GPF;
+        if (pte[A] || pte[D] || pte[U] || pte[N]) return ST_GPF;
         a = {pte[53:10], 12'h000};
         continue;
       end
+      // a NAPOT leaf is a level-0 leaf with ppn[3:0] = 1000; the GPA gives bits 15:12
+      if (pte[N] && (i != 0 || pte[13:10] != 4'b1000)) return ST_GPF;
       mask = (44'(1) << (9 * i)) - 1;
       if (i > 0 && (pte[53:10] & mask) != 0) return ST_GPF;
       if (!pte[U] || !pte[A]) return ST_GPF;
       if (implicit && !(pte[R] || (pte[X] && gmxr))) return ST_GPF;
+      if (pte[N]) mask = 44'hf;
       spa = {(pte[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
-      leaf_level = i;
+      gsize = pte[N] ? SZ_64K : (i == 0 ? SZ_4K : i + 1);
       leaf = pte;
       return ST_OK;
     end
@@ -509,7 +556,8 @@ module tb_walk_case #(
     logic [63:0] gleaf;
     logic [43:0] mask;
     logic [43:0] page;
-    int glevel;
+    int gsize;
+    int s1size;
     int st;
     bit global_path = 0;
     m_reads.delete();
@@ -517,13 +565,13 @@ module tb_walk_case #(
     m_read_level.delete();
     if (sp.kind == KIND_G) begin
       gpa = {6'b0, w.vpn, 12'h000};
-      st = m_gstage(sp, w.gmxr, gpa, 0, spa, glevel, gleaf);
+      st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf);
       res.status = 2'(st);
       if (st == ST_GPF) res.gpage = w.vpn;
       if (st == ST_OK) begin
         res.ppn = spa[55:12];
-        res.size = 2'(glevel);
-        res.s1size = 2'(glevel);
+        res.size = 3'(gsize);
+        res.s1size = 3'(gsize);
         res.gperm = {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
         res.gpage = w.vpn;
       end
@@ -533,7 +581,7 @@ module tb_walk_case #(
     for (int i = levels - 1; i >= 0; i--) begin
       pte_addr = a + 56'(w.vpn[9*i+:9]) * 8;
       if (sp.kind == KIND_VS) begin
-        st = m_gstage(sp, w.gmxr, pte_addr, 1, spa, glevel, gleaf);
+        st = m_gstage(sp, w.gmxr, pte_addr, 1, spa, gsize, gleaf);
         if (st != ST_OK) begin
           res.status = 2'(st);
           if (st == ST_GPF) begin
@@ -550,12 +598,12 @@ module tb_walk_case #(
         res.status = ST_AF;
         return res;
       end
-      if (!pte[V] || (!pte[R] && pte[W]) || pte[60:54] != 0 || pte[62:61] != 0 || pte[63]) begin
+      if (!pte[V] || (!pte[R] && pte[W]) || pte[60:54] != 0 || pte[62:61] != 0) begin
         res.status = ST_PF;
         return res;
       end
       if (!pte[R] && !pte[X]) begin
-        if (pte[A] || pte[D] || pte[U]) begin
+        if (pte[A] || pte[D] || pte[U] || pte[N]) begin
           res.status = ST_PF;
           return res;
         end
@@ -565,26 +613,31 @@ module tb_walk_case #(
         continue;
       end
       mask = (44'(1) << (9 * i)) - 1;
-      if ((i > 0 && (pte[53:10] & mask) != 0) || !pte[A]) begin
+      if ((i > 0 && (pte[53:10] & mask) != 0) || !pte[A] || (pte[N] && (i != 0 || pte[13:10] != 4'b1000))) begin
         res.status = ST_PF;
         return res;
       end
+      // a NAPOT leaf takes bits 3:0 of its page number from the VA
+      if (pte[N]) mask = 44'hf;
       page = (pte[53:10] & ~mask) | (44'(w.vpn) & mask);
+      s1size = pte[N] ? SZ_64K : (i == 0 ? SZ_4K : i + 1);
       res.s1perm = {pte[D], pte[A], pte[G] | global_path, pte[U], pte[X], pte[W], pte[R]};
-      res.s1size = 2'(i);
+      res.s1size = 3'(s1size);
       res.s1valid = 1;
       if (sp.kind == KIND_S) begin
         res.ppn = page;
-        res.size = 2'(i);
+        res.size = 3'(s1size);
         return res;
       end
       gpa = {page, 12'h000};
-      st = m_gstage(sp, w.gmxr, gpa, 0, spa, glevel, gleaf);
+      st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf);
       res.status = 2'(st);
       if (st == ST_GPF) res.gpage = gpa[49:12];
       if (st == ST_OK) begin
         res.ppn = spa[55:12];
-        res.size = 2'(glevel < i ? glevel : i);
+        // the smaller page; a NAPOT first-stage leaf at an effective 4 KiB counts as 4 KiB
+        res.size = 3'(gsize < s1size ? gsize : s1size);
+        if (pte[N] && res.size == SZ_4K) res.s1size = SZ_4K;
         res.gperm = {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
         res.gpage = gpa[49:12];
       end
@@ -672,7 +725,8 @@ module tb_walk_case #(
   int cov_mods;
   int cov_resets;
   int cov_first_cycle;
-  int cov_size[4];
+  int cov_size[NSIZES];
+  int cov_napot_combo[NSIZES][NSIZES];
   int cov_withdrawn;
   int cov_pad_errors;
   int cov_restart_new;
@@ -1012,7 +1066,10 @@ module tb_walk_case #(
     if (got.implicit) cov_implicit++;
     if (got.status == ST_GPF && got.s1valid) cov_s1valid_gpf++;
     if (got.status == ST_AF && got.s1valid) cov_s1valid_af++;
-    if (got.status == ST_OK) cov_size[got.size]++;
+    if (got.status == ST_OK && got.size < NSIZES) begin
+      cov_size[got.size]++;
+      if (sp.kind == KIND_VS && got.s1size < NSIZES) cov_napot_combo[got.s1size][got.size]++;
+    end
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1059,8 +1116,9 @@ module tb_walk_case #(
       default: phase_target = 0;
     endcase
     fault_permille = (p == PH_WARM) ? 0 : 40;
-    gfault_permille = (p == PH_WARM) ? 0 : 25;
+    gfault_permille = (p == PH_WARM) ? 0 : 40;
     leaf_permille = 150;
+    napot_permille = 200;
     resets_left = (p == PH_RESET) ? 4 : 0;
     // The hit phase stays on two address spaces of one S group, two of one VS group and
     // one G space, so walk-cache entries are reused and must be told apart by ASID.
@@ -1364,7 +1422,10 @@ module tb_walk_case #(
       $display("  kind %0d: ok %0d pf %0d gpf %0d af %0d, constant-time %0d", k, cov_status[k][0],
                cov_status[k][1], cov_status[k][2], cov_status[k][3], cov_ct[k]);
     end
-    $display("  sizes 4K %0d 2M %0d 1G %0d 512G %0d", cov_size[0], cov_size[1], cov_size[2], cov_size[3]);
+    $display("  sizes 4K %0d 64K %0d 2M %0d 1G %0d 512G %0d", cov_size[0], cov_size[1], cov_size[2], cov_size[3],
+             cov_size[4]);
+    $display("  VS 64K results: first-stage 64K %0d, 2M %0d, 1G %0d, 512G %0d", cov_napot_combo[SZ_64K][SZ_64K],
+             cov_napot_combo[SZ_2M][SZ_64K], cov_napot_combo[SZ_1G][SZ_64K], cov_napot_combo[SZ_512G][SZ_64K]);
     $display("  walk-cache shortened %0d, implicit gpf %0d, final gpf %0d, final af %0d", cov_pwc_short,
              cov_implicit, cov_s1valid_gpf, cov_s1valid_af);
     $display("  bus errors injected %0d, fenced walks %0d, table changes %0d (old result %0d, new after restart %0d)",
@@ -1389,7 +1450,8 @@ module tb_walk_case #(
     need(cov_resets > 0, "reset in traffic");
     need(cov_first_cycle > 0, "request in the first cycle after reset");
     need(cov_pad_errors > 0, "bus error on a padding read");
-    for (int s = 0; s < 4; s++) need(cov_size[s] > 0, $sformatf("leaf size %0d", s));
+    for (int s = 0; s < NSIZES; s++) need(cov_size[s] > 0, $sformatf("leaf size %0d", s));
+    need(cov_napot_combo[SZ_64K][SZ_64K] > 0, "VS result of 64 KiB from a NAPOT first-stage leaf");
   endfunction
 
 endmodule

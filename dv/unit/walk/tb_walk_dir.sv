@@ -26,7 +26,15 @@ module tb_walk_dir #(
   localparam int KIND_S = 0;
   localparam int KIND_VS = 1;
   localparam int KIND_G = 2;
-  localparam int V = 0, R = 1, W = 2, X = 3, U = 4, G = 5, A = 6, D = 7;
+  localparam int V = 0, R = 1, W = 2, X = 3, U = 4, G = 5, A = 6, D = 7, N = 63;
+
+  // page sizes, smallest first; a bare g stage has no leaf and counts as larger than all
+  localparam int SZ_4K = 0;
+  localparam int SZ_64K = 1;
+  localparam int SZ_2M = 2;
+  localparam int SZ_1G = 3;
+  localparam int SZ_512G = 4;
+  localparam int SZ_BARE = 7;
 
   // leaf flags
   localparam logic [7:0] F_PTR = 8'h01;
@@ -41,8 +49,8 @@ module tb_walk_dir #(
     logic [37:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
-    logic [1:0]  s1size;
-    logic [1:0]  size;
+    logic [2:0]  s1size;
+    logic [2:0]  size;
     logic [43:0] ppn;
     logic [1:0]  status;
   } res_t;
@@ -158,6 +166,9 @@ module tb_walk_dir #(
   logic [43:0] next_gpage;
   // system page of a guest page, by g-stage root and guest page
   logic [43:0] g2s[logic [87:0]];
+  // first-stage tables mapped by NAPOT g leaves
+  bit          napot_tables;
+  int          napot_count;
 
   function automatic logic [63:0] rd(logic [55:0] a);
     return mem.exists(a >> 3) ? mem[a>>3] : 64'h0;
@@ -181,6 +192,11 @@ module tb_walk_dir #(
 
   // g-stage map of one guest page to a system page, leaf at the given level
   function automatic void g_map(ctx_t c, logic [43:0] gpage, logic [43:0] spage, int level, logic [7:0] flags);
+    g_map_pte(c, gpage, level, pte(spage, flags));
+  endfunction
+
+  // the same with a whole leaf pte
+  function automatic void g_map_pte(ctx_t c, logic [43:0] gpage, int level, logic [63:0] leaf);
     int levels = c.gmode == 2 ? 4 : 3;
     logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
     logic [55:0] slot;
@@ -195,7 +211,26 @@ module tb_walk_dir #(
       tbl = {e[53:10], 12'h000};
     end
     slot = tbl + 56'(index_of(gpage, level, level == levels - 1, 1) * 8);
-    mem[slot>>3] = pte(spage, flags);
+    mem[slot>>3] = leaf;
+  endfunction
+
+  // sixteen fresh pages, aligned for a NAPOT leaf
+  function automatic logic [43:0] alloc16();
+    logic [43:0] p = (next_page + 44'hf) & ~44'hf;
+    next_page = p + 44'd16;
+    return p;
+  endfunction
+
+  // a NAPOT leaf over the 64 KiB range of base
+  function automatic logic [63:0] napot_pte(logic [43:0] base, logic [7:0] flags);
+    logic [63:0] e = pte((base & ~44'hf) | 44'h8, flags);
+    e[N] = 1;
+    return e;
+  endfunction
+
+  // a NAPOT g leaf in every slot of the 64 KiB range of a guest page
+  function automatic void g_map_napot(ctx_t c, logic [43:0] gpage, logic [43:0] sbase, logic [7:0] flags);
+    for (int k = 0; k < 16; k++) g_map_pte(c, (gpage & ~44'hf) | 44'(k), 0, napot_pte(sbase, flags));
   endfunction
 
   // address of the g-stage leaf slot of a guest page (4 KiB g leaves)
@@ -214,7 +249,17 @@ module tb_walk_dir #(
   // else a guest page in one 2 MiB region, mapped by a 4 KiB g leaf
   function automatic logic [43:0] new_table(ctx_t c);
     logic [43:0] gp;
+    logic [43:0] sb;
     if (c.kind == KIND_S || c.gmode == 0) return alloc(1);
+    if (napot_tables) begin
+      // a table page inside a 64 KiB range that one NAPOT g leaf maps
+      gp = ((next_gpage + 44'hf) & ~44'hf) | 44'(5 + napot_count++ % 9);
+      next_gpage = (gp & ~44'hf) + 44'd16;
+      sb = alloc16();
+      g_map_napot(c, gp, sb, F_GDATA);
+      g2s[{c.groot, gp}] = sb | (gp & 44'hf);
+      return gp;
+    end
     gp = next_gpage;
     next_gpage += 1;
     g2s[{c.groot, gp}] = alloc(1);
@@ -282,26 +327,42 @@ module tb_walk_dir #(
   endfunction
 
   function automatic bit malformed(logic [63:0] e);
-    return !e[V] || (e[W] && !e[R]) || e[60:54] != 0 || e[62:61] != 0 || e[63];
+    return !e[V] || (e[W] && !e[R]) || e[60:54] != 0 || e[62:61] != 0;
+  endfunction
+
+  // Svnapot: N only on a level-0 leaf with ppn[3:0] = 1000, which maps 64 KiB
+  function automatic bit napot_reserved(logic [63:0] e, int level);
+    return e[N] && (!(e[R] || e[X]) || level != 0 || e[13:10] != 4'b1000);
+  endfunction
+
+  // leaf size, and the page-number bits taken from the page translated
+  function automatic int leaf_size(logic [63:0] e, int level);
+    if (e[N]) return SZ_64K;
+    return level == 0 ? SZ_4K : level + 1;
+  endfunction
+
+  function automatic logic [43:0] leaf_mask(logic [63:0] e, int level);
+    if (e[N]) return 44'hf;
+    return (44'(1) << (9 * level)) - 1;
   endfunction
 
   // g stage of one gpa, as a U-mode access; implicit: a first-stage pte read
   function automatic int m_g(ctx_t c, bit gmxr, logic [55:0] gpa, bit implicit, output logic [55:0] spa,
-                             output int level, output logic [63:0] leaf);
+                             output int size, output logic [63:0] leaf);
     int levels = c.gmode == 2 ? 4 : 3;
     int width = c.gmode == 2 ? 50 : 41;
     logic [55:0] tbl;
     logic [63:0] e;
     logic [43:0] mask;
     spa = gpa;
-    level = 4;
+    size = SZ_BARE;
     leaf = '0;
     if (c.gmode == 0) return ST_OK;
     if ((gpa >> width) != 0) return ST_GPF;
     tbl = {c.groot[43:2], 2'b00, 12'h000};
     for (int l = levels - 1; l >= 0; l--) begin
       if (!m_read(tbl + 56'(index_of(gpa[55:12], l, l == levels - 1, 1) * 8), e)) return ST_AF;
-      if (malformed(e)) return ST_GPF;
+      if (malformed(e) || napot_reserved(e, l)) return ST_GPF;
       if (!e[R] && !e[X]) begin
         if (e[A] || e[D] || e[U] || l == 0) return ST_GPF;
         tbl = {e[53:10], 12'h000};
@@ -310,8 +371,9 @@ module tb_walk_dir #(
       mask = (44'(1) << (9 * l)) - 1;
       if ((e[53:10] & mask) != 0 || !e[U] || !e[A]) return ST_GPF;
       if (implicit && !(e[R] || (e[X] && gmxr))) return ST_GPF;
+      mask = leaf_mask(e, l);
       spa = {(e[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
-      level = l;
+      size = leaf_size(e, l);
       leaf = e;
       return ST_OK;
     end
@@ -328,19 +390,20 @@ module tb_walk_dir #(
     logic [63:0] gleaf;
     logic [43:0] mask;
     logic [43:0] page;
-    int glevel;
+    int gsize;
+    int s1size;
     int st;
     bit global_path = 0;
     m_reads.delete();
     if (c.kind == KIND_G) begin
-      st = m_g(c, gmxr, {6'b0, vpn, 12'h000}, 0, spa, glevel, gleaf);
+      st = m_g(c, gmxr, {6'b0, vpn, 12'h000}, 0, spa, gsize, gleaf);
       r.status = 2'(st);
       // the walk knows no access offset; the l1 adds its own to a final fault
       if (st == ST_GPF) r.gpage = vpn;
       if (st == ST_OK) begin
         r.ppn = spa[55:12];
-        r.size = 2'(glevel);
-        r.s1size = 2'(glevel);
+        r.size = 3'(gsize);
+        r.s1size = 3'(gsize);
         r.gperm = {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
         r.gpage = vpn;
       end
@@ -350,7 +413,7 @@ module tb_walk_dir #(
     for (int l = levels - 1; l >= 0; l--) begin
       slot = tbl + 56'(vpn[9*l+:9]) * 8;
       if (c.kind == KIND_VS) begin
-        st = m_g(c, gmxr, slot, 1, spa, glevel, gleaf);
+        st = m_g(c, gmxr, slot, 1, spa, gsize, gleaf);
         if (st != ST_OK) begin
           r.status = 2'(st);
           if (st == ST_GPF) begin
@@ -367,7 +430,7 @@ module tb_walk_dir #(
         r.status = ST_AF;
         return r;
       end
-      if (malformed(e)) begin
+      if (malformed(e) || napot_reserved(e, l)) begin
         r.status = ST_PF;
         return r;
       end
@@ -385,21 +448,25 @@ module tb_walk_dir #(
         r.status = ST_PF;
         return r;
       end
+      mask = leaf_mask(e, l);
       page = (e[53:10] & ~mask) | (44'(vpn) & mask);
+      s1size = leaf_size(e, l);
       r.s1perm = {e[D], e[A], e[G] | global_path, e[U], e[X], e[W], e[R]};
-      r.s1size = 2'(l);
+      r.s1size = 3'(s1size);
       r.s1valid = 1;
       if (c.kind == KIND_S) begin
         r.ppn = page;
-        r.size = 2'(l);
+        r.size = 3'(s1size);
         return r;
       end
-      st = m_g(c, gmxr, {page, 12'h000}, 0, spa, glevel, gleaf);
+      st = m_g(c, gmxr, {page, 12'h000}, 0, spa, gsize, gleaf);
       r.status = 2'(st);
       if (st == ST_GPF) r.gpage = page[37:0];
       if (st == ST_OK) begin
         r.ppn = spa[55:12];
-        r.size = 2'(glevel < l ? glevel : l);
+        // the smaller leaf; a NAPOT first-stage leaf of an effective 4 KiB page stands for that page
+        r.size = 3'(gsize < s1size ? gsize : s1size);
+        if (e[N] && r.size == SZ_4K) r.s1size = SZ_4K;
         // a bare g stage grants every permission
         r.gperm = c.gmode == 0 ? 6'b111111 : {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
         r.gpage = page[37:0];
@@ -535,6 +602,7 @@ module tb_walk_dir #(
     g2s.delete();
     next_page = 44'h80000;
     next_gpage = 44'h23400;
+    napot_tables = 0;
   endtask
 
   task automatic send(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct);
@@ -1083,6 +1151,298 @@ module tb_walk_dir #(
     end
   endtask
 
+  // 10: Svnapot sizes. Every walk of a page of the range is checked against the
+  // reference walk, and the sizes and low page bits against the rules as well.
+  task automatic check_napot(ctx_t c, logic [37:0] vpn, int ct, bit exact, int size, int s1size, string what);
+    check_walk(0, c, vpn, 0, ct, exact, what, r);
+    if (r.status != ST_OK || r.size != 3'(size) || r.s1size != 3'(s1size))
+      fail($sformatf("%s vpn %010h: status %0d sizes %0d/%0d, expected ok %0d/%0d", what, vpn, r.status, r.size,
+                     r.s1size, size, s1size));
+    if (size == SZ_64K && r.ppn[3:0] != vpn[3:0])
+      fail($sformatf("%s vpn %010h: ppn %011h does not end in the page's bits 3:0", what, vpn, r.ppn));
+    check_walk(NW - 1, c, vpn, 1, ct, 0, {what, ", again"}, r);
+  endtask
+
+  // a NAPOT first-stage leaf in every slot of the range of a vpn
+  task automatic s1_map_napot(ctx_t c, logic [37:0] vpn, logic [43:0] base);
+    for (int k = 0; k < 16; k++) void'(s1_map(c, {vpn[37:4], 4'(k)}, 0, napot_pte(base, F_DATA)));
+  endtask
+
+  task automatic t_napot_sizes();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [43:0] gregion;
+    logic [43:0] gb;
+    logic [43:0] sp;
+    int pages[3] = '{0, 7, 15};
+    string combo[6] = '{"64K over 2M", "2M over 64K", "64K over 64K", "64K over 4K", "4K over 64K", "64K over 1G"};
+    int sizes[6] = '{SZ_64K, SZ_64K, SZ_64K, SZ_4K, SZ_4K, SZ_64K};
+    int s1sizes[6] = '{SZ_64K, SZ_2M, SZ_64K, SZ_4K, SZ_4K, SZ_64K};
+    // first stage alone: kind S, and VS over a bare g stage
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+        for (int ct = 0; ct < 2; ct++) begin
+          new_test($sformatf("napot first stage, kind %0d, s1mode %0d, ct %0d", kind, s1mode, ct));
+          c = make_space(kind, 2, s1mode, 0, 14'h0024);
+          vpn = vpn_of(c, 1, 2, 3, 37);
+          s1_map_napot(c, vpn, alloc16());
+          foreach (pages[p]) check_napot(c, {vpn[37:4], 4'(pages[p])}, ct, p == 0, SZ_64K, SZ_64K, "napot leaf");
+        end
+      end
+    end
+    // kind G
+    for (int gmode = 1; gmode <= 2; gmode++) begin
+      for (int ct = 0; ct < 2; ct++) begin
+        new_test($sformatf("napot kind G, gmode %0d, ct %0d", gmode, ct));
+        c = make_ctx(KIND_G, 4, 0, gmode, 14'h0025);
+        vpn = vpn_of(c, 1, 2, 3, 41);
+        g_map_napot(c, 44'(vpn), alloc16(), F_GDATA);
+        foreach (pages[p]) check_napot(c, {vpn[37:4], 4'(pages[p])}, ct, p == 0, SZ_64K, SZ_64K, "napot g leaf");
+      end
+    end
+    // two stages, data away from the table pages (another root slot of the g stage)
+    for (int mode = 1; mode <= 2; mode++) begin
+      for (int k = 0; k < 6; k++) begin
+        for (int ct = 0; ct < 2; ct++) begin
+          new_test($sformatf("napot %s, modes %0d/%0d, ct %0d", combo[k], mode, mode, ct));
+          c = make_space(KIND_VS, 3, mode, mode, 14'h0026);
+          vpn = vpn_of(c, 1, 2, 3, 39);
+          gregion = 44'h100000;
+          gb = gregion + 44'h1230;
+          case (k)
+            0: begin
+              s1_map_napot(c, vpn, gb);
+              sp = (alloc(1024) + 44'h1ff) & ~44'h1ff;
+              g_map(c, gb & ~44'h1ff, sp, 1, F_GDATA);
+            end
+            1: begin
+              void'(s1_map(c, vpn, 1, pte(gb & ~44'h1ff, F_DATA)));
+              g_map_napot(c, (gb & ~44'h1ff) | 44'(vpn[8:0]), alloc16(), F_GDATA);
+            end
+            2: begin
+              s1_map_napot(c, vpn, gb);
+              g_map_napot(c, gb, alloc16(), F_GDATA);
+            end
+            3: begin
+              s1_map_napot(c, vpn, gb);
+              for (int q = 0; q < 16; q++) g_map(c, gb | 44'(q), alloc(1), 0, F_GDATA);
+            end
+            4: begin
+              void'(s1_map(c, vpn, 0, pte(gb | 44'h3, F_DATA)));
+              g_map_napot(c, gb, alloc16(), F_GDATA);
+            end
+            default: begin
+              s1_map_napot(c, vpn, gb);
+              sp = (alloc(44'h80000) + 44'h3ffff) & ~44'h3ffff;
+              g_map(c, gb & ~44'h3ffff, sp, 2, F_GDATA);
+            end
+          endcase
+          if (k == 4) check_napot(c, vpn, ct, 1, sizes[k], s1sizes[k], combo[k]);
+          else foreach (pages[p]) check_napot(c, {vpn[37:4], 4'(pages[p])}, ct, p == 0, sizes[k], s1sizes[k], combo[k]);
+        end
+      end
+    end
+  endtask
+
+  // 11: first-stage tables read through NAPOT g leaves
+  task automatic t_napot_tables();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [43:0] root;
+    for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+      for (int gmode = 1; gmode <= 2; gmode++) begin
+        for (int ct = 0; ct < 2; ct++) begin
+          new_test($sformatf("tables under napot g leaves, modes %0d/%0d, ct %0d", s1mode, gmode, ct));
+          napot_tables = 1;
+          c = make_space(KIND_VS, 5, s1mode, gmode, 14'h0027);
+          root = c.s1root;
+          vpn = vpn_of(c, 2, 3, 4, 5);
+          map_page(c, vpn, 0, F_GDATA);
+          check_walk(0, c, vpn, 0, ct, 1, "4 KiB leaf", r);
+          if (r.status != ST_OK) fail("walk through napot g leaves faulted");
+          vpn = vpn_of(c, 2, 3, 6, 48);
+          s1_map_napot(c, vpn, guest_napot(c));
+          check_napot(c, vpn, ct, 0, SZ_64K, SZ_64K, "napot over napot tables");
+          // the root's range readable only through gmxr, with the walk caches emptied
+          g_map_napot(c, root, g2s[{c.groot, root}], F_GXONLY);
+          reset_dut();
+          check_walk(0, c, vpn, 0, ct, 0, "execute-only root range", r);
+          if (r.status != ST_GPF || !r.implicit || r.gpage != 38'(root))
+            fail($sformatf("execute-only root range: %s", res_text(r)));
+          check_walk(0, c, vpn, 1, ct, 0, "execute-only root range with gmxr", r);
+          if (r.status != ST_OK) fail($sformatf("execute-only root range with gmxr: %s", res_text(r)));
+        end
+      end
+    end
+  endtask
+
+  // a guest 64 KiB range mapped by a NAPOT g leaf; returns its first guest page
+  function automatic logic [43:0] guest_napot(ctx_t c);
+    logic [43:0] gp = (next_gpage + 44'hf) & ~44'hf;
+    next_gpage = gp + 44'd16;
+    g_map_napot(c, gp, alloc16(), F_GDATA);
+    return gp;
+  endfunction
+
+  // 12: every reserved N encoding at each level and stage
+  task automatic check_reserved(ctx_t c, logic [37:0] vpn, int ct, bit exact, int status, bit implicit,
+                                string what);
+    check_walk(0, c, vpn, 0, ct, exact, what, r);
+    if (r.status != 2'(status) || r.implicit != implicit)
+      fail($sformatf("%s: %s, expected status %0d implicit %0d", what, res_text(r), status, implicit));
+    check_walk(NW - 1, c, vpn, 0, ct, 0, {what, ", again"}, r);
+  endtask
+
+  task automatic t_napot_reserved();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [43:0] gp;
+    logic [55:0] slot;
+    logic [63:0] e;
+    logic [3:0] bad_low[4] = '{4'b0000, 4'b0111, 4'b1001, 4'b1111};
+    int levels;
+    string name;
+    // first stage: kind S, VS over a bare g stage and VS over a g stage
+    for (int space = 0; space < 3; space++) begin
+      for (int s1mode = 1; s1mode <= 2; s1mode++) begin
+        levels = s1mode == 2 ? 4 : 3;
+        for (int enc = 0; enc < 3; enc++) begin
+          for (int level = 0; level < levels; level++) begin
+            if (enc != 1 && level == 0) continue;
+            if (enc == 1 && level > 0) continue;
+            for (int ct = 0; ct < 2; ct++) begin
+              name = $sformatf("reserved N, first stage, space %0d, s1mode %0d, %s, level %0d, ct %0d", space, s1mode,
+                               enc == 0 ? "leaf" : (enc == 1 ? "ppn[3:0]" : "pointer"), level, ct);
+              new_test(name);
+              c = make_space(space == 0 ? KIND_S : KIND_VS, 7, s1mode, space == 2 ? 1 : 0, 14'h0028);
+              vpn = vpn_of(c, 1, 4, 9, 16 + level);
+              map_page(c, vpn, 0, F_GDATA);
+              if (enc == 0) begin
+                // an aligned leaf above level 0 with N
+                e = pte(44'h8000000, F_DATA);
+                e[N] = 1;
+                void'(s1_map(c, vpn, level, e));
+              end else if (enc == 1) begin
+                for (int b = 0; b < 4; b++) begin
+                  vpn[3:0] = 4'(b * 4 + 1);
+                  map_page(c, vpn, 0, F_GDATA);
+                  slot = s1_sys(c, {s1_table(c, vpn, 0), 12'h000} + 56'(vpn[8:0]) * 8);
+                  e = mem[slot>>3];
+                  e[13:10] = bad_low[b];
+                  e[N] = 1;
+                  mem[slot>>3] = e;
+                  if (b < 3) check_reserved(c, vpn, ct, b == 0, ST_PF, 0, $sformatf("ppn[3:0] %04b", bad_low[b]));
+                end
+              end else begin
+                slot = s1_sys(c, {s1_table(c, vpn, level), 12'h000} + 56'(vpn[9*level+:9]) * 8);
+                e = mem[slot>>3];
+                e[N] = 1;
+                mem[slot>>3] = e;
+              end
+              check_reserved(c, vpn, ct, enc != 1, ST_PF, 0, "reserved N");
+            end
+          end
+        end
+      end
+    end
+    // g stage: kind G and the final gpa of kind VS
+    for (int space = 0; space < 2; space++) begin
+      for (int gmode = 1; gmode <= 2; gmode++) begin
+        levels = gmode == 2 ? 4 : 3;
+        for (int enc = 0; enc < 3; enc++) begin
+          for (int level = 0; level < levels; level++) begin
+            if (enc != 1 && level == 0) continue;
+            if (enc == 1 && level > 0) continue;
+            for (int ct = 0; ct < 2; ct++) begin
+              name = $sformatf("reserved N, g stage, %s, gmode %0d, %s, level %0d, ct %0d",
+                               space == 0 ? "kind G" : "final gpa", gmode,
+                               enc == 0 ? "leaf" : (enc == 1 ? "ppn[3:0]" : "pointer"), level, ct);
+              new_test(name);
+              if (space == 0) begin
+                c = make_ctx(KIND_G, 8, 0, gmode, 14'h0029);
+                vpn = vpn_of(c, 1, 4, 9, 20);
+                gp = 44'(vpn);
+              end else begin
+                c = make_space(KIND_VS, 8, 1, gmode, 14'h0029);
+                vpn = vpn_of(c, 0, 4, 9, 20);
+                // a root slot of its own in both g modes
+                gp = 44'h8000000 | 44'(vpn[8:0]);
+                void'(s1_map(c, vpn, 0, pte(gp, F_DATA)));
+              end
+              g_map(c, gp, alloc(1), 0, F_GDATA);
+              if (enc == 0) begin
+                e = pte(44'h8000000, F_GDATA);
+                e[N] = 1;
+                g_map_pte(c, gp & ~((44'(1) << (9 * level)) - 1), level, e);
+              end else if (enc == 1) begin
+                slot = g_leaf_slot(c, gp);
+                e = mem[slot>>3];
+                e[13:10] = bad_low[ct * 2 + 1];
+                e[N] = 1;
+                mem[slot>>3] = e;
+              end else begin
+                slot = g_slot_at(c, gp, level);
+                e = mem[slot>>3];
+                e[N] = 1;
+                mem[slot>>3] = e;
+              end
+              check_reserved(c, vpn, ct, 1, ST_GPF, 0, "reserved N");
+              if (r.gpage != 38'(gp)) fail($sformatf("reserved N: gpa page %010h, expected %010h", r.gpage, gp));
+            end
+          end
+        end
+      end
+    end
+    // g stage on the implicit read of each first-stage table
+    for (int gmode = 1; gmode <= 2; gmode++) begin
+      levels = gmode == 2 ? 4 : 3;
+      for (int enc = 0; enc < 3; enc++) begin
+        for (int glevel = 0; glevel < levels; glevel++) begin
+          if (enc != 1 && glevel == 0) continue;
+          if (enc == 1 && glevel > 0) continue;
+          for (int tlevel = 0; tlevel < 3; tlevel++) begin
+            name = $sformatf("reserved N, implicit read, gmode %0d, %s, g level %0d, table level %0d", gmode,
+                             enc == 0 ? "leaf" : (enc == 1 ? "ppn[3:0]" : "pointer"), glevel, tlevel);
+            new_test(name);
+            c = make_space(KIND_VS, 9, 1, gmode, 14'h002a);
+            vpn = vpn_of(c, 0, 5, 10, 21);
+            map_page(c, vpn, 0, F_GDATA);
+            gp = s1_table(c, vpn, tlevel);
+            if (enc == 0) begin
+              e = pte(44'h8000000, F_GDATA);
+              e[N] = 1;
+              g_map_pte(c, gp & ~((44'(1) << (9 * glevel)) - 1), glevel, e);
+            end else if (enc == 1) begin
+              slot = g_leaf_slot(c, gp);
+              e = mem[slot>>3];
+              e[13:10] = bad_low[tlevel];
+              e[N] = 1;
+              mem[slot>>3] = e;
+            end else begin
+              slot = g_slot_at(c, gp, glevel);
+              e = mem[slot>>3];
+              e[N] = 1;
+              mem[slot>>3] = e;
+            end
+            check_reserved(c, vpn, tlevel == 1, 1, ST_GPF, 1, "reserved N");
+          end
+        end
+      end
+    end
+  endtask
+
+  // address of the g-stage slot of a guest page at a level of its walk
+  function automatic logic [55:0] g_slot_at(ctx_t c, logic [43:0] gpage, int level);
+    int levels = c.gmode == 2 ? 4 : 3;
+    logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
+    logic [63:0] e;
+    for (int l = levels - 1; l > level; l--) begin
+      e = rd(tbl + 56'(index_of(gpage, l, l == levels - 1, 1) * 8));
+      tbl = {e[53:10], 12'h000};
+    end
+    return tbl + 56'(index_of(gpage, level, level == levels - 1, 1) * 8);
+  endfunction
+
   initial begin
     errors = 0;
     done = 0;
@@ -1119,6 +1479,9 @@ module tb_walk_dir #(
       t_hold();
       t_fence_sweep();
       t_no_leaf();
+      t_napot_sizes();
+      t_napot_tables();
+      t_napot_reserved();
       $display("directed case %0d (NWALKERS=%0d PWC_ENTRIES=%0d NDOMAINS=%0d): %0d cycles, %0d reads, %0d errors",
                CASE_ID, NWALKERS, PWC_ENTRIES, NDOMAINS, cycle, pte_events, errors);
       done = 1;

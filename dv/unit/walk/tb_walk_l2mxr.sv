@@ -127,8 +127,9 @@ module tb_walk_l2mxr (
     logic [`GCR_XRES_W-1:0] x = '0;
     x[`GCR_XRES_STATUS] = `GCR_ST_OK;
     x[`GCR_XRES_PPN] = ppn;
-    x[`GCR_XRES_SIZE] = 2'(size);
-    x[`GCR_XRES_S1SIZE] = 2'(size);
+    // size 0 is a 4 KiB page and size 1 a 2 MiB one
+    x[`GCR_XRES_SIZE] = size ? `GCR_SIZE_2M : `GCR_SIZE_4K;
+    x[`GCR_XRES_S1SIZE] = size ? `GCR_SIZE_2M : `GCR_SIZE_4K;
     x[`GCR_XRES_S1PERM] = 7'b1100111;
     x[`GCR_XRES_GPERM] = kind == KIND_S ? 6'b0 : 6'b111111;
     x[`GCR_XRES_S1VALID] = kind != KIND_G;
