@@ -84,6 +84,16 @@ The command was::
    python3 dv/mutants/draw.py --seed goldcrest-4 --count 4 --control 2 \
      --group gcr_arb.v --group gcr_axi.v --group gcr_repl.v --group gcr_l2oq.v
 
+Release 1.1 changed the size encoding and added Svnapot. Its draw, with the
+seed ``goldcrest-5``, takes only lines added or changed since the last commit
+of release 1.0 (``--changed-since``, which keeps the lines that ``git diff``
+shows as new on the current side): 10 rows, 5 control and 5 datapath (m48 to
+m57). The size encoding removed the lines of m05 and m11, so those two rows
+left the table. The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-5 --count 10 --control 5 \
+     --changed-since 8824c98
+
 .. list-table:: Operators
    :header-rows: 1
 
