@@ -20,6 +20,9 @@ constexpr int kRespDecerr = 3;
 struct ReadValue {
   int resp = kRespOkay;
   uint64_t data = 0;
+  // admissible only for a translation cached below 64 KiB: a NAPOT value that
+  // an address fence of another page of its range retired for 64 KiB entries
+  bool small_only = false;
   bool bus_error() const { return resp != kRespOkay; }
   bool operator==(const ReadValue& other) const {
     return resp == other.resp && data == other.data;
@@ -30,6 +33,10 @@ class MemoryView {
  public:
   virtual ~MemoryView() = default;
   virtual void admissible(uint64_t address, std::vector<ReadValue>& values) const = 0;
+  // as admissible, but a view may leave out a word none of whose values has N set
+  virtual void admissible_napot(uint64_t address, std::vector<ReadValue>& values) const {
+    admissible(address, values);
+  }
 };
 
 // one value held by a word from a cycle on, with the scope of the table
@@ -81,6 +88,21 @@ class SparseMemory : public MemoryView {
   void admissible(uint64_t address, std::vector<ReadValue>& values) const override {
     values.clear();
     values.push_back(current(address));
+  }
+
+  void admissible_napot(uint64_t address, std::vector<ReadValue>& values) const override {
+    values.clear();
+    if (ever_napot(address)) values.push_back(current(address));
+  }
+
+  // some value the word held has N (bit 63) set
+  bool ever_napot(uint64_t address) const {
+    auto it = words_.find(address & ~7ull);
+    if (it == words_.end()) return initial(address).data >> 63;
+    for (const WordVersion& version : it->second) {
+      if (version.value.data >> 63) return true;
+    }
+    return false;
   }
 
   // forget the change history but keep every current value

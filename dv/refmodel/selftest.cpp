@@ -1,6 +1,8 @@
 #include <array>
 #include <cstdio>
+#include <memory>
 #include <random>
+#include <set>
 #include <vector>
 
 #include "fence.h"
@@ -171,11 +173,32 @@ void test_single_stage(int mode, uint64_t seed) {
     if (random() % 16 == 0 && level > 0) ppn |= 1;  // misaligned superpage
     uint64_t flags = random_leaf_flags(random);
     if (level > 0 && builder.pte_address(space, va, level, true) == 0) continue;
+    if (level == 0 && random() % 6 == 0) {
+      // a whole 64 KiB range, unless a page of it is taken
+      uint64_t first = va & ~(kNapotBytes - 1);
+      bool taken = false;
+      for (const Mapping& m : builder.mappings(space)) {
+        uint64_t other = 1ull << (12 + 9 * m.level);
+        if (first < m.va + other && m.va < first + kNapotBytes) taken = true;
+      }
+      if (taken) continue;
+      for (uint64_t page = 0; page < 16; page++) {
+        builder.map(space, first + (page << 12), 0, (ppn & ~kNapotPpnMask) | kNapotPpn,
+                    flags | kPteN);
+      }
+      continue;
+    }
+    // N with a reserved ppn[3:0], or on a superpage
+    if (random() % 30 == 0) {
+      flags |= kPteN;
+      if (level == 0 && (ppn & kNapotPpnMask) == kNapotPpn) ppn ^= 1;
+    }
     builder.map(space, va, level, ppn, flags);
   }
 
   ModelConfig config;
   int compared = 0;
+  int napot_pages = 0;
   for (int trial = 0; trial < 20000; trial++) {
     Request request;
     request.s1mode = mode;
@@ -202,12 +225,17 @@ void test_single_stage(int mode, uint64_t seed) {
     int64_t extended = (int64_t)(request.va << (64 - va_bits)) >> (64 - va_bits);
     const Mapping* m = covering(maps, request.va);
     bool ok = (uint64_t)extended == request.va && m != nullptr;
+    bool napot = ok && (m->flags & kPteN);
     if (ok) {
       uint64_t page_mask = (1ull << (9 * m->level)) - 1;
       ok = flags_encodable(m->flags) && !(m->ppn & page_mask) &&
            simple_allowed(m->flags, request.access, request.priv, request.sum, request.mxr);
+      if (napot && (m->level != 0 || (m->ppn & 0xf) != 8)) ok = false;
     }
-    if (ok) {
+    if (ok && napot) {
+      // 64 KiB: the low 16 bits of the VA over the range's base
+      simple.pa = (((m->ppn & ~0xfull) << 12) | (request.va & 0xffff)) & kPaMask;
+    } else if (ok) {
       simple.pa = ((m->ppn << 12) + (request.va - m->va)) & kPaMask;
     } else {
       simple.fault = true;
@@ -220,6 +248,7 @@ void test_single_stage(int mode, uint64_t seed) {
       return;
     }
     compared++;
+    if (napot && !model.fault) napot_pages++;
     // read count equals the depth of the leaf for mapped addresses
     if (m && (uint64_t)extended == request.va && flags_encodable(m->flags)) {
       if ((int)model.reads.size() != levels - m->level) {
@@ -229,6 +258,7 @@ void test_single_stage(int mode, uint64_t seed) {
     }
   }
   expect(compared == 20000, "single stage comparisons");
+  expect(napot_pages >= 100, "single stage: requests to 64 KiB pages");
 }
 
 void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
@@ -241,7 +271,8 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
   Space vs_space = guest.new_vs_space(vs_mode);
   int va_bits = vs_mode == kModeSv39 ? 39 : 48;
 
-  // guest data pages: each VS leaf maps to a guest page mapped by the G stage
+  // guest data pages: each VS leaf maps to a guest page mapped by the G stage;
+  // one pair in six is a 64 KiB range at the VS stage, the G stage or both
   struct Pair {
     uint64_t va;
     int vs_level;
@@ -249,6 +280,10 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
     uint64_t vs_flags;
     uint64_t ppn;
     uint64_t g_flags;
+    bool vs_napot = false;
+    bool g_napot = false;
+    std::vector<uint64_t> ppns;  // G 4 KiB leaves under a VS range
+    bool wide() const { return vs_napot || g_napot; }
   };
   std::vector<Pair> pairs;
   for (int n = 0; n < 200; n++) {
@@ -259,18 +294,50 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
     pair.vs_flags = random_leaf_flags(random);
     pair.ppn = (random() & ((1ull << 32) - 1)) + 0x400000;
     pair.g_flags = random_leaf_flags(random) | (random() % 6 ? kPteU : 0);
+    if (random() % 6 == 0) {
+      pair.vs_napot = random() & 1;
+      pair.g_napot = !pair.vs_napot || (random() & 1);
+      if (pair.vs_napot) pair.va &= ~(kNapotBytes - 1);
+      pair.ppn &= ~kNapotPpnMask;
+      if (pair.vs_napot) pair.gppn &= ~kNapotPpnMask;
+    }
     bool clash = false;
     for (const Pair& other : pairs) {
-      if ((other.va >> 12) == (pair.va >> 12) || other.gppn == pair.gppn) clash = true;
+      bool wide_va = other.vs_napot || pair.vs_napot;
+      bool wide_gpa = other.wide() || pair.wide();
+      if ((other.va >> (wide_va ? 16 : 12)) == (pair.va >> (wide_va ? 16 : 12))) clash = true;
+      if ((other.gppn >> (wide_gpa ? 4 : 0)) == (pair.gppn >> (wide_gpa ? 4 : 0))) clash = true;
     }
     if (clash) continue;
-    if (guest.host_of_gppn(pair.gppn)) continue;
-    guest.map(vs_space, pair.va, 0, pair.gppn, pair.vs_flags);
-    host.map(g_space, pair.gppn << 12, 0, pair.ppn, pair.g_flags);
+    uint64_t first = pair.wide() ? pair.gppn & ~kNapotPpnMask : pair.gppn;
+    uint64_t last = pair.wide() ? first + 15 : first;
+    for (uint64_t gppn = first; gppn <= last; gppn++) clash = clash || guest.host_of_gppn(gppn);
+    if (clash) continue;
+    if (pair.vs_napot) {
+      for (uint64_t page = 0; page < 16; page++) {
+        guest.map(vs_space, pair.va + (page << 12), 0, pair.gppn | kNapotPpn,
+                  pair.vs_flags | kPteN);
+      }
+    } else {
+      guest.map(vs_space, pair.va, 0, pair.gppn, pair.vs_flags);
+    }
+    if (pair.g_napot) {
+      for (uint64_t page = 0; page < 16; page++) {
+        host.map(g_space, (first + page) << 12, 0, pair.ppn | kNapotPpn, pair.g_flags | kPteN);
+      }
+    } else if (pair.vs_napot) {
+      for (uint64_t page = 0; page < 16; page++) {
+        pair.ppns.push_back(pair.ppn + 16 * page + (random() & 0xf));
+        host.map(g_space, (first + page) << 12, 0, pair.ppns.back(), pair.g_flags);
+      }
+    } else {
+      host.map(g_space, pair.gppn << 12, 0, pair.ppn, pair.g_flags);
+    }
     pairs.push_back(pair);
   }
 
   ModelConfig config;
+  int wide_translations = 0;
   for (int trial = 0; trial < 10000; trial++) {
     const Pair& pair = pairs[random() % pairs.size()];
     Request request;
@@ -284,17 +351,25 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
     request.sum = random() & 1;
     request.mxr = random() & 1;
     request.gmxr = random() & 1;
-    request.va = pair.va | (random() & 0xfff);
+    request.va = pair.va | (random() & (pair.vs_napot ? 0xffff : 0xfff));
     Outcome model = translate(request, memory, config);
 
     Outcome simple;
     bool s1_ok = flags_encodable(pair.vs_flags) &&
                  simple_allowed(pair.vs_flags, request.access, request.priv, request.sum,
                                 request.mxr);
-    uint64_t gpa = (pair.gppn << 12) | (request.va & 0xfff);
+    uint64_t page = (request.va >> 12) & 0xf;
+    uint64_t gpage = pair.vs_napot ? pair.gppn | page : pair.gppn;
+    uint64_t gpa = (gpage << 12) | (request.va & 0xfff);
     bool g_ok = flags_encodable(pair.g_flags) && (pair.g_flags & kPteU) &&
                 simple_allowed(pair.g_flags & ~kPteU, request.access, kPrivS, false,
                                request.gmxr);
+    uint64_t ppn = pair.ppn;
+    if (pair.g_napot) {
+      ppn = pair.ppn | (gpage & 0xf);
+    } else if (pair.vs_napot) {
+      ppn = pair.ppns[gpage & 0xf];
+    }
     if (!s1_ok) {
       simple.fault = true;
       simple.cause = cause_for(request.access, kPageFault);
@@ -303,7 +378,8 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
       simple.cause = cause_for(request.access, kGuestPageFault);
       simple.gpa = gpa;
     } else {
-      simple.pa = (pair.ppn << 12) | (request.va & 0xfff);
+      simple.pa = (ppn << 12) | (request.va & 0xfff);
+      if (pair.wide()) wide_translations++;
     }
     if (!same_response(model, simple)) {
       std::printf("  mismatch %s model %s simple %s\n", request.describe().c_str(),
@@ -311,8 +387,13 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
       expect(false, "two stage walk against the mapping list");
       return;
     }
+    // a 64 KiB effective size needs a 64 KiB leaf at both stages
+    if (!model.fault && model.napot != (pair.vs_napot && pair.g_napot)) {
+      expect(false, "two stage effective size of 64 KiB pairs");
+      return;
+    }
   }
-  checks++;
+  expect(wide_translations >= 100, "two stage: translations through 64 KiB ranges");
 }
 
 // a VS table page whose G-stage mapping lacks U faults implicitly
@@ -619,6 +700,674 @@ void test_fence_matching() {
   expect(!fence_retires(vv, g), "hfence.vvma keeps kind G");
 }
 
+
+// a load (or `access`) request of kind S
+Request s_request(int mode, uint64_t root, uint64_t va, int access = kLoad) {
+  Request request;
+  request.s1mode = mode;
+  request.s1ppn = root;
+  request.va = va;
+  request.access = access;
+  return request;
+}
+
+bool translates_to(const Outcome& o, uint64_t pa, int size, bool napot, int s1size,
+                   bool s1napot) {
+  return !o.fault && o.pa == pa && o.size == size && o.napot == napot && o.s1size == s1size &&
+         o.s1napot == s1napot;
+}
+
+bool faults_with(const Outcome& o, uint32_t cause, uint64_t gpa = 0, bool implicit = false) {
+  return o.fault && o.cause == cause && o.pa == 0 && o.gpa == gpa && o.implicit == implicit;
+}
+
+// the sixteen PTEs of a 64 KiB range, alike
+void write_range(TableBuilder& builder, const Space& space, uint64_t va, uint64_t ppn,
+                 uint64_t flags) {
+  for (uint64_t page = 0; page < 16; page++) {
+    builder.write_pte(space, va + (page << 12), 0, make_napot_pte(ppn, flags));
+  }
+}
+
+// single stage: 64 KiB pages in Sv39 and Sv48, lower and upper half
+void test_napot_single() {
+  const uint64_t rw = kLeafFlags | kPteR | kPteW;
+  ModelConfig config;
+  for (int mode : {kModeSv39, kModeSv48}) {
+    SparseMemory memory;
+    TableBuilder builder(memory, 0x100000, 0x1000);
+    Space space = builder.new_space(mode, false);
+    char what[120];
+
+    // va 0x12340000, ppn 0x88880: page 5 of the range goes to ppn 0x88885
+    write_range(builder, space, 0x12340000, 0x88880, rw);
+    Outcome o = translate(s_request(mode, space.root, 0x12345678), memory, config);
+    std::snprintf(what, sizeof(what), "napot mode %d: page 5 of a 64K range", mode);
+    expect(translates_to(o, 0x88885678, 0, true, 0, true), what);
+    o = translate(s_request(mode, space.root, 0x12340000), memory, config);
+    std::snprintf(what, sizeof(what), "napot mode %d: first byte of the range", mode);
+    expect(translates_to(o, 0x88880000, 0, true, 0, true), what);
+    o = translate(s_request(mode, space.root, 0x1234ffff, kStore), memory, config);
+    std::snprintf(what, sizeof(what), "napot mode %d: store to the last byte", mode);
+    expect(translates_to(o, 0x8888ffff, 0, true, 0, true), what);
+    std::snprintf(what, sizeof(what), "napot mode %d: a 64K leaf is found in %d reads", mode,
+                  space.levels());
+    expect(o.reads.size() == (size_t)space.levels(), what);
+    // permissions of the NAPOT leaf still apply
+    o = translate(s_request(mode, space.root, 0x1234a000, kFetch), memory, config);
+    std::snprintf(what, sizeof(what), "napot mode %d: fetch from a page without X", mode);
+    expect(faults_with(o, 12), what);
+
+    // upper half: va 0x...fff80010000 range, ppn 0x3450
+    uint64_t upper = mode == kModeSv39 ? 0xffffffc000010000ull : 0xffff800000010000ull;
+    write_range(builder, space, upper, 0x3450, rw | kPteX);
+    o = translate(s_request(mode, space.root, upper | 0xcabc, kFetch), memory, config);
+    std::snprintf(what, sizeof(what), "napot mode %d: upper half page 12", mode);
+    expect(translates_to(o, 0x345cabc, 0, true, 0, true), what);
+
+    // Sv48 only: a range under a 512G slot of its own
+    if (mode == kModeSv48) {
+      write_range(builder, space, 0x7f1234560000ull, 0x123450, rw);
+      o = translate(s_request(mode, space.root, 0x7f123456cabcull), memory, config);
+      expect(translates_to(o, 0x12345cabcull, 0, true, 0, true), "napot Sv48 high range");
+    }
+  }
+}
+
+// N set anywhere but a level-0 leaf with ppn[3:0] = 1000 is a page fault
+void test_napot_reserved_single() {
+  const uint64_t leaf = kLeafFlags | kPteR | kPteW | kPteX;
+  ModelConfig config;
+  for (int mode : {kModeSv39, kModeSv48}) {
+    int levels = mode == kModeSv39 ? 3 : 4;
+    char what[120];
+    // every ppn[3:0] at level 0: only 1000 is a 64 KiB page
+    for (uint64_t nibble = 0; nibble < 16; nibble++) {
+      SparseMemory memory;
+      TableBuilder builder(memory, 0x100000, 0x1000);
+      Space space = builder.new_space(mode, false);
+      builder.write_pte(space, 0x12345000, 0, make_pte(0x88880 | nibble, leaf | kPteN));
+      for (int access : {kFetch, kLoad, kStore}) {
+        Outcome o = translate(s_request(mode, space.root, 0x12345010, access), memory, config);
+        std::snprintf(what, sizeof(what), "napot mode %d ppn[3:0]=%llx access %d", mode,
+                      (unsigned long long)nibble, access);
+        if (nibble == 8) {
+          expect(translates_to(o, 0x88885010, 0, true, 0, true), what);
+        } else {
+          expect(faults_with(o, access == kFetch ? 12 : access == kLoad ? 13 : 15), what);
+        }
+      }
+    }
+    // leaves above level 0, aligned, with N, and with ppn[3:0] = 1000 as well
+    for (int level = 1; level < levels; level++) {
+      for (uint64_t low : {0ull, 8ull}) {
+        SparseMemory memory;
+        TableBuilder builder(memory, 0x100000, 0x1000);
+        Space space = builder.new_space(mode, false);
+        uint64_t ppn = (0x5ull << (9 * level)) | low;
+        builder.write_pte(space, 0x8000000000ull >> (9 * (4 - levels)), level,
+                          make_pte(ppn, leaf | kPteN));
+        Outcome o = translate(
+            s_request(mode, space.root, (0x8000000000ull >> (9 * (4 - levels))) + 0x5000),
+            memory, config);
+        std::snprintf(what, sizeof(what), "napot mode %d: N on a level %d leaf ppn low %llx",
+                      mode, level, (unsigned long long)low);
+        expect(faults_with(o, 13), what);
+      }
+      // N on a pointer, with a good NAPOT leaf below
+      SparseMemory memory;
+      TableBuilder builder(memory, 0x100000, 0x1000);
+      Space space = builder.new_space(mode, false);
+      write_range(builder, space, 0x12340000, 0x88880, leaf);
+      uint64_t slot = builder.pte_address(space, 0x12340000, level, false);
+      memory.write(slot, memory.read(slot) | kPteN);
+      Outcome o = translate(s_request(mode, space.root, 0x12341000), memory, config);
+      std::snprintf(what, sizeof(what), "napot mode %d: N on a level %d pointer", mode, level);
+      expect(faults_with(o, 13), what);
+    }
+    // N on the other reserved leaf forms: W without R, reserved bits, PBMT still fault
+    for (uint64_t bad : std::vector<uint64_t>{kLeafFlags | kPteW, leaf | (1ull << 54), leaf | (1ull << 61)}) {
+      SparseMemory memory;
+      TableBuilder builder(memory, 0x100000, 0x1000);
+      Space space = builder.new_space(mode, false);
+      builder.write_pte(space, 0x12345000, 0, make_napot_pte(0x88880, bad));
+      Outcome o = translate(s_request(mode, space.root, 0x12345000), memory, config);
+      std::snprintf(what, sizeof(what), "napot mode %d: malformed NAPOT leaf %llx", mode,
+                    (unsigned long long)bad);
+      expect(faults_with(o, 13), what);
+    }
+    // a pointer at level 0 with N
+    SparseMemory memory;
+    TableBuilder builder(memory, 0x100000, 0x1000);
+    Space space = builder.new_space(mode, false);
+    builder.write_pte(space, 0x12345000, 0, make_pte(0x88888, kPteV | kPteN));
+    Outcome o = translate(s_request(mode, space.root, 0x12345000), memory, config);
+    std::snprintf(what, sizeof(what), "napot mode %d: N pointer at level 0", mode);
+    expect(faults_with(o, 13), what);
+  }
+}
+
+// a guest with Sv39 VS tables over Sv39x4 G tables; VS table pages at guest
+// ppn 0x800 on, each mapped by a 4 KiB G leaf
+struct Guest {
+  SparseMemory memory;
+  TableBuilder host{memory, 0x100000, 0x10000};
+  Space g;
+  std::unique_ptr<GuestBuilder> builder;
+  Space vs;
+  explicit Guest(int g_mode = kModeSv39, int vs_mode = kModeSv39) {
+    g = host.new_space(g_mode, true);
+    builder.reset(new GuestBuilder(host, g, 0x800));
+    vs = builder->new_vs_space(vs_mode);
+  }
+  Request request(uint64_t va, int access = kLoad) const {
+    Request r;
+    r.virt = true;
+    r.s1mode = vs.mode;
+    r.s1ppn = vs.root;
+    r.gmode = g.mode;
+    r.gppn = g.root;
+    r.va = va;
+    r.access = access;
+    return r;
+  }
+  Request g_request(uint64_t gpa, int access = kLoad) const {
+    Request r = request(gpa, access);
+    r.s1mode = kModeBare;
+    r.s1ppn = 0;
+    return r;
+  }
+  void vs_range(uint64_t va, uint64_t gppn, uint64_t flags) {
+    for (uint64_t page = 0; page < 16; page++) {
+      builder->write_pte(vs, va + (page << 12), 0, make_napot_pte(gppn, flags));
+    }
+  }
+  void g_range(uint64_t gpa, uint64_t ppn, uint64_t flags) {
+    for (uint64_t page = 0; page < 16; page++) {
+      host.write_pte(g, gpa + (page << 12), 0, make_napot_pte(ppn, flags));
+    }
+  }
+};
+
+const uint64_t kVsLeaf = kLeafFlags | kPteR | kPteW | kPteX;
+const uint64_t kGLeaf = kLeafFlags | kPteR | kPteW | kPteX | kPteU;
+
+// every pair of leaf sizes with a 64 KiB page on one side, and kind G
+void test_napot_two_stage() {
+  ModelConfig config;
+  Guest guest;
+
+  // 64K over 2M: guest ppn 0x80020 + page, G 2M leaf 0x80000 -> 0x300000
+  guest.vs_range(0x40010000, 0x80020, kVsLeaf);
+  guest.host.map(guest.g, 0x80000000, 1, 0x300000, kGLeaf);
+  Outcome o = translate(guest.request(0x40017abc), guest.memory, config);
+  expect(translates_to(o, 0x300027abc, 0, true, 0, true), "napot 64K over 2M");
+
+  // 2M over 64K: VS 2M leaf to guest 0x90000, G range 0x90030 -> 0x400040
+  guest.builder->map(guest.vs, 0x40200000, 1, 0x90000, kVsLeaf);
+  guest.g_range(0x90030000, 0x400040, kGLeaf);
+  o = translate(guest.request(0x40235def), guest.memory, config);
+  expect(translates_to(o, 0x400045def, 0, true, 1, false), "napot 2M over 64K");
+
+  // 64K over 64K: VS range to guest 0xa0010, G range 0xa0010 -> 0x500020
+  guest.vs_range(0x40050000, 0xa0010, kVsLeaf);
+  guest.g_range(0xa0010000, 0x500020, kGLeaf);
+  o = translate(guest.request(0x4005c123, kStore), guest.memory, config);
+  expect(translates_to(o, 0x50002c123, 0, true, 0, true), "napot 64K over 64K");
+
+  // 64K over 4K: guest pages 0xb0000 + j map to host 0x600000 + 3j; the
+  // first-stage size is recorded as 4K
+  guest.vs_range(0x40060000, 0xb0000, kVsLeaf);
+  for (uint64_t page = 0; page < 16; page++) {
+    guest.host.map(guest.g, (0xb0000 + page) << 12, 0, 0x600000 + 3 * page, kGLeaf);
+  }
+  o = translate(guest.request(0x40069456), guest.memory, config);
+  expect(translates_to(o, 0x60001b456, 0, false, 0, false), "napot 64K over 4K");
+
+  // 4K over 64K: VS 4K leaf to guest 0xc0003, G range 0xc0000 -> 0x700010
+  guest.builder->map(guest.vs, 0x40070000, 0, 0xc0003, kVsLeaf);
+  guest.g_range(0xc0000000, 0x700010, kGLeaf);
+  o = translate(guest.request(0x40070fff, kFetch), guest.memory, config);
+  expect(translates_to(o, 0x700013fff, 0, false, 0, false), "napot 4K over 64K");
+
+  // 1G over 64K keeps the first-stage 1G size
+  guest.builder->map(guest.vs, 0x80000000, 2, 0xc0000, kVsLeaf);
+  o = translate(guest.request(0x8000a010), guest.memory, config);
+  expect(translates_to(o, 0x70001a010, 0, true, 2, false), "napot 1G over 64K");
+
+  // kind G: GPA range 0xd0040 -> 0x800030
+  guest.g_range(0xd0040000, 0x800030, kGLeaf);
+  o = translate(guest.g_request(0xd004f010), guest.memory, config);
+  expect(translates_to(o, 0x80003f010, 0, true, 0, false), "napot kind G");
+  // a G-stage NAPOT leaf needs U like any other
+  guest.g_range(0xd0050000, 0x800040, kGLeaf & ~kPteU);
+  o = translate(guest.g_request(0xd0051000), guest.memory, config);
+  expect(faults_with(o, 21, 0xd0051000), "napot kind G leaf without U");
+
+  // VS over G Bare: 64K
+  Request bare = guest.request(0x40010000);
+  SparseMemory memory;
+  TableBuilder host(memory, 0x100000, 0x1000);
+  Space vs = host.new_space(kModeSv48, false);
+  write_range(host, vs, 0x40010000, 0x1230, kVsLeaf);
+  bare.s1mode = kModeSv48;
+  bare.s1ppn = vs.root;
+  bare.gmode = kModeBare;
+  bare.gppn = 0;
+  bare.va = 0x4001e00f;
+  o = translate(bare, memory, config);
+  expect(translates_to(o, 0x123e00f, 0, true, 0, true), "napot VS over G Bare");
+
+  // Sv48 over Sv48x4, 64K over 64K
+  Guest wide(kModeSv48, kModeSv48);
+  wide.vs_range(0x7000000f0000ull, 0x3000010, kVsLeaf);
+  wide.g_range(0x3000010000ull, 0x900000, kGLeaf);
+  o = translate(wide.request(0x7000000f3333ull), wide.memory, config);
+  expect(translates_to(o, 0x900003333, 0, true, 0, true), "napot Sv48 64K over Sv48x4 64K");
+}
+
+// reserved N encodings at the VS stage, at the final G stage and at the G
+// stage of implicit reads, at every level
+void test_napot_reserved_two_stage() {
+  ModelConfig config;
+  char what[120];
+
+  // VS stage, Sv39 and Sv48: page fault, no GPA
+  for (int vs_levels = 3; vs_levels <= 4; vs_levels++) {
+  for (int level = 0; level < vs_levels; level++) {
+    for (int pointer = 0; pointer < 2; pointer++) {
+      if (level == 0 && pointer) continue;
+      Guest guest(kModeSv39, vs_levels == 3 ? kModeSv39 : kModeSv48);
+      uint64_t va = 0x40000000;
+      guest.builder->map(guest.vs, va, 0, 0xb0000, kVsLeaf);
+      guest.host.map(guest.g, 0xb0000000, 0, 0x600000, kGLeaf);
+      uint64_t slot = guest.builder->pte_host_address(guest.vs, va, level, false);
+      uint64_t value;
+      if (pointer) {
+        value = guest.memory.read(slot) | kPteN;
+      } else if (level == 0) {
+        value = make_pte(0xb0004, kVsLeaf | kPteN);  // ppn[3:0] = 0100
+      } else {
+        // aligned at its level
+        value = make_pte(level == 3 ? 0x8000000 : 0x80000, kVsLeaf | kPteN);
+      }
+      guest.memory.write(slot, value);
+      Outcome o = translate(guest.request(va | 0x80), guest.memory, config);
+      std::snprintf(what, sizeof(what), "napot VS Sv%d reserved level %d %s",
+                    vs_levels == 3 ? 39 : 48, level, pointer ? "pointer" : "leaf");
+      expect(faults_with(o, 13), what);
+    }
+  }
+  }
+
+  // final G stage and kind G, Sv39x4 and Sv48x4: guest-page fault with the
+  // GPA, not implicit. The Sv48x4 root slot of GPA 0xb0005000 (index 0) also
+  // maps the VS tables, so there a VS request faults on its root PTE read.
+  for (int g_levels = 3; g_levels <= 4; g_levels++) {
+  for (int kind_g = 0; kind_g < 2; kind_g++) {
+    for (int level = 0; level < g_levels; level++) {
+      for (int pointer = 0; pointer < 2; pointer++) {
+        if (level == 0 && pointer) continue;
+        Guest guest(g_levels == 3 ? kModeSv39 : kModeSv48, kModeSv39);
+        uint64_t va = 0x40000000;
+        guest.builder->map(guest.vs, va, 0, 0xb0005, kVsLeaf);
+        guest.host.map(guest.g, 0xb0005000, 0, 0x600000, kGLeaf);
+        uint64_t slot = guest.host.pte_address(guest.g, 0xb0005000, level, false);
+        uint64_t value;
+        if (pointer) {
+          value = guest.memory.read(slot) | kPteN;
+        } else if (level == 0) {
+          value = make_pte(0x600001, kGLeaf | kPteN);  // ppn[3:0] = 0001
+        } else {
+          // aligned at its level
+          value = make_pte(level == 3 ? 0x8000000 : 0x600000, kGLeaf | kPteN);
+        }
+        guest.memory.write(slot, value);
+        Request request = kind_g ? guest.g_request(0xb0005123, kStore)
+                                 : guest.request(va | 0x123, kStore);
+        Outcome o = translate(request, guest.memory, config);
+        std::snprintf(what, sizeof(what), "napot %s Sv%dx4 reserved G level %d %s",
+                      kind_g ? "kind G" : "final", g_levels == 3 ? 39 : 48, level,
+                      pointer ? "pointer" : "leaf");
+        bool root_shared = level == 3 && !kind_g;
+        expect(faults_with(o, 23, root_shared ? 0x800008 : 0xb0005123, root_shared), what);
+      }
+    }
+  }
+  }
+
+  // implicit: the G stage of the GPA of a VS PTE. The VS tables are at guest
+  // ppn 0x800 (root), 0x801, 0x802; the root PTE of va 0x40000000 is at GPA
+  // 0x800008 and its level-0 PTE at 0x802000. The three table pages share the
+  // G path above level 0 (level 2 slot 0, level 1 slot 4), so a fault there
+  // comes on the root PTE read.
+  for (int level = 0; level < 3; level++) {
+    for (int pointer = 0; pointer < 2; pointer++) {
+      if (level == 0 && pointer) continue;
+      Guest guest;
+      uint64_t va = 0x40000000;
+      guest.builder->map(guest.vs, va, 0, 0xb0000, kVsLeaf);
+      guest.host.map(guest.g, 0xb0000000, 0, 0x600000, kGLeaf);
+      uint64_t pte_gpa = guest.builder->pte_gpa(guest.vs, va, 0, false);
+      expect(pte_gpa == 0x802000, "napot implicit: VS level-0 PTE at GPA 0x802000");
+      uint64_t host_ppn = guest.builder->host_of_gppn(0x802);
+      uint64_t slot = guest.host.pte_address(guest.g, pte_gpa, level, false);
+      uint64_t value;
+      if (pointer) {
+        value = guest.memory.read(slot) | kPteN;
+      } else if (level == 0) {
+        value = make_pte(host_ppn, kGLeaf | kPteN);
+        if ((host_ppn & 0xf) == 8) value ^= 1ull << kPtePpnShift;
+      } else {
+        value = make_pte(0, kGLeaf | kPteN);
+      }
+      guest.memory.write(slot, value);
+      for (int access : {kFetch, kLoad, kStore}) {
+        Outcome o = translate(guest.request(va | 0x40, access), guest.memory, config);
+        std::snprintf(what, sizeof(what), "napot implicit reserved G level %d %s access %d",
+                      level, pointer ? "pointer" : "leaf", access);
+        uint32_t cause = access == kFetch ? 20 : access == kLoad ? 21 : 23;
+        expect(faults_with(o, cause, level == 0 ? 0x802000 : 0x800008, true), what);
+      }
+    }
+  }
+  // the root PTE's GPA (0x800000 + 8 * va[38:30]) for a va with index 1 at the root
+  {
+    Guest guest;
+    uint64_t va = 0x40000000;
+    guest.builder->map(guest.vs, va, 0, 0xb0000, kVsLeaf);
+    guest.host.map(guest.g, 0xb0000000, 0, 0x600000, kGLeaf);
+    uint64_t root_gpa = guest.builder->pte_gpa(guest.vs, va, 2, false);
+    expect(root_gpa == 0x800008, "napot implicit: root PTE at GPA 0x800008");
+    uint64_t slot = guest.host.pte_address(guest.g, root_gpa, 0, false);
+    guest.memory.write(slot, make_pte(0x12345, kGLeaf | kPteN));  // ppn[3:0] = 0101
+    Outcome o = translate(guest.request(va), guest.memory, config);
+    expect(faults_with(o, 21, 0x800008, true), "napot implicit reserved on the root PTE read");
+  }
+
+  // a valid G NAPOT leaf over the VS table pages: guest 0x20000 to 0x2000f
+  // maps to host 0x40000 to 0x4000f, and the VS tables sit at guest 0x20000
+  // (root), 0x20001 (level 1), 0x20002 (level 0)
+  {
+    SparseMemory memory;
+    TableBuilder host(memory, 0x100000, 0x1000);
+    Space g = host.new_space(kModeSv39, true);
+    for (uint64_t page = 0; page < 16; page++) {
+      host.write_pte(g, (0x20000 + page) << 12, 0, make_napot_pte(0x40000, kGLeaf));
+      memory.claim_table_page(0x40000 + page);
+    }
+    // va 0x40201abc: indices 1, 1, 1
+    memory.write(0x40000008, make_pte(0x20001, kPteV));
+    memory.write(0x40001008, make_pte(0x20002, kPteV));
+    memory.write(0x40002008, make_pte(0xe0000, kVsLeaf));
+    host.map(g, 0xe0000000, 0, 0x777, kGLeaf);
+    Request request;
+    request.virt = true;
+    request.s1mode = kModeSv39;
+    request.s1ppn = 0x20000;
+    request.gmode = kModeSv39;
+    request.gppn = g.root;
+    request.va = 0x40201abc;
+    Outcome o = translate(request, memory, config);
+    expect(translates_to(o, 0x777abc, 0, false, 0, false),
+           "napot G leaf maps the VS table pages");
+    // the same G range with ppn[3:0] = 1100 faults on the first implicit read
+    for (uint64_t page = 0; page < 16; page++) {
+      host.write_pte(g, (0x20000 + page) << 12, 0, make_pte(0x4000c, kGLeaf | kPteN));
+    }
+    o = translate(request, memory, config);
+    expect(faults_with(o, 21, 0x20000008, true), "napot reserved G range over the VS tables");
+  }
+}
+
+// a memory view that gives every recorded value of a word, newest first, and
+// marks chosen old values as usable below 64 KiB only
+class HistoryView : public MemoryView {
+ public:
+  explicit HistoryView(const SparseMemory& memory) : memory_(memory) {}
+  void admissible(uint64_t address, std::vector<ReadValue>& values) const override {
+    values.clear();
+    const auto* versions = memory_.history(address);
+    if (!versions) {
+      values.push_back(memory_.current(address));
+      return;
+    }
+    for (size_t k = versions->size(); k-- > 0;) {
+      ReadValue value = (*versions)[k].value;
+      value.small_only = small_only.count(address & ~7ull) && k + 1 < versions->size();
+      bool seen = false;
+      for (const ReadValue& known : values) seen = seen || known == value;
+      if (!seen) values.push_back(value);
+    }
+  }
+  std::set<uint64_t> small_only;
+
+ private:
+  const SparseMemory& memory_;
+};
+
+bool has_pa(const std::vector<Outcome>& all, uint64_t pa) {
+  for (const Outcome& o : all) {
+    if (!o.fault && o.pa == pa) return true;
+  }
+  return false;
+}
+
+bool has_fault(const std::vector<Outcome>& all, uint32_t cause) {
+  for (const Outcome& o : all) {
+    if (o.fault && o.cause == cause) return true;
+  }
+  return false;
+}
+
+// ranges whose sixteen PTEs differ: the own PTE, or another PTE of the range
+// that is a valid NAPOT leaf with ppn[3:0] from the page
+void test_napot_mixed() {
+  ModelConfig config;
+  const uint64_t rw = kLeafFlags | kPteR | kPteW;
+  SparseMemory memory;
+  TableBuilder builder(memory, 0x100000, 0x1000);
+  Space space = builder.new_space(kModeSv39, false);
+  uint64_t base = 0x12340000;
+  builder.write_pte(space, base + 0x0000, 0, make_napot_pte(0x88880, rw));
+  builder.write_pte(space, base + 0x1000, 0, make_pte(0x99999, rw));
+  builder.write_pte(space, base + 0x2000, 0, make_napot_pte(0x77770, kLeafFlags | kPteR));
+  builder.write_pte(space, base + 0x4000, 0, make_pte(0x66661, rw | kPteN));  // reserved
+  builder.write_pte(space, base + 0x5000, 0, make_napot_pte(0x88880, rw));
+  builder.write_pte(space, base + 0x7000, 0, make_pte(0x55558, rw | kPteN) | (1ull << 55));
+  // pages 3, 6 and 8 to 15 hold zero
+
+  std::vector<Outcome> all = translate_all(s_request(kModeSv39, space.root, base + 0x1008),
+                                           memory, config);
+  expect(all.size() == 3 && has_pa(all, 0x99999008) && has_pa(all, 0x88881008) &&
+             has_pa(all, 0x77771008),
+         "napot mixed: a 4K page may use the two NAPOT leaves of its range");
+  expect(all.front().pa == 0x99999008 && all.front().size == 0 && !all.front().napot,
+         "napot mixed: the first outcome is the page's own PTE");
+  all = translate_all(s_request(kModeSv39, space.root, base + 0x3010), memory, config);
+  expect(all.size() == 3 && has_fault(all, 13) && has_pa(all, 0x88883010) &&
+             has_pa(all, 0x77773010),
+         "napot mixed: an invalid page of the range");
+  all = translate_all(s_request(kModeSv39, space.root, base + 0x4010), memory, config);
+  expect(all.size() == 3 && has_fault(all, 13) && has_pa(all, 0x88884010) &&
+             has_pa(all, 0x77774010),
+         "napot mixed: a reserved encoding in the range");
+  all = translate_all(s_request(kModeSv39, space.root, base + 0x6010, kStore), memory, config);
+  expect(all.size() == 2 && has_fault(all, 15) && has_pa(all, 0x88886010),
+         "napot mixed: a store may use only the writable NAPOT leaf");
+  all = translate_all(s_request(kModeSv39, space.root, base + 0x0010), memory, config);
+  expect(all.size() == 2 && has_pa(all, 0x88880010) && has_pa(all, 0x77770010),
+         "napot mixed: a NAPOT page and the other NAPOT leaf, not the 4K leaf");
+  all = translate_all(s_request(kModeSv39, space.root, base + 0xf000), memory, config);
+  expect(all.size() == 3 && all.front().fault, "napot mixed: the last page of the range");
+  // the next range is apart
+  all = translate_all(s_request(kModeSv39, space.root, base + 0x10000), memory, config);
+  expect(all.size() == 1 && all.front().fault, "napot mixed: the next range is not shared");
+
+  // G stage: kind G range 0xd0000 with page 2 a 4K leaf and page 9 a NAPOT leaf
+  {
+    Guest guest;
+    guest.host.write_pte(guest.g, 0xd0002000, 0, make_pte(0x1111, kGLeaf));
+    guest.host.write_pte(guest.g, 0xd0009000, 0, make_napot_pte(0x2220, kGLeaf));
+    all = translate_all(guest.g_request(0xd0002040), guest.memory, config);
+    expect(all.size() == 2 && has_pa(all, 0x1111040) && has_pa(all, 0x2222040),
+           "napot mixed G: own 4K leaf or the NAPOT leaf");
+    all = translate_all(guest.g_request(0xd000c040), guest.memory, config);
+    expect(all.size() == 2 && has_fault(all, 21) && has_pa(all, 0x222c040) &&
+               all.front().gpa == 0xd000c040,
+           "napot mixed G: an invalid page of the range");
+
+    // VS 4K leaves to guest 0xd0002 and 0xd000c: the G alternatives apply
+    guest.builder->map(guest.vs, 0x40000000, 0, 0xd0002, kVsLeaf);
+    all = translate_all(guest.request(0x40000abc), guest.memory, config);
+    expect(all.size() == 2 && has_pa(all, 0x1111abc) && has_pa(all, 0x2222abc),
+           "napot mixed G under a VS page");
+    // VS range at 0x40010000 to guest 0xd0000 with one slot a 4K leaf to guest 0xd0003
+    guest.vs_range(0x40010000, 0xd0000, kVsLeaf);
+    guest.builder->write_pte(guest.vs, 0x40014000, 0, make_pte(0xd0003, kVsLeaf));
+    all = translate_all(guest.request(0x40014abc), guest.memory, config);
+    // own: guest 0xd0003 (invalid G) gives a guest-page fault at 0xd0003abc;
+    // the others: guest 0xd0004, whose G slot is invalid or the NAPOT leaf 0x2224
+    bool gpf_own = false, gpf_other = false;
+    for (const Outcome& o : all) {
+      gpf_own = gpf_own || (o.fault && o.cause == 21 && o.gpa == 0xd0003abc);
+      gpf_other = gpf_other || (o.fault && o.cause == 21 && o.gpa == 0xd0004abc);
+    }
+    expect(all.size() == 4 && gpf_own && gpf_other && has_pa(all, 0x2223abc) &&
+               has_pa(all, 0x2224abc),
+           "napot mixed at both stages");
+  }
+
+  // old and new values of one slot of a range, with others alike
+  {
+    SparseMemory memory2;
+    TableBuilder builder2(memory2, 0x100000, 0x1000);
+    Space space2 = builder2.new_space(kModeSv39, false);
+    write_range(builder2, space2, base, 0x88880, rw);
+    memory2.flatten();
+    uint64_t slot = builder2.pte_address(space2, base + 0x3000, 0, false);
+    memory2.write(slot, make_napot_pte(0x44440, rw), 10, 0);
+    HistoryView view(memory2);
+    all = translate_all(s_request(kModeSv39, space2.root, base + 0x7010), view, config);
+    // page 7 may use its own PTE (new only: never rewritten), or slot 3 old or new
+    expect(all.size() == 2 && has_pa(all, 0x88887010) && has_pa(all, 0x44447010),
+           "napot mixed: old and new values of another slot");
+    all = translate_all(s_request(kModeSv39, space2.root, base + 0x3010), view, config);
+    expect(all.size() == 2 && all.front().pa == 0x44443010 && has_pa(all, 0x88883010),
+           "napot mixed: old and new values of the own slot");
+  }
+}
+
+// many different slots in ranges at every walk of a two-stage request stay
+// below the path limit, because G-stage walks are enumerated apart
+void test_napot_paths() {
+  ModelConfig config;
+  Guest guest;
+  guest.vs_range(0x40010000, 0xd0000, kVsLeaf);
+  for (uint64_t page = 0; page < 16; page++) {
+    uint64_t gpa = (0xd0000 + page) << 12;
+    guest.host.write_pte(guest.g, gpa, 0, make_napot_pte(0x1000 + 0x10 * page, kGLeaf));
+  }
+  for (uint64_t page = 0; page < 16; page++) {
+    guest.builder->write_pte(guest.vs, 0x40010000 + (page << 12), 0,
+                             make_napot_pte(0xd0000, kVsLeaf | (page & 1 ? 0 : kPteU)));
+  }
+  std::vector<Outcome> all = translate_all(guest.request(0x40015000), guest.memory, config);
+  // VS: U or not (two first-stage outcomes in S mode: page fault or not);
+  // G: sixteen NAPOT leaves for guest page 0xd0005, host 0x1005 + 0x10 k
+  bool truncated = all.front().truncated;
+  int translations = 0;
+  for (const Outcome& o : all) translations += !o.fault;
+  expect(!truncated && translations == 16 && all.size() == 17,
+         "napot paths: sixteen G leaves under a mixed VS range");
+}
+
+// small_only values: usable only by a translation cached below 64 KiB. One
+// NAPOT PTE alone in its range, over a 4K G page and over a 2M G page
+void test_napot_small_only() {
+  ModelConfig config;
+  Guest guest;
+  guest.builder->write_pte(guest.vs, 0x40063000, 0, make_napot_pte(0xb0000, kVsLeaf));
+  guest.host.map(guest.g, 0xb0003000, 0, 0x600003, kGLeaf);
+  guest.builder->write_pte(guest.vs, 0x40073000, 0, make_napot_pte(0xc0010, kVsLeaf));
+  guest.host.map(guest.g, 0xc0000000, 1, 0x300000, kGLeaf);
+  guest.memory.flatten();
+  uint64_t small = guest.builder->pte_host_address(guest.vs, 0x40063000, 0, false);
+  uint64_t large = guest.builder->pte_host_address(guest.vs, 0x40073000, 0, false);
+  guest.memory.write(small, make_napot_pte(0xb0000, kVsLeaf & ~kPteW), 10, 0);
+  guest.memory.write(large, make_napot_pte(0xc0010, kVsLeaf & ~kPteW), 10, 0);
+  HistoryView view(guest.memory);
+  view.small_only.insert(small);
+  view.small_only.insert(large);
+  std::vector<Outcome> all = translate_all(guest.request(0x40063000, kStore), view, config);
+  expect(all.size() == 2 && has_pa(all, 0x600003000) && has_fault(all, 15) &&
+             all.front().fault,
+         "napot small_only: an old NAPOT value over a 4K G page is kept");
+  all = translate_all(guest.request(0x40073000, kStore), view, config);
+  // the old value (writable) is dropped at 64 KiB; the new one denies the store
+  expect(all.size() == 1 && has_fault(all, 15), "napot small_only: dropped at 64 KiB");
+  view.small_only.clear();
+  all = translate_all(guest.request(0x40073000, kStore), view, config);
+  expect(all.size() == 2 && has_pa(all, 0x300013000), "napot small_only: kept when unmarked");
+}
+
+void test_napot_fences() {
+  PteScope s;
+  s.kind = kKindS;
+  s.first = 0x12343000;
+  s.last = 0x12343fff;
+  Fence f;
+  f.address_valid = true;
+  f.address = 0x1234f000;
+  expect(fence_effect(f, s, 0x12345000) == kFenceKeeps, "napot fence: a 4K PTE keeps");
+  s.napot = true;
+  expect(fence_effect(f, s, 0x12345000) == kFenceRetires,
+         "napot fence: sfence of another page of the range retires kind S");
+  f.address = 0x12350000;
+  expect(fence_effect(f, s, 0x12345000) == kFenceKeeps,
+         "napot fence: sfence past the range keeps");
+  f.address = 0x12340000;
+  expect(fence_retires(f, s), "napot fence: first page of the range");
+
+  PteScope vs = s;
+  vs.kind = kKindVS;
+  vs.vmid = 0x21;
+  Fence v;
+  v.type = kHfenceVvma;
+  v.vmid = 0x21;
+  v.address_valid = true;
+  v.address = 0x12349000;
+  expect(fence_effect(v, vs, 0x12345000) == kFenceRetiresRange,
+         "napot fence: hfence.vvma of another page retires 64K translations only");
+  expect(fence_effect(v, vs, 0x12349abc) == kFenceRetires,
+         "napot fence: hfence.vvma of the page itself retires");
+  v.address = 0x12360000;
+  expect(fence_effect(v, vs, 0x12345000) == kFenceKeeps,
+         "napot fence: hfence.vvma outside the range keeps");
+  v.address_valid = false;
+  expect(fence_effect(v, vs, 0x12345000) == kFenceRetires,
+         "napot fence: hfence.vvma without address retires");
+  Fence gv;
+  gv.type = kHfenceGvma;
+  gv.address_valid = true;
+  gv.address = 0x99999000;
+  expect(fence_effect(gv, vs, 0x12345000) == kFenceRetires,
+         "napot fence: hfence.gvma with address retires every VS leaf");
+
+  PteScope g;
+  g.kind = kKindG;
+  g.vmid = 0x21;
+  g.first = 0xd0003000;
+  g.last = 0xd0003fff;
+  g.napot = true;
+  gv.address = 0xd000e000;
+  expect(fence_effect(gv, g, g.first) == kFenceRetires,
+         "napot fence: hfence.gvma of another page of a G range retires");
+  g.napot = false;
+  expect(fence_effect(gv, g, g.first) == kFenceKeeps,
+         "napot fence: hfence.gvma of another page keeps a 4K G leaf");
+}
+
 }  // namespace
 
 int main() {
@@ -633,6 +1382,14 @@ int main() {
   test_old_or_new();
   test_request_errors();
   test_fence_matching();
+  test_napot_single();
+  test_napot_reserved_single();
+  test_napot_two_stage();
+  test_napot_reserved_two_stage();
+  test_napot_mixed();
+  test_napot_paths();
+  test_napot_small_only();
+  test_napot_fences();
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -7,25 +7,33 @@ namespace gcr {
 
 namespace {
 
-// picks one admissible value per read, enumerating all combinations over runs
+// picks one option at each choice point, enumerating all combinations over runs
 class Chooser {
  public:
   explicit Chooser(const MemoryView& memory) : memory_(memory) {}
+
+  const MemoryView& memory() const { return memory_; }
 
   void start() {
     position_ = 0;
     counts_.clear();
   }
 
-  ReadValue read(uint64_t address) {
-    memory_.admissible(address, options_);
+  size_t choose(size_t count) {
     if (position_ >= choices_.size()) choices_.push_back(0);
     size_t index = choices_[position_];
-    if (index >= options_.size()) index = options_.size() - 1;
-    counts_.push_back(options_.size());
+    if (index >= count) index = count - 1;
+    counts_.push_back(count);
     position_++;
-    return options_[index];
+    return index;
   }
+
+  ReadValue read(uint64_t address) {
+    memory_.admissible(address, options_);
+    return options_[choose(options_.size())];
+  }
+
+  ReadValue pick(const std::vector<ReadValue>& options) { return options[choose(options.size())]; }
 
   // advance to the next combination; false when all were visited
   bool next() {
@@ -57,7 +65,6 @@ bool pte_malformed(uint64_t pte) {
   if (!bit(pte, kPteR) && bit(pte, kPteW)) return true;
   if ((pte >> 54) & 0x7f) return true;  // reserved
   if ((pte >> 61) & 0x3) return true;   // pbmt
-  if (bit(pte, kPteN)) return true;     // napot
   return false;
 }
 
@@ -65,93 +72,156 @@ bool pte_leaf(uint64_t pte) { return bit(pte, kPteR) || bit(pte, kPteX); }
 
 uint64_t low_mask(int bits) { return bits >= 64 ? ~0ull : ((1ull << bits) - 1); }
 
-// leaf at `level` maps `address`: ppn with its low 9*level bits from the address
-uint64_t leaf_address(uint64_t pte, int level, uint64_t address) {
-  uint64_t page_mask = low_mask(9 * level);
+// leaf at `level` maps `address`: ppn with its low 9*level bits (4 bits for a
+// NAPOT leaf) from the address
+uint64_t leaf_address(uint64_t pte, int level, bool napot, uint64_t address) {
+  uint64_t page_mask = napot ? kNapotPpnMask : low_mask(9 * level);
   uint64_t ppn = (pte_ppn(pte) & ~page_mask) | ((address >> 12) & page_mask);
   return (ppn << 12) | (address & 0xfff);
+}
+
+// the value a level-0 PTE read stands for: the slot's own admissible values,
+// then every admissible value of another PTE of its 64 KiB group that is a
+// valid NAPOT leaf
+ReadValue level0_value(Chooser& chooser, uint64_t slot) {
+  std::vector<ReadValue> options;
+  std::vector<ReadValue> other;
+  chooser.memory().admissible(slot, options);
+  uint64_t own = slot & ~7ull;
+  uint64_t group = slot & ~0x7full;
+  for (uint64_t address = group; address < group + 0x80; address += 8) {
+    if (address == own) continue;
+    chooser.memory().admissible_napot(address, other);
+    for (const ReadValue& value : other) {
+      if (value.bus_error() || !napot_leaf(value.data)) continue;
+      bool seen = false;
+      for (ReadValue& known : options) {
+        if (known == value) {
+          known.small_only = known.small_only && value.small_only;
+          seen = true;
+        }
+      }
+      if (!seen) options.push_back(value);
+    }
+  }
+  return chooser.pick(options);
 }
 
 struct StageResult {
   int status = kOk;
   uint64_t address = 0;
   int level = 0;
+  bool napot = false;
   uint64_t pte = 0;
+  std::vector<uint64_t> reads;
+  bool same(const StageResult& other) const {
+    return status == other.status && address == other.address && level == other.level &&
+           napot == other.napot;
+  }
 };
+
+// G-stage translation of a guest physical address, as a U-mode access.
+// implicit: a read of a VS-stage PTE.
+StageResult g_walk(const Request& request, Chooser& chooser, uint64_t gpa, bool implicit) {
+  StageResult result;
+  int levels = request.gmode == kModeSv39 ? 3 : 4;
+  int width = request.gmode == kModeSv39 ? 41 : 50;
+  if (gpa >> width) {
+    result.status = kGuestPageFault;
+    return result;
+  }
+  uint64_t table = (request.gppn & ~3ull) << 12;
+  for (int level = levels - 1; level >= 0; level--) {
+    uint64_t index_mask = level == levels - 1 ? 0x7ff : 0x1ff;
+    uint64_t index = (gpa >> (12 + 9 * level)) & index_mask;
+    uint64_t slot = table + index * 8;
+    ReadValue value = level == 0 ? level0_value(chooser, slot) : chooser.read(slot);
+    result.reads.push_back(slot);
+    if (value.bus_error()) {
+      result.status = kAccessFault;
+      return result;
+    }
+    uint64_t pte = value.data;
+    if (pte_malformed(pte)) {
+      result.status = kGuestPageFault;
+      return result;
+    }
+    if (!pte_leaf(pte)) {
+      if (bit(pte, kPteA) || bit(pte, kPteD) || bit(pte, kPteU) || bit(pte, kPteN)) {
+        result.status = kGuestPageFault;
+        return result;
+      }
+      table = pte_ppn(pte) << 12;
+      continue;
+    }
+    bool napot = bit(pte, kPteN);
+    bool ok = true;
+    if (napot && (level > 0 || (pte_ppn(pte) & kNapotPpnMask) != kNapotPpn)) ok = false;
+    if (level > 0 && (pte_ppn(pte) & low_mask(9 * level))) ok = false;
+    if (!bit(pte, kPteU) || !bit(pte, kPteA)) ok = false;
+    bool readable = bit(pte, kPteR) || (bit(pte, kPteX) && request.gmxr);
+    if (implicit) {
+      if (!readable) ok = false;
+    } else {
+      switch (request.access) {
+        case kFetch: ok = ok && bit(pte, kPteX); break;
+        case kLoad: ok = ok && readable; break;
+        case kHlvx: ok = ok && bit(pte, kPteX); break;
+        default: ok = ok && bit(pte, kPteW) && bit(pte, kPteD); break;
+      }
+    }
+    if (!ok) {
+      result.status = kGuestPageFault;
+      return result;
+    }
+    result.address = leaf_address(pte, level, napot, gpa);
+    result.level = level;
+    result.napot = napot;
+    result.pte = pte;
+    return result;
+  }
+  result.status = kGuestPageFault;
+  return result;
+}
 
 class Walker {
  public:
-  Walker(const Request& request, Chooser& chooser, Outcome& out)
-      : request_(request), chooser_(chooser), out_(out) {}
+  Walker(const Request& request, Chooser& chooser, Outcome& out, const ModelConfig& config)
+      : request_(request), chooser_(chooser), out_(out), config_(config) {}
 
-  bool read(uint64_t address, uint64_t& data) {
-    out_.reads.push_back(address);
-    ReadValue value = chooser_.read(address);
-    data = value.data;
-    return !value.bus_error();
+  // the path used a value that only a translation cached below 64 KiB may use
+  bool discarded() const {
+    return small_only_ && !out_.fault && out_.s1size == 0 && out_.s1napot;
   }
 
-  // G-stage translation of a guest physical address, as a U-mode access.
-  // implicit: a read of a VS-stage PTE.
+  // every distinct G-stage result for the address, enumerated apart so that the
+  // combinations of the walks of one request do not multiply
   StageResult g_stage(uint64_t gpa, bool implicit) {
-    StageResult result;
     if (request_.gmode == kModeBare) {
+      StageResult result;
       result.address = gpa;
       result.level = 4;
       return result;
     }
-    int levels = request_.gmode == kModeSv39 ? 3 : 4;
-    int width = request_.gmode == kModeSv39 ? 41 : 50;
-    if (gpa >> width) {
-      result.status = kGuestPageFault;
-      return result;
+    std::vector<StageResult> results;
+    Chooser nested(chooser_.memory());
+    size_t paths = 0;
+    while (true) {
+      nested.start();
+      StageResult result = g_walk(request_, nested, gpa, implicit);
+      bool seen = false;
+      for (const StageResult& known : results) seen = seen || known.same(result);
+      if (!seen) results.push_back(result);
+      bool more = nested.next();
+      if (!more) break;
+      if (++paths >= config_.max_paths) {
+        out_.truncated = true;
+        break;
+      }
     }
-    uint64_t table = (request_.gppn & ~3ull) << 12;
-    for (int level = levels - 1; level >= 0; level--) {
-      uint64_t index_mask = level == levels - 1 ? 0x7ff : 0x1ff;
-      uint64_t index = (gpa >> (12 + 9 * level)) & index_mask;
-      uint64_t pte = 0;
-      if (!read(table + index * 8, pte)) {
-        result.status = kAccessFault;
-        return result;
-      }
-      if (pte_malformed(pte)) {
-        result.status = kGuestPageFault;
-        return result;
-      }
-      if (!pte_leaf(pte)) {
-        if (bit(pte, kPteA) || bit(pte, kPteD) || bit(pte, kPteU)) {
-          result.status = kGuestPageFault;
-          return result;
-        }
-        table = pte_ppn(pte) << 12;
-        continue;
-      }
-      bool ok = true;
-      if (level > 0 && (pte_ppn(pte) & low_mask(9 * level))) ok = false;
-      if (!bit(pte, kPteU) || !bit(pte, kPteA)) ok = false;
-      bool readable = bit(pte, kPteR) || (bit(pte, kPteX) && request_.gmxr);
-      if (implicit) {
-        if (!readable) ok = false;
-      } else {
-        switch (request_.access) {
-          case kFetch: ok = ok && bit(pte, kPteX); break;
-          case kLoad: ok = ok && readable; break;
-          case kHlvx: ok = ok && bit(pte, kPteX); break;
-          default: ok = ok && bit(pte, kPteW) && bit(pte, kPteD); break;
-        }
-      }
-      if (!ok) {
-        result.status = kGuestPageFault;
-        return result;
-      }
-      result.address = leaf_address(pte, level, gpa);
-      result.level = level;
-      result.pte = pte;
-      return result;
-    }
-    result.status = kGuestPageFault;
-    return result;
+    const StageResult& chosen = results[chooser_.choose(results.size())];
+    out_.reads.insert(out_.reads.end(), chosen.reads.begin(), chosen.reads.end());
+    return chosen;
   }
 
   bool s1_permitted(uint64_t pte) const {
@@ -203,22 +273,30 @@ class Walker {
         }
         pte_address = g.address;
       }
-      uint64_t pte = 0;
-      if (!read(pte_address, pte)) {
+      out_.reads.push_back(pte_address);
+      ReadValue value = level == 0 ? level0_value(chooser_, pte_address) : chooser_.read(pte_address);
+      if (value.small_only) small_only_ = true;
+      if (value.bus_error()) {
         fault(kAccessFault);
         return;
       }
+      uint64_t pte = value.data;
       if (pte_malformed(pte)) {
         fault(kPageFault);
         return;
       }
       if (!pte_leaf(pte)) {
-        if (bit(pte, kPteA) || bit(pte, kPteD) || bit(pte, kPteU)) {
+        if (bit(pte, kPteA) || bit(pte, kPteD) || bit(pte, kPteU) || bit(pte, kPteN)) {
           fault(kPageFault);
           return;
         }
         table = pte_ppn(pte) << 12;
         continue;
+      }
+      bool napot = bit(pte, kPteN);
+      if (napot && (level > 0 || (pte_ppn(pte) & kNapotPpnMask) != kNapotPpn)) {
+        fault(kPageFault);
+        return;
       }
       if (level > 0 && (pte_ppn(pte) & low_mask(9 * level))) {
         fault(kPageFault);
@@ -228,9 +306,11 @@ class Walker {
         fault(kPageFault);
         return;
       }
-      uint64_t gpa = leaf_address(pte, level, r.va);
+      uint64_t gpa = leaf_address(pte, level, napot, r.va);
       out_.s1size = level;
+      out_.s1napot = napot;
       out_.size = level;
+      out_.napot = napot;
       if (!two_stage) {
         out_.pa = gpa & kPaMask;
         return;
@@ -241,7 +321,15 @@ class Walker {
         return;
       }
       out_.pa = g.address & kPaMask;
-      if (g.level < out_.size) out_.size = g.level;
+      // smaller of the two leaves; a NAPOT first-stage leaf over a 4 KiB page
+      // stands for its own page only
+      int s1code = size_of_level(level, napot);
+      int gcode = size_of_level(g.level, g.napot);
+      if (gcode < s1code) {
+        out_.size = g.level;
+        out_.napot = g.napot;
+        if (gcode == kSize4K) out_.s1napot = false;
+      }
       return;
     }
     fault(kPageFault);
@@ -276,6 +364,7 @@ class Walker {
       }
       out_.pa = g.address & kPaMask;
       out_.size = g.level;
+      out_.napot = g.napot;
     }
   }
 
@@ -283,9 +372,16 @@ class Walker {
   const Request& request_;
   Chooser& chooser_;
   Outcome& out_;
+  const ModelConfig& config_;
+  bool small_only_ = false;
 };
 
 }  // namespace
+
+bool napot_leaf(uint64_t pte) {
+  return bit(pte, kPteN) && !pte_malformed(pte) && pte_leaf(pte) &&
+         (pte_ppn(pte) & kNapotPpnMask) == kNapotPpn;
+}
 
 uint32_t cause_for(int access, int status) {
   static const uint32_t access_fault[4] = {1, 5, 7, 5};
@@ -321,16 +417,34 @@ std::vector<Outcome> translate_all(const Request& request, const MemoryView& mem
   }
   Chooser chooser(memory);
   size_t paths = 0;
-  do {
+  bool truncated = false;
+  while (true) {
     chooser.start();
     Outcome out;
-    Walker walker(request, chooser, out);
+    Walker walker(request, chooser, out, config);
     walker.run();
-    bool seen = false;
-    for (const Outcome& known : outcomes) seen = seen || same_response(known, out);
-    if (!seen) outcomes.push_back(out);
-    paths++;
-  } while (paths < config.max_paths && chooser.next());
+    truncated = truncated || out.truncated;
+    if (!walker.discarded()) {
+      bool seen = false;
+      for (const Outcome& known : outcomes) seen = seen || same_response(known, out);
+      if (!seen) outcomes.push_back(out);
+    }
+    bool more = chooser.next();
+    if (!more) break;
+    if (++paths >= config.max_paths) {
+      truncated = true;
+      break;
+    }
+  }
+  if (outcomes.empty()) {
+    // every path needed a retired value; the current contents stand alone
+    std::fprintf(stderr, "translate_all: no admissible path for %s\n", request.describe().c_str());
+    Outcome out;
+    out.fault = true;
+    out.truncated = true;
+    outcomes.push_back(out);
+  }
+  outcomes.front().truncated = truncated;
   return outcomes;
 }
 

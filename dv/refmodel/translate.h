@@ -27,9 +27,33 @@ constexpr uint64_t kPteN = 1ull << 63;
 constexpr int kPtePpnShift = 10;
 constexpr uint64_t kPpnMask = (1ull << 44) - 1;
 
+// svnapot: a level-0 leaf with N set and ppn[3:0] of this value maps 64 KiB
+constexpr uint64_t kNapotPpnMask = 0xf;
+constexpr uint64_t kNapotPpn = 0x8;
+constexpr uint64_t kNapotBytes = 1ull << 16;
+
 inline uint64_t pte_ppn(uint64_t pte) { return (pte >> kPtePpnShift) & kPpnMask; }
 inline uint64_t make_pte(uint64_t ppn, uint64_t flags) {
   return ((ppn & kPpnMask) << kPtePpnShift) | flags;
+}
+
+// leaf of a 64 KiB range: `ppn` is the 64 KiB aligned base, ppn[3:0] is set to 1000
+inline uint64_t make_napot_pte(uint64_t ppn, uint64_t flags) {
+  return make_pte((ppn & ~kNapotPpnMask) | kNapotPpn, flags | kPteN);
+}
+
+// a PTE that is a valid NAPOT leaf if met at level 0 (reserved bits, PBMT and W
+// without R still fault; A, D, U and permissions are checked when it is used)
+bool napot_leaf(uint64_t pte);
+
+// page sizes in increasing order, as the RTL encodes them
+enum PageSize { kSize4K = 0, kSize64K = 1, kSize2M = 2, kSize1G = 3, kSize512G = 4 };
+inline int size_of_level(int level, bool napot) {
+  return level == 0 ? (napot ? kSize64K : kSize4K) : level + 1;
+}
+inline uint64_t size_bytes(int size) {
+  static const uint64_t bytes[] = {1ull << 12, 1ull << 16, 1ull << 21, 1ull << 30, 1ull << 39};
+  return size >= 0 && size <= kSize512G ? bytes[size] : ~0ull;
 }
 
 struct Request {
@@ -65,7 +89,16 @@ struct Outcome {
   bool request_error = false;
   int size = 0;    // effective leaf level
   int s1size = 0;  // first-stage leaf level
+  // a level of 0 stands for 64 KiB when its flag is set. An effective 4 KiB translation
+  // whose first-stage leaf was NAPOT has s1size 0 with s1napot clear.
+  bool napot = false;
+  bool s1napot = false;
   std::vector<uint64_t> reads;
+  // the enumeration stopped at max_paths, so outcomes may be missing
+  bool truncated = false;
+
+  int size_code() const { return size_of_level(size, napot); }
+  int s1size_code() const { return size_of_level(s1size, s1napot); }
 
   std::string describe() const;
 };
@@ -91,7 +124,9 @@ struct ModelConfig {
 // every outcome that the privileged specification allows for the request,
 // given every value that each read may return (old or new table contents);
 // outcomes are distinct, and the first uses the first admissible value of
-// every read
+// every read. A level-0 leaf may also come from any other PTE of its 64 KiB
+// group that is a valid NAPOT leaf (Svnapot), with ppn[3:0] from the page
+// being translated.
 std::vector<Outcome> translate_all(const Request& request, const MemoryView& memory,
                                    const ModelConfig& config);
 

@@ -71,6 +71,31 @@ class Generator {
       }
     }
 
+    // 64 KiB ranges, sixteen PTEs alike, two of whose pages get aimed probes
+    for (int count = 0; count < 24; count++) {
+      uint64_t va = free_range(space);
+      uint64_t ppn = random_ppn(0) & ~kNapotPpnMask;
+      uint64_t flags = random_flags(0, ppn);
+      for (uint64_t page = 0; page < 16; page++) {
+        builder_.map(space, va + (page << 12), 0, ppn | kNapotPpn, flags | kPteN);
+        if (page == 0 || page == 9) placed.push_back(builder_.mappings(space).back());
+      }
+      for (int probe = 0; probe < 4; probe++) {
+        add_probe(space, va + pick(kNapotBytes / 8) * 8, nullptr);
+      }
+    }
+
+    // N set where it is reserved: a level-0 leaf whose ppn[3:0] is not 1000, and
+    // a superpage
+    for (int count = 0; count < 12; count++) {
+      int level = count < 8 ? 0 : 1 + pick(levels - 1);
+      uint64_t va = free_va(space, level);
+      uint64_t ppn = random_ppn(level);
+      if (level == 0) ppn = (ppn & ~kNapotPpnMask) | (kNapotPpn ^ (1 + pick(15)));
+      builder_.map(space, va, level, ppn, kLeafFlags | kPteR | kPteW | kPteX | kPteN);
+      placed.push_back(builder_.mappings(space).back());
+    }
+
     // Damaged pointers come last, because the builder would walk through them.
     for (int count = 0; count < 24; count++) {
       int level = 1 + pick(levels - 1);
@@ -204,6 +229,19 @@ class Generator {
     }
   }
 
+  // a 64 KiB aligned range whose sixteen level-0 slots are empty
+  uint64_t free_range(const Space& space) {
+    for (;;) {
+      uint64_t va = random_va(space.mode, 0) & ~(kNapotBytes - 1);
+      bool free = true;
+      for (uint64_t page = 0; page < 16 && free; page++) {
+        uint64_t slot = builder_.pte_address(space, va + (page << 12), 0);
+        free = slot && !memory_.read(slot);
+      }
+      if (free) return va;
+    }
+  }
+
   uint64_t random_ppn(int level) {
     uint64_t align = 1ull << (9 * level);
     bool high = level >= 2 || pick(2);
@@ -264,6 +302,7 @@ class Generator {
     for (const Mapping& mapping : builder_.mappings(space)) {
       uint64_t mask = page_bytes(mapping.level) - 1;
       if ((va & ~mask) != mapping.va) continue;
+      if (mapping.level == 0 && (mapping.flags & kPteN)) mask = kNapotBytes - 1;
       uint64_t pa = (((mapping.ppn << 12) & ~mask) | (va & mask)) & ~7ull;
       data_.emplace(pa, pa);
     }

@@ -92,6 +92,14 @@ int scoped_write(Harness& h, World& world, Context& context, uint64_t va, int le
   return id;
 }
 
+void scoped_write_range(Harness& h, World& world, Context& context, uint64_t va,
+                        uint64_t value) {
+  uint64_t first = va & ~(kNapotBytes - 1);
+  for (uint64_t page = 0; page < 16; page++) {
+    scoped_write(h, world, context, first + (page << 12), 0, value, true);
+  }
+}
+
 int scoped_write_g(Harness& h, World& world, Context& context, uint64_t gpa, int level,
                    uint64_t value, bool leaf) {
   WriteScope scope;

@@ -32,6 +32,8 @@ uint64_t fence_latency(const Harness& h, int id);
 // rewrite a first-stage PTE (G-stage for kind G) under the old-or-new rule
 int scoped_write(Harness& h, World& world, Context& context, uint64_t va, int level,
                  uint64_t value, bool leaf, bool global = false);
+// rewrite the sixteen PTEs of a 64 KiB range alike, each under its own scope
+void scoped_write_range(Harness& h, World& world, Context& context, uint64_t va, uint64_t value);
 // rewrite a G-stage PTE of a guest
 int scoped_write_g(Harness& h, World& world, Context& context, uint64_t gpa, int level,
                    uint64_t value, bool leaf = true);

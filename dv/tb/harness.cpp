@@ -25,16 +25,22 @@ constexpr unsigned kGpaW = 50;
 
 class AdmissibleView : public MemoryView {
  public:
-  AdmissibleView(const Harness& harness, uint64_t accept, uint64_t respond)
-      : harness_(harness), accept_(accept), respond_(respond) {}
+  AdmissibleView(const Harness& harness, uint64_t accept, uint64_t respond,
+                 const Request& request)
+      : harness_(harness), accept_(accept), respond_(respond), request_(request) {}
   void admissible(uint64_t address, std::vector<ReadValue>& values) const override {
-    harness_.admissible_values(address, accept_, respond_, values);
+    harness_.admissible_values(address, accept_, respond_, values, &request_);
+  }
+  void admissible_napot(uint64_t address, std::vector<ReadValue>& values) const override {
+    values.clear();
+    if (harness_.memory.ever_napot(address)) admissible(address, values);
   }
 
  private:
   const Harness& harness_;
   uint64_t accept_;
   uint64_t respond_;
+  const Request& request_;
 };
 
 double uniform(std::mt19937_64& random) {
@@ -557,7 +563,7 @@ void Harness::respond(CorePort& port, uint32_t tag, const Outcome& seen) {
   completion.respond = now;
   completion.done = true;
   completion.seen = seen;
-  AdmissibleView view(*this, completion.accept, now);
+  AdmissibleView view(*this, completion.accept, now, completion.request);
   completion.expected = translate_all(completion.request, view, model);
   completion.matched = false;
   for (const Outcome& expected : completion.expected) {
@@ -569,9 +575,11 @@ void Harness::respond(CorePort& port, uint32_t tag, const Outcome& seen) {
       if (!expected_text.empty()) expected_text += " | ";
       expected_text += expected.describe();
     }
-    fail("core %d tag %02x accepted %llu: %s\n    expected %s\n    seen     %s", port.core,
+    fail("core %d tag %02x accepted %llu: %s\n    expected %s%s\n    seen     %s", port.core,
          tag, (unsigned long long)completion.accept, completion.request.describe().c_str(),
-         expected_text.c_str(), seen.describe().c_str());
+         expected_text.c_str(),
+         completion.expected.front().truncated ? " (enumeration stopped at max_paths)" : "",
+         seen.describe().c_str());
   } else if (verbose) {
     note("core %d tag %02x latency %llu %s -> %s", port.core, tag,
          (unsigned long long)completion.latency(), completion.request.describe().c_str(),
@@ -670,7 +678,8 @@ void Harness::check_watchdog() {
   }
 }
 
-bool Harness::fence_covers(const FenceRecord& fence, const WriteScope& scope) const {
+int Harness::fence_covers(const FenceRecord& fence, const WriteScope& scope, bool napot,
+                          uint64_t address) const {
   const FenceRequest& f = fence.request;
   Fence model_fence;
   model_fence.type = f.type;
@@ -691,21 +700,31 @@ bool Harness::fence_covers(const FenceRecord& fence, const WriteScope& scope) co
   model_scope.first = scope.first;
   model_scope.last = scope.last;
   model_scope.leaf = scope.leaf;
-  return fence_retires(model_fence, model_scope);
+  model_scope.napot = napot;
+  return fence_effect(model_fence, model_scope, address);
 }
 
 // a write is covered once a matching fence accepted at or after it has raised done
-// before the response
-bool Harness::covered(int scope, uint64_t written, uint64_t respond) const {
+// before the response. A NAPOT leaf value that a write replaced at level 0 fed
+// translations of its whole 64 KiB range.
+int Harness::covered(int scope, uint64_t written, uint64_t respond, const ReadValue& superseded,
+                     const Request* request) const {
+  const WriteScope& write = scopes_[scope];
+  bool napot = write.leaf && write.last - write.first + 1 == kPageBytes &&
+               !superseded.bus_error() && napot_leaf(superseded.data);
+  uint64_t address = request && write.kind != kKindG ? request->va : write.first;
+  int effect = kFenceKeeps;
   for (const FenceRecord& fence : fence_log) {
     if (fence.accept < written || fence.raised == ~0ull || fence.raised >= respond) continue;
-    if (fence_covers(fence, scopes_[scope])) return true;
+    int one = fence_covers(fence, write, napot, address);
+    if (one == kFenceRetires) return kFenceRetires;
+    if (one == kFenceRetiresRange) effect = kFenceRetiresRange;
   }
-  return false;
+  return effect;
 }
 
 void Harness::admissible_values(uint64_t address, uint64_t accept, uint64_t respond,
-                                std::vector<ReadValue>& values) const {
+                                std::vector<ReadValue>& values, const Request* request) const {
   values.clear();
   const std::vector<WordVersion>* versions = memory.history(address);
   if (!versions) {
@@ -717,6 +736,7 @@ void Harness::admissible_values(uint64_t address, uint64_t accept, uint64_t resp
     const WordVersion& version = (*versions)[k];
     if (version.time > respond && k != 0) continue;
     bool ok;
+    bool small_only = false;
     if (k + 1 == versions->size()) {
       ok = true;
     } else {
@@ -726,13 +746,24 @@ void Harness::admissible_values(uint64_t address, uint64_t accept, uint64_t resp
       } else if (next.scope < 0) {
         ok = next.time > accept;
       } else {
-        ok = !covered(next.scope, next.time, respond);
+        int effect = covered(next.scope, next.time, respond, version.value, request);
+        ok = effect != kFenceRetires;
+        small_only = effect == kFenceRetiresRange;
       }
     }
     if (!ok) continue;
     bool seen = false;
-    for (const ReadValue& value : values) seen = seen || value == version.value;
-    if (!seen) values.push_back(version.value);
+    for (ReadValue& value : values) {
+      if (value == version.value) {
+        value.small_only = value.small_only && small_only;
+        seen = true;
+      }
+    }
+    if (!seen) {
+      ReadValue value = version.value;
+      value.small_only = small_only;
+      values.push_back(value);
+    }
   }
   if (values.empty()) values.push_back(memory.current(address));
 }

@@ -239,9 +239,9 @@ class Harness {
   uint64_t assertion_failures() const { return assertion_failures_; }
 
   // admissible values of a word for a request accepted at `accept` and
-  // answered at `respond`
+  // answered at `respond`; the request decides which fences retire a NAPOT value
   void admissible_values(uint64_t address, uint64_t accept, uint64_t respond,
-                         std::vector<ReadValue>& values) const;
+                         std::vector<ReadValue>& values, const Request* request = nullptr) const;
 
   Vgcr_top* top = nullptr;
   VerilatedContext* context = nullptr;
@@ -283,8 +283,10 @@ class Harness {
   void check_reset_outputs();
   void check_watchdog();
   void respond(CorePort& port, uint32_t tag, const Outcome& seen);
-  bool covered(int scope, uint64_t written, uint64_t respond) const;
-  bool fence_covers(const FenceRecord& fence, const WriteScope& scope) const;
+  int covered(int scope, uint64_t written, uint64_t respond, const ReadValue& superseded,
+              const Request* request) const;
+  int fence_covers(const FenceRecord& fence, const WriteScope& scope, bool napot,
+                   uint64_t address) const;
 
   std::vector<Completion> completions_;
   std::vector<WriteScope> scopes_;

@@ -81,6 +81,14 @@ void World::reserve(Context& context, uint64_t va, int level) {
 }
 
 uint64_t World::fresh_va(Context& context, int level, bool upper_half) {
+  return fresh_span(context, range_bytes(level), upper_half);
+}
+
+uint64_t World::fresh_napot_va(Context& context, bool upper_half) {
+  return fresh_span(context, kNapotBytes, upper_half);
+}
+
+uint64_t World::fresh_span(Context& context, uint64_t bytes, bool upper_half) {
   bool g_tree = context.s1mode == kModeBare;
   const Space& space = g_tree ? context.g : context.s1;
   uint64_t root = space.root;
@@ -93,11 +101,11 @@ uint64_t World::fresh_va(Context& context, int level, bool upper_half) {
   auto& used = used_[{root, g_tree}];
   for (int tries = 0; tries < 100000; tries++) {
     uint64_t span = g_tree ? (1ull << bits) : (1ull << (bits - 1));
-    uint64_t va = (h.random() % span) & ~(range_bytes(level) - 1);
+    uint64_t va = (h.random() % span) & ~(bytes - 1);
     // keep clear of the guest table pages at the bottom of guest memory
     if (g_tree && va < (1ull << 32)) continue;
     uint64_t first = va;
-    uint64_t last = va + range_bytes(level) - 1;
+    uint64_t last = va + bytes - 1;
     bool clash = false;
     for (const Used& u : used) clash = clash || (first <= u.last && u.first <= last);
     if (clash) continue;
@@ -105,15 +113,27 @@ uint64_t World::fresh_va(Context& context, int level, bool upper_half) {
     if (!g_tree && upper_half) va |= ~((1ull << (bits - 1)) - 1);
     return va;
   }
-  h.fail("no free VA of level %d", level);
+  h.fail("no free VA of %llu bytes", (unsigned long long)bytes);
   return 0;
 }
 
-uint64_t World::fresh_ppn(int level) {
-  uint64_t align = 1ull << (9 * level);
+uint64_t World::fresh_ppn(int level) { return fresh_aligned_ppn(1ull << (9 * level)); }
+
+uint64_t World::fresh_napot_ppn() { return fresh_aligned_ppn(kNapotBytes >> 12); }
+
+uint64_t World::fresh_aligned_ppn(uint64_t align) {
   uint64_t ppn = ((next_ppn_ + (h.random() % 0x40000)) + align - 1) & ~(align - 1);
   next_ppn_ = ppn + align;
   return ppn;
+}
+
+uint64_t World::fresh_napot_gppn(const Context& context) {
+  if (context.guest < 0) return fresh_napot_ppn();
+  uint64_t align = kNapotBytes >> 12;
+  uint64_t& next = guest_next_gppn_[context.guest];
+  uint64_t gppn = ((next + (h.random() % 0x400)) + align - 1) & ~(align - 1);
+  next = gppn + align;
+  return gppn;
 }
 
 uint64_t World::fresh_gppn(const Context& context, int level) {
@@ -164,6 +184,41 @@ uint64_t World::map_two_stage(Context& context, uint64_t vs_flags, uint64_t g_fl
   uint64_t ppn = fresh_ppn(g_level);
   // the G leaf covering the guest page(s)
   map_g(context, gppn << 12, g_level, ppn, g_flags);
+  return va;
+}
+
+void World::map_napot(Context& context, uint64_t va, uint64_t ppn, uint64_t flags) {
+  uint64_t first = va & ~(kNapotBytes - 1);
+  for (uint64_t page = 0; page < 16; page++) {
+    map(context, first + (page << 12), 0, (ppn & ~kNapotPpnMask) | kNapotPpn, flags | kPteN);
+  }
+}
+
+void World::map_g_napot(Context& context, uint64_t gpa, uint64_t ppn, uint64_t flags) {
+  uint64_t first = gpa & ~(kNapotBytes - 1);
+  for (uint64_t page = 0; page < 16; page++) {
+    map_g(context, first + (page << 12), 0, (ppn & ~kNapotPpnMask) | kNapotPpn, flags | kPteN);
+  }
+}
+
+uint64_t World::map_two_stage_napot(Context& context, uint64_t vs_flags, uint64_t g_flags,
+                                    bool vs_napot, bool g_napot) {
+  uint64_t gppn = fresh_napot_gppn(context);
+  uint64_t va;
+  if (vs_napot) {
+    va = fresh_napot_va(context);
+    map_napot(context, va, gppn, vs_flags);
+  } else {
+    va = fresh_va(context, 0);
+    map(context, va, 0, gppn | (h.random() & kNapotPpnMask), vs_flags);
+  }
+  if (g_napot) {
+    map_g_napot(context, gppn << 12, fresh_napot_ppn(), g_flags);
+  } else {
+    for (uint64_t page = 0; page < 16; page++) {
+      map_g(context, (gppn + page) << 12, 0, fresh_ppn(0), g_flags);
+    }
+  }
   return va;
 }
 

@@ -79,6 +79,19 @@ class World {
   uint64_t map_two_stage(Context& context, uint64_t vs_flags, uint64_t g_flags,
                          int vs_level = 0, int g_level = 0);
 
+  // 64 KiB NAPOT ranges: free 64 KiB aligned VA (GPA for kind G), PPN and
+  // guest PPN, and the sixteen alike PTEs of a range (N set, ppn[3:0] = 1000)
+  uint64_t fresh_napot_va(Context& context, bool upper_half = false);
+  uint64_t fresh_napot_ppn();
+  uint64_t fresh_napot_gppn(const Context& context);
+  void map_napot(Context& context, uint64_t va, uint64_t ppn, uint64_t flags);
+  void map_g_napot(Context& context, uint64_t gpa, uint64_t ppn, uint64_t flags);
+  // a two-stage 64 KiB range: a VS range (or one VS 4 KiB page when !vs_napot)
+  // over a fresh 64 KiB guest range, mapped by a G range (g_napot) or by
+  // sixteen G 4 KiB leaves; returns the VA of the range (or page)
+  uint64_t map_two_stage_napot(Context& context, uint64_t vs_flags, uint64_t g_flags,
+                               bool vs_napot, bool g_napot);
+
   GuestBuilder& guest_builder(const Context& context) { return *guests_[context.guest]; }
 
   Harness& h;
@@ -88,6 +101,9 @@ class World {
     uint64_t first;
     uint64_t last;
   };
+  uint64_t fresh_span(Context& context, uint64_t bytes, bool upper_half);
+  uint64_t fresh_aligned_ppn(uint64_t align);
+
   std::vector<std::unique_ptr<GuestBuilder>> guests_;
   std::vector<uint64_t> guest_next_gppn_;
   std::map<std::pair<uint64_t, bool>, std::vector<Used>> used_;  // per tree root

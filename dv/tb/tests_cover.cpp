@@ -21,7 +21,8 @@ std::vector<Variant> bad_leaves(uint64_t leaf) {
   return {{leaf | (1ull << 54), "reserved bit 54"},
           {leaf | (1ull << 60), "reserved bit 60"},
           {leaf | (1ull << 61), "PBMT 1"},
-          {leaf | kPteN, "N"},
+          // ppn[3:0] of 0110 or more bits keeps N reserved at level 0 as well
+          {leaf | kPteN | make_pte(0x6, 0), "N"},
           {kGood | kPteW | (leaf & kPteU), "W without R"},
           {leaf & ~kPteV, "V clear"},
           {leaf & ~kPteA, "A clear"}};
@@ -32,7 +33,8 @@ std::vector<Variant> bad_pointers() {
           {kPteV | kPteD, "pointer with D"},
           {kPteV | kPteU, "pointer with U"},
           {kPteV | (1ull << 55), "pointer reserved"},
-          {kPteV | (2ull << 61), "pointer PBMT"}};
+          {kPteV | (2ull << 61), "pointer PBMT"},
+          {kPteV | kPteN, "pointer N"}};
 }
 
 }  // namespace

@@ -24,7 +24,7 @@ FenceFilter address_filter(bool asid) {
 
 }  // namespace
 
-GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage accepted in every cycle around the superpage's fill") {
+GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage or a 64 KiB range accepted in every cycle around its fill") {
   start(h);
   World world(h);
   // the leaf is the last read in flight and returns by A, so its data may be taken early
@@ -32,17 +32,31 @@ GCR_TEST(fence_r2_superpage_fill, "R2: an address fence inside a superpage accep
   Context context = world.single(0, kModeSv48);
   OffsetTally tally;
   for (int d = 0; d <= 12; d++) {
-    for (int level = 1; level <= 2; level++) {
-      uint64_t va = mapped(world, context, level);
-      uint64_t span = 1ull << (12 + 9 * level);
-      uint64_t leaf = world.pte_address(context, va, level);
+    // level 0 stands for a 64 KiB range, rewritten whole
+    for (int level = 0; level <= 2; level++) {
+      uint64_t va;
+      uint64_t span;
+      if (level == 0) {
+        va = world.fresh_napot_va(context);
+        world.map_napot(context, va, world.fresh_napot_ppn(), kGood | kRwx);
+        span = kNapotBytes;
+      } else {
+        va = mapped(world, context, level);
+        span = 1ull << (12 + 9 * level);
+      }
+      uint64_t leaf = world.pte_address(context, va + 0x2000, level);
       int walk = h.submit(0, make_request(context, va + 0x2008, kLoad), h.now);
       uint64_t returned = wait_read_issued(h, leaf, h.now);
       if (returned == ~0ull) continue;
       uint64_t when = returned + d;
       h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
-      scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
-                   true);
+      if (level == 0) {
+        uint64_t value = make_napot_pte(world.fresh_napot_ppn(), kGood | kRwx);
+        scoped_write_range(h, world, context, va, value);
+      } else {
+        scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
+                     true);
+      }
       uint64_t inside = va + ((h.random() % (span >> 12)) << 12);
       int fence = h.submit_fence(1, fence_for(context, inside, address_filter(d & 1)), when);
       if (!wait_fence(h, fence)) return;
@@ -151,24 +165,39 @@ GCR_TEST(fence_r4_response_a1, "R4: an L2 hit response reaches core 1's L1 in ea
   tally.require(h, -2, 3, "R4 L1 arrival offset from A");
 }
 
-GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a walk's last PTE read and the response; the old result is neither filled nor returned") {
+GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a walk's last PTE read and the response, for 4K, 2M and 64K pages; the old result is neither filled nor returned") {
   start(h);
   World world(h);
   fixed_memory(h, 20, false);
   Context context = world.single(0, kModeSv39);
   OffsetTally tally;
   for (int d = 0; d <= 12; d++) {
-    for (int level = 0; level <= 1; level++) {
-      uint64_t va = mapped(world, context, level);
+    // kind 2 is a 64 KiB range, rewritten whole and fenced at another page of it
+    for (int kind = 0; kind <= 2; kind++) {
+      int level = kind == 2 ? 0 : kind;
+      uint64_t va;
+      if (kind == 2) {
+        va = world.fresh_napot_va(context);
+        world.map_napot(context, va, world.fresh_napot_ppn(), kGood | kRwx);
+      } else {
+        va = mapped(world, context, level);
+      }
       uint64_t leaf = world.pte_address(context, va, level);
       int walk = h.submit(0, make_request(context, va + 0x10, kLoad), h.now);
       uint64_t returned = wait_read_issued(h, leaf, h.now);
       if (returned == ~0ull) continue;
       uint64_t when = returned + d;
       h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
-      scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
-                   true);
-      int fence = h.submit_fence(1, fence_for(context, va, address_filter(d & 1)), when);
+      uint64_t fenced_va = va;
+      if (kind == 2) {
+        uint64_t value = make_napot_pte(world.fresh_napot_ppn(), kGood | kRwx);
+        scoped_write_range(h, world, context, va, value);
+        fenced_va = va + ((1 + h.random() % 15) << 12);
+      } else {
+        scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
+                     true);
+      }
+      int fence = h.submit_fence(1, fence_for(context, fenced_va, address_filter(d & 1)), when);
       if (!wait_fence(h, fence)) return;
       h.drain();
       const FenceRecord* record = h.fence_of(fence);
@@ -180,13 +209,19 @@ GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a wa
              (long long)record->raised - (long long)returned);
       // accepted in the cycle of the last read or the next, the walk has not filled yet
       if (offset <= 1 && !is_current(h, walk)) {
-        h.fail("last read offset %d level %d: the walk returned its old result", offset, level);
+        h.fail("last read offset %d kind %d: the walk returned its old result", offset, kind);
       }
       expect_new_after_a1(h, walk, record->accept, "last read walking request");
       int other = issue(h, 1, make_request(context, va + 0x18, kLoad));
       int same = issue(h, 0, make_request(context, va + 0x20, kLoad));
       if (!is_current(h, other) || !is_current(h, same)) {
-        h.fail("last read offset %d level %d: the old result was cached", offset, level);
+        h.fail("last read offset %d kind %d: the old result was cached", offset, kind);
+      }
+      if (kind == 2) {
+        int neighbour = issue(h, 0, make_request(context, va + 0xf028, kLoad));
+        if (!is_current(h, neighbour)) {
+          h.fail("last read offset %d: another page of the range kept the old result", offset);
+        }
       }
     }
   }

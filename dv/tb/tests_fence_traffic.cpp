@@ -48,7 +48,9 @@ struct FenceWorld {
     uint64_t va;
     int level;
     bool global;
-    uint64_t gppn;  // guest page of a VS page
+    uint64_t gppn;        // guest page of a VS page
+    bool napot = false;    // a first-stage 64 KiB range (the G range of a kind G space)
+    bool g_napot = false;  // the guest page of a VS page lies in a G 64 KiB range
   };
   struct Space {
     Context context;
@@ -64,6 +66,7 @@ struct FenceWorld {
   bool guests;
   std::vector<Space> spaces;
   std::vector<Rewrite> rewrites;
+  uint64_t napot_requests = 0;
 
   FenceWorld(Harness& harness, bool two_stage, int pages) : h(harness), world(harness), guests(two_stage) {
     std::vector<uint32_t> domains = {0, (uint32_t)Point::ndomains / 2, (uint32_t)Point::ndomains - 1};
@@ -120,8 +123,21 @@ struct FenceWorld {
     Context& context = space.context;
     int level = h.random() % 8 == 0 ? 1 : 0;
     Page page{0, level, false, 0};
-    if (context.virt && context.s1mode != kModeBare) {
+    // one in six 4 KiB mappings is a 64 KiB range, at each stage
+    page.napot = level == 0 && h.random() % 6 == 0;
+    bool vs = context.virt && context.s1mode != kModeBare;
+    page.g_napot = vs && level == 0 && h.random() % 6 == 0;
+    if (vs && (page.napot || page.g_napot)) {
+      page.va = world.map_two_stage_napot(context, random_flags(h), kGuestData, page.napot,
+                                          page.g_napot);
+      page.gppn = pte_ppn(h.memory.read(world.pte_address(context, page.va, 0)));
+      if (page.napot) page.gppn &= ~kNapotPpnMask;
+    } else if (vs) {
       page.va = guest_page(world, context, level, page.gppn, random_flags(h));
+    } else if (page.napot) {
+      page.va = world.fresh_napot_va(context);
+      world.map_napot(context, page.va, world.fresh_napot_ppn(),
+                      context.virt ? kGuestData : random_flags(h));
     } else {
       page.va = mapped(world, context, level, context.virt ? kGuestData : random_flags(h));
     }
@@ -136,7 +152,8 @@ struct FenceWorld {
     bits.priv = h.random() & 1 ? kPrivS : kPrivU;
     bits.sum = h.random() & 1;
     bits.mxr = h.random() & 1;
-    uint64_t span = 1ull << (12 + 9 * page.level);
+    uint64_t span = page.napot ? kNapotBytes : 1ull << (12 + 9 * page.level);
+    napot_requests += page.napot || page.g_napot;
     return make_request(space.context, page.va + (h.random() % span & ~7ull), bits);
   }
 
@@ -156,29 +173,49 @@ struct FenceWorld {
     Page& page = *chosen_page;
     Context& context = space.context;
     bool g_write = context.virt && context.s1mode != kModeBare && (page.global || h.random() % 3 == 0);
-    int scope;
-    if (g_write) {
-      scope = scoped_write_g(h, world, context, page.gppn << 12, page.level,
-                             make_pte(world.fresh_ppn(page.level), kGuestData));
+    // a 64 KiB range is rewritten whole, its sixteen PTEs alike
+    bool range = g_write ? page.g_napot : page.napot;
+    if (g_write && range) {
+      uint64_t value = make_napot_pte(world.fresh_napot_ppn(), kGuestData);
+      for (uint64_t k = 0; k < 16; k++) {
+        scoped_write_g(h, world, context, ((page.gppn & ~kNapotPpnMask) + k) << 12, 0, value);
+      }
+    } else if (g_write) {
+      scoped_write_g(h, world, context, page.gppn << 12, page.level,
+                     make_pte(world.fresh_ppn(page.level), kGuestData));
+    } else if (context.virt && context.s1mode != kModeBare && range) {
+      uint64_t gppn = world.fresh_napot_gppn(context);
+      if (page.g_napot) {
+        world.map_g_napot(context, gppn << 12, world.fresh_napot_ppn(), kGuestData);
+      } else {
+        for (uint64_t k = 0; k < 16; k++) {
+          world.map_g(context, (gppn + k) << 12, 0, world.fresh_ppn(0), kGuestData);
+        }
+      }
+      scoped_write_range(h, world, context, page.va, make_napot_pte(gppn, random_flags(h)));
+      page.gppn = gppn;
     } else if (context.virt && context.s1mode != kModeBare) {
       uint64_t gppn = world.fresh_gppn(context, page.level);
       world.map_g(context, gppn << 12, page.level, world.fresh_ppn(page.level), kGuestData);
-      scope = scoped_write(h, world, context, page.va, page.level, make_pte(gppn, random_flags(h)),
-                           true);
+      scoped_write(h, world, context, page.va, page.level, make_pte(gppn, random_flags(h)), true);
       page.gppn = gppn;
+      page.g_napot = false;
+    } else if (range) {
+      uint64_t flags = context.virt ? kGuestData : random_flags(h);
+      uint64_t value = make_napot_pte(world.fresh_napot_ppn(), flags);
+      scoped_write_range(h, world, context, page.va, value);
     } else {
       uint64_t flags = context.virt ? kGuestData : random_flags(h);
-      scope = scoped_write(h, world, context, page.va, page.level,
-                           make_pte(world.fresh_ppn(page.level), flags), true);
+      scoped_write(h, world, context, page.va, page.level,
+                   make_pte(world.fresh_ppn(page.level), flags), true);
     }
-    (void)scope;
     WriteScope written;
     written.kind = g_write ? kKindG : (context.virt ? (context.s1mode == kModeBare ? kKindG : kKindVS) : kKindS);
     written.domain = context.domain;
     written.asid = context.asid;
     written.global = page.global && !g_write;
     written.vmid = context.vmid;
-    uint64_t span = 1ull << (12 + 9 * page.level);
+    uint64_t span = range ? kNapotBytes : 1ull << (12 + 9 * page.level);
     uint64_t base = g_write ? page.gppn << 12 : page.va;
     written.first = base & ~(span - 1);
     written.last = written.first + span - 1;
@@ -418,6 +455,8 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
          (unsigned long long)retired, h.fence_log.size(), (unsigned long long)fences,
          (unsigned long long)bursts, (unsigned long long)worst);
   if (retired == 0) h.fail("no rewrite was retired by a fence, so the old-or-new rule never narrowed");
+  h.note("random fences: %llu requests to 64 KiB ranges", (unsigned long long)fw.napot_requests);
+  if (fw.napot_requests == 0) h.fail("no request went to a 64 KiB range");
   for (int c = 0; c < Point::ncores; c++) {
     const FencePort& port = h.fence_ports[c];
     if (port.accepted_count != port.done_count) {

@@ -34,6 +34,22 @@ void page_sizes(Harness& h, int mode) {
                                             n == 1 ? kPrivU : kPrivS)));
       }
     }
+    // 64 KiB NAPOT ranges, lower and upper half
+    for (int n = 0; n < 3; n++) {
+      uint64_t va = world.fresh_napot_va(context, n == 2);
+      uint64_t flags = kGood | kRwx | (n == 1 ? kPteU : 0);
+      world.map_napot(context, va, world.fresh_napot_ppn(), flags);
+      for (int k = 0; k < 6; k++) {
+        RequestBits bits;
+        bits.access = k % 3;
+        bits.priv = n == 1 ? kPrivU : kPrivS;
+        ids.push_back(h.submit(h.random() % Point::ncores,
+                               make_request(context, va + h.random() % kNapotBytes, bits)));
+      }
+      ids.push_back(h.submit(h.random() % Point::ncores,
+                             make_request(context, va + kNapotBytes - 1, kLoad,
+                                          n == 1 ? kPrivU : kPrivS)));
+    }
   }
   h.drain();
   for (int id : ids) expect_done(h, id, "page size request");
@@ -43,11 +59,11 @@ uint64_t leaf_flag_sets[] = {kPteR, kPteR | kPteW, kPteX, kPteR | kPteX, kRwx};
 
 }  // namespace
 
-GCR_TEST(sv39_sizes, "Sv39 4K, 2M and 1G pages, lower and upper half, every access type") {
+GCR_TEST(sv39_sizes, "Sv39 4K, 64K, 2M and 1G pages, lower and upper half, every access type") {
   page_sizes(h, kModeSv39);
 }
 
-GCR_TEST(sv48_sizes, "Sv48 4K, 2M, 1G and 512G pages, lower and upper half, every access type") {
+GCR_TEST(sv48_sizes, "Sv48 4K, 64K, 2M, 1G and 512G pages, lower and upper half, every access type") {
   page_sizes(h, kModeSv48);
 }
 
@@ -81,7 +97,7 @@ GCR_TEST(permissions, "leaf permission matrix: R/W/X/U/D against access, privile
   h.drain();
 }
 
-GCR_TEST(malformed_ptes, "every malformed PTE at every level is a page fault for each access") {
+GCR_TEST(malformed_ptes, "every malformed PTE at every level, N reserved encodings included, is a page fault for each access; a valid NAPOT range translates") {
   start(h);
   World world(h);
   for (int mode : {kModeSv39, kModeSv48}) {
@@ -100,11 +116,29 @@ GCR_TEST(malformed_ptes, "every malformed PTE at every level is a page fault for
         {kPteV | (1ull << 62), "pointer PBMT"}, {kPteV | kPteN, "pointer N"}};
     std::vector<int> ids;
     std::vector<std::pair<uint64_t, const char*>> rewritten;
+    // N on a level-0 leaf is reserved unless ppn[3:0] is 1000
+    const std::vector<std::pair<uint64_t, const char*>> napot_nibbles = {
+        {0x0, "N ppn[3:0]=0000"}, {0x1, "N ppn[3:0]=0001"}, {0x2, "N ppn[3:0]=0010"},
+        {0x4, "N ppn[3:0]=0100"}, {0x9, "N ppn[3:0]=1001"}, {0xc, "N ppn[3:0]=1100"},
+        {0xe, "N ppn[3:0]=1110"}};
     for (int level = 0; level < levels; level++) {
-      for (const auto& variant : leaves) {
+      std::vector<std::pair<uint64_t, const char*>> cases = leaves;
+      std::vector<uint64_t> nibbles(cases.size(), ~0ull);
+      if (level == 0) {
+        for (const auto& nibble : napot_nibbles) {
+          cases.push_back({leaf | kPteN, nibble.second});
+          nibbles.push_back(nibble.first);
+        }
+      }
+      for (size_t n = 0; n < cases.size(); n++) {
+        const auto& variant = cases[n];
         // top-level cases need their own root slot; keep each in its own region
         uint64_t va = world.fresh_va(context, levels - 1);
         uint64_t ppn = world.fresh_ppn(level);
+        if (level == 0 && (variant.first & kPteN)) {
+          // the plain N case at level 0 takes ppn[3:0]=0110
+          ppn = (ppn & ~kNapotPpnMask) | (nibbles[n] == ~0ull ? 0x6 : nibbles[n]);
+        }
         rewritten.push_back({world.write_pte(context, va, level, make_pte(ppn, variant.first)),
                              variant.second});
         // a level-0 case keeps its accesses in its own page, so that they read its PTE
@@ -146,10 +180,28 @@ GCR_TEST(malformed_ptes, "every malformed PTE at every level is a page fault for
         }
       }
     }
+    // N on a level-0 leaf with ppn[3:0]=1000 is a 64 KiB page: each access of
+    // the range translates, from every page of it
+    std::vector<int> napot_ids;
+    {
+      uint64_t va = world.fresh_napot_va(context);
+      world.map_napot(context, va, world.fresh_napot_ppn(), leaf);
+      for (int access = 0; access < 3; access++) {
+        for (int k = 0; k < 2; k++) {
+          napot_ids.push_back(h.submit(h.random() % Point::ncores,
+                                       make_request(context, va + (h.random() & 0xfff8), access)));
+        }
+      }
+    }
     h.drain();
     for (int id : ids) {
       const Completion& c = h.completion(id);
       if (c.done && !c.seen.fault) h.fail("malformed PTE translated: %s", c.request.describe().c_str());
+    }
+    for (int id : napot_ids) {
+      const Completion& c = h.completion(id);
+      expect_done(h, id, "64 KiB page");
+      if (c.done && c.seen.fault) h.fail("valid NAPOT PTE faulted: %s", c.request.describe().c_str());
     }
     // a case whose walks never read its PTE tests another cause
     for (const auto& [address, what] : rewritten) {

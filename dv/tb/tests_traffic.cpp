@@ -16,6 +16,7 @@ struct RandomWorld {
     uint64_t va;
     int level;
     bool global;
+    bool napot = false;  // a 64 KiB range at either stage
   };
   struct Address {
     Context context;
@@ -26,6 +27,8 @@ struct RandomWorld {
   World world;
   std::vector<Address> spaces;
   bool two_stage = false;
+  uint64_t napot_ranges = 0;
+  uint64_t napot_requests = 0;
 
   RandomWorld(Harness& harness, int domains, int spaces_per_domain, int pages, bool virt = false)
       : h(harness), world(harness), two_stage(virt) {
@@ -86,9 +89,29 @@ struct RandomWorld {
       if (roll < 8) level = 1;
       if (roll == 8) level = 2;
       if (roll == 9 && levels == 4 && !two_stage) level = 3;
-      uint64_t va = world.fresh_va(context, level, h.random() % 4 == 0);
+      // one in six 4 KiB mappings is a whole 64 KiB range
+      bool napot = level == 0 && h.random() % 6 == 0;
+      bool upper = h.random() % 4 == 0;
+      uint64_t va = napot ? world.fresh_napot_va(context, upper)
+                          : world.fresh_va(context, level, upper);
       if (!va) continue;
-      if (two_stage) {
+      bool g_napot = two_stage && level == 0 && h.random() % 6 == 0;
+      if (two_stage && (napot || g_napot)) {
+        uint64_t gppn = world.fresh_napot_gppn(context);
+        uint64_t g_flags = random_flags() | (h.random() % 8 ? kPteU : 0);
+        if (napot) {
+          world.map_napot(context, va, gppn, random_flags());
+        } else {
+          world.map(context, va, 0, gppn | (h.random() & kNapotPpnMask), random_flags());
+        }
+        if (g_napot) {
+          world.map_g_napot(context, gppn << 12, world.fresh_napot_ppn(), g_flags);
+        } else {
+          for (uint64_t k = 0; k < 16; k++) {
+            world.map_g(context, (gppn + k) << 12, 0, world.fresh_ppn(0), g_flags);
+          }
+        }
+      } else if (two_stage) {
         uint64_t gppn = world.fresh_gppn(context, level);
         int g_level = (int)(h.random() % (level + 1));
         if (h.random() % 3) g_level = 0;
@@ -100,14 +123,24 @@ struct RandomWorld {
           uint64_t gpa = (gppn << 12) + (k << (12 + 9 * g_level));
           world.map_g(context, gpa, g_level, world.fresh_ppn(g_level), g_flags);
         }
+      } else if (napot) {
+        uint64_t flags = random_flags();
+        if (h.random() % 40 == 0) flags |= 1ull << (54 + h.random() % 7);  // malformed
+        world.map_napot(context, va, world.fresh_napot_ppn(), flags);
       } else {
         uint64_t ppn = world.fresh_ppn(level);
         uint64_t flags = random_flags();
         if (h.random() % 40 == 0) flags |= 1ull << (54 + h.random() % 9);  // malformed
         if (level > 0 && h.random() % 20 == 0) ppn |= 1;                  // misaligned
+        // N on a superpage, or on a 4 KiB leaf whose ppn[3:0] is not 1000
+        if (h.random() % 40 == 0) {
+          flags |= kPteN;
+          if (level == 0 && (ppn & kNapotPpnMask) == kNapotPpn) ppn ^= 1;
+        }
         world.map(context, va, level, ppn, flags);
       }
-      space.pages.push_back(Page{va, level, false});
+      space.pages.push_back(Page{va, level, false, napot || g_napot});
+      napot_ranges += napot || g_napot;
       // bus errors on a few leaves and pointers
       if (h.random() % 50 == 0) {
         int at = (int)(h.random() % (levels - level)) + level;
@@ -130,8 +163,9 @@ struct RandomWorld {
     uint64_t pick = h.random() % 100;
     if (pick < 88 && !space.pages.empty()) {
       const Page& page = space.pages[h.random() % space.pages.size()];
-      uint64_t span = 1ull << (12 + 9 * page.level);
+      uint64_t span = page.napot ? kNapotBytes : 1ull << (12 + 9 * page.level);
       va = page.va + (h.random() % std::min<uint64_t>(span, 1ull << 22));
+      napot_requests += page.napot;
     } else if (pick < 96) {
       va = (h.random() & ((1ull << 38) - 1));  // most likely unmapped
     } else {
@@ -142,22 +176,25 @@ struct RandomWorld {
     return request;
   }
 
-  // rewrite a random leaf without a fence: old and new both stay admissible
+  // rewrite a random leaf without a fence: old and new both stay admissible. In a
+  // 64 KiB range one PTE is rewritten, so the range is no longer alike.
   void remap() {
     Address& space = spaces[h.random() % spaces.size()];
     if (space.pages.empty()) return;
     const Page& page = space.pages[h.random() % space.pages.size()];
     if (page.global) return;
     Context& context = space.context;
-    uint64_t address = world.pte_address(context, page.va, page.level);
+    uint64_t va = page.va;
+    if (page.napot && page.level == 0) va += (h.random() % 16) << 12;
+    uint64_t address = world.pte_address(context, va, page.level);
     if (!address) return;
     WriteScope scope;
     scope.kind = context.virt ? kKindVS : kKindS;
     scope.domain = context.domain;
     scope.asid = context.asid;
     scope.vmid = context.vmid;
-    scope.first = page.va;
-    scope.last = page.va + (1ull << (12 + 9 * page.level)) - 1;
+    scope.first = va;
+    scope.last = va + (1ull << (12 + 9 * page.level)) - 1;
     int id = h.new_scope(scope);
     uint64_t old = h.memory.read(address);
     uint64_t value;
@@ -166,7 +203,9 @@ struct RandomWorld {
       return;
     }
     if (h.random() & 1) {
-      value = make_pte(pte_ppn(old), random_flags());
+      value = make_pte(pte_ppn(old), random_flags() | (old & kPteN));
+    } else if (old & kPteN) {
+      value = make_napot_pte(world.fresh_napot_ppn(), old & 0x3ff);
     } else {
       value = make_pte(world.fresh_ppn(page.level), old & 0x3ff);
     }
@@ -208,6 +247,13 @@ void random_run(Harness& h, RandomWorld& rw, uint64_t count, bool remaps) {
   for (CorePort& port : h.cores) port.readiness = Readiness::Always;
 }
 
+// the share of the traffic that went to 64 KiB ranges
+void report_napot(Harness& h, const RandomWorld& rw, const char* what) {
+  h.note("%s: %llu 64 KiB ranges, %llu requests to them", what,
+         (unsigned long long)rw.napot_ranges, (unsigned long long)rw.napot_requests);
+  if (rw.napot_requests == 0) h.fail("%s: no request went to a 64 KiB range", what);
+}
+
 void report_traffic(Harness& h, const char* what) {
   uint64_t done = 0, faults = 0, walks = 0, worst = 0;
   for (const Completion& c : h.completions()) {
@@ -233,6 +279,7 @@ GCR_TEST(random_traffic, "random single-stage traffic: backpressure, random memo
   RandomWorld rw(h, 4, 2, 40);
   random_run(h, rw, plusarg_number("count", 250), true);
   report_traffic(h, "random_traffic");
+  report_napot(h, rw, "random_traffic");
 }
 
 GCR_TEST(random_init, "random traffic from a random initial state (all state randomized before reset)") {
@@ -241,6 +288,7 @@ GCR_TEST(random_init, "random traffic from a random initial state (all state ran
   RandomWorld rw(h, 3, 2, 30);
   random_run(h, rw, plusarg_number("count", 80), false);
   report_traffic(h, "random_init");
+  report_napot(h, rw, "random_init");
 }
 
 GCR_TEST(reset_midtraffic, "reset in the middle of traffic, ports quiet in reset, and accesses in the first cycle after reset") {

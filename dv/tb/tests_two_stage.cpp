@@ -13,7 +13,7 @@ int access_for(int n) { return n % 4; }
 
 }  // namespace
 
-GCR_TEST(vs_sizes, "two-stage VS translations at every pair of leaf sizes, kind G, and G stage Bare") {
+GCR_TEST(vs_sizes, "two-stage VS translations at every pair of leaf sizes, 64 KiB ranges at either stage, kind G, and G stage Bare") {
   start(h);
   World world(h);
   const int modes[][2] = {{kModeSv39, kModeSv39}, {kModeSv48, kModeSv48},
@@ -44,6 +44,35 @@ GCR_TEST(vs_sizes, "two-stage VS translations at every pair of leaf sizes, kind 
         }
       }
     }
+    // 64 KiB ranges at either stage: 64K over 4K, 4K over 64K, 64K over 64K,
+    // 64K over 2M and 2M over 64K
+    for (int combo = 0; combo < 5; combo++) {
+      uint64_t va;
+      uint64_t reach = kNapotBytes;
+      if (combo < 3) {
+        va = world.map_two_stage_napot(context, kGood | kRwx, kGuestData, combo != 1, combo != 0);
+        if (combo == 1) reach = kPageBytes;
+      } else if (combo == 3) {
+        va = world.fresh_napot_va(context);
+        uint64_t gppn = world.fresh_gppn(context, 1);
+        world.map_napot(context, va, gppn + 16 * (h.random() % 32), kGood | kRwx);
+        world.map_g(context, gppn << 12, 1, world.fresh_ppn(1), kGuestData);
+      } else {
+        va = world.fresh_va(context, 1);
+        uint64_t gppn = world.fresh_gppn(context, 1);
+        world.map(context, va, 1, gppn, kGood | kRwx);
+        for (uint64_t k = 0; k < 2; k++) {
+          world.map_g_napot(context, (gppn << 12) + k * kNapotBytes, world.fresh_napot_ppn(),
+                            kGuestData);
+        }
+        reach = 2 * kNapotBytes;
+      }
+      for (int n = 0; n < 6; n++) {
+        ids.push_back(h.submit(core++ % Point::ncores,
+                               make_request(context, va + h.random() % reach, access_for(n),
+                                            n & 1 ? kPrivU : kPrivS, true)));
+      }
+    }
     // kind G: the request carries the GPA
     Context g_only = world.guest(2 % Point::ndomains, kModeBare, pair[1]);
     int g_levels = pair[1] == kModeSv39 ? 3 : 4;
@@ -55,6 +84,13 @@ GCR_TEST(vs_sizes, "two-stage VS translations at every pair of leaf sizes, kind 
         ids.push_back(h.submit(core++ % Point::ncores,
                                make_request(g_only, gpa + offset, access_for(n), n & 1 ? kPrivU : kPrivS)));
       }
+    }
+    uint64_t napot_gpa = world.fresh_napot_va(g_only);
+    world.map_napot(g_only, napot_gpa, world.fresh_napot_ppn(), kGuestData);
+    for (int n = 0; n < 4; n++) {
+      ids.push_back(h.submit(core++ % Point::ncores,
+                             make_request(g_only, napot_gpa + h.random() % kNapotBytes,
+                                          access_for(n), n & 1 ? kPrivU : kPrivS)));
     }
   }
   // G stage Bare: the guest physical address is the physical address
@@ -68,7 +104,7 @@ GCR_TEST(vs_sizes, "two-stage VS translations at every pair of leaf sizes, kind 
   for (int id : ids) expect_done(h, id, "two-stage request");
 }
 
-GCR_TEST(vs_faults, "two-stage faults: G-stage permissions with GPA, implicit faults, order of PF and GPF, GPA range, bus errors") {
+GCR_TEST(vs_faults, "two-stage faults: G-stage permissions with GPA, implicit faults, order of PF and GPF, reserved N encodings, GPA range, bus errors") {
   start(h);
   World world(h);
   Context context = world.guest(1 % Point::ndomains, kModeSv39, kModeSv39);
@@ -129,6 +165,30 @@ GCR_TEST(vs_faults, "two-stage faults: G-stage permissions with GPA, implicit fa
       }
     }
   }
+  // reserved N encodings (ppn[3:0] other than 1000) on a VS leaf, on the final
+  // G leaf, and on the G leaf of a VS table page (implicit)
+  for (uint64_t nibble : {0x0ull, 0x1ull, 0x6ull, 0xcull}) {
+    uint64_t va = world.map_two_stage(context, kGood | kRwx | kPteU, kGuestData);
+    uint64_t slot = world.pte_address(context, va, 0);
+    uint64_t gppn = pte_ppn(h.memory.read(slot));
+    h.memory.write(slot, make_pte((gppn & ~kNapotPpnMask) | nibble, kGood | kRwx | kPteU | kPteN));
+    all_accesses(va);
+    va = world.map_two_stage(context, kGood | kRwx | kPteU, kGuestData);
+    gppn = pte_ppn(h.memory.read(world.pte_address(context, va, 0)));
+    uint64_t g_slot = h.tables.pte_address(context.g, gppn << 12, 0, false);
+    uint64_t ppn = pte_ppn(h.memory.read(g_slot));
+    h.memory.write(g_slot, make_pte((ppn & ~kNapotPpnMask) | nibble, kGuestData | kPteN));
+    all_accesses(va);
+    Context fresh = world.guest(1 % Point::ndomains, kModeSv39, kModeSv39);
+    uint64_t fresh_va = world.map_two_stage(fresh, kGood | kRwx | kPteU, kGuestData);
+    uint64_t pte_gpa = world.guest_builder(fresh).pte_gpa(fresh.s1, fresh_va, 0, false);
+    uint64_t host = world.guest_builder(fresh).host_of_gppn(pte_gpa >> 12);
+    h.tables.write_pte(fresh.g, pte_gpa, 0,
+                       make_pte((host & ~kNapotPpnMask) | nibble, kGuestData | kPteN));
+    for (int access = 0; access < 4; access++) {
+      ids.push_back(h.submit(h.random() % Point::ncores, make_request(fresh, fresh_va, access)));
+    }
+  }
   // a VS leaf pointing beyond the Sv39x4 range
   {
     uint64_t va = world.fresh_va(context, 0);
@@ -183,20 +243,32 @@ GCR_TEST(vs_random, "random two-stage traffic with backpressure and random memor
   World world(h);
   std::vector<Context> contexts;
   std::vector<std::vector<uint64_t>> pages;
+  // bytes a request may reach from each page: 4 KiB, or 64 KiB for a VS range
+  std::vector<std::vector<uint64_t>> spans;
   for (int g = 0; g < 4; g++) {
     Context guest = world.guest((uint32_t)(g * Point::ndomains / 4), g & 1 ? kModeSv48 : kModeSv39,
                                 g & 2 ? kModeSv48 : kModeSv39);
     for (int s = 0; s < 2; s++) {
       Context context = s == 0 ? guest : world.guest_space(guest, (g + s) & 1 ? kModeSv48 : kModeSv39);
       std::vector<uint64_t> list;
+      std::vector<uint64_t> reach;
       for (int n = 0; n < 24; n++) {
         uint64_t vs_flags = kGood | (h.random() % 3 ? kRwx : kPteR) | (h.random() & 1 ? kPteU : 0);
         uint64_t g_flags = (h.random() % 4 ? kGuestData : kGood | kPteR | kPteU);
         if (h.random() % 10 == 0) vs_flags &= ~kPteD;
-        list.push_back(world.map_two_stage(context, vs_flags, g_flags, 0, 0));
+        // one in six at each stage is a 64 KiB range
+        bool vs_napot = h.random() % 6 == 0;
+        bool g_napot = h.random() % 6 == 0;
+        if (vs_napot || g_napot) {
+          list.push_back(world.map_two_stage_napot(context, vs_flags, g_flags, vs_napot, g_napot));
+        } else {
+          list.push_back(world.map_two_stage(context, vs_flags, g_flags, 0, 0));
+        }
+        reach.push_back(vs_napot ? kNapotBytes : kPageBytes);
       }
       contexts.push_back(context);
       pages.push_back(list);
+      spans.push_back(reach);
     }
   }
   std::vector<uint64_t> issued(Point::ncores, 0);
@@ -212,8 +284,9 @@ GCR_TEST(vs_random, "random two-stage traffic with backpressure and random memor
       bits.sum = h.random() & 1;
       bits.mxr = h.random() & 1;
       bits.gmxr = h.random() & 1;
-      request = make_request(contexts[which], pages[which][h.random() % pages[which].size()] +
-                                                  (h.random() & 0xfff), bits);
+      size_t page = h.random() % pages[which].size();
+      request = make_request(contexts[which],
+                             pages[which][page] + h.random() % spans[which][page], bits);
       issued[core]++;
       return true;
     };
