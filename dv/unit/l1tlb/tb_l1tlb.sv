@@ -3143,6 +3143,58 @@ module tb_l1tlb #(
     end
   endtask
 
+  // A 64 KiB fill over a 4 KiB entry of its range, while the domain's other entries are marked
+  // by hits, is the entry used last, so the next fill at quota replaces one of the others. The
+  // 4 KiB entry is filled first, second or third, so the 64 KiB entry takes each of the three
+  // places that the domain holds.
+  task automatic test_napot_recent_use();
+    logic [37:0] base;
+    logic [37:0] others[2];
+    context_t c;
+    xres_t x;
+    int hits;
+    int result;
+    logic [63:0] mask;
+    $display("test: recent use of a 64 KiB fill over a smaller entry");
+    set_knobs_quiet();
+    base = 38'h61a40;
+    others[0] = base + 38'h100;
+    others[1] = base + 38'h101;
+    c = context_of(`GCR_KIND_S, 2 % NDOMAINS, 5, 0);
+    for (int narrow_slot = 0; narrow_slot < 3; narrow_slot++) begin
+      int other_index;
+      reset_dut(2);
+      set_quota_all(3);
+      wait_cycles(2);
+      other_index = 0;
+      for (int slot = 0; slot < 3; slot++) begin
+        if (slot == narrow_slot) begin
+          napot_fill(c, base + 38'd7, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+        end else begin
+          napot_fill(c, others[other_index], `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+          other_index++;
+        end
+      end
+
+      // mark the other two entries, then the 64 KiB fill
+      for (int k = 0; k < 2; k++) begin
+        run_one(make_req(c, others[k], `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+        if (result != OUT_HIT) fail($sformatf("entry %h missed before the 64 KiB fill", others[k]));
+      end
+      napot_fill(c, base + 38'd11, `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+
+      // a fill at quota must not take the 64 KiB entry
+      napot_fill(c, base + 38'h200, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_expect(c, base, 16, 16,
+                   $sformatf("64 KiB entry used last, 4 KiB entry in slot %0d", narrow_slot));
+      napot_expect(c, base + 38'h200, 1, 1, "fill after the 64 KiB entry");
+      probe_pages(c, others[0], 2, hits, mask);
+      if (hits != 1) fail($sformatf("%0d of the two older entries kept at quota 3", hits));
+    end
+    set_quota_all(L1_ENTRIES);
+    wait_cycles(2);
+  endtask
+
   // permission and cause sweep over fresh pages
   task automatic test_permissions(int count);
     $display("test: permissions and causes");
@@ -3442,6 +3494,7 @@ module tb_l1tlb #(
     test_forced_walk();
     test_gmxr_history();
     test_napot();
+    test_napot_recent_use();
     test_constant_time();
     test_fence_progress();
     test_permissions(1200);
