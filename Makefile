@@ -120,6 +120,17 @@ HARNESS_ARGS_max_retry_race ?= +offsets=6
 HARNESS_TESTS += dom_alias dom_flush dom_fence
 MAX_TESTS     += dom_alias dom_flush dom_fence
 
+# svnapot: L1 and L2 reach of 64 KiB pages, address fences of one page, and the targets
+HARNESS_TESTS += napot_l1_reach napot_l2_reach napot_fence_page napot_n2 napot_perf
+MAX_TESTS     += napot_l1_reach napot_fence_page napot_n2
+HARNESS_ARGS_max_napot_fence_page ?= +slots=8
+
+# Svnapot at every point; the maximum point runs three of them, shortened
+HARNESS_TESTS += napot_sizes napot_two_stage napot_random napot_reserved napot_mixed ct_spread_napot
+MAX_TESTS     += napot_reserved napot_mixed napot_random
+HARNESS_ARGS_max_napot_mixed ?= +copies=1
+HARNESS_ARGS_max_napot_random ?= +count=40
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
@@ -287,7 +298,7 @@ $(TEST_DIR)/refmodel.result: FORCE
 	  then echo "refmodel/selftest pass $$SECONDS $(@D)/refmodel.log"; \
 	  else echo "refmodel/selftest fail $$SECONDS $(@D)/refmodel.log"; fi > $@
 
-# single-stage cross-check of the reference model on the Spike simulator
+# single-stage cross-check of the reference model on the Spike simulator, Svnapot included
 $(TEST_DIR)/spike.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory spike > $(@D)/spike.log 2>&1; \
@@ -305,7 +316,7 @@ SPIKE_MEMORY  := -m0x80000000:0x80000000,0xf0000000000000:0x10000000000
 .PHONY: spike
 spike: $(SPIKE_DIR)/spike_check $(SPIKE_DIR)/probe.elf | $(SPIKE_VENV)/bin/spike
 	rm -f $(SPIKE_DIR)/commit.log
-	$(SPIKE) --isa=rv64gc $(SPIKE_MEMORY) --instructions=20000000 -l --log-commits \
+	$(SPIKE) --isa=rv64gc_svnapot $(SPIKE_MEMORY) --instructions=20000000 -l --log-commits \
 	  --log=$(SPIKE_DIR)/commit.log $(SPIKE_DIR)/probe.elf || echo "spike: simulator exited with $$?"
 	$(SPIKE_DIR)/spike_check compare $(SPIKE_DIR)/expected.txt $(SPIKE_DIR)/probe.sym \
 	  $(SPIKE_DIR)/commit.log
