@@ -126,7 +126,8 @@ MAX_TESTS     += napot_l1_reach napot_fence_page napot_n2
 HARNESS_ARGS_max_napot_fence_page ?= +slots=8
 
 # Svnapot at every point; the maximum point runs three of them, shortened
-HARNESS_TESTS += napot_sizes napot_two_stage napot_random napot_reserved napot_mixed ct_spread_napot
+HARNESS_TESTS += napot_sizes napot_two_stage napot_random napot_reserved napot_mixed ct_spread_napot \
+  napot_g_tables
 MAX_TESTS     += napot_reserved napot_mixed napot_random
 HARNESS_ARGS_max_napot_mixed ?= +copies=1
 HARNESS_ARGS_max_napot_random ?= +count=40
