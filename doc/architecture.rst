@@ -132,7 +132,8 @@ L1s and nothing else.
 L1 TLB
 ------
 
-Each L1 entry holds the page number tag, the effective page size, the kind
+Each L1 entry holds the page number tag, the effective page size (4 KiB,
+64 KiB, 2 MiB, 1 GiB or 512 GiB, coded in three bits in that order), the kind
 (S, VS or G), ASID, VMID, the G bit, the domain, the PPN, the first-stage leaf
 size and bits (R W X U G A D) and the G-stage leaf bits (R W X U A D). The
 first-stage size lets an address fence remove every entry that was split from
@@ -147,7 +148,21 @@ not keep the GPA that the fault must report. A forced walk never hits in the
 L2 but may join a pending walk.
 
 Fills obey the per-domain quota, and the replacement state consulted for a
-domain changes only with that domain's own hits and fills.
+domain changes only with that domain's own hits and fills. Replacement is
+not-recently-used over the domain's own entries, and the entry that a domain
+used last, by a hit or a fill, is never its next victim while it holds another
+entry.
+
+A fill is compared with the valid entries of its domain under the larger of
+the two page sizes, with the kind, VMID and ASID rules of a lookup and the
+G-stage MXR mark left out. An entry at least as large that answers the fill's
+page keeps its place, and the fill is dropped. Otherwise the fill is written
+over the first smaller entry that it overlaps and clears the others in the
+same cycle, so a 64 KiB translation that arrives after a 4 KiB entry of its
+range serves all sixteen pages at once. No lookup therefore matches two
+entries. A NAPOT first-stage leaf over a 4 KiB G-stage page arrives with
+first-stage size 4 KiB and is stored that way, so an address fence removes it
+for its own page only.
 
 An L2 response of type retry (the bank's miss table was full) is re-sent when
 the bank wakes that domain. A wake-up that arrives while the request is still
@@ -233,8 +248,8 @@ L2 banks
 
 Each bank keeps its set array in one logical RAM of ``sets per bank`` words,
 a word holding every way of a set (127 bits an entry). Valid, kind, fractured
-flag and domain of every entry are flops beside the RAM, so fences and domain
-flushes clear entries in one cycle and never write the RAM. PLRU state is in
+flag, NAPOT flag and domain of every entry are flops beside the RAM, so fences
+and domain flushes clear entries in one cycle and never write the RAM. PLRU state is in
 flops too. Only fills write the RAM.
 
 Ops enter one in-order pipeline: maintenance, then fills, then lookups. A fill
@@ -281,6 +296,20 @@ The retry bound in the interface specification rests on the two turns.
 Between two turns of one domain every other domain is given at most one
 entry, and within a domain a source waits for at most the other recorded
 sources of that domain.
+
+A 64 KiB translation is written to the set array as the 4 KiB page that was
+walked, in that page's set, with its NAPOT flag set. The tag compare stays on
+the whole page number, so a marked entry hits only lookups of its own page,
+and the hit returns the 64 KiB size from the flag, which the L1 then holds as
+one entry for the range. The word keeps its width because the flag is a flop:
+the stored first-stage size is a two-bit code in which 0 means the entry's own
+size (4 KiB, or 64 KiB when marked) and 1 to 3 mean 2 MiB to 512 GiB, which is
+every value that a set-array entry can need. The RAM shapes of every build
+point are therefore those of release 1.0. A marked entry stands for sixteen
+pages whose sets differ, so an address fence cannot reach it by a probe; each
+address fence clears the marked entries of its kind through the flops
+instead (see Shootdown). Probes, scans and the fill check compare a marked
+entry under 64 KiB.
 
 The superpage array holds 2 MiB, 1 GiB and 512 GiB effective pages in flops
 with a compare port per bank. Its single write port compares the new entry
@@ -493,7 +522,7 @@ in acceptance order with one-hot picks only.
    * - Work
      - Where it is done
      - Time
-   * - one-cycle clear by kind, fractured flag and domain
+   * - one-cycle clear by kind, fractured flag, NAPOT flag and domain
      - every bank, from the broadcast filter, on the entry flops
      - broadcast cycle
    * - superpage clear
@@ -508,6 +537,14 @@ in acceptance order with one-hot picks only.
    * - fill check
      - every bank in S3, the filled entry against every running slot
      - every fill while a fence runs
+
+The one-cycle clear of every bank also takes the marked (64 KiB) entries of
+the kind that an address fence probes or clears: kind S for SFENCE.VMA, kind
+VS for HFENCE.VVMA, which already clears fractured VS entries the same way,
+and kind G for HFENCE.GVMA. It honours the domain-only flag and ignores ASID
+and VMID. This adds a term to the clear of each entry flop and no cycle, so the
+address fence latency is unchanged (22 cycles at the default size,
+``make test``, top/default/fence_latency).
 
 Probes are placed by one generator. It takes the running address fences one
 after another, walks the keyed domains (or the issuing domain) at one per
@@ -639,8 +676,8 @@ The cover points are ``cover property`` statements in the checkers
 built only into the coverage build. A point counts over all instances of its
 checker. The walk fault causes are read off the last PTE that the walker read
 before a faulting result, in this order: bus error, V clear or W without R,
-reserved bits (60:54, PBMT or N), a pointer with A, D or U, a pointer at level
-0, a leaf with A clear, a G-stage leaf with U clear, a G-stage leaf that denies
+reserved bits (60:54, PBMT, or N where Svnapot does not allow it), a pointer
+with A, D or U, a pointer at level 0, a leaf with A clear, a G-stage leaf with U clear, a G-stage leaf that denies
 an implicit read, and any other faulting leaf (a misaligned superpage, or for
 the G stage also a GPA beyond the G-stage mode). The stage is that of the
 status (page fault for the first stage, guest-page fault for the G stage), and
@@ -681,6 +718,26 @@ that hit it in the last ``make coverage`` run.
      - ``c_fill_dropped_zero_mask`` (gcr_l2bank)
      - a fill is dropped while its domain's way mask is zero
      - ``count_kinds`` ``part_mask_zero``
+   * - 64 KiB pages in the set array
+     - ``c_napot_fill`` (gcr_l2bank)
+     - a 64 KiB translation is written to the set array as a marked entry
+     - TESTS_c_napot_fill
+   * - 64 KiB pages in the set array
+     - ``c_napot_hit`` (gcr_l2bank)
+     - a lookup hits a marked set-array entry
+     - TESTS_c_napot_hit
+   * - 64 KiB pages in the set array
+     - ``c_napot_cleared_sfence`` (gcr_l2bank)
+     - an SFENCE.VMA with an address is broadcast while a marked kind S entry of its reach is valid
+     - TESTS_c_napot_cleared_sfence
+   * - 64 KiB pages in the set array
+     - ``c_napot_cleared_hfence_vvma`` (gcr_l2bank)
+     - an HFENCE.VVMA with an address is broadcast while a marked kind VS entry of its reach is valid
+     - TESTS_c_napot_cleared_hfence_vvma
+   * - 64 KiB pages in the set array
+     - ``c_napot_cleared_hfence_gvma`` (gcr_l2bank)
+     - an HFENCE.GVMA with an address is broadcast while a marked kind G entry of its reach is valid
+     - TESTS_c_napot_cleared_hfence_gvma
    * - two cores missing on the same page in one cycle
      - ``c_same_page_same_cycle_miss`` (gcr_top)
      - two cores' requests for one page under one context are accepted in one cycle and both are answered 7 or more cycles later
@@ -917,6 +974,18 @@ that hit it in the last ``make coverage`` run.
      - ``c_ct_overrun`` (gcr_l1tlb)
      - an L1 raises an overrun
      - ``ct_overrun``
+   * - 64 KiB pages in the L1
+     - ``c_l1_hit_64k`` (gcr_l1tlb)
+     - a lookup hits a 64 KiB entry
+     - TESTS_c_l1_hit_64k
+   * - 64 KiB pages in the L1
+     - ``c_l1_64k_replaces_4k`` (gcr_l1tlb)
+     - a 64 KiB fill replaces a 4 KiB entry of its range
+     - TESTS_c_l1_64k_replaces_4k
+   * - 64 KiB pages in the L1
+     - ``c_l1_fence_64k_other_page`` (gcr_l1tlb)
+     - an address fence removes a 64 KiB entry by a page other than the walked one
+     - TESTS_c_l1_fence_64k_other_page
    * - walk fault causes
      - ``c_g_reserved`` (gcr_walk)
      - reserved bits, G stage
@@ -1017,6 +1086,70 @@ that hit it in the last ``make coverage`` run.
      - ``c_g_invalid`` (gcr_walk)
      - V clear or W without R, G stage
      - ``vs_faults`` ``fq_guest`` ``vs_fault_causes``
+   * - walk fault causes
+     - ``c_s1_napot_above`` (gcr_walk)
+     - N on a leaf above level 0, first stage
+     - ``malformed_ptes`` ``vs_fault_causes`` ``napot_reserved``
+   * - walk fault causes
+     - ``c_s1_napot_ppn`` (gcr_walk)
+     - N on a level-0 leaf with ppn[3:0] other than 1000, first stage
+     - ``malformed_ptes`` ``vs_faults`` ``vs_fault_causes`` ``napot_reserved`` ``napot_mixed``
+   * - walk fault causes
+     - ``c_s1_napot_pointer`` (gcr_walk)
+     - N on a pointer, first stage
+     - ``malformed_ptes`` ``napot_reserved``
+   * - walk fault causes
+     - ``c_g_napot_above`` (gcr_walk)
+     - N on a leaf above level 0, G stage, final GPA
+     - ``vs_fault_causes`` ``napot_reserved``
+   * - walk fault causes
+     - ``c_g_napot_ppn`` (gcr_walk)
+     - N on a level-0 leaf with ppn[3:0] other than 1000, G stage, final GPA
+     - ``vs_faults`` ``napot_reserved`` ``napot_mixed``
+   * - walk fault causes
+     - ``c_g_napot_pointer`` (gcr_walk)
+     - N on a pointer, G stage, final GPA
+     - ``napot_reserved``
+   * - walk fault causes
+     - ``c_g_napot_implicit`` (gcr_walk)
+     - any reserved N, G stage, implicit access
+     - ``vs_faults`` ``napot_reserved``
+   * - Svnapot sizes
+     - ``c_napot_s_64k`` (gcr_walk)
+     - a walk of kind S returns 64 KiB
+     - ``malformed_ptes`` ``napot_sizes`` ``napot_random`` ``napot_reserved`` ``napot_mixed`` ``napot_l1_reach``
+   * - Svnapot sizes
+     - ``c_napot_vs_bare_64k`` (gcr_walk)
+     - a walk of kind VS under a Bare G stage returns 64 KiB
+     - ``napot_sizes`` ``napot_random`` ``napot_mixed``
+   * - Svnapot sizes
+     - ``c_napot_64k_2m`` (gcr_walk)
+     - a NAPOT first-stage leaf over a 2 MiB G-stage leaf translates
+     - ``napot_sizes`` ``napot_two_stage`` ``napot_random`` ``napot_reserved`` ``napot_mixed`` ``napot_l1_reach``
+   * - Svnapot sizes
+     - ``c_napot_2m_64k`` (gcr_walk)
+     - a 2 MiB first-stage leaf over a NAPOT G-stage leaf translates
+     - ``napot_two_stage`` ``napot_random``
+   * - Svnapot sizes
+     - ``c_napot_64k_64k`` (gcr_walk)
+     - NAPOT leaves at both stages translate
+     - ``napot_two_stage`` ``napot_random`` ``napot_mixed`` ``napot_l1_reach``
+   * - Svnapot sizes
+     - ``c_napot_64k_4k`` (gcr_walk)
+     - a NAPOT first-stage leaf over a 4 KiB G-stage leaf translates
+     - ``napot_two_stage`` ``napot_random`` ``napot_mixed`` ``napot_n2``
+   * - Svnapot sizes
+     - ``c_napot_4k_64k`` (gcr_walk)
+     - a 4 KiB first-stage leaf over a NAPOT G-stage leaf translates
+     - ``vs_fault_causes`` ``napot_two_stage`` ``napot_random``
+   * - Svnapot sizes
+     - ``c_napot_g_64k`` (gcr_walk)
+     - a walk of kind G returns 64 KiB
+     - ``napot_sizes`` ``napot_random`` ``napot_reserved`` ``napot_mixed`` ``napot_l1_reach``
+   * - Svnapot sizes
+     - ``c_napot_g_implicit`` (gcr_walk)
+     - a walk of kind VS translates after reading a first-stage PTE through a NAPOT G-stage leaf
+     - none yet
    * - fault-queue overflow
      - ``c_fault_queue_full`` (gcr_csr_fq)
      - the fault queue holds 16 records

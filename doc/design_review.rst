@@ -132,3 +132,30 @@ that covers each finding.
      - medium
      - The bank records the retried sources with their domains and reserves a freed entry for the next domain in round robin and, within it, for the next recorded source. Only that source takes the entry, and the reservation holds until its lookup returns, or passes on at once when that lookup hits or joins a walk. The interface specification (Latency and progress) gives the bound ``TR``.
      - miss-table checker (a reserved entry is taken only by its holder, at most one per source, turns of other domains and sources bounded for every recorded source); L2 unit testbench (order of service by domain and source, a new miss racing a reservation, a pass-on to the next source); L1 unit testbench (four retries in a row, each re-sent on its wake-up); top-level tests count_retry, walker_saturation, random_traffic and fence_random at the default and mixed points
+
+Svnapot
+-------
+
+The Svnapot change of release 1.1 was reviewed before its RTL was written by a
+reviewer who had no part in the plan and read the requirements, the plan and
+the release 1.0 interface and microarchitecture documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - 64 KiB translations were kept only in the superpage array. At the maximum size one domain's 16 MiB mapped with 64 KiB PTEs needs 256 superpage entries against 128, so half its L2 lookups walk, where the same memory mapped with 4 KiB PTEs hits in the 8,192-entry set array. At the layout point a domain with one way has four superpage entries.
+     - medium
+     - A 64 KiB translation is filled into the set array as the walked 4 KiB page, marked NAPOT in a flop of its own, and an L2 hit on it returns the 64 KiB size to the L1. The superpage array keeps 2 MiB and up. Every fence with an address also clears the marked entries of its kinds in one cycle, because a marked entry stands for its whole range.
+     - top-level tests napot_l2_reach (footprint larger than the superpage array, L2 hit rate) and napot_fence_page (one page of a range fenced while other pages sit as marked entries in other sets, every fence type with and without domain-only)
+   * - N2
+     - A NAPOT first-stage leaf over 4 KiB G-stage pages: the L1 recorded a 64 KiB first-stage size and the set array 4 KiB, so after HFENCE.VVMA of page X the L1 lost page Y while the L2 kept it. A checker written from the interface specification flagged a fence violation that the privileged specification allows.
+     - medium
+     - An effective 4 KiB entry whose first-stage leaf is a NAPOT PTE stands for its own page and is recorded with a first-stage size of 4 KiB in the L1 and the L2 alike. The interface specification (Fences, Matching) states the rule and that removing more is allowed.
+     - top-level test napot_n2 (HFENCE.VVMA of one page, then lookups of the other fifteen, checked against the reference model)

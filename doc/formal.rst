@@ -40,7 +40,7 @@ Arbitration, partitioning, pacing and the read master
      - ``gcr_arb``
      - ``NCORES`` 1 (4 MSHRs), ``NDOMAINS`` 4, four banks
      - induction (abc pdr)
-     - 32
+     - 29
      - pass
    * - A constant-time release offered by an L1 and not blocked is the response at the core port, and is taken when the core takes it
      - ``gcr_arb``
@@ -52,25 +52,31 @@ Arbitration, partitioning, pacing and the read master
      - ``gcr_repl``
      - ``L2_WAYS`` 4, 8 and 16
      - complete (combinational, one step)
-     - 33
+     - 25
      - pass
    * - A fill never writes over a valid entry of another domain, writes only a way of its domain's mask as sampled at the victim choice, and an empty mask writes neither the set array nor the superpage array
      - ``gcr_l2bank_fill``
      - ``NCORES`` 1, ``L2_ENTRIES`` 32, ``L2_WAYS`` 4 (two sets per bank), ``NDOMAINS`` 4; miss table, output queue and set RAM free
      - k-induction, depth 6 (smtbmc)
-     - 9
+     - 6
+     - pass
+   * - The set array takes only 4 KiB and 64 KiB fills and the superpage array only 2 MiB and larger; a written set-array entry is marked NAPOT exactly when it is a 64 KiB translation, and the NAPOT flag is set only on valid entries
+     - ``gcr_l2bank_fill``
+     - as above
+     - k-induction, depth 6 (smtbmc)
+     - (same job)
      - pass
    * - A paced response whose walk result is held before its release cycle is offered at the L1 port exactly in that cycle, with the release flag, unless the core left the previous offer standing; no paced response is offered before its release cycle
      - ``gcr_ctpace``
      - ``gcr_l1tlb`` with ``L1_ENTRIES`` 8 (CAM free), ``NDOMAINS`` 2, full 16-bit deadlines of 2 or more
      - k-induction, depth 8 (smtbmc), with helper invariants
-     - 29
+     - 24
      - pass
    * - At most one read in flight per AXI ID, each issued for the walker of its ID with that walker's address; every R beat reaches the walker of its ID in the next cycle with its data and error; no walker sees data without a read of its own open
      - ``gcr_axi``
      - ``NWALKERS`` 3, ID width 3
      - induction (abc pdr)
-     - 7
+     - 3
      - pass
 
 The bank grant is checked over every bank at once. With two cores (eight
@@ -104,7 +110,7 @@ cycle. Inputs are free except where a comment in the property module names
 the rule of a neighbour that limits them. A property module is bound into the
 unit and reads some of its registers, so that helper invariants can close the
 induction. The helpers are asserted and proved with the rest. Times are
-wall-clock seconds of one ``make formal`` run (90 seconds for these five jobs)
+wall-clock seconds of one ``make formal`` run (189 seconds for these six jobs)
 on a machine shared with other work. A
 job with the ``smtbmc`` engine runs its base case and its induction step as
 two processes.
@@ -122,19 +128,19 @@ two processes.
      - ``sdn``
      - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; every input free
      - k-induction, depth 2 (smtbmc)
-     - 2
+     - 3
      - pass
    * - ``done`` follows acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
      - as ``sdn``; address, ASID and VMID held at zero
      - bounded, depth 28 (abc bmc3)
-     - 6
+     - 11
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page, kind, ASID, VMID, domain, G-stage MXR); a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
      - banks 0 and 1 of ``gcr_l2mt`` with traffic, banks 2 and 3 empty, ``gcr_walloc`` with ``NWALKERS`` 2; ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2
      - k-induction, depth 2 (smtbmc)
-     - 55
+     - 108
      - pass
    * - Every waiting source is in exactly one live entry, the one whose walk it missed on, and the fill that frees that entry answers it; no source is answered that was not waiting
      - ``miss``
@@ -146,13 +152,19 @@ two processes.
      - ``l2oq``
      - ``NCORES`` 2 (8 waiters), depth 4
      - k-induction, depth 2 (smtbmc)
-     - 20
+     - 49
+     - pass
+   * - No two valid entries of an L1 CAM match one lookup, whatever the lookups, fills of every page size (64 KiB included), fences and domain flushes
+     - ``l1cam``
+     - ``gcr_l1cam`` with ``L1_ENTRIES`` 4, ``NDOMAINS`` 2; every input free, fill sizes limited to the five codes of the size encoding
+     - k-induction, depth 5 (smtbmc)
+     - 5
      - pass
    * - The L1 return path offers a due release first (one on time ahead of a late one), then the return buffer in push order, then the hit slot; an offer not taken stays with its word; each response leaves its source exactly once, when taken
      - ``l1ret``
      - the unit as built (two MSHRs, three places)
      - k-induction, depth 2 (smtbmc)
-     - 6
+     - 13
      - pass
 
 Order and loss are proved by following one push, chosen freely by the solver,
