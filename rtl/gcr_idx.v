@@ -58,6 +58,7 @@ module gcr_idx #(
   localparam [1:0] LAST_WORD = 2'd2;
   localparam KEY_GROUPS = 12;
   localparam GROUP_W = KEY_W / KEY_GROUPS;
+  localparam SELECT_GROUPS = KEY_GROUPS + WORD_W / GROUP_W;
 
   // key draw states
   localparam [1:0] ST_INIT = 2'd0;
@@ -173,6 +174,17 @@ module gcr_idx #(
     end
   endgenerate
 
+  // A domain without a valid key indexes with key value 0. The valid bit masks the table
+  // here, so that the lane's decode reads the domain alone.
+  wire [NDOMAINS*KEY_W-1:0] key_table;
+
+  generate
+    for (domain = 0; domain < NDOMAINS; domain = domain + 1) begin : g_table
+      assign key_table[domain*KEY_W+:KEY_W] = key_reg[domain*KEY_W+:KEY_W]
+          & {KEY_W{key_valid_reg[domain]}};
+    end
+  endgenerate
+
   assign key_valid = key_valid_reg;
   assign key_gen   = key_gen_reg;
 
@@ -202,30 +214,46 @@ module gcr_idx #(
       wire [ DOM_W-1:0] lane_dom = all_domain[lane*DOM_W+:DOM_W];
       wire [VMID_W-1:0] vmid = all_virt[lane] ? all_vmid[lane*VMID_W+:VMID_W] : {VMID_W{1'b0}};
       wire [ KEY_W-1:0] key;
+      wire [WORD_W-1:0] late_permute;
 
-      // The decode takes the key valid bit and is kept as a net for each group of key bits,
-      // so that synthesis builds it as one gate ahead of the key choice instead of in levels
-      // of high fan-out, which missed the clock at sixteen cores. Synthesis may still join
-      // equal copies. A domain without a valid key indexes with key value 0.
-      for (group = 0; group < KEY_GROUPS; group = group + 1) begin : g_group
-        (* keep *) wire [NDOMAINS-1:0] group_select;
+      // The decode is repeated for every group of key bits, each from its own inverted copy
+      // of the domain, all under dont_touch so that synthesis neither joins the copies nor
+      // shares them with the L1 lookup's load on the domain. Joined, one decode output drove
+      // the whole key and the lane missed the clock. The second round's permute key is chosen
+      // again by groups of its own, which halves the load on the first round's swap controls.
+      for (group = 0; group < SELECT_GROUPS; group = group + 1) begin : g_group
+        localparam KEY_LSB = (group < KEY_GROUPS) ? group * GROUP_W
+            : 2 * WORD_W + (group - KEY_GROUPS) * GROUP_W;
+        (* dont_touch *) wire [DOM_W-1:0] group_domain_n;
+        (* dont_touch *) wire [DOM_W-1:0] group_domain;
+        (* dont_touch *) wire [NDOMAINS-1:0] group_select;
+        (* dont_touch *) wire [GROUP_W-1:0] group_out;
         reg [GROUP_W-1:0] group_key;
         integer d;
 
+        assign group_domain_n = ~lane_dom;
+        assign group_domain   = ~group_domain_n;
+
         for (domain = 0; domain < NDOMAINS; domain = domain + 1) begin : g_select
           localparam [DOM_W-1:0] DOMAIN = domain;
-          assign group_select[domain] = (lane_dom == DOMAIN) & key_valid_reg[domain];
+          assign group_select[domain] = &((group_domain & DOMAIN) | (group_domain_n & ~DOMAIN));
         end
 
         always @* begin
           group_key = {GROUP_W{1'b0}};
           for (d = 0; d < NDOMAINS; d = d + 1) begin
             group_key = group_key
-                | ({GROUP_W{group_select[d]}} & key_reg[d*KEY_W+group*GROUP_W+:GROUP_W]);
+                | ({GROUP_W{group_select[d]}} & key_table[d*KEY_W+KEY_LSB+:GROUP_W]);
           end
         end
 
-        assign key[group*GROUP_W+:GROUP_W] = group_key;
+        assign group_out = group_key;
+
+        if (group < KEY_GROUPS) begin : g_round_key
+          assign key[KEY_LSB+:GROUP_W] = group_out;
+        end else begin : g_late
+          assign late_permute[(group-KEY_GROUPS)*GROUP_W+:GROUP_W] = group_out;
+        end
       end
 
       // key generation captured with a miss, core lanes only
@@ -252,11 +280,12 @@ module gcr_idx #(
       gcr_idx_fn #(
           .SET_W(SET_W)
       ) u_fn (
-          .vpn (all_vpn[lane*VPN_W+:VPN_W]),
+          .vpn(all_vpn[lane*VPN_W+:VPN_W]),
           .vmid(vmid),
-          .key (key),
+          .key(key),
+          .late_permute(late_permute),
           .bank(all_bank[lane*`GCR_BANK_W+:`GCR_BANK_W]),
-          .set (all_set[lane*`GCR_SET_W_MAX+:`GCR_SET_W_MAX])
+          .set(all_set[lane*`GCR_SET_W_MAX+:`GCR_SET_W_MAX])
       );
     end
   endgenerate

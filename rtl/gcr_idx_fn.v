@@ -6,6 +6,7 @@ module gcr_idx_fn #(
     input  wire [    `GCR_VPN_W-1:0] vpn,
     input  wire [   `GCR_VMID_W-1:0] vmid,
     input  wire [    `GCR_KEY_W-1:0] key,
+    input  wire [  `GCR_KEY_W/3-1:0] late_permute,
     output wire [   `GCR_BANK_W-1:0] bank,
     output wire [`GCR_SET_W_MAX-1:0] set
 );
@@ -55,7 +56,8 @@ module gcr_idx_fn #(
     end
   endfunction
 
-  wire [STATE_W-1:0] permute_key = key[2*STATE_W+:STATE_W];
+  // the second round reads an equal copy of the permute key
+  wire [ROUNDS*STATE_W-1:0] permute_key = {late_permute, key[2*STATE_W+:STATE_W]};
   wire [(ROUNDS+1)*STATE_W-1:0] round_state;
   wire [STATE_W-1:0] result;
   wire [USED_W-1:0] fold;
@@ -87,7 +89,7 @@ module gcr_idx_fn #(
           localparam LOW = ((pair >> stage) << (stage + 1)) | (pair & (STRIDE - 1));
           localparam HIGH = LOW + STRIDE;
           localparam CONTROL = (11 * (STAGES * round + stage) + pair) % STATE_W;
-          wire swap = permute_key[CONTROL];
+          wire swap = permute_key[round*STATE_W+CONTROL];
 
           assign stage_state[(stage+1)*STATE_W+LOW]  = swap ? stage_in[HIGH] : stage_in[LOW];
           assign stage_state[(stage+1)*STATE_W+HIGH] = swap ? stage_in[LOW] : stage_in[HIGH];
