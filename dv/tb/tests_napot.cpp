@@ -1465,3 +1465,333 @@ GCR_TEST(ct_spread_napot, "constant time with NAPOT leaves at S, VS and G: respo
   if (total.count == 0) h.fail("no paced response measured");
   if (total.value() != 0) h.fail("constant-time spread %lld cycles, target 0", (long long)total.value());
 }
+
+// napot_g_tables
+
+namespace {
+
+constexpr uint64_t kFirstTableGppn = 0x800;
+
+// one 16-page group of guest table pages under NAPOT G leaves
+struct TableGroup {
+  uint64_t host = 0;  // 64 KiB aligned host base
+  uint64_t flags = 0;
+  bool used = false;  // a request was expected to read a table page through it
+};
+
+struct TableGuest {
+  Mapped* m = nullptr;
+  int pair = 0;
+  std::string role;
+  bool split_gmxr = false;
+  std::map<uint64_t, TableGroup> groups;  // guest group base -> remap
+  std::vector<uint64_t> old_hosts;         // host pages no longer mapped
+};
+
+struct TableWindow {
+  TableGuest* guest = nullptr;
+  uint64_t va = 0;
+  uint64_t bytes = 0;
+  bool napot = false;
+  std::string name;
+};
+
+// a request expected to translate, with the VS levels whose table page sat
+// under a NAPOT G leaf
+struct TableRequest {
+  int id = 0;
+  TableGuest* guest = nullptr;
+  unsigned levels = 0;
+};
+
+bool implicit_read_ok(uint64_t flags, bool gmxr) {
+  bool readable = (flags & kPteR) || ((flags & kPteX) && gmxr);
+  return (flags & kPteV) && (flags & kPteU) && (flags & kPteA) && readable;
+}
+
+uint64_t last_table_gppn(GuestBuilder& builder) {
+  uint64_t gppn = kFirstTableGppn;
+  while (builder.host_of_gppn(gppn + 1)) gppn++;
+  return gppn;
+}
+
+// a 4 KiB VS page over a 4 KiB G page
+uint64_t small_page(World& world, Mapped& m, uint64_t va) {
+  uint64_t gppn = world.fresh_gppn(m.context, 0);
+  leaf_first(world, m, va, 0, gppn, kGuestLeaf);
+  leaf_g(world, m, gppn << 12, 0, world.fresh_ppn(0), kGuestLeaf);
+  return va;
+}
+
+// moves the guest's next table page to the start of a 16-page group; each
+// step maps a 4 KiB page in a new 2 MiB slot of the deep page's region, which
+// takes exactly one new level 0 table
+void pad_tables(Harness& h, World& world, TableGuest& g, uint64_t deep, int& pads,
+                std::vector<TableWindow>& windows) {
+  Mapped& m = *g.m;
+  GuestBuilder& builder = world.guest_builder(m.context);
+  for (int n = 0; n < 20 && (last_table_gppn(builder) & 15) != 15; n++) {
+    uint64_t va = deep + ((uint64_t)(8 + pads) << 21);
+    small_page(world, m, va);
+    if (pads++ % 8 == 0) windows.push_back(TableWindow{&g, va, kPageBytes, false, "4K padding"});
+  }
+  if ((last_table_gppn(builder) & 15) != 15) h.fail("%s: table padding did not reach a group end", g.role.c_str());
+}
+
+// the guest's VS mappings: a deep page first, data pages of every size, then
+// one page for each level below the root whose new table starts a group of
+// its own (late[level])
+std::vector<uint64_t> build_table_guest(Harness& h, World& world, TableGuest& g, bool full,
+                                        std::vector<TableWindow>& windows) {
+  Mapped& m = *g.m;
+  int levels = stage_levels(m.context.s1mode);
+  uint64_t deep = world.fresh_va(m.context, levels - 1);
+  windows.push_back(TableWindow{&g, small_page(world, m, deep), kPageBytes, false, "4K deep"});
+  int count = full ? (m.context.gmode == kModeSv48 ? 7 : 6) : 3;
+  std::vector<std::pair<uint64_t, bool>> extra;
+  for (int which = 0; which < count; which++) {
+    extra.clear();
+    Combo combo = build_combo(h, world, m, full ? which : 2 * which, extra);
+    windows.push_back(TableWindow{&g, combo.va, combo.bytes, true, combo.name});
+  }
+  if (full) {
+    windows.push_back(TableWindow{&g, small_page(world, m, world.fresh_va(m.context, 0)),
+                                  kPageBytes, false, "4K"});
+    for (int level = 1; level <= 2; level++) {
+      uint64_t va = world.fresh_va(m.context, level);
+      uint64_t gppn = world.fresh_gppn(m.context, level);
+      leaf_first(world, m, va, level, gppn, kGuestLeaf);
+      leaf_g(world, m, gppn << 12, level, world.fresh_ppn(level), kGuestLeaf);
+      windows.push_back(TableWindow{&g, va, level_bytes(level), false,
+                                    level == 1 ? "2M over 2M" : "1G over 1G"});
+    }
+  }
+  std::vector<uint64_t> late(levels - 1, 0);
+  int pads = 0;
+  for (int level = levels - 2; level >= 0; level--) {
+    pad_tables(h, world, g, deep, pads, windows);
+    uint64_t va = level == levels - 2 ? world.fresh_va(m.context, levels - 1)
+                                      : deep + (1ull << (12 + 9 * (level + 1)));
+    late[level] = small_page(world, m, va);
+    char name[40];
+    std::snprintf(name, sizeof(name), "4K, new level %d table", level);
+    windows.push_back(TableWindow{&g, va, kPageBytes, false, name});
+  }
+  return late;
+}
+
+// the sixteen G leaves of the group holding `gppn` become one NAPOT leaf over
+// a fresh 64 KiB host range that holds copies of the group's table pages
+void remap_group(Harness& h, World& world, TableGuest& g, uint64_t gppn, uint64_t flags) {
+  Mapped& m = *g.m;
+  GuestBuilder& builder = world.guest_builder(m.context);
+  uint64_t group = gppn & ~(kRangePages - 1);
+  if (g.groups.count(group)) return;
+  uint64_t host = world.fresh_napot_ppn();
+  for (uint64_t j = 0; j < kRangePages; j++) h.memory.claim_table_page(host + j);
+  int copied = 0;
+  for (uint64_t j = 0; j < kRangePages; j++) {
+    uint64_t old = builder.host_of_gppn(group + j);
+    if (!old) continue;
+    uint64_t slot = h.tables.pte_address(m.context.g, (group + j) << 12, 0, false);
+    if (!slot || pte_ppn(h.memory.read(slot)) != old) {
+      h.fail("%s: G leaf of table page %s does not map host page %s", g.role.c_str(),
+             hex(group + j).c_str(), hex(old).c_str());
+    }
+    for (uint64_t k = 0; k < 512; k++) {
+      uint64_t value = h.memory.read((old << 12) + 8 * k);
+      if (value) h.memory.write(((host + j) << 12) + 8 * k, value);
+    }
+    g.old_hosts.push_back(old);
+    copied++;
+  }
+  world.map_g_napot(m.context, group << 12, host, flags);
+  // read back through the harness memory
+  for (uint64_t j = 0; j < kRangePages; j++) {
+    uint64_t slot = h.tables.pte_address(m.context.g, (group + j) << 12, 0, false);
+    if (!slot || h.memory.read(slot) != make_napot_pte(host, flags)) {
+      h.fail("%s: G leaf of guest page %s reads %s after the remap", g.role.c_str(),
+             hex(group + j).c_str(), slot ? hex(h.memory.read(slot)).c_str() : "nothing");
+    }
+    uint64_t old = builder.host_of_gppn(group + j);
+    for (uint64_t k = 0; old && k < 512; k++) {
+      if (h.memory.read(((host + j) << 12) + 8 * k) != h.memory.read((old << 12) + 8 * k)) {
+        h.fail("%s: copy of table page %s differs at word %llu", g.role.c_str(),
+               hex(group + j).c_str(), (unsigned long long)k);
+        break;
+      }
+    }
+  }
+  if (copied == 0) h.fail("%s: group %s holds no table page", g.role.c_str(), hex(group).c_str());
+  g.groups[group] = TableGroup{host, flags, false};
+}
+
+}  // namespace
+
+GCR_TEST(napot_g_tables, "VS walks whose table pages (root, intermediate, level 0) are mapped by 64 KiB NAPOT G leaves, Sv39/Sv48 over Sv39x4/Sv48x4, data pages of every size, implicit-read permissions with and without gmxr, A=0 and U=0 faults") {
+  start(h);
+  h.axi.latency_min = 10;
+  h.axi.latency_max = 60;
+  World world(h);
+  Checker checker(h);
+  ReservedRun run{h};
+  if (&h.tables.memory() != &h.memory) h.fail("the table builder writes another memory than the harness reads");
+  std::deque<Mapped> spaces;
+  std::deque<TableGuest> guests;
+  std::vector<TableWindow> windows;
+  const int modes[][2] = {{kModeSv39, kModeSv39}, {kModeSv48, kModeSv48},
+                          {kModeSv39, kModeSv48}, {kModeSv48, kModeSv39}};
+  const uint64_t good_flags[] = {kGood | kPteR | kPteW | kPteU, kGood | kPteR | kPteU,
+                                 kPteV | kPteA | kPteR | kPteU, kGuestLeaf};
+  const uint64_t flags_no_a = kPteV | kPteD | kPteR | kPteW | kPteU;
+  const uint64_t flags_no_u = kGood | kPteR | kPteW;
+  const uint64_t flags_x = kGood | kPteX | kPteU;
+  uint32_t domain = 0;
+  for (int pair = 0; pair < 4; pair++) {
+    int levels = stage_levels(modes[pair][0]);
+    char name[64];
+    std::snprintf(name, sizeof(name), "%s over %s", modes[pair][0] == kModeSv39 ? "Sv39" : "Sv48",
+                  modes[pair][1] == kModeSv39 ? "Sv39x4" : "Sv48x4");
+    // every group remapped, alternate groups, then one bad group at a chosen level
+    const char* roles[] = {"all groups", "alternate groups", "A=0 group", "U=0 group", "X-only group"};
+    for (int r = 0; r < 5; r++) {
+      spaces.emplace_back();
+      Mapped& m = spaces.back();
+      m.context = world.guest(domain++ % Point::ndomains, modes[pair][0], modes[pair][1]);
+      m.name = std::string(name) + ", " + roles[r];
+      guests.emplace_back();
+      TableGuest& g = guests.back();
+      g.m = &m;
+      g.pair = pair;
+      g.role = m.name;
+      g.split_gmxr = r == 4;
+      std::vector<uint64_t> late = build_table_guest(h, world, g, r < 2, windows);
+      GuestBuilder& builder = world.guest_builder(m.context);
+      uint64_t last = last_table_gppn(builder);
+      if (r == 0) {
+        for (uint64_t group = kFirstTableGppn; group <= last; group += kRangePages) {
+          remap_group(h, world, g, group, good_flags[h.random() % 4]);
+        }
+      } else if (r == 1) {
+        for (uint64_t group = kFirstTableGppn; group <= last; group += kRangePages) {
+          if (((group >> 4) + pair) % 2 == 0) remap_group(h, world, g, group, kGood | kPteR | kPteW | kPteU);
+        }
+      } else {
+        int level = (pair + r - 2) % levels;
+        uint64_t table = level == levels - 1 ? m.context.s1.root
+                                             : builder.pte_gpa(m.context.s1, late[level], level, false) >> 12;
+        const uint64_t bad[] = {flags_no_a, flags_no_u, flags_x};
+        remap_group(h, world, g, table, bad[r - 2]);
+        h.note("%s: level %d table %s in the remapped group", g.role.c_str(), level, hex(table).c_str());
+      }
+    }
+  }
+
+  // requests; the expected result of each follows from the walk's table pages
+  std::vector<TableRequest> good;
+  std::map<std::pair<int, int>, int> fault_levels;  // (pair, level) -> expected faults
+  for (const TableWindow& w : windows) {
+    TableGuest& g = *w.guest;
+    Mapped& m = *g.m;
+    GuestBuilder& builder = world.guest_builder(m.context);
+    int levels = stage_levels(m.context.s1mode);
+    int count = g.split_gmxr ? 8 : 5;
+    for (int n = 0; n < count; n++) {
+      uint64_t offset = n == 0 ? 0 : n == 1 ? w.bytes - 8 : (h.random() % w.bytes) & ~7ull;
+      RequestBits bits = bits_for(h, m.context, true);
+      if (g.split_gmxr) bits.gmxr = n & 1;
+      Request request = make_request(m.context, w.va + offset, bits);
+      unsigned through = 0;
+      uint64_t fault_gpa = 0;
+      int fault_level = -1;
+      for (int level = levels - 1; level >= 0; level--) {
+        uint64_t slot = builder.pte_gpa(m.context.s1, request.va, level, false);
+        if (!slot) break;
+        auto it = g.groups.find((slot >> 12) & ~(kRangePages - 1));
+        if (it == g.groups.end()) continue;
+        if (!implicit_read_ok(it->second.flags, bits.gmxr)) {
+          fault_gpa = slot;
+          fault_level = level;
+          break;
+        }
+        it->second.used = true;
+        through |= 1u << level;
+      }
+      int id = h.submit((int)(h.random() % Point::ncores), request);
+      std::string what = g.role + ", " + w.name;
+      if (fault_level >= 0) {
+        char text[64];
+        std::snprintf(text, sizeof(text), ", implicit fault at VS level %d", fault_level);
+        run.expect(id, fault_of(bits.access, kGuestPageFault, fault_gpa, true), what + text);
+        fault_levels[{g.pair, fault_level}]++;
+      } else {
+        checker.add(id, m, true, w.napot, what);
+        good.push_back(TableRequest{id, &g, through});
+      }
+    }
+  }
+  h.drain(2000000);
+  size_t requests = good.size() + run.cases.size();
+  checker.check();
+  run.check();
+
+  // translations that walked through a NAPOT G leaf over a table page
+  std::map<std::pair<int, int>, int> walked;
+  std::set<const TableGuest*> translated;
+  int total = 0;
+  for (const TableRequest& r : good) {
+    const Completion& c = h.completion(r.id);
+    uint64_t pa = 0;
+    if (!c.done || c.seen.fault || !c.matched || !expected_pa(*r.guest->m, c.request.va, pa) ||
+        pa != c.seen.pa || !r.levels) {
+      continue;
+    }
+    total++;
+    translated.insert(r.guest);
+    for (int level = 0; level < 4; level++) {
+      if (r.levels >> level & 1) walked[{r.guest->pair, level}]++;
+    }
+  }
+  for (int pair = 0; pair < 4; pair++) {
+    int levels = stage_levels(modes[pair][0]);
+    for (int level = 0; level < levels; level++) {
+      if (walked[{pair, level}] == 0) {
+        h.fail("%s over %s: no translation through a NAPOT G leaf over a VS level %d table",
+               modes[pair][0] == kModeSv39 ? "Sv39" : "Sv48",
+               modes[pair][1] == kModeSv39 ? "Sv39x4" : "Sv48x4", level);
+      }
+    }
+  }
+
+  // the walker read the copies and never the pages they replaced
+  for (const TableGuest& g : guests) {
+    for (const auto& [group, remap] : g.groups) {
+      uint64_t first = remap.host << 12;
+      uint64_t reads = 0;
+      for (auto it = h.axi.reads_at.lower_bound(first);
+           it != h.axi.reads_at.end() && it->first < first + kNapotBytes; ++it) {
+        reads += it->second;
+      }
+      if (remap.used && reads == 0) {
+        h.fail("%s: no read of the host range %s of guest table group %s", g.role.c_str(),
+               hex(first).c_str(), hex(group).c_str());
+      }
+    }
+    for (uint64_t old : g.old_hosts) {
+      auto it = h.axi.reads_at.lower_bound(old << 12);
+      if (it != h.axi.reads_at.end() && it->first < (old + 1) << 12) {
+        h.fail("%s: read of %s, a table page that is no longer mapped", g.role.c_str(),
+               hex(it->first).c_str());
+      }
+    }
+  }
+  std::string faults;
+  for (const auto& [key, n] : fault_levels) {
+    char text[48];
+    std::snprintf(text, sizeof(text), " pair %d level %d: %d;", key.first, key.second, n);
+    faults += text;
+  }
+  h.note("%d translations through NAPOT G leaves over table pages, %zu guests, %zu requests; implicit faults expected:%s",
+         total, translated.size(), requests, faults.c_str());
+  if (total == 0) h.fail("no request walked through a NAPOT G leaf over a table page");
+}
