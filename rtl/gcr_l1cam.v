@@ -78,6 +78,20 @@ module gcr_l1cam #(
     end
   endfunction
 
+  // lowest set bit, the lower entries folded in log2 steps rather than by a carry chain
+  function automatic [L1_ENTRIES-1:0] lowest_set;
+    input [L1_ENTRIES-1:0] bits;
+    reg [L1_ENTRIES-1:0] below;
+    integer step;
+    begin
+      below = bits << 1;
+      for (step = 1; step < L1_ENTRIES; step = step * 2) begin
+        below = below | (below << step);
+      end
+      lowest_set = bits & ~below;
+    end
+  endfunction
+
   function automatic [`GCR_SIZE_W-1:0] larger_size;
     input [`GCR_SIZE_W-1:0] a;
     input [`GCR_SIZE_W-1:0] b;
@@ -259,13 +273,13 @@ module gcr_l1cam #(
   wire [L1_ENTRIES-1:0] fill_target;
 
   assign free_entries = ~valid_reg;
-  assign free_first = free_entries & (~free_entries + 1'b1);
+  assign free_first = lowest_set(free_entries);
   // an entry hit in the previous cycle is not marked yet, but it is no victim either
   assign own_unreferenced = own & ~referenced_reg & ~touch_reg;
   assign own_untouched = own & ~touch_reg;
   assign own_candidates = (|own_unreferenced) ? own_unreferenced
                         : ((|own_untouched) ? own_untouched : own);
-  assign own_first = own_candidates & (~own_candidates + 1'b1);
+  assign own_first = lowest_set(own_candidates);
 
   assign duplicate_first = duplicate & (~duplicate + 1'b1);
 
@@ -285,17 +299,23 @@ module gcr_l1cam #(
   // cleared, so the entry used last is never its next victim. A fill is newer than a hit
   // touched in the same cycle, so only the filled entry keeps its mark then.
   reg  [L1_ENTRIES-1:0] touch_own;
-  wire [L1_ENTRIES-1:0] fill_own;
-  wire [L1_ENTRIES-1:0] referenced_set;
-  wire                  touch_round;
-  wire                  fill_round;
-  wire [L1_ENTRIES-1:0] referenced_clear;
+  wire [L1_ENTRIES-1:0] marked;
+  wire [L1_ENTRIES-1:0] touch_unmarked;
+  wire [L1_ENTRIES-1:0] touch_clearable;
+  wire                  touched;
+  wire                  touch_all_marked;
 
   always @(*) begin
     for (i = 0; i < L1_ENTRIES; i = i + 1) begin
       touch_own[i] = valid_reg[i] & (domain_reg[i] == touch_domain_reg);
     end
   end
+
+  assign marked = referenced_reg | touch_reg;
+  assign touch_unmarked = touch_own & ~marked;
+  assign touch_clearable = touch_own & ~touch_reg;
+  assign touched = |touch_reg;
+  assign touch_all_marked = ~(|touch_unmarked);
 
   // A fill closes its domain's round when no own entry but its target is left
   // unmarked. That is decided from the unmarked own entries alone, without the
@@ -313,13 +333,44 @@ module gcr_l1cam #(
 
   assign unreferenced_several = |(own_unreferenced & unreferenced_below);
 
-  assign fill_own = own | fill_target;
-  assign referenced_set = referenced_reg | touch_reg | fill_target;
-  assign touch_round = (|touch_reg) & (&(referenced_set | ~touch_own));
-  assign fill_round = fill_write & (replace_smaller ? ~(|(own_unreferenced & ~duplicate))
-                                  : (use_free ? ~(|own_unreferenced) : ~unreferenced_several));
-  assign referenced_clear = (({L1_ENTRIES{touch_round}} & touch_own & ~touch_reg)
-                           | ({L1_ENTRIES{fill_round}} & fill_own)) & ~fill_target;
+  // Marks for each placement, chosen last by the duplicate and quota results. A fill
+  // that takes the only unmarked entry of the touched domain closes the hit's round too.
+  wire                  fill_allowed;
+  wire                  duplicate_write;
+  wire                  own_write;
+  wire                  duplicate_round;
+  wire                  own_round;
+  wire                  duplicate_touch_round;
+  wire                  own_touch_round;
+  wire [L1_ENTRIES-1:0] marked_idle;
+  wire [L1_ENTRIES-1:0] marked_duplicate;
+  wire [L1_ENTRIES-1:0] marked_free;
+  wire [L1_ENTRIES-1:0] marked_own;
+  wire [L1_ENTRIES-1:0] referenced_next;
+
+  assign fill_allowed = fill_valid
+                      & (fill_quota != {`GCR_QUOTA_W{1'b0}})
+                      & ~(flush_domain_valid & fill_domain_flushed);
+  assign duplicate_write = fill_allowed & ~(|covering);
+  assign own_write = fill_allowed & (|own);
+
+  assign duplicate_round = ~(|(own_unreferenced & ~duplicate));
+  assign own_round = ~unreferenced_several;
+  assign duplicate_touch_round = touched & ~(|(touch_unmarked & ~duplicate_first));
+  assign own_touch_round = touched & ~(|(touch_unmarked & ~own_first));
+
+  assign marked_idle = marked & ~({L1_ENTRIES{touched & touch_all_marked}} & touch_clearable);
+  assign marked_duplicate = duplicate_first
+                          | (marked & ~({L1_ENTRIES{duplicate_touch_round}} & touch_clearable)
+                             & ~({L1_ENTRIES{duplicate_round}} & own));
+  assign marked_free = free_first | (marked_idle & ~({L1_ENTRIES{~(|own_unreferenced)}} & own));
+  assign marked_own = own_first
+                    | (marked & ~({L1_ENTRIES{own_touch_round}} & touch_clearable)
+                       & ~({L1_ENTRIES{own_round}} & own));
+
+  assign referenced_next = replace_smaller ? (duplicate_write ? marked_duplicate : marked_idle)
+                         : (use_free ? (fill_allowed ? marked_free : marked_idle)
+                                     : (own_write ? marked_own : marked_idle));
 
   // entry update; the replaced duplicates other than the target are cleared
   wire [L1_ENTRIES-1:0] invalidate;
@@ -334,7 +385,7 @@ module gcr_l1cam #(
       referenced_reg <= {L1_ENTRIES{1'b0}};
     end else begin
       valid_reg <= (valid_reg & ~invalidate) | fill_target;
-      referenced_reg <= referenced_set & ~referenced_clear;
+      referenced_reg <= referenced_next;
     end
   end
 
