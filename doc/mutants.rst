@@ -94,6 +94,14 @@ left the table. The command was::
    python3 dv/mutants/draw.py --seed goldcrest-5 --count 10 --control 5 \
      --changed-since 8824c98
 
+The timing repair of the L1 CAM's replacement marks then removed the line of
+m50, so m50 left the table, and a draw with the seed ``goldcrest-6``
+restricted to the changed lines of ``gcr_l1cam`` added one control row in its
+place, m58::
+
+   python3 dv/mutants/draw.py --seed goldcrest-6 --count 1 --control 1 \
+     --group gcr_l1cam.v --changed-since 8824c98
+
 .. list-table:: Operators
    :header-rows: 1
 
