@@ -697,11 +697,11 @@ that hit it in the last ``make coverage`` run.
    * - fence between a walk's last PTE read and its fill
      - ``c_fill_at_fence_broadcast`` (gcr_l2bank)
      - a walk result is offered to a bank in the broadcast cycle of a fence
-     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_r2_superpage_fill`` ``fence_last_read`` ``fence_r6_progress`` ``fence_random`` ``fence_random_guest``
+     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_r6_progress`` ``fence_random``
    * - fence between a walk's last PTE read and its fill
      - ``c_fence_before_fill`` (gcr_walk)
      - a fence of the walk's context is broadcast while the walk result waits for the bank
-     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_r2_superpage_fill`` ``fence_last_read`` ``fence_random`` ``fence_random_guest``
+     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest``
    * - rekey with the domain's own lookups in flight
      - ``c_rekey_lookup_in_flight`` (gcr_l2bank)
      - a lookup reaches a bank with a key generation that a rekey has replaced
@@ -713,47 +713,47 @@ that hit it in the last ``make coverage`` run.
    * - way mask reprogrammed to zero during traffic
      - ``c_way_mask_zero_in_traffic`` (gcr_l2bank)
      - a domain's way mask becomes zero within 64 cycles of a lookup of that domain at the bank
-     - ``part_mask_zero``
+     - ``count_timing`` ``count_timing_seven`` ``part_mask_zero``
    * - way mask reprogrammed to zero during traffic
      - ``c_fill_dropped_zero_mask`` (gcr_l2bank)
      - a fill is dropped while its domain's way mask is zero
-     - ``count_kinds`` ``part_mask_zero``
+     - ``count_kinds`` ``count_timing`` ``count_timing_seven`` ``part_mask_zero``
    * - 64 KiB pages in the set array
      - ``c_napot_fill`` (gcr_l2bank)
      - a 64 KiB translation is written to the set array as a marked entry
-     - TESTS_c_napot_fill
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``sv39_sizes`` ``sv48_sizes`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - 64 KiB pages in the set array
      - ``c_napot_hit`` (gcr_l2bank)
      - a lookup hits a marked set-array entry
-     - TESTS_c_napot_hit
+     - ``ct_spread_napot`` ``fence_last_read`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``sv39_sizes`` ``sv48_sizes`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - 64 KiB pages in the set array
      - ``c_napot_cleared_sfence`` (gcr_l2bank)
      - an SFENCE.VMA with an address is broadcast while a marked kind S entry of its reach is valid
-     - TESTS_c_napot_cleared_sfence
+     - ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``napot_fence_page`` ``napot_perf``
    * - 64 KiB pages in the set array
      - ``c_napot_cleared_hfence_vvma`` (gcr_l2bank)
      - an HFENCE.VVMA with an address is broadcast while a marked kind VS entry of its reach is valid
-     - TESTS_c_napot_cleared_hfence_vvma
+     - ``fence_random_guest`` ``napot_fence_page``
    * - 64 KiB pages in the set array
      - ``c_napot_cleared_hfence_gvma`` (gcr_l2bank)
      - an HFENCE.GVMA with an address is broadcast while a marked kind G entry of its reach is valid
-     - TESTS_c_napot_cleared_hfence_gvma
+     - ``fence_random_guest`` ``napot_fence_page``
    * - two cores missing on the same page in one cycle
      - ``c_same_page_same_cycle_miss`` (gcr_top)
      - two cores' requests for one page under one context are accepted in one cycle and both are answered 7 or more cycles later
-     - ``sv39_sizes`` ``sv48_sizes`` ``permissions`` ``malformed_ptes`` ``bus_errors`` ``perf_l2_throughput`` ``reset_midtraffic`` ``same_page_mixed`` ``many_waiters`` ``fill_race`` ``vs_sizes`` ``vs_faults`` ``vs_random`` ``fence_r10_all_cores`` ``fence_global`` ``fq_records`` ``count_four_lookups`` ``vs_fault_causes``
+     - ``bus_errors`` ``count_four_lookups`` ``fence_global`` ``fence_r10_all_cores`` ``fence_random_guest`` ``fill_race`` ``fq_records`` ``malformed_ptes`` ``many_waiters`` ``napot_fence_page`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``perf_l2_throughput`` ``permissions`` ``reset_midtraffic`` ``same_page_mixed`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with no filters
-     - ``fence_smoke`` ``fence_c3_insert`` ``fence_c5_walk_cache`` ``fence_c6_starve`` ``fence_restart_bound`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_global`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``count_fence``
+     - ``count_fence`` ``dom_alias`` ``dom_fence`` ``fence_c3_insert`` ``fence_c5_walk_cache`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_global`` ``fence_handshake`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with no filters and ``domain_only``
-     - ``fence_r6_progress`` ``fence_random`` ``fence_handshake``
+     - ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_r6_progress`` ``fence_random``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with VMID filter
-     - ``fence_smoke`` ``fence_random``
+     - ``fence_random`` ``fence_random_guest`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with VMID filter and ``domain_only``
@@ -761,11 +761,11 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with ASID filter
-     - ``fence_smoke`` ``fence_c5_walk_cache`` ``fence_restart_bound`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``fence_latency`` ``ct_fence``
+     - ``ct_fence`` ``dom_fence`` ``fence_c5_walk_cache`` ``fence_fresh_fill`` ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_random`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke`` ``napot_perf``
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with ASID filter and ``domain_only``
-     - ``fence_r10_all_cores`` ``fence_random`` ``fence_handshake`` ``count_fence`` ``ct_fence``
+     - ``count_fence`` ``ct_fence`` ``dom_fence`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random``
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with ASID, VMID filters
@@ -773,51 +773,51 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with ASID, VMID filters and ``domain_only``
-     - ``fence_random``
+     - ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_sfence_addr_noasid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address filter
-     - ``fence_c1_held`` ``fence_c2_hit_a1`` ``fence_c4_valid_s3`` ``fence_restart_bound`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_last_read`` ``fence_r10_all_cores`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``fence_latency`` ``ct_fence``
+     - ``ct_fence`` ``fence_c1_held`` ``fence_c2_hit_a1`` ``fence_c4_valid_s3`` ``fence_handshake`` ``fence_last_read`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``napot_fence_page`` ``napot_perf``
    * - fence types with every filter
      - ``c_sfence_addr_noasid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address filter and ``domain_only``
-     - ``fence_c1_held`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_c1_held`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random``
    * - fence types with every filter
      - ``c_sfence_addr_noasid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address, VMID filters
-     - ``fence_smoke`` ``fence_random`` ``count_fence``
+     - ``count_fence`` ``fence_random`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_addr_noasid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address, VMID filters and ``domain_only``
-     - ``fence_random`` ``fence_random_guest``
+     - ``fence_random``
    * - fence types with every filter
      - ``c_sfence_addr_asid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID filters
-     - ``fence_smoke`` ``fence_c1_held`` ``fence_c4_valid_s3`` ``fence_restart_bound`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_last_read`` ``fence_random`` ``fence_reset`` ``fence_handshake`` ``fence_latency`` ``ct_fence``
+     - ``ct_fence`` ``dom_fence`` ``fence_c1_held`` ``fence_c4_valid_s3`` ``fence_fresh_fill`` ``fence_handshake`` ``fence_last_read`` ``fence_latency`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke`` ``gate_smoke`` ``napot_perf``
    * - fence types with every filter
      - ``c_sfence_addr_asid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID filters and ``domain_only``
-     - ``fence_random`` ``fence_handshake``
+     - ``dom_fence`` ``fence_handshake`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
    * - fence types with every filter
      - ``c_sfence_addr_asid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID, VMID filters
-     - ``fence_smoke`` ``fence_random`` ``fence_random_guest`` ``count_fence``
+     - ``count_fence`` ``fence_random`` ``fence_random_guest`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_addr_asid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID, VMID filters and ``domain_only``
-     - ``fence_random``
+     - ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_noasid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with no filters
-     - ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency``
+     - ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_noasid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with no filters and ``domain_only``
-     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_noasid_vmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with VMID filter
-     - ``fence_smoke`` ``fence_random`` ``fence_random_guest`` ``count_fence``
+     - ``count_fence`` ``fence_random`` ``fence_random_guest`` ``fence_smoke``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_noasid_vmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with VMID filter and ``domain_only``
@@ -825,11 +825,11 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_asid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with ASID filter
-     - ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency``
+     - ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_asid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with ASID filter and ``domain_only``
-     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_asid_vmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with ASID, VMID filters
@@ -837,15 +837,15 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_asid_vmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with ASID, VMID filters and ``domain_only``
-     - ``fence_random`` ``fence_random_guest`` ``count_fence``
+     - ``count_fence`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_noasid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with address filter
-     - ``fence_r9_fractured`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency``
+     - ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page`` ``napot_n2`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_noasid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with address filter and ``domain_only``
-     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``count_fence``
+     - ``count_fence`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_noasid_vmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with address, VMID filters
@@ -857,15 +857,15 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_addr_asid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with address, ASID filters
-     - ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_fence``
+     - ``count_fence`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_n2`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_asid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with address, ASID filters and ``domain_only``
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_asid_vmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with address, ASID, VMID filters
-     - ``fence_smoke`` ``fence_random`` ``fence_random_guest``
+     - ``fence_random`` ``fence_random_guest`` ``fence_smoke``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_asid_vmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with address, ASID, VMID filters and ``domain_only``
@@ -873,27 +873,27 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_noasid_novmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with no filters
-     - ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``count_fence``
+     - ``count_fence`` ``dom_alias`` ``dom_fence`` ``fence_global`` ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_noasid_novmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with no filters and ``domain_only``
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_noasid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with VMID filter
-     - ``fence_smoke`` ``fence_r10_all_cores`` ``fence_global`` ``fence_random`` ``fence_random_guest`` ``fence_latency``
+     - ``dom_fence`` ``fence_global`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_smoke`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_noasid_vmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with VMID filter and ``domain_only``
-     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
+     - ``dom_fence`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_asid_novmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with ASID filter
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``count_fence``
+     - ``count_fence`` ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_asid_novmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with ASID filter and ``domain_only``
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_asid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with ASID, VMID filters
@@ -905,31 +905,31 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_gvma_addr_noasid_novmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with address filter
-     - ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_noasid_novmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with address filter and ``domain_only``
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_noasid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with address, VMID filters
-     - ``fence_smoke`` ``fence_r9_fractured`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_latency``
+     - ``dom_fence`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_smoke`` ``napot_fence_page`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_noasid_vmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with address, VMID filters and ``domain_only``
-     - ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``count_fence``
+     - ``count_fence`` ``dom_fence`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_asid_novmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with address, ASID filters
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_asid_novmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with address, ASID filters and ``domain_only``
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_asid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with address, ASID, VMID filters
-     - ``fence_random`` ``fence_random_guest`` ``fence_latency`` ``count_fence``
+     - ``count_fence`` ``fence_latency`` ``fence_random`` ``fence_random_guest`` ``napot_perf``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_asid_vmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with address, ASID, VMID filters and ``domain_only``
@@ -937,31 +937,31 @@ that hit it in the last ``make coverage`` run.
    * - fence types
      - ``c_fence_type_reserved`` (gcr_top)
      - a fence of type 3 is accepted
-     - ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``fence_handshake`` ``fence_random`` ``fence_random_guest``
    * - a fence joining a running scan
      - ``c_fence_joins_running_scan`` (gcr_sdn)
      - a bank's scan read serves a slot that the previous read served and a slot that it did not
-     - ``fence_smoke`` ``fence_restart_bound`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_handshake``
+     - ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_restart_bound`` ``fence_smoke``
    * - fences of several cores in one cycle
      - ``c_fences_same_cycle`` (gcr_sdn)
      - two or more fence ports accept in one cycle
-     - ``fence_smoke`` ``fence_c6_starve`` ``fence_restart_bound`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_handshake``
+     - ``count_timing`` ``count_timing_seven`` ``fence_c6_starve`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke``
    * - miss table full
      - ``c_miss_table_full_retry`` (gcr_l2mt)
      - a miss finds the bank's miss table full and is answered with a retry
-     - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
+     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation`` ``napot_g_tables``
    * - miss table full
      - ``c_reservation_wake`` (gcr_l2mt)
      - a freed entry is reserved and its domain woken
-     - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
+     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation`` ``napot_g_tables``
    * - miss table full
      - ``c_reserved_entry_taken`` (gcr_l2mt)
      - the holder of a reserved entry takes it
-     - ``sv48_sizes`` ``malformed_ptes`` ``perf_l2_throughput`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``rsp_hold`` ``walker_saturation`` ``vs_sizes`` ``vs_random`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_handshake`` ``fence_latency`` ``count_retry`` ``part_disjoint`` ``vs_fault_causes``
+     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation`` ``napot_g_tables``
    * - miss table full
      - ``c_reservation_lapse`` (gcr_l2mt)
      - a reservation passes on because its holder was answered by a hit or a join
-     - ``sv48_sizes`` ``fence_random`` ``fence_random_guest``
+     - ``fence_latency`` ``fence_random`` ``fence_random_guest`` ``napot_random`` ``napot_sizes`` ``napot_two_stage`` ``sv39_sizes`` ``napot_g_tables``
    * - constant-time release collision
      - ``c_ct_release_collision`` (gcr_l1tlb)
      - a paced request waits at the port because a pending release of its core falls in its own release cycle
@@ -973,27 +973,27 @@ that hit it in the last ``make coverage`` run.
    * - constant-time overrun
      - ``c_ct_overrun`` (gcr_l1tlb)
      - an L1 raises an overrun
-     - ``ct_overrun``
+     - ``count_timing`` ``ct_overrun``
    * - 64 KiB pages in the L1
      - ``c_l1_hit_64k`` (gcr_l1tlb)
      - a lookup hits a 64 KiB entry
-     - TESTS_c_l1_hit_64k
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_traffic`` ``sv39_sizes`` ``vs_random``
    * - 64 KiB pages in the L1
      - ``c_l1_64k_replaces_4k`` (gcr_l1tlb)
      - a 64 KiB fill replaces a 4 KiB entry of its range
-     - TESTS_c_l1_64k_replaces_4k
+     - ``napot_fence_page`` ``napot_mixed``
    * - 64 KiB pages in the L1
      - ``c_l1_fence_64k_other_page`` (gcr_l1tlb)
      - an address fence removes a 64 KiB entry by a page other than the walked one
-     - TESTS_c_l1_fence_64k_other_page
+     - ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
    * - walk fault causes
      - ``c_g_reserved`` (gcr_walk)
      - reserved bits, G stage
-     - ``vs_fault_causes``
+     - ``napot_mixed`` ``napot_reserved`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_g_nonleaf_adu`` (gcr_walk)
      - pointer with A, D or U, G stage
-     - ``vs_faults`` ``vs_fault_causes``
+     - ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_g_no_leaf`` (gcr_walk)
      - pointer at level 0, G stage
@@ -1001,43 +1001,43 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_g_a_clear`` (gcr_walk)
      - leaf with A clear, G stage
-     - ``vs_faults`` ``vs_fault_causes``
+     - ``napot_sizes`` ``vs_fault_causes`` ``vs_faults`` ``napot_g_tables``
    * - walk fault causes
      - ``c_g_user_clear`` (gcr_walk)
      - G-stage leaf with U clear, G stage
-     - ``vs_faults`` ``vs_fault_causes``
+     - ``napot_sizes`` ``vs_fault_causes`` ``vs_faults`` ``napot_g_tables``
    * - walk fault causes
      - ``c_g_implicit_denied`` (gcr_walk)
      - G-stage leaf denying an implicit read, G stage
-     - ``vs_faults``
+     - ``vs_faults`` ``napot_g_tables``
    * - walk fault causes
      - ``c_g_misaligned_or_range`` (gcr_walk)
      - misaligned superpage or GPA beyond the mode, G stage
-     - ``vs_faults`` ``vs_fault_causes``
+     - ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_g_implicit_fault`` (gcr_walk)
      - guest-page fault on an implicit access
-     - ``vs_faults`` ``fq_guest``
+     - ``fq_guest`` ``napot_reserved`` ``vs_faults`` ``napot_g_tables``
    * - walk fault causes
      - ``c_g_final_fault`` (gcr_walk)
      - guest-page fault on the final translation
-     - ``vs_faults`` ``fq_guest`` ``vs_fault_causes``
+     - ``fq_guest`` ``napot_fence_page`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_s_bus_error`` (gcr_walk)
      - bus error, first stage, kind S
-     - ``bus_errors`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``fq_records`` ``ct_fault``
+     - ``bus_errors`` ``ct_fault`` ``fq_records`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed``
    * - walk fault causes
      - ``c_s_invalid`` (gcr_walk)
      - V clear or W without R, first stage, kind S
-     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``fq_records`` ``fq_overflow`` ``count_kinds`` ``ct_fault``
+     - ``count_kinds`` ``count_timing`` ``ct_fault`` ``fq_overflow`` ``fq_records`` ``malformed_ptes`` ``napot_mixed`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic``
    * - walk fault causes
      - ``c_s_reserved`` (gcr_walk)
      - reserved bits, first stage, kind S
-     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``reset_midtraffic``
+     - ``malformed_ptes`` ``napot_mixed`` ``napot_reserved`` ``random_init`` ``random_traffic`` ``reset_midtraffic``
    * - walk fault causes
      - ``c_s_nonleaf_adu`` (gcr_walk)
      - pointer with A, D or U, first stage, kind S
-     - ``malformed_ptes`` ``fq_records``
+     - ``fq_records`` ``malformed_ptes``
    * - walk fault causes
      - ``c_s_no_leaf`` (gcr_walk)
      - pointer at level 0, first stage, kind S
@@ -1045,19 +1045,19 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_s_a_clear`` (gcr_walk)
      - leaf with A clear, first stage, kind S
-     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``reset_midtraffic``
+     - ``malformed_ptes`` ``napot_random`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic``
    * - walk fault causes
      - ``c_s_misaligned`` (gcr_walk)
      - misaligned superpage, first stage, kind S
-     - ``malformed_ptes`` ``random_traffic`` ``random_init`` ``fq_records``
+     - ``fq_records`` ``malformed_ptes`` ``random_init`` ``random_traffic`` ``reset_midtraffic``
    * - walk fault causes
      - ``c_vs_invalid`` (gcr_walk)
      - V clear or W without R, first stage, kind VS
-     - ``vs_fault_causes``
+     - ``napot_fence_page`` ``napot_mixed`` ``napot_sizes`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_vs_reserved`` (gcr_walk)
      - reserved bits, first stage, kind VS
-     - ``vs_fault_causes``
+     - ``napot_mixed`` ``napot_reserved`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_vs_nonleaf_adu`` (gcr_walk)
      - pointer with A, D or U, first stage, kind VS
@@ -1069,7 +1069,7 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_vs_a_clear`` (gcr_walk)
      - leaf with A clear, first stage, kind VS
-     - ``vs_fault_causes``
+     - ``napot_random`` ``napot_sizes`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_vs_misaligned`` (gcr_walk)
      - misaligned superpage, first stage, kind VS
@@ -1085,79 +1085,79 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_g_invalid`` (gcr_walk)
      - V clear or W without R, G stage
-     - ``vs_faults`` ``fq_guest`` ``vs_fault_causes``
+     - ``fq_guest`` ``napot_fence_page`` ``napot_mixed`` ``napot_random`` ``napot_sizes`` ``napot_two_stage`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_s1_napot_above`` (gcr_walk)
      - N on a leaf above level 0, first stage
-     - ``malformed_ptes`` ``vs_fault_causes`` ``napot_reserved``
+     - ``malformed_ptes`` ``napot_reserved`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_s1_napot_ppn`` (gcr_walk)
      - N on a level-0 leaf with ppn[3:0] other than 1000, first stage
-     - ``malformed_ptes`` ``vs_faults`` ``vs_fault_causes`` ``napot_reserved`` ``napot_mixed``
+     - ``malformed_ptes`` ``napot_mixed`` ``napot_reserved`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_s1_napot_pointer`` (gcr_walk)
      - N on a pointer, first stage
-     - ``malformed_ptes`` ``napot_reserved``
+     - ``malformed_ptes`` ``napot_reserved`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_g_napot_above`` (gcr_walk)
      - N on a leaf above level 0, G stage, final GPA
-     - ``vs_fault_causes`` ``napot_reserved``
+     - ``napot_reserved`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_g_napot_ppn`` (gcr_walk)
      - N on a level-0 leaf with ppn[3:0] other than 1000, G stage, final GPA
-     - ``vs_faults`` ``napot_reserved`` ``napot_mixed``
+     - ``napot_mixed`` ``napot_reserved`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_g_napot_pointer`` (gcr_walk)
      - N on a pointer, G stage, final GPA
-     - ``napot_reserved``
+     - ``napot_reserved`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_g_napot_implicit`` (gcr_walk)
      - any reserved N, G stage, implicit access
-     - ``vs_faults`` ``napot_reserved``
+     - ``napot_reserved`` ``vs_faults``
    * - Svnapot sizes
      - ``c_napot_s_64k`` (gcr_walk)
      - a walk of kind S returns 64 KiB
-     - ``malformed_ptes`` ``napot_sizes`` ``napot_random`` ``napot_reserved`` ``napot_mixed`` ``napot_l1_reach``
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``malformed_ptes`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``sv39_sizes`` ``sv48_sizes``
    * - Svnapot sizes
      - ``c_napot_vs_bare_64k`` (gcr_walk)
      - a walk of kind VS under a Bare G stage returns 64 KiB
-     - ``napot_sizes`` ``napot_random`` ``napot_mixed``
+     - ``napot_mixed`` ``napot_random`` ``napot_sizes``
    * - Svnapot sizes
      - ``c_napot_64k_2m`` (gcr_walk)
      - a NAPOT first-stage leaf over a 2 MiB G-stage leaf translates
-     - ``napot_sizes`` ``napot_two_stage`` ``napot_random`` ``napot_reserved`` ``napot_mixed`` ``napot_l1_reach``
+     - ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``vs_sizes`` ``napot_g_tables``
    * - Svnapot sizes
      - ``c_napot_2m_64k`` (gcr_walk)
      - a 2 MiB first-stage leaf over a NAPOT G-stage leaf translates
-     - ``napot_two_stage`` ``napot_random``
+     - ``napot_random`` ``napot_two_stage`` ``vs_sizes`` ``napot_g_tables``
    * - Svnapot sizes
      - ``c_napot_64k_64k`` (gcr_walk)
      - NAPOT leaves at both stages translate
-     - ``napot_two_stage`` ``napot_random`` ``napot_mixed`` ``napot_l1_reach``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - Svnapot sizes
      - ``c_napot_64k_4k`` (gcr_walk)
      - a NAPOT first-stage leaf over a 4 KiB G-stage leaf translates
-     - ``napot_two_stage`` ``napot_random`` ``napot_mixed`` ``napot_n2``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_mixed`` ``napot_n2`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - Svnapot sizes
      - ``c_napot_4k_64k`` (gcr_walk)
      - a 4 KiB first-stage leaf over a NAPOT G-stage leaf translates
-     - ``vs_fault_causes`` ``napot_two_stage`` ``napot_random``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - Svnapot sizes
      - ``c_napot_g_64k`` (gcr_walk)
      - a walk of kind G returns 64 KiB
-     - ``napot_sizes`` ``napot_random`` ``napot_reserved`` ``napot_mixed`` ``napot_l1_reach``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_g_implicit`` (gcr_walk)
      - a walk of kind VS translates after reading a first-stage PTE through a NAPOT G-stage leaf
-     - none yet
+     - ``napot_g_tables``
    * - fault-queue overflow
      - ``c_fault_queue_full`` (gcr_csr_fq)
      - the fault queue holds 16 records
-     - ``permissions`` ``malformed_ptes`` ``bus_errors`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``same_page_mixed`` ``many_waiters`` ``vs_sizes`` ``vs_faults`` ``vs_random`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``count_kinds`` ``vs_fault_causes``
+     - ``bus_errors`` ``count_kinds`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``malformed_ptes`` ``many_waiters`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``permissions`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - fault-queue overflow
      - ``c_fault_queue_overflow`` (gcr_csr_fq)
      - OVERFLOW counts a dropped record
-     - ``permissions`` ``malformed_ptes`` ``bus_errors`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``same_page_mixed`` ``many_waiters`` ``vs_sizes`` ``vs_faults`` ``vs_random`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``count_kinds`` ``vs_fault_causes``
+     - ``bus_errors`` ``count_kinds`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``malformed_ptes`` ``many_waiters`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``permissions`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
    * - reset in mid-traffic
      - ``c_reset_requests_in_flight`` (gcr_top)
      - reset rises with translate requests unanswered
@@ -1173,13 +1173,13 @@ that hit it in the last ``make coverage`` run.
    * - first cycle after reset
      - ``c_first_cycle_fence`` (gcr_top)
      - a fence is accepted in the first cycle after reset
-     - ``fence_smoke`` ``fence_reset``
+     - ``fence_reset`` ``fence_smoke``
    * - first cycle after reset
      - ``c_first_cycle_apb_setup`` (gcr_top)
      - an APB setup phase is in the first cycle after reset
-     - ``csr_rw_reset`` ``csr_first_cycle`` ``csr_key_status``
+     - ``csr_first_cycle`` ``csr_key_status`` ``csr_rw_reset``
    * - first cycle after reset
      - ``c_first_cycle_request`` (gcr_top)
      - a translate request is accepted in the first cycle after reset
-     - ``key_late`` ``random_traffic`` ``random_init`` ``reset_midtraffic`` ``vs_random``
+     - ``key_late`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``vs_random``
 

@@ -453,14 +453,23 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
      - ``SP_ENTRIES`` 4, ``L2_WAYS`` 4, ``NDOMAINS`` 3
      - Valid bits and round-robin pointers are equal, and so are the
        contents of every valid entry. No valid entry has a domain tag at or
-       above ``NDOMAINS``, and no two valid entries match one key.
-     - 284 s
+       above ``NDOMAINS`` or a size below 2 MiB, and no two valid entries
+       match one key. Writes are assumed to carry a size of 2 MiB to 512 GiB.
+     - 90 s
    * - m03
      - ``m03-l2mt``
      - ``NCORES`` 2, ``NDOMAINS`` 2, ``SET_W`` 2
      - Every reset register is equal, and the holder of every reserved entry
        is equal.
      - 291 s
+
+Release 1.1 widened the size code to three bits, so the free write port of the
+m27 miter could write a 4 KiB, 64 KiB or unused size code that no bank sends.
+With such entries two copies with the same state could answer a lookup from
+different entries, and the job failed its base case at depth 4. The job now
+assumes, as the architecture document states, that the superpage array is
+written only with 2 MiB and larger pages, and it carries the matching
+invariant on the stored sizes.
 
 The run times are wall-clock times of single runs on a shared machine. The
 superpage array keeps only the domain tag bits that ``NDOMAINS`` needs, so at

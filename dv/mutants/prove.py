@@ -79,6 +79,8 @@ def l2sp_job(entries):
     domains, tag_width = 3, 2
     job = ["--param", "SP_ENTRIES=%d" % entries, "--param", "L2_WAYS=4", "--param", "NDOMAINS=%d" % domains,
            "--engine", "smtbmc yices", "--depth", "3", "--timeout", "600",
+           # the banks write only 2 MiB and larger pages to the array (architecture, L2 banks)
+           "--assume", "!wr_valid || (wr_size >= `GCR_SIZE_2M && wr_size <= `GCR_SIZE_512G)",
            "--mask", "cmp_entry=" + each(4, "{{`GCR_L2E_W{{gold_cmp_hit[{e}]}}}}"),
            "--mask", "cmp_size=" + each(4, "{{`GCR_SIZE_W{{gold_cmp_hit[{e}]}}}}"),
            "--probe", "probe_valid:SP_ENTRIES=valid_reg",
@@ -92,6 +94,9 @@ def l2sp_job(entries):
                 "--mask", "probe_%s=%s" % (field, each(entries, "{{%s{{gold_probe_valid[{e}]}}}}" % width))]
     job += ["--invariant", each(entries, "(!gold_probe_valid[{e}] || gold_probe_domain[{e}*%d+:%d] < %d)"
                                 % (tag_width, tag_width, domains), " && ")[1:-1]]
+    job += ["--invariant", each(entries, "(!gold_probe_valid[{e}] || (gold_probe_size[{e}*`GCR_SIZE_W+:`GCR_SIZE_W] "
+                                ">= `GCR_SIZE_2M && gold_probe_size[{e}*`GCR_SIZE_W+:`GCR_SIZE_W] <= `GCR_SIZE_512G))",
+                                " && ")[1:-1]]
     return job
 
 
