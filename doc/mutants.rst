@@ -465,8 +465,9 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
 
 Release 1.1 widened the size code to three bits, so the free write port of the
 m27 miter could write a 4 KiB, 64 KiB or unused size code that no bank sends.
-With such entries two copies with the same state could answer a lookup from
-different entries, and the job failed its base case at depth 4. The job now
+The job then ended undecided, and a base case run to depth 4 found the
+compared entries of the two copies apart after a write of the unused code 6.
+The cause was not traced further. The job now
 assumes, as the architecture document states, that the superpage array is
 written only with 2 MiB and larger pages, and it carries the matching
 invariant on the stored sizes.
