@@ -414,7 +414,8 @@ Size at the layout point
 The layout point has two cores, a 512-entry L2 and every other parameter at
 its minimum. Each unit is synthesized alone for ``make pnr`` with the
 parameters that its parent gives it, and the table gives those figures before
-layout, from the run of the README's layout table. The sum is 197,609 cells.
+layout, from the runs of the README's layout table (release 1.1). The sum is
+205,015 cells (release 1.0: 197,609).
 The cells of each unit after layout are in the README.
 
 .. list-table::
@@ -427,44 +428,44 @@ The cells of each unit after layout are in the README.
      - Share of the point
    * - ``gcr_l2bank``
      - 4
-     - 17,519
-     - 3,437
-     - 35.5%
+     - 18,579
+     - 3,577
+     - 36.2%
    * - ``gcr_l1tlb``
      - 4
-     - 11,656
-     - 2,436
-     - 23.6%
+     - 11,992
+     - 2,452
+     - 23.4%
    * - ``gcr_l2sp``
      - 1
-     - 22,551
-     - 2,676
-     - 11.4%
+     - 22,531
+     - 2,696
+     - 11.0%
    * - ``gcr_walkers``
      - 1
-     - 15,833
-     - 3,737
-     - 8.0%
+     - 16,178
+     - 3,741
+     - 7.9%
    * - ``gcr_csr``
      - 1
-     - 13,320
+     - 13,560
      - 3,426
-     - 6.7%
+     - 6.6%
    * - ``gcr_walloc``
      - 1
      - 11,181
      - 85
-     - 5.7%
+     - 5.5%
    * - ``gcr_arb``
      - 1
-     - 8,388
-     - 1,282
-     - 4.2%
+     - 8,415
+     - 1,290
+     - 4.1%
    * - ``gcr_idx``
      - 1
-     - 6,630
+     - 7,854
      - 594
-     - 3.4%
+     - 3.8%
    * - ``gcr_sdn``
      - 1
      - 2,207
@@ -472,8 +473,8 @@ The cells of each unit after layout are in the README.
      - 1.1%
    * - ``gcr_l2tlb`` (own logic)
      - 1
-     - 799
-     - 153
+     - 805
+     - 154
      - 0.4%
    * - ``gcr_top`` (own logic)
      - 1
@@ -481,11 +482,11 @@ The cells of each unit after layout are in the README.
      - 0
      - 0
 
-The L2 banks and the L1 TLBs together make up 59% of the point. In a bank,
+The L2 banks and the L1 TLBs together make up 60% of the point. In a bank,
 the set array itself is in twelve RAM macros, and the cells are the flops beside
 it and the logic that reads them: the miss table (8 contexts of 171 bits,
-1,368 flops), the valid, kind, fractured and domain flops of all 128 entries
-(640 flops, with a 1-bit domain tag at two domains), the S2 and S3 copies of a
+1,368 flops), the valid, kind, fractured, NAPOT and domain flops of all 128 entries
+(768 flops, with a 1-bit domain tag at two domains), the S2 and S3 copies of a
 context and the output queue, and the compare and select of a 4-way, 508-bit
 set word. An L1 TLB is a fully
 associative CAM of flops with its MSHR and return buffers (the held and hit

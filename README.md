@@ -8,9 +8,10 @@ L2 misses go to a pool of page-table walkers with walk caches that read memory
 over one AXI4 read master. The RTL is Verilog-2005 with bound SystemVerilog
 checkers.
 
-This is release 1.0. The `VERSION` register (offset 0x030) reads 0x00000100, and
-`sw/gcr_regs.h` gives the same value as `GCR_VERSION_VALUE`. Every feature of the
-specification is built. The figures that miss a target and the weaknesses that
+This is release 1.1, which adds Svnapot (64 KiB pages) to release 1.0. The
+`VERSION` register (offset 0x030) reads 0x00000101, the `FEATURES` register
+(offset 0x034) has bit 0 set for Svnapot, and `sw/gcr_regs.h` gives both values.
+Every feature of the specification is built. The figures that miss a target and the weaknesses that
 remain are listed in `dv/known_issues.txt`. None of them is a known data
 corruption or hang.
 
@@ -43,6 +44,10 @@ corruption or hang.
   own ways.
 - Walkers for Sv39 and Sv48, and for Sv39x4, Sv48x4 and two-stage walks, with
   per-domain quotas in the walk caches.
+- Svnapot 64 KiB pages at the first stage and the G stage, with every reserved use
+  of the N bit faulting. A 64 KiB page takes one L1 entry for all sixteen pages
+  and is kept in the L2 set array as its walked page, marked so that an L2 hit
+  returns the whole 64 KiB page and every address fence of its kind removes it.
 
 - Shootdown of SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA across every L1, the L2
   banks, the superpage array, the walk caches and the walkers: address probes
@@ -72,9 +77,13 @@ corruption or hang.
 `bash .ci/run` installs what the build needs and runs lint, the structural
 check, the mutation run, the tests, the coverage gate and the proofs in one
 `make -k` call, so that they share the cores. The test command is `make test`.
-The last run of `bash .ci/run` took 1,866 s on this 8-core machine, which other
-jobs shared, as measured by `.ci/run`: 297 tests passed and 1 known, 10 proofs
-passed, 43 mutation results passed, and the coverage gate passed.
+The last full run of `bash .ci/run`, on a release 1.1 commit before its last test,
+proof and CAM timing changes, took 2,580 s on this 8-core machine while layout and
+synthesis runs shared it, as measured by `.ci/run`: 334 tests passed, 1 known and 5
+failed (the new test `napot_g_tables`, not yet in that commit, at three points, and
+`random_traffic` at the mixed and maximum points, see `dv/known_issues.txt`), 11 proofs
+passed, and every mutation row but m27 passed, whose proof has since been repaired.
+The coverage figures below are from that run's data with `napot_g_tables` added.
 
 | Target | What it does |
 |---|---|
@@ -122,27 +131,28 @@ and `make mutants` report those tests as known rather than failed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles | `make test` (top/default/perf_l2_latency) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.412 (default) | `make test` (top/default/perf_l2_throughput) |
-| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles | `make test` (top/default/fence_latency) |
-| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles | `make test` (top/default/fence_latency) |
+| L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included | `make test` (top/default/perf_l2_latency, napot_perf) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.412 (default), 3.458 with NAPOT pages in the mix | `make test` (top/default/perf_l2_throughput, napot_perf) |
+| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached | `make test` (top/default/fence_latency, napot_perf) |
+| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached | `make test` (top/default/fence_latency, napot_perf) |
 | Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
-| Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4 | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 92.7% lines (510 of 550), 97.7% branches (586 of 600), no exclusions | `make coverage` |
-| Test-plan cover points hit | every one | 98 of 98 | `make coverage` |
-| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask, `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker | every job passes | 10 of 10 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
-| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 42 rows: 39 killed by their tests, m03 and m27 proved equivalent, m41 waived | `make mutants` |
+| Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
+| L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 92.8% lines (516 of 556), 97.7% branches (600 of 614), no exclusions | `make coverage` |
+| Test-plan cover points hit | every one | 122 of 122 | `make coverage` |
+| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, `l1cam` no two L1 entries match one lookup, 64 KiB pages included | every job passes | 11 of 11 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
+| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 54 rows: 51 killed by their tests, m03 and m27 proved equivalent, m41 waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
-| Cells at the default size | none | 1,156,475 cells, 179,015 registers | `make synth` |
-| Worst slack at the default size, 320 MHz | 0 ps | +78 ps before buffering (index lane into an L1 MSHR; the reset input, -80 ps, is left to the reset tree), +22 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 184,711 cells (laid out unit by unit) | `make synth` |
-| Worst slack at the layout point | 0 ps | +116 ps before buffering (index lane into an L1 MSHR), +32 ps by the layout estimate | `make timing` |
-| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +324.2 ps, hold at least +15.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,227.3 ps (a bank's fill ready through the L2's fill arbiter into a bank) | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +78 ps before buffering (moves by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +82 ps before buffering (moves by up to 220 ps between builds, listed in `dv/known_issues.txt`), the whole design meets by 1 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
-| Index lanes alone, 8 and 16 cores | 0 ps | +365 ps and +381 ps before buffering, +419 ps and +396 ps by the layout estimate | `make timing-lane` |
-| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,340 ps and 1,375 ps | `make timing-lane` |
+| Cells at the default size | none | 1,209,444 cells, 182,312 registers | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | +177 ps before buffering (L1 TLB; the reset input, -302 ps, is left to the reset tree and listed in `dv/known_issues.txt`), 0 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 193,235 cells (laid out unit by unit) | `make timing` |
+| Worst slack at the layout point | 0 ps | +431 ps before buffering (index lane into an L1 MSHR), +114 ps by the layout estimate | `make timing` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +295.1 ps, hold at least +17.4 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,174.8 ps (a bank's fill ready through the L2's fill arbiter, another bank and the arbiter into an L1) | `make pnr` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +296 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +268 ps before buffering; every unit meets, the tightest the L1 TLB (+92 ps), and the whole design meets by 6 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lanes alone, 8 and 16 cores | 0 ps | +534 ps and +459 ps before buffering, +451 ps and +487 ps by the layout estimate | `make timing-lane` |
+| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,414 ps and 1,413 ps | `make timing-lane` |
 
 The throughput and latency figures come from the top-level harness
 (`make test`, logs in `build/test/top/`), and the coverage figures from the same
@@ -162,44 +172,54 @@ the reset input are listed apart, because the reset net is left unbuffered until
 layout builds its tree; they are held out of the unit figures by a false path that
 applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
-| Unit | Default size | Layout point | Worst path at the default size (start to end, depth) |
-|---|---|---|---|
-| reset input | -80 | +548 | `rst` to `g_l1.u_l1tlb.hold_reg`, 39 |
-| `gcr_top` (output ports) | +756 | +1,061 | `s_xlat_domain` to `s_xlat_ready`, 17 |
-| `gcr_idx` | +1,522 | +1,849 | `s_entropy_valid` to `u_idx.key_reg`, 9 |
-| `gcr_arb` | +450 | +1,197 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.mshr_last_reg`, 37 |
-| `gcr_l1tlb` | +78 | +116 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_bank_reg`, 31 |
-| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,198 | +1,228 | `u_sdn.bc_domains_reg` to `u_l2tlb.sp_wr_kind_reg`, 22 |
-| `gcr_l2bank` | +314 | +621 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
-| `gcr_l2sp` | +547 | +1,197 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 29 |
-| `gcr_walloc` | +471 | +992 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 28 |
-| `gcr_walkers` | none | none | no end point of its own |
-| `gcr_walk` | +1,106 | +1,066 | `u_walkers.u_axi.rbuf_data_reg` to `u_walkers.g_walker.u_walk.rd_addr_reg`, 22 |
-| `gcr_pwc` | +543 | +1,478 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_spwc.ins_ptr_reg`, 26 |
-| `gcr_axi` | +1,555 | +1,776 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.u_axi.u_ar_rr.above_reg`, 15 |
-| `gcr_sdn` | +676 | +897 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 31 |
-| `gcr_csr` | +1,382 | +1,429 | `s_apb_paddr` to `u_csr.rdata_reg`, 15 |
-| `gcr_ctpace` | +421 | +728 | `s_xlat_satp_mode` to `g_l1.u_l1tlb.u_pace.remain_reg`, 28 |
+| Unit | Default size | Layout point | Sixteen cores | Worst path at the default size (start to end, depth) |
+|---|---|---|---|---|
+| reset input | -302 | +560 | -217 | `rst` to `g_l1.u_l1tlb.hold_reg`, 45 |
+| `gcr_top` (output ports) | +756 | +1,035 | +797 | `s_xlat_domain` to `s_xlat_ready`, 16 |
+| `gcr_idx` | +1,416 | +1,828 | +1,870 | `s_entropy_valid` to `u_idx.key_reg`, 9 |
+| `gcr_arb` | +269 | +1,178 | +282 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 41 |
+| `gcr_l1tlb` | +177 | +431 | +92 | `g_l1.u_l1tlb.mshr_domain_reg` to `g_l1.u_l1tlb.hold_reg`, 43 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,341 | +1,609 | +1,176 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_l2tlb.sp_wr_domain_reg`, 26 |
+| `gcr_l2bank` | +655 | +681 | +342 | `u_l2tlb.g_bank.u_bank.u_mt.last_src_reg` to itself, 41 |
+| `gcr_l2sp` | +809 | +1,334 | +562 | `u_sdn.bc_domains_reg` to `u_l2tlb.u_sp.cmp_entry_reg`, 35 |
+| `gcr_walloc` | +1,203 | +936 | +603 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 24 |
+| `gcr_walkers` | none | none | none | no end point of its own |
+| `gcr_walk` | +1,254 | +1,354 | +1,098 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.s1_base_reg`, 16 |
+| `gcr_pwc` | +384 | +1,437 | +151 | `u_walkers.u_gpwc.wr_own` to `u_walkers.u_gpwc.wr_hot_reg`, 36 |
+| `gcr_axi` | +1,330 | +1,566 | +1,277 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.u_axi.u_ar_rr.above_reg`, 21 |
+| `gcr_sdn` | +681 | +916 | +639 | `u_sdn.u_ops.gen_domain_reg` to `u_sdn.u_ops.stage_set_reg`, 33 |
+| `gcr_csr` | +1,367 | +1,476 | +1,039 | `u_csr.u_cnt.count_reg` to `u_csr.u_cnt.count_reg`, 41 |
+| `gcr_ctpace` | +194 | +679 | +108 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 28 |
+| index lane | +296 | +431 | +268 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 35 |
 
-The table is from one `make timing` run of the released RTL. Every unit meets
-320 MHz before buffering at both points. The reset input misses by 80 ps at the
-default size, which is left to the reset tree that layout builds. The layout
-estimate meets the clock with 22 ps to spare at the default size and 32 ps at the
-layout point.
+The table is from `make timing TIMING_POINTS="default layout cores16"` runs of the
+release 1.1 RTL (the layout point in one run, the default size and sixteen cores in
+another, on the same RTL). Every unit meets 320 MHz before buffering at all three
+points. The reset input misses by 302 ps at the default size and 217 ps at sixteen
+cores (release 1.0: 80 ps and 136 ps), which is left to the reset tree that layout
+builds and listed in `dv/known_issues.txt`. The layout estimate meets the clock with
+0 ps to spare at the default size, 114 ps at the layout point and 6 ps at sixteen
+cores. The default size is 1,209,444 cells with 182,312 registers (release 1.0:
+1,156,475), because of the three-bit page sizes, the NAPOT flags of the set array and
+the L1's fill rule for overlapping sizes.
 
 The index lane runs from the core request fields through the key table choice, the
 two keyed rounds and the fold into the bank, set and key generation registers of the
-L1 MSHRs, and it is the tightest unit path at both points (+78 ps and +116 ps). Its
-domain decode is kept as a net for each group of 16 key bits, but in the whole
-design the synthesis tool still builds the decode in levels, and the lane's slack
-has moved by up to 220 ps between builds with its RTL unchanged: it missed by 51 ps
-at the layout point and by 138 ps at sixteen cores in two earlier builds
-(`dv/known_issues.txt`). Built alone, the lanes meet 320 MHz before buffering by
-365 ps at eight cores and 381 ps at sixteen, and with the period left free the
-synthesis tool builds them for 1,340 ps and 1,375 ps (`make timing-lane`). At
-sixteen cores (`make timing TIMING_POINTS=cores16`) the lane meets the clock by
-82 ps and the bank by 220 ps, the tightest unit path is the arbiter's return register
-into the L1 CAM's referenced bits (+12 ps), and the reset input misses by 136 ps.
+L1 MSHRs. In the first release 1.1 build it missed by 93 ps at the default size,
+because synthesis had joined the kept per-group domain decodes into one net that
+drove the whole key. Every key group, and the second round's permute key, now has a
+domain decode of its own that synthesis keeps apart, and the lane meets by 296 ps,
+431 ps and 268 ps. Its slack has moved by up to 220 ps between builds with its RTL
+unchanged (`dv/known_issues.txt`). Built alone, the lanes meet 320 MHz before
+buffering by 534 ps at eight cores and 459 ps at sixteen, and with the period left
+free the synthesis tool builds them for 1,414 ps and 1,413 ps (`make timing-lane`,
+release 1.0: 1,340 ps and 1,375 ps, as the decode copies cost speed in that build).
+
+The L1 CAM's fill into the replacement marks was the tightest L1 path in release 1.0
+(+12 ps at sixteen cores), and the fill rule for overlapping page sizes took it to
+-44 ps. The CAM now picks free and victim entries by a log-depth search for the
+lowest set bit and computes the marks for each placement case apart, so that the
+duplicate compare and the quota count only choose among the cases at the end.
 
 The superpage array's fill is registered in `gcr_l2tlb` and written a cycle after the
 bank's S3, so its worst path starts at that register; before, a path from a bank's
@@ -215,7 +235,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-184,711 cells as one block, far above the 40,000 of a whole-block layout, so it is
+193,235 cells as one block (release 1.0: 184,711), far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
@@ -268,16 +288,16 @@ of two or more pins that have wires.
 
 | Unit | Copies | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `idx` | 1 | 7,689 | 0 | 895.1 | +324.2 | +35.8 | +1,127.5 | +35.1 | 0 | 7,512 of 7,512 | proved |
-| `arb` | 1 | 17,521 | 0 | 1,807.7 | +712.0 | +15.5 | +1,314.6 | +25.6 | 0 | 18,467 of 18,467 | proved |
+| `idx` | 1 | 8,355 | 0 | 937.0 | +295.1 | +34.4 | +1,114.9 | +32.9 | 0 | 8,161 of 8,161 | proved |
+| `arb` | 1 | 17,667 | 0 | 1,821.0 | +752.3 | +19.9 | +1,336.3 | +21.2 | 0 | 18,621 of 18,621 | proved |
 | `sdn` | 1 | 3,207 | 0 | 378.0 | +1,514.5 | +17.4 | +1,707.4 | +30.1 | 0 | 3,161 of 3,161 | proved |
-| `l1tlb` | 4 | 14,844 | 0 | 1,837.0 | +1,094.3 | +30.9 | +1,499.2 | +27.7 | 0 | 14,684 of 14,684 | proved |
-| `l2tlb` (own logic) | 1 | 3,837 | 0 | 276.9 | +1,368.1 | +41.4 | +1,627.6 | +31.5 | 0 | 3,049 of 3,049 | proved |
-| `l2bank` | 4 | 25,154 | 12 | 3,699.8 | +1,228.8 | +47.7 | +1,565.2 | +34.2 | 0 | 24,556 of 24,556 | proved |
-| `l2sp` | 1 | 26,287 | 0 | 3,192.1 | +1,085.9 | +43.8 | +1,504.7 | +36.0 | 0 | 25,703 of 25,703 | proved |
+| `l1tlb` | 4 | 15,196 | 0 | 1,870.9 | +1,109.1 | +34.4 | +1,510.2 | +31.4 | 0 | 15,032 of 15,032 | proved |
+| `l2tlb` (own logic) | 1 | 3,713 | 0 | 264.5 | +1,431.4 | +32.6 | +1,655.1 | +31.6 | 0 | 2,925 of 2,925 | proved |
+| `l2bank` | 4 | 25,269 | 12 | 3,766.0 | +1,275.0 | +32.0 | +1,588.8 | +29.2 | 0 | 24,740 of 24,740 | proved |
+| `l2sp` | 1 | 26,404 | 0 | 3,207.3 | +997.7 | +42.7 | +1,457.3 | +35.6 | 0 | 25,818 of 25,818 | proved |
 | `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
-| `walkers` | 1 | 19,596 | 0 | 2,585.4 | +1,578.5 | +39.4 | +1,722.9 | +33.7 | 0 | 19,092 of 19,092 | proved |
-| `csr` | 1 | 17,289 | 0 | 2,202.0 | +1,782.9 | +33.7 | +1,828.6 | +30.9 | 0 | 17,231 of 17,231 | proved |
+| `walkers` | 1 | 19,999 | 0 | 2,599.8 | +1,624.3 | +36.7 | +1,759.3 | +33.8 | 0 | 19,492 of 19,492 | proved |
+| `csr` | 1 | 17,778 | 0 | 2,251.5 | +1,759.1 | +40.3 | +1,818.8 | +34.3 | 0 | 17,714 of 17,714 | proved |
 
 The worst port path times of each unit at the slow corner, in ps, from the same run
 (the input time runs from the input port to the capturing register and includes its
@@ -285,51 +305,52 @@ setup time, the output time from the clock to the output port):
 
 | Unit | Input to register | Register to output | Input to output |
 |---|---|---|---|
-| `idx` | 720.2 | 1,744.7 | 1,550.8 |
-| `arb` | 1,662.6 | 1,111.9 | 1,163.0 |
+| `idx` | 700.8 | 1,839.6 | 1,579.9 |
+| `arb` | 1,650.5 | 1,091.3 | 1,122.7 |
 | `sdn` | 764.8 | 756.4 | 360.5 |
-| `l1tlb` | 1,333.1 | 1,069.1 | 780.7 |
-| `l2tlb` (own logic) | 448.6 | 558.3 | 506.9 |
-| `l2bank` | 1,113.2 | 1,149.3 | 646.2 |
-| `l2sp` | 1,341.3 | 1,064.2 | 789.1 |
+| `l1tlb` | 1,258.9 | 1,224.8 | 765.9 |
+| `l2tlb` (own logic) | 620.0 | 550.8 | 443.6 |
+| `l2bank` | 1,055.4 | 1,093.6 | 600.0 |
+| `l2sp` | 1,343.7 | 1,106.9 | 877.3 |
 | `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
-| `walkers` | 915.9 | 685.0 | 296.5 |
-| `csr` | 672.9 | 414.9 | 92.1 |
+| `walkers` | 875.7 | 699.8 | 231.2 |
+| `csr` | 730.8 | 433.7 | 114.0 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
-7,736 unit inputs, and the longest takes 2,227.3 ps, which leaves 897.7 ps for the
+7,769 unit inputs, and the longest takes 2,174.8 ps, which leaves 950.2 ps for the
 wires and the clock skew between the units that it does not count. The table gives the
 longest chain from a register of each unit, with its port path times in ps.
 
 | From (register to output) | Through (input to output) | To (input to register) | Chain |
 |---|---|---|---|
-| `l2bank` `fill_ready` 738.2 | `l2tlb` to `fill_entry` 479.6 | `l2bank` `fill_entry` 1,009.5 | 2,227.3 |
-| `l1tlb` `m_rsp_release` 798.7 | `arb` to `s_l1rsp_ready` 514.0 | `l1tlb` `m_rsp_ready` 784.2 | 2,096.9 |
-| `sdn` `mop_valid` 459.2 | `l2bank` to `fill_ready` 126.3, `l2tlb` to `fill_entry` 479.0 | `l2bank` `fill_entry` 1,009.5 | 2,074.0 |
-| `walkers` `m_wres_valid` 539.2 | `l2tlb` to `fill_entry` 366.7 | `l2bank` `fill_entry` 1,009.5 | 1,915.4 |
-| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 146.5 | 1,766.4 |
-| `idx` `fence_set` 1,744.7 | none | `sdn` `lane_set` 13.8 | 1,758.5 |
-| `arb` `m_bank_req` 285.2 | `l2bank` to `sp_cmp_vmid` 94.8 | `l2sp` `cmp_vmid` 1,292.4 | 1,672.4 |
-| `l2tlb` `fill_entry` 510.3 | none | `l2bank` `fill_entry` 1,009.5 | 1,519.8 |
-| `csr` `quota` 294.3 | none | `l1tlb` `quota` 1,029.2 | 1,323.5 |
-| `l2sp` `wr_full` 1,034.6 | `l2tlb` to `stat_drop_domain` 201.9 | `csr` `stat_drop_domain` 31.3 | 1,267.8 |
+| `l2bank` `fill_ready` 649.0 | `l2tlb` to `fill_valid` 440.1, `l2bank` to `s_req_ready` 127.6, `arb` to `s_l2req_ready` 744.3 | `l1tlb` `m_l2req_ready` 213.8 | 2,174.8 |
+| `sdn` `mop_valid` 459.2 | `l2bank` to `fill_ready` 121.2, `l2tlb` to `fill_valid` 438.6, `l2bank` to `s_req_ready` 127.6, `arb` to `s_l2req_ready` 744.3 | `l1tlb` `m_l2req_ready` 213.8 | 2,104.7 |
+| `l1tlb` `m_l2req` 383.3 | none | `arb` `s_l2req` 1,649.3 | 2,032.6 |
+| `walkers` `m_wres_valid` 584.8 | `l2tlb` to `fill_valid` 324.3, `l2bank` to `s_req_ready` 127.6, `arb` to `s_l2req_ready` 744.3 | `l1tlb` `m_l2req_ready` 213.8 | 1,994.8 |
+| `idx` `lane_set` 1,839.6 | none | `l1tlb` `s_req_set` 37.5 | 1,877.1 |
+| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 206.8 | 1,826.7 |
+| `arb` `m_bank_req` 345.1 | `l2bank` to `sp_cmp_asid` 96.4 | `l2sp` `cmp_asid` 1,189.3 | 1,630.8 |
+| `l2tlb` `wr_domain` 331.0 | none | `l2sp` `wr_domain` 1,237.6 | 1,568.6 |
+| `l2sp` `wr_full` 1,090.3 | `l2tlb` to `stat_drop_domain` 206.8 | `csr` `stat_drop_domain` 35.2 | 1,332.3 |
+| `csr` `ct_deadline` 313.6 | none | `l1tlb` `ct_deadline` 924.9 | 1,238.5 |
 
-The granted entry of the walker allocator is the latest output of any unit, but it
-drives only the walk grant inputs of the banks, which reach a register in 146.5 ps.
-The allocator has no net to the arbiter. Each L2 bank holds its 32 x 508-bit set
-array in twelve 32 x 46 macros, 741.7 um2 of the bank's 3,699.8 um2.
+The granted entry of the walker allocator is among the latest outputs of any unit,
+but it drives only the walk grant inputs of the banks, which reach a register in
+206.8 ps. Each L2 bank holds its 32 x 508-bit set array in twelve 32 x 46 macros, as
+in release 1.0, because the NAPOT flag is a flop beside the array.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
-index unit at the slow corner (+324.2 ps) and the smallest hold slack that of the
-arbiter at the slow corner (+15.5 ps). The equivalence checker proved every routed
-netlist in mode replace with registers free (not paired one to one), the RTL's unknown
-values not taken as don't-cares, and the L2's banks, superpage array and walker
-allocator compared at their pins. `make pnr` then runs `make gate` on the whole layout
-point's synthesized netlist, and both of its checks passed. With 3 units at once on 1
-core each, `make pnr` took 25 minutes on this 8-core machine, which other jobs shared.
-The bank was laid out again (`make pnr-l2bank`, then the report) after the last change
-to the miss table, and its rows and chains are from that run. `make gate` ran on the
-netlist of that RTL.
+index unit at the slow corner (+295.1 ps) and the smallest hold slack that of the
+shootdown unit at the slow corner (+17.4 ps). The equivalence checker proved every
+routed netlist in mode replace with registers free (not paired one to one), the RTL's
+unknown values not taken as don't-cares, and the L2's banks, superpage array and
+walker allocator compared at their pins. `make pnr` then runs `make gate` on the whole
+layout point's synthesized netlist, and both of its checks passed. With 4 units at
+once on 1 core each, `make pnr` took 11 minutes on this 8-core machine, which other
+jobs shared. The index unit and the L1 TLB were laid out again (`make pnr-idx` and
+`make pnr-l1tlb`, then the report) after their last timing changes, so every row and
+chain above is from the release 1.1 RTL, and `make gate` ran on the netlist of that
+RTL.
 
 ## Layout of the repository
 
