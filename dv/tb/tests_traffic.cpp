@@ -145,9 +145,22 @@ struct RandomWorld {
       if (h.random() % 50 == 0) {
         int at = (int)(h.random() % (levels - level)) + level;
         uint64_t address = world.pte_address(context, va, at);
-        if (address) h.memory.set_error(address, h.random() & 1 ? kRespSlverr : kRespDecerr);
+        if (address) {
+          int resp = h.random() & 1 ? kRespSlverr : kRespDecerr;
+          if (!on_global_path(space, address, at)) h.memory.set_error(address, resp);
+        }
       }
     }
+  }
+
+  // a global page must read alike in every space of its domain, because a global
+  // entry filled from one space may serve another, so its pointers get no bus error
+  bool on_global_path(Address& space, uint64_t address, int level) {
+    if (level == 0) return false;
+    for (const Page& page : space.pages) {
+      if (page.global && world.pte_address(space.context, page.va, level) == address) return true;
+    }
+    return false;
   }
 
   Request random_request() {
