@@ -431,6 +431,14 @@ domains held no key waited behind the probes of other fences, so it was done
 later than A+4. Pending fences are now taken by age, and a fence with nothing
 to probe leaves the generator at once.
 
+The rows of release 1.1 were run on their unit testbenches with the seeds 1
+and 2. m44 to m49 and m51 to m58 were killed, each by its first failing seed.
+m50 (the L1's not-recently-used round when a 64 KiB fill replaces smaller
+entries) first survived the L1 testbench, which then gained a case in which
+the 64 KiB entry, used last, must not be the next victim while the domain's
+other entries are all marked. That case kills m50 on seed 1. The retiming of
+the CAM's fill path removed m50's line afterwards, and m58 took its place.
+
 Equivalence proofs
 ------------------
 
