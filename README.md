@@ -82,8 +82,8 @@ proof and CAM timing changes, took 2,580 s on this 8-core machine while layout a
 synthesis runs shared it, as measured by `.ci/run`: 334 tests passed, 1 known and 5
 failed (the new test `napot_g_tables`, not yet in that commit, at three points, and
 `random_traffic` at the mixed and maximum points, whose tables had put a bus error
-above one space's global pages and which now passes at the mixed point, see
-`dv/known_issues.txt`), 11 proofs passed, and every mutation row but m27 passed,
+above one space's global pages and which now passes at the mixed and maximum
+points), 11 proofs passed, and every mutation row but m27 passed,
 whose proof has since been repaired.
 The coverage figures below are from that run's data with `napot_g_tables` added.
 
