@@ -15,6 +15,8 @@ module gcr_l1perm (
     input  wire [ `GCR_GPERM_W-1:0] gperm,
     output wire                     first_fault,
     output wire                     gstage_fault,
+    output wire                     first_ad,
+    output wire                     gstage_ad,
     output reg  [ `GCR_CAUSE_W-1:0] cause_access,
     output reg  [ `GCR_CAUSE_W-1:0] cause_page,
     output reg  [ `GCR_CAUSE_W-1:0] cause_guest
@@ -47,6 +49,17 @@ module gcr_l1perm (
 
   assign first_fault = check_first & ~(first_rwx_ok & first_user_ok & s1perm[`GCR_S1_A]);
 
+  // passes but for a or d, which a hardware update can set
+  wire first_rwx_nod;
+
+  assign first_rwx_nod = (is_fetch & s1perm[`GCR_S1_X])
+                       | (is_load & first_read)
+                       | (is_hlvx & s1perm[`GCR_S1_X])
+                       | (is_store & s1perm[`GCR_S1_W]);
+
+  assign first_ad = check_first & first_rwx_nod & first_user_ok
+                  & (~s1perm[`GCR_S1_A] | (is_store & ~s1perm[`GCR_S1_D]));
+
   // g stage, every access checked as a user access
   wire gstage_read;
   wire gstage_rwx_ok;
@@ -59,6 +72,16 @@ module gcr_l1perm (
                        | (is_store & gperm[`GCR_GS_W] & gperm[`GCR_GS_D]);
 
   assign gstage_fault = check_gstage & ~(gstage_rwx_ok & gperm[`GCR_GS_U] & gperm[`GCR_GS_A]);
+
+  wire gstage_rwx_nod;
+
+  assign gstage_rwx_nod = (is_fetch & gperm[`GCR_GS_X])
+                        | (is_load & gstage_read)
+                        | (is_hlvx & gperm[`GCR_GS_X])
+                        | (is_store & gperm[`GCR_GS_W]);
+
+  assign gstage_ad = check_gstage & gstage_rwx_nod & gperm[`GCR_GS_U]
+                   & (~gperm[`GCR_GS_A] | (is_store & ~gperm[`GCR_GS_D]));
 
   // exception codes by access type
   always @(*) begin

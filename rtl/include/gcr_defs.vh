@@ -149,7 +149,9 @@
 `define GCR_XREQ_S1PPN   161:118
 `define GCR_XREQ_GMODE   165:162
 `define GCR_XREQ_GPPN    209:166
-`define GCR_XREQ_W       210
+`define GCR_XREQ_ADUE    210
+`define GCR_XREQ_GADUE   211
+`define GCR_XREQ_W       212
 
 // core translate response
 `define GCR_XRSP_TAG     7:0
@@ -158,7 +160,8 @@
 `define GCR_XRSP_CAUSE   69:65
 `define GCR_XRSP_GPA     119:70
 `define GCR_XRSP_IMPL    120
-`define GCR_XRSP_W       121
+`define GCR_XRSP_IMPLW   121
+`define GCR_XRSP_W       122
 
 // walk context, the low bits of an l2 request and of a walk request
 `define GCR_CTX_VPN      37:0
@@ -181,7 +184,19 @@
 `define GCR_L2REQ_FORCED 184
 `define GCR_L2REQ_CT     185
 `define GCR_L2REQ_SRC    191:186
-`define GCR_L2REQ_W      192
+`define GCR_L2REQ_PACC   200:192
+`define GCR_L2REQ_W      201
+
+// what a private walk checks and updates for its one request, in l2 requests, miss-table
+// entries and walk requests
+`define GCR_PACC_ACC     1:0
+`define GCR_PACC_PRIV    3:2
+`define GCR_PACC_SUM     4
+`define GCR_PACC_MXR     5
+`define GCR_PACC_ADUE    6
+`define GCR_PACC_GADUE   7
+`define GCR_PACC_PRIVATE 8
+`define GCR_PACC_W       9
 
 // source id inside GCR_L2REQ_SRC: {core, tlb, mshr}
 `define GCR_SRC_MSHR     0
@@ -198,17 +213,29 @@
 `define GCR_XRES_GPAGE   102:65
 `define GCR_XRES_IMPL    103
 `define GCR_XRES_S1VALID 104
-`define GCR_XRES_W       105
+// the guest-page fault came from the implicit write of a vs-stage update
+`define GCR_XRES_IMPLW   105
+// the guest-page fault of an implicit read was an a bit, which an update can set
+`define GCR_XRES_ABIT    106
+// a private walk gave up its update; nothing is filled and the request walks again
+`define GCR_XRES_URETRY  107
+`define GCR_XRES_W       108
 
 // on a guest-page fault from a walk the ppn field carries the gpa page offset
 `define GCR_XRES_GOFF    13:2
 
 // l2 response, bank to l1; a fill carries the fence epoch of its s1 cycle
-`define GCR_L2RSP_XRES   104:0
-`define GCR_L2RSP_RETRY  105
-`define GCR_L2RSP_WALK   106
-`define GCR_L2RSP_EPOCH  112:107
-`define GCR_L2RSP_W      113
+`define GCR_L2RSP_XRES   107:0
+`define GCR_L2RSP_RETRY  108
+`define GCR_L2RSP_WALK   109
+`define GCR_L2RSP_EPOCH  115:110
+`define GCR_L2RSP_W      116
+
+// axi response codes
+`define GCR_RESP_OKAY    2'd0
+`define GCR_RESP_EXOKAY  2'd1
+`define GCR_RESP_SLVERR  2'd2
+`define GCR_RESP_DECERR  2'd3
 
 // fence broadcasts counted modulo 2^GCR_EPOCH_W
 `define GCR_EPOCH_W      6
@@ -218,13 +245,14 @@
 `define GCR_WREQ_CT      171
 `define GCR_WREQ_BANK    173:172
 `define GCR_WREQ_ENTRY   176:174
-`define GCR_WREQ_W       177
+`define GCR_WREQ_PACC    185:177
+`define GCR_WREQ_W       186
 
 // walk result, walker to bank
-`define GCR_WRES_XRES    104:0
-`define GCR_WRES_BANK    106:105
-`define GCR_WRES_ENTRY   109:107
-`define GCR_WRES_W       110
+`define GCR_WRES_XRES    107:0
+`define GCR_WRES_BANK    109:108
+`define GCR_WRES_ENTRY   112:110
+`define GCR_WRES_W       113
 
 // fence and flush filter
 `define GCR_FENCE_TYPE   1:0
@@ -268,14 +296,17 @@
 `define GCR_CNT_WFAULT   4'd6
 `define GCR_CNT_OVERRUN  4'd7
 `define GCR_CNT_FENCE    4'd8
-`define GCR_NCOUNTERS    9
+`define GCR_CNT_ADWRITE  4'd9
+`define GCR_CNT_ADRETRY  4'd10
+`define GCR_NCOUNTERS    11
 
 // release, read from VERSION
 `define GCR_VERSION_MAJOR 8'd1
-`define GCR_VERSION_MINOR 8'd1
+`define GCR_VERSION_MINOR 8'd2
 
 // features, read from FEATURES
 `define GCR_FEATURE_SVNAPOT 0
-`define GCR_FEATURES_W      1
+`define GCR_FEATURE_SVADU   1
+`define GCR_FEATURES_W      2
 
 `endif
