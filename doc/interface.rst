@@ -142,6 +142,14 @@ Translate request
      - 44
      - in
      - G-stage root PPN (the root table is 16 KiB and aligned to 16 KiB; bits 1:0 are ignored)
+   * - ``s_xlat_adue``
+     - 1
+     - in
+     - hardware A/D update at the first stage: menvcfg.ADUE (V=0) or henvcfg.ADUE (V=1)
+   * - ``s_xlat_gadue``
+     - 1
+     - in
+     - hardware A/D update at the G stage: menvcfg.ADUE; ignored when V=0
 
 Translate response
 ~~~~~~~~~~~~~~~~~~
@@ -184,7 +192,11 @@ Translate response
    * - ``s_xlat_rsp_implicit``
      - 1
      - out
-     - the guest-page fault happened on an implicit access (a first-stage PTE read)
+     - the guest-page fault happened on an implicit access to a first-stage PTE
+   * - ``s_xlat_rsp_implicit_write``
+     - 1
+     - out
+     - with ``implicit``: the implicit access was the write of a first-stage A/D update (the core writes htinst 0x3020 rather than 0x3000)
 
 Fence
 ~~~~~
@@ -229,8 +241,8 @@ Fence
      - out, in
      - completion handshake of the core's outstanding fence
 
-AXI4 read master
-~~~~~~~~~~~~~~~~
+AXI4 master
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -240,7 +252,7 @@ AXI4 read master
      - Meaning
    * - ``m_axi_arvalid``, ``m_axi_arready``
      - 1, 1
-     - address handshake
+     - read address handshake
    * - ``m_axi_arid``
      - 3
      - walker index, below ``NWALKERS``
@@ -250,18 +262,55 @@ AXI4 read master
    * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
      - 8, 3, 2
      - always 0 (one beat), 3 (8 bytes), 1 (INCR)
-   * - ``m_axi_arprot``
-     - 3
-     - always 3'b001 (privileged, secure, data)
+   * - ``m_axi_arprot``, ``m_axi_arcache``
+     - 3, 4
+     - always 3'b001 (privileged, secure, data) and 4'b0011 (normal, non-cacheable, bufferable)
+   * - ``m_axi_arlock``
+     - 1
+     - exclusive read, the first half of an A/D update
    * - ``m_axi_rvalid``, ``m_axi_rready``
      - 1, 1
      - read data handshake; ``m_axi_rready`` is high whenever the block is out of reset
    * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
      - 3, 64, 2, 1
-     - read data; RRESP SLVERR (2) or DECERR (3) is a bus error; ``rlast`` is ignored
+     - read data; ``rlast`` is ignored
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - 1, 1
+     - write address handshake
+   * - ``m_axi_awid``, ``m_axi_awaddr``
+     - 3, 56
+     - walker index, and the address of the PTE being updated
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - 8, 3, 2
+     - always 0, 3, 1
+   * - ``m_axi_awprot``, ``m_axi_awcache``, ``m_axi_awlock``
+     - 3, 4, 1
+     - always 3'b001, 4'b0011 and 1: every write is exclusive
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - 1, 1
+     - write data handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - 64, 8, 1
+     - the whole PTE, ``wstrb`` all ones, ``wlast`` always 1
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - 1, 1
+     - write response handshake; ``m_axi_bready`` is high whenever the block is out of reset
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - 3, 2
+     - write response
 
-Each walker has at most one read outstanding, so at most ``NWALKERS`` reads are
-outstanding and the slave may return them in any order across IDs.
+A read with ``RRESP`` OKAY (0) or EXOKAY (1) returns good data, and SLVERR (2)
+or DECERR (3) is a bus error. For an exclusive read, OKAY means that the
+address has no exclusive support. A write answered EXOKAY has been done.
+OKAY to an exclusive write means that the monitor was lost and the memory was
+not written. An exclusive write always goes to the address of the same ID's
+last exclusive read that returned EXOKAY, with the same ``AxCACHE`` and
+``AxPROT``.
+
+Each walker has at most one transaction outstanding, read or write, so at
+most ``NWALKERS`` are outstanding and the slave may answer them in any order
+across IDs. The address and data of a write are offered together, and the
+slave may take them in either order.
 
 APB4, entropy and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -304,8 +353,8 @@ While ``rst`` is high every ready and valid output of the block is low
 (``s_apb_pready`` included), and no transfer is accepted. Reset clears every
 L1 and L2 entry, MSHR, miss table, walker, walk cache, fence and key. The
 contents of the L2 set RAM are not reset, so the first cycle after reset must
-work from arbitrary RAM contents. Outstanding AXI reads are abandoned, so the
-AXI slave must be reset together with the block.
+work from arbitrary RAM contents. Outstanding AXI reads and writes are abandoned,
+so the AXI slave must be reset together with the block.
 
 Translate responses return out of order and are matched by tag. Each accepted
 request gets exactly one response. A core may hold ``s_xlat_rsp_ready`` low for
@@ -382,12 +431,13 @@ Walk faults
 ~~~~~~~~~~~
 
 A walk follows the RISC-V privileged specification for Sv39, Sv48, Sv39x4 and
-Sv48x4 without hardware A/D update. The whole translation faults, whatever the
+Sv48x4, with hardware A/D update only where the request enables it (see
+Hardware A/D update). The whole translation faults, whatever the
 access, when the walk meets any of these: a PTE with V=0 or with W=1 and R=0;
 nonzero bits 60:54; nonzero PBMT (bits 62:61); a reserved use of N (bit 63,
 see Svnapot below); a non-leaf PTE with A, D or U set; a leaf at level 0 that is not
-found (a non-leaf at level 0); a misaligned superpage; a leaf with A=0; a
-G-stage leaf with U=0; a G-stage leaf that denies the implicit read of a
+found (a non-leaf at level 0); a misaligned superpage; a leaf with A=0 whose
+stage does not update it; a G-stage leaf with U=0; a G-stage leaf that denies the implicit read of a
 first-stage PTE (R=0, unless X=1 and ``gmxr``); and a bus error on any read.
 A fault in the first stage is a page fault. A fault in the G stage is a
 guest-page fault; its GPA is the guest physical address being translated (the
@@ -445,6 +495,97 @@ superpage array ever holds two entries that match one lookup. When a lookup
 hits both the L2 set array and the superpage array, the superpage array's
 entry is used.
 
+Hardware A/D update
+~~~~~~~~~~~~~~~~~~~
+
+The block implements Svadu at the first stage (kinds S and VS) and at the G
+stage. Each request carries two enables: ``adue`` for the first stage
+(menvcfg.ADUE when V=0, henvcfg.ADUE when V=1) and ``gadue`` for the G stage
+(menvcfg.ADUE). A request whose enables are both zero gets exactly the
+translation or fault of release 1.1, and the block writes nothing for it.
+
+A stage needs an update when its leaf passes every check of that stage for
+the access but has A=0, or the access writes and the leaf has D=0. The checks
+are those of Permission checks for the request's own access, and for the
+implicit accesses of a two-stage walk:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leaf
+     - Access checked
+     - Bits set
+   * - G-stage leaf of a VS-stage PTE address (implicit read)
+     - U, and R (or X with ``gmxr``)
+     - A
+   * - G-stage leaf of the page that holds the VS-stage leaf, before that leaf is written (implicit write)
+     - U and W
+     - A and D
+   * - first-stage leaf (S or VS)
+     - the request's access, ``priv``, ``sum``, ``mxr``
+     - A, and D for a store
+   * - G-stage leaf of the final GPA, or the leaf of a kind-G translation
+     - the request's access as a U-mode access, ``gmxr``
+     - A, and D for a store
+
+Updates are made in the order of the translation algorithm: the G-stage leaf
+of each VS-stage PTE address before that PTE is read, then the G-stage leaf
+of the VS leaf's page, then the VS leaf, then the G-stage leaf of the final
+GPA. A stage whose enable is zero is never written. When it needs an update,
+the request faults as in release 1.1 (page fault, or guest-page fault with
+the GPA at the G stage). For the implicit write, a G-stage leaf that denies
+W, or that has D=0 while ``gadue`` is zero, gives a guest-page fault whose GPA
+is the address of the VS-stage leaf, with ``s_xlat_rsp_implicit`` and
+``s_xlat_rsp_implicit_write`` set. D at the first stage is set for a store
+that passes the first stage even when the G stage then faults.
+
+A translation that needs no update is served as before, from the L1, the L2
+or a shared walk. A translation that needs one is walked by a private walk,
+which serves only its own request and shares no walk with another request.
+Outside constant-time mode this costs a second walk: the first walk, which
+may be shared, finds the clear bit and the request is then walked again
+privately, mostly through the walk caches. A request of a constant-time
+domain with an enable set walks privately at its first L2 miss, so it needs
+one walk (see Constant-time mode).
+
+A private walk updates a PTE by an exclusive pair on the AXI master:
+
+1. An exclusive read of the PTE. ``EXOKAY`` with the value that the walk had
+   read goes on to step 2. ``EXOKAY`` with another value is checked as the
+   PTE of that level. If it is a leaf that passes the same checks, the walk
+   goes on with the new value, whose PPN and bits then form the translation.
+   Otherwise the update is abandoned and retried (below). ``OKAY`` means that
+   the memory has no exclusive support at that address. It gives an access
+   fault, as does ``SLVERR`` or ``DECERR``, and nothing is written.
+2. An exclusive write of that value with A set, and D set where the table
+   above says so. ``EXOKAY`` completes the update. ``OKAY`` (the monitor was
+   lost) returns to step 1 once. ``SLVERR`` or ``DECERR`` gives an access
+   fault.
+
+A second changed value, or a second lost monitor, in one update abandons the
+walk: nothing is cached and the request is walked privately again from the
+root, behind the walks of other domains. So no walk takes more than its
+reads plus two exclusive pairs for each update, and a PTE that another
+master keeps writing holds no walker for long. The response of a request
+leaves the block only after the ``EXOKAY`` of its last write, so the update
+is visible in memory before the access that needed it. An access fault from
+an update is reported with the cause of the request's access type.
+
+The number of AXI writes depends on the A/D state of the tables and on other
+requests: a request whose bits were set by another walk in the meantime
+writes nothing, and two requests may both write a PTE with the same value.
+
+Only the walked PTE of a NAPOT range is written. The 64 KiB translation then
+serves all sixteen pages with that PTE's bits, so software reads the A and D
+of a range as the OR of its sixteen PTEs, as the Svnapot chapter of the
+privileged specification allows.
+
+A translation with A=0 at a stage is never cached. Every TLB structure keeps
+the newest translation of a page: a fill replaces every entry of its domain
+that overlaps it, compared under the larger of the two page sizes, so a
+translation with D set replaces the cached one with D clear and a later store
+hits.
+
 Permission checks
 ~~~~~~~~~~~~~~~~~
 
@@ -455,12 +596,14 @@ changes another request's result. The first stage uses ``priv``, ``sum`` and
 
 * a fetch needs X, and in S mode the page must not have U set;
 * a load needs R, or X when ``mxr`` is set; HLVX needs X;
-* a store needs W, and D set (a store to a page with D=0 gets a page fault);
+* a store needs W, and D set (a store to a page with D=0 gets a page fault
+  unless ``adue`` lets the block set D);
 * in U mode the page must have U set; in S mode a U page is allowed for loads
   and stores only when ``sum`` is set.
 
 The G stage treats every access as a U-mode access: a fetch needs X, a load
-needs R or X with ``gmxr``, HLVX needs X, and a store needs W and D.
+needs R or X with ``gmxr``, HLVX needs X, and a store needs W and D. A clear A, or D on a store, is set
+instead of faulting where the stage's enable allows it.
 A first-stage failure is a page fault with ``gpa`` zero. A G-stage failure is
 a guest-page fault with the GPA of the access.
 
@@ -729,8 +872,20 @@ model checks described in the model-checking document.
   every fill that entered S1 up to A+1 has been checked against the fence (the
   superpage array writes a fill one cycle after that check); and a cycle from
   A+3 on in which no L1 holds a matching response undelivered (the responses
-  above).
+  above); and a cycle from A+2 on in which no walker that a fence has marked
+  has an A/D write outstanding.
   A fence that only clears is therefore done in A+4.
+* A marked walk issues no further exclusive read or write. An A/D write that
+  it issued before the mark is not abandoned: ``done`` waits for that write's
+  B response, and the walk restarts after it. The exclusive monitor guards
+  only the PTE being written, so without this wait a write could land after
+  ``done`` of a fence that had removed the mapping of that page-table page
+  (HFENCE.GVMA write-protecting a guest page-table page, or a page-table page
+  unlinked and copied behind SFENCE.VMA). A fence that meets a write in flight
+  therefore completes up to one write latency of the slave later, and the 32-
+  and 80-cycle figures hold for fences that meet only reading walks. An
+  update that is abandoned and retried is neither a restart nor a discard, so
+  no fence waits on it.
 
 A walk is in flight from the cycle after a walker takes it up to the cycle
 before the one in which it hands its result to the L2. A fence broadcast in
@@ -895,6 +1050,19 @@ in the walk cache and padding a walk that ends early with reads of its last
 PTE address. ``D`` must cover that many reads at the worst memory latency,
 plus queueing for the walker and the bank.
 
+A request of a constant-time domain with ``adue`` or ``gadue`` set walks
+privately at its L2 miss and makes its A/D updates in that one walk. Its
+exclusive pairs come on top of the full read count, and ``D`` must also
+cover the most that the mode can need: one pair for a single-stage walk, and
+for a two-stage walk one pair for the G-stage leaf of each VS-stage table page
+and of the VS leaf's page (A), one for that page's D, one for the VS leaf and
+one for the final G-stage leaf, which is six pairs for a three-level and seven
+for a four-level VS stage. With a worst read and write latency ``L``,
+queueing ``Q`` and ``n`` reads and ``p`` pairs for the mode, a deadline of at
+least ``(n + 2p) L + Q`` gives a response time that varies by zero cycles
+across A/D states as across walk-cache hit patterns. A pair repeated because
+another master wrote the PTE can overrun, and is counted.
+
 The core port is arranged so that a release always finds it free:
 
 * the request channel of the core is not ready in the cycle before a
@@ -1020,13 +1188,13 @@ Map
    * - 0x030
      - ``VERSION``
      - RO
-     - 0x00000101
-     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.1
+     - 0x00000102
+     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.2
    * - 0x034
      - ``FEATURES``
      - RO
-     - 0x00000001
-     - [0] ``SVNAPOT``: Svnapot built
+     - 0x00000003
+     - [0] ``SVNAPOT``: Svnapot built, [1] ``SVADU``: hardware A/D update built
    * - 0x040
      - ``KEY_STATUS``
      - RO
@@ -1056,10 +1224,10 @@ Map
      - ``COUNT[d][k]``
      - RO
      - 0
-     - event counter ``k`` (0 to 8) of domain ``d``, 32 bits, wrapping
+     - event counter ``k`` (0 to 10) of domain ``d``, 32 bits, wrapping
 
 Every other offset is unmapped, including 0x10C + 16d, 0x200 to 0x3FC, and
-counters ``k`` = 9 to 15. The per-domain and counter blocks exist for
+counters ``k`` = 11 to 15. The per-domain and counter blocks exist for
 ``d`` below ``NDOMAINS``; ``KEY_STATUS`` bits of higher domains read as zero.
 
 ``FEATURES`` has one bit for each optional extension, which reads as one when
@@ -1141,7 +1309,7 @@ the queue is not empty.
 Counters
 ~~~~~~~~
 
-Each domain has nine counters. They count events of that domain, several in
+Each domain has eleven counters. They count events of that domain, several in
 one cycle where the table says so, and wrap at 2^32. Reset clears them and
 nothing else does.
 
@@ -1188,9 +1356,17 @@ nothing else does.
      - ``FENCE``
      - fences accepted on the fence ports, by ``s_fence_domain``
      - ``NCORES``
+   * - 9
+     - ``ADWRITE``
+     - A/D writes answered EXOKAY, by the domain of the request
+     - ``NWALKERS``
+   * - 10
+     - ``ADRETRY``
+     - lost monitors and changed PTEs met by A/D updates
+     - ``NWALKERS``
 
 An event in cycle ``t`` is included in every read whose setup phase is in
-cycle ``t+3`` or later, and in no earlier read. This holds for all nine
+cycle ``t+3`` or later, and in no earlier read. This holds for all eleven
 counters, with the following event cycles for the two that are raised by the
 L1 TLBs. A ``WFAULT`` event is in the cycle in which the L1 TLB takes the
 faulting L2 response and makes its record. For a request that is not paced,
@@ -1220,7 +1396,13 @@ Where requests meet
    * - A lookup and a fill of another page in the same set
      - Free order; the lookup's result is unaffected.
    * - Two fills of one page
-     - The second is dropped; the set never holds two matching entries.
+     - The second replaces the first; no structure holds two matching entries.
+   * - Several cores load and store one page with A or D clear, with the enables set
+     - Each request gets the translation or fault that it would get alone, with A (and D for a store) set in memory before its response. The number of writes is free, from one to one for each request.
+   * - An A/D update and a write of the same PTE by another master
+     - The update goes on with the new value if it still passes, otherwise the request is walked again. The block never writes over another master's change.
+   * - A fence and an A/D write in flight
+     - ``done`` follows the write's B response.
    * - Walks of two pages of one NAPOT range, in any order or at once
      - Each page is walked and filled into the L2 on its own. No L1 ever holds two entries that match one lookup; where a fill overlaps an entry of the L1, which of the two the L1 keeps is free.
    * - A NAPOT range whose sixteen PTEs differ
