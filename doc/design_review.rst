@@ -159,3 +159,40 @@ the release 1.0 interface and microarchitecture documents.
      - medium
      - An effective 4 KiB entry whose first-stage leaf is a NAPOT PTE stands for its own page and is recorded with a first-stage size of 4 KiB in the L1 and the L2 alike. The interface specification (Fences, Matching) states the rule and that removing more is allowed.
      - top-level test napot_n2 (HFENCE.VVMA of one page, then lookups of the other fifteen, checked against the reference model)
+
+Hardware A/D update
+-------------------
+
+The Svadu change of release 1.2 was reviewed before its RTL was written by a
+reviewer who had no part in the plan and read the requirements, the whole plan
+and the release 1.1 interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Updates were retried without bound (a lost monitor back to the exclusive read, a changed PTE back to the root). A domain whose kernel keeps storing to six of its PTEs held all six walkers, so other domains' walks waited forever and their constant-time responses overran, and a fence of that context waited on a restarted walk that never ended, which hung every fence port.
+     - high
+     - A changed PTE is checked as the PTE of its level and the update goes on only if it is still a leaf that passes. A second change or lost monitor abandons the walk: nothing is filled, the walker and the miss-table entry are freed and the L1 re-sends the request as a forced walk. A walk is bounded by its reads plus two exclusive pairs per update, and no fence waits on an abandoned update.
+     - top-level test svadu_retry (PTE written between every exclusive read and write of one domain's walks, monitors dropped, another domain's walk latency bounded, a fence of the first domain completing); walker unit testbench and walker checker (pairs per update, retry on the second change)
+   * - A2
+     - A fill was dropped only under a strictly larger entry and replaced one of equal size. A 64 KiB fill over a cached 4 KiB entry of another PTE (a remapped range, or a range whose sixteen PTEs differ) was written beside it, and a lookup of that page matched both CAM entries and returned the OR of two PPNs, with both enables zero.
+     - high
+     - Every structure keeps its overlap compare under the larger size and the newest fill wins: it clears every overlapping entry of its domain and writes itself, with the overlap vector as the clear vector in the same cycle.
+     - top-level tests svadu_newest_fill (a D=0 entry in the L1, the set array and the superpage array replaced by the D=1 fill) and the release 1.1 mixed-range tests under the no-two-match assertions; formal job l1cam; L1 and L2 unit testbenches
+   * - A3
+     - In constant-time mode an ordinary walk followed by a forced walk issued the full read count twice. With a deadline sized for one walk plus the exclusive pairs, a page with A clear answered about 4,800 cycles after its release at 200-cycle memory, so the spread across A/D states was not zero.
+     - high
+     - The L2 miss of a constant-time domain's request with an enable set walks privately and updates in its first walk. The deadline budget is one full-count walk plus the mode's exclusive pairs (one single-stage, six or seven two-stage).
+     - top-level test svadu_ct (spread across A/D states and walk-cache hit patterns for every translation mode with the enables set, deadline from the budget)
+   * - A4
+     - The exclusive monitor guards only the written PTE. After HFENCE.GVMA write-protects a guest page-table page, or after software unlinks and copies a page-table page behind SFENCE.VMA, an A/D write issued before the fence landed after ``done``.
+     - high
+     - A fence's ``done`` waits for every A/D write issued by a walker that it marks stale until its B response. The 32- and 80-cycle targets are measured with reading walks in flight as before, and a fence that meets a write in flight is measured and listed with its figure and this reason.
+     - top-level test svadu_fence_write (HFENCE.GVMA and SFENCE.VMA accepted while an A/D write is outstanding, ``done`` after its B response, latency reported); fence_latency with the enables set; shootdown unit testbench
