@@ -218,11 +218,10 @@ module gcr_l1cam #(
   end
 
   // Duplicate check: an entry that some lookup would match together with the fill. The
-  // g-stage mxr mark is left out, so an entry of either mark keeps the page. The fill is
-  // dropped under an entry at least as large, and otherwise replaces every duplicate, so a
-  // 4 KiB entry never keeps the other pages of a 64 KiB fill out of the L1.
+  // g-stage mxr mark is left out, so an entry of either mark keeps the page. The newest
+  // fill wins: it replaces every duplicate, smaller or larger, so an entry with a or d set
+  // by an update takes the place of the older copy.
   reg [L1_ENTRIES-1:0] duplicate;
-  reg [L1_ENTRIES-1:0] covering;
   reg [L1_ENTRIES-1:0] own;
 
   always @(*) begin
@@ -234,7 +233,6 @@ module gcr_l1cam #(
                    & ((fill_kind == `GCR_KIND_G) | global_reg[i]
                       | fill_s1perm[`GCR_S1_G] | (asid_reg[i] == fill_asid))
                    & segments_equal(vpn_reg[i], fill_vpn, larger_size(size_reg[i], fill_size));
-      covering[i] = duplicate[i] & (size_reg[i] >= fill_size);
     end
   end
 
@@ -258,8 +256,8 @@ module gcr_l1cam #(
     own_count = count_level[0];
   end
 
-  // placement: the first smaller duplicate, else a free entry under quota, else one of the
-  // domain's own
+  // placement: the first duplicate, else a free entry under quota, else one of the domain's
+  // own
   wire [L1_ENTRIES-1:0] free_entries;
   wire [L1_ENTRIES-1:0] free_first;
   wire [L1_ENTRIES-1:0] own_unreferenced;
@@ -268,7 +266,7 @@ module gcr_l1cam #(
   wire [L1_ENTRIES-1:0] own_first;
   wire [L1_ENTRIES-1:0] duplicate_first;
   wire                  use_free;
-  wire                  replace_smaller;
+  wire                  replace_duplicate;
   wire                  fill_write;
   wire [L1_ENTRIES-1:0] fill_target;
 
@@ -284,16 +282,15 @@ module gcr_l1cam #(
   assign duplicate_first = duplicate & (~duplicate + 1'b1);
 
   assign use_free = (|free_entries) & (own_count < fill_quota);
-  assign replace_smaller = |duplicate;
+  assign replace_duplicate = |duplicate;
 
   assign fill_write = fill_valid
-                    & ~(|covering)
                     & (fill_quota != {`GCR_QUOTA_W{1'b0}})
                     & (use_free | (|own))
                     & ~(flush_domain_valid & fill_domain_flushed);
 
   assign fill_target = {L1_ENTRIES{fill_write}}
-                     & (replace_smaller ? duplicate_first : (use_free ? free_first : own_first));
+                     & (replace_duplicate ? duplicate_first : (use_free ? free_first : own_first));
 
   // not recently used: once every entry of a domain is marked, the domain's other marks are
   // cleared, so the entry used last is never its next victim. A fill is newer than a hit
@@ -336,7 +333,6 @@ module gcr_l1cam #(
   // Marks for each placement, chosen last by the duplicate and quota results. A fill
   // that takes the only unmarked entry of the touched domain closes the hit's round too.
   wire                  fill_allowed;
-  wire                  duplicate_write;
   wire                  own_write;
   wire                  duplicate_round;
   wire                  own_round;
@@ -351,7 +347,6 @@ module gcr_l1cam #(
   assign fill_allowed = fill_valid
                       & (fill_quota != {`GCR_QUOTA_W{1'b0}})
                       & ~(flush_domain_valid & fill_domain_flushed);
-  assign duplicate_write = fill_allowed & ~(|covering);
   assign own_write = fill_allowed & (|own);
 
   assign duplicate_round = ~(|(own_unreferenced & ~duplicate));
@@ -368,7 +363,7 @@ module gcr_l1cam #(
                     | (marked & ~({L1_ENTRIES{own_touch_round}} & touch_clearable)
                        & ~({L1_ENTRIES{own_round}} & own));
 
-  assign referenced_next = replace_smaller ? (duplicate_write ? marked_duplicate : marked_idle)
+  assign referenced_next = replace_duplicate ? (fill_allowed ? marked_duplicate : marked_idle)
                          : (use_free ? (fill_allowed ? marked_free : marked_idle)
                                      : (own_write ? marked_own : marked_idle));
 

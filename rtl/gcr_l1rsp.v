@@ -17,6 +17,9 @@ module gcr_l1rsp (
     input wire                   gmxr,
     input wire [`GCR_KIND_W-1:0] kind,
     input wire [`GCR_MODE_W-1:0] gstage_mode,
+    input wire                   adue,
+    input wire                   gadue,
+    input wire                   private_walk,
 
     // outcome
     output wire                   force_walk,
@@ -28,6 +31,8 @@ module gcr_l1rsp (
   wire                     ok;
   wire                     first_fault;
   wire                     gstage_fault;
+  wire                     first_ad;
+  wire                     gstage_ad;
   wire [ `GCR_CAUSE_W-1:0] cause_access;
   wire [ `GCR_CAUSE_W-1:0] cause_page;
   wire [ `GCR_CAUSE_W-1:0] cause_guest;
@@ -48,13 +53,36 @@ module gcr_l1rsp (
       .gperm       (result[`GCR_XRES_GPERM]),
       .first_fault (first_fault),
       .gstage_fault(gstage_fault),
+      .first_ad    (first_ad),
+      .gstage_ad   (gstage_ad),
       .cause_access(cause_access),
       .cause_page  (cause_page),
       .cause_guest (cause_guest)
   );
 
+  // re-send reasons, first stage before g stage
+  wire final_walk;
+  wire first_update;
+  wire gstage_update;
+  wire gstage_no_gpa;
+  wire implicit_update;
+  wire update_retry;
+
+  // the walk of a private request has already set what it could, so its result stands
+  assign final_walk = walk & private_walk;
+
+  // a store's d at the first stage is set even when the final g stage then faults
+  assign first_update = (ok | (result[`GCR_XRES_S1VALID] & (status != `GCR_ST_PF))) & first_fault
+                      & first_ad & adue & ~final_walk;
+  assign gstage_update = ok & ~first_fault & gstage_fault & gstage_ad & gadue & ~final_walk;
+
   // a g-stage failure on an l2 hit has no gpa, so the walk is forced to get one
-  assign force_walk = ok & ~first_fault & gstage_fault & ~walk;
+  assign gstage_no_gpa = ok & ~first_fault & gstage_fault & ~walk;
+
+  assign implicit_update = (status == `GCR_ST_GPF) & result[`GCR_XRES_ABIT] & gadue & ~final_walk;
+  assign update_retry = result[`GCR_XRES_URETRY];
+
+  assign force_walk = first_update | gstage_update | gstage_no_gpa | implicit_update | update_retry;
   assign fill_ok    = ok & ~first_fault & ~gstage_fault;
 
   // the first-stage leaf of a walk that faulted in its final g stage is checked first
@@ -109,6 +137,7 @@ module gcr_l1rsp (
             result[`GCR_XRES_GPAGE], result[`GCR_XRES_IMPL] ? result[`GCR_XRES_GOFF] : va[11:0]
           };
           rsp_word[`GCR_XRSP_IMPL]  = result[`GCR_XRES_IMPL];
+          rsp_word[`GCR_XRSP_IMPLW] = result[`GCR_XRES_IMPL] & result[`GCR_XRES_IMPLW];
         end
       end
       default: begin

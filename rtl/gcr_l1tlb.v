@@ -107,6 +107,8 @@ module gcr_l1tlb #(
   wire [ `GCR_PPN_W-1:0] req_first_ppn;
   wire [`GCR_MODE_W-1:0] req_gstage_mode;
   wire [ `GCR_PPN_W-1:0] req_gstage_ppn;
+  wire                   req_adue;
+  wire                   req_gadue;
 
   assign req_tag         = s_req[`GCR_XREQ_TAG];
   assign req_va          = s_req[`GCR_XREQ_VA];
@@ -123,6 +125,8 @@ module gcr_l1tlb #(
   assign req_first_ppn   = s_req[`GCR_XREQ_S1PPN];
   assign req_gstage_mode = s_req[`GCR_XREQ_GMODE];
   assign req_gstage_ppn  = s_req[`GCR_XREQ_GPPN];
+  assign req_adue        = s_req[`GCR_XREQ_ADUE];
+  assign req_gadue       = s_req[`GCR_XREQ_GADUE];
 
   // translation mode and kind
   wire                   first_bare;
@@ -228,6 +232,11 @@ module gcr_l1tlb #(
   // hit permission check
   wire                    hit_first_fault;
   wire                    hit_gstage_fault;
+  wire                    hit_first_ad;
+  // every g-stage failure on a hit is walked again, so its reason is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    hit_gstage_ad;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`GCR_CAUSE_W-1:0] hit_cause_access;
   wire [`GCR_CAUSE_W-1:0] hit_cause_page;
   wire [`GCR_CAUSE_W-1:0] hit_cause_guest;
@@ -244,6 +253,8 @@ module gcr_l1tlb #(
       .gperm       (lookup_gperm),
       .first_fault (hit_first_fault),
       .gstage_fault(hit_gstage_fault),
+      .first_ad    (hit_first_ad),
+      .gstage_ad   (hit_gstage_ad),
       .cause_access(hit_cause_access),
       .cause_page  (hit_cause_page),
       .cause_guest (hit_cause_guest)
@@ -266,13 +277,20 @@ module gcr_l1tlb #(
     end
   endfunction
 
-  // immediate result for the hit slot
+  // A hit is re-sent as a forced walk for a g-stage failure, whose gpa the entry does not
+  // hold, and for an a or d bit that the request lets the walk set. A first-stage failure
+  // decides before the g stage.
+  wire                   hit_first_update;
+  wire                   hit_force;
   wire                   immediate;
   wire                   need_mshr;
   wire                   forced_walk;
   reg  [`GCR_XRSP_W-1:0] immediate_rsp;
 
-  assign immediate   = ~lookup_needed | (lookup_hit & (hit_first_fault | ~hit_gstage_fault));
+  assign hit_first_update = hit_first_fault & hit_first_ad & req_adue;
+  assign hit_force        = hit_first_fault ? hit_first_update : hit_gstage_fault;
+
+  assign immediate   = ~lookup_needed | (lookup_hit & ~hit_force);
   assign need_mshr   = ~immediate;
   assign forced_walk = lookup_hit;
 
@@ -320,6 +338,8 @@ module gcr_l1tlb #(
   reg     [    `GCR_MSHRS-1:0] mshr_sum_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_mxr_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_gmxr_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_adue_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_gadue_reg;
   reg     [   `GCR_ASID_W-1:0] mshr_asid_reg       [0:`GCR_MSHRS-1];
   reg     [   `GCR_VMID_W-1:0] mshr_vmid_reg       [0:`GCR_MSHRS-1];
   reg     [         TAG_W-1:0] mshr_domain_reg     [0:`GCR_MSHRS-1];
@@ -433,6 +453,12 @@ module gcr_l1tlb #(
       .remain         (ct_remain)
   );
 
+  // Private requests: a forced walk, and the miss of a constant-time domain's request that
+  // may update a or d, which then walks alone so that no other request shares its update.
+  wire [`GCR_MSHRS-1:0] mshr_private;
+
+  assign mshr_private = mshr_forced_reg | (mshr_paced & (mshr_adue_reg | mshr_gadue_reg));
+
   // l2 response, checked against the request saved in its mshr
   wire                   rsp_index;
   wire                   rsp_active;
@@ -488,6 +514,9 @@ module gcr_l1tlb #(
       .gmxr       (mshr_gmxr_reg[rsp_index]),
       .kind       (rsp_kind),
       .gstage_mode(mshr_gstage_mode_reg[rsp_index]),
+      .adue       (mshr_adue_reg[rsp_index]),
+      .gadue      (mshr_gadue_reg[rsp_index]),
+      .private_walk(mshr_private[rsp_index]),
       .force_walk (rsp_force),
       .fill_ok    (rsp_fill_ok),
       .rsp_word   (rsp_word)
@@ -716,6 +745,8 @@ module gcr_l1tlb #(
         mshr_sum_reg[m]         <= req_sum;
         mshr_mxr_reg[m]         <= req_mxr;
         mshr_gmxr_reg[m]        <= req_gmxr;
+        mshr_adue_reg[m]        <= req_adue;
+        mshr_gadue_reg[m]       <= req_gadue;
         mshr_asid_reg[m]        <= req_asid;
         mshr_vmid_reg[m]        <= req_vmid;
         mshr_domain_reg[m]      <= req_domain[TAG_W-1:0];
@@ -737,6 +768,7 @@ module gcr_l1tlb #(
   // l2 requests, fields of an unused stage sent as zero so that misses coalesce
   reg [`GCR_MSHRS*`GCR_L2REQ_W-1:0] l2req;
   reg [           `GCR_L2REQ_W-1:0] l2req_one;
+  reg [            `GCR_PACC_W-1:0] access_one;
   reg                               kind_first;
   reg                               kind_gstage;
   reg                               gstage_used;
@@ -764,6 +796,16 @@ module gcr_l1tlb #(
       l2req_one[`GCR_L2REQ_FORCED] = mshr_forced_reg[m];
       l2req_one[`GCR_L2REQ_CT] = mshr_paced[m];
       l2req_one[`GCR_L2REQ_SRC] = {CORE_ID, TLB_ID[0], m[0]};
+
+      access_one = {`GCR_PACC_W{1'b0}};
+      access_one[`GCR_PACC_ACC] = mshr_access_reg[m];
+      access_one[`GCR_PACC_PRIV] = mshr_priv_reg[m];
+      access_one[`GCR_PACC_SUM] = mshr_sum_reg[m];
+      access_one[`GCR_PACC_MXR] = mshr_mxr_reg[m];
+      access_one[`GCR_PACC_ADUE] = mshr_adue_reg[m];
+      access_one[`GCR_PACC_GADUE] = mshr_gadue_reg[m];
+      access_one[`GCR_PACC_PRIVATE] = mshr_private[m];
+      l2req_one[`GCR_L2REQ_PACC] = access_one;
       l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] = l2req_one;
     end
   end

@@ -44,6 +44,9 @@ module gcr_l1tlb_chk #(
   input logic [L1_ENTRIES-1:0]               entry_global,
   input logic [`GCR_SIZE_W-1:0]              entry_size   [L1_ENTRIES],
   input logic [`GCR_SIZE_W-1:0]              entry_s1size [L1_ENTRIES],
+  input logic [`GCR_S1PERM_W-1:0]            entry_s1perm [L1_ENTRIES],
+  input logic [`GCR_GPERM_W-1:0]             entry_gperm  [L1_ENTRIES],
+  input logic                                fill_gstage_used,
   input logic [L1_ENTRIES-1:0]               lookup_match,
   input logic [L1_ENTRIES-1:0]               fill_target,
   input logic                                fill_free,
@@ -115,9 +118,10 @@ module gcr_l1tlb_chk #(
     l2req_payload_stable: assert property (@(posedge clk) disable iff (rst)
       m_l2req_valid[m] && !m_l2req_ready[m] |=>
         $stable(m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W]));
-    // only the source id is checked here
+    // only the source id and the private rule are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     logic [`GCR_L2REQ_W-1:0] request;
+    logic [`GCR_PACC_W-1:0] access;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [`GCR_SRC_W-1:0] source;
     assign request = m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W];
@@ -125,6 +129,11 @@ module gcr_l1tlb_chk #(
     l2req_source: assert property (@(posedge clk) disable iff (rst)
       m_l2req_valid[m] |-> source[`GCR_SRC_MSHR] == m[0] && source[`GCR_SRC_TLB] == TLB[0]
                            && source[`GCR_SRC_CORE] == CORE[3:0]);
+    // private: a forced walk, or a constant-time request that may update a or d
+    assign access = request[`GCR_L2REQ_PACC];
+    l2req_private: assert property (@(posedge clk) disable iff (rst)
+      m_l2req_valid[m] |-> access[`GCR_PACC_PRIVATE] == (request[`GCR_L2REQ_FORCED]
+          || (request[`GCR_L2REQ_CT] && (access[`GCR_PACC_ADUE] || access[`GCR_PACC_GADUE]))));
   end
 
   // l2 responses only reach an mshr with a request in flight
@@ -192,6 +201,33 @@ module gcr_l1tlb_chk #(
   end
 
   entry_size_known: assert property (@(posedge clk) disable iff (rst) !size_unknown);
+
+  // no valid entry has a clear at a stage that its lookups check; whether the g stage is
+  // checked is kept here from each fill
+  logic [L1_ENTRIES-1:0] entry_gstage_used;
+  logic unaccessed_entry;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_gstage_used <= '0;
+    end else begin
+      for (int i = 0; i < L1_ENTRIES; i++) begin
+        if (fill_target[i]) entry_gstage_used[i] <= fill_gstage_used;
+      end
+    end
+  end
+
+  always_comb begin
+    unaccessed_entry = 1'b0;
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (entry_valid[i] && ((entry_kind[i] != `GCR_KIND_G && !entry_s1perm[i][`GCR_S1_A])
+                             || (entry_gstage_used[i] && !entry_gperm[i][`GCR_GS_A]))) begin
+        unaccessed_entry = 1'b1;
+      end
+    end
+  end
+
+  no_unaccessed_entry: assert property (@(posedge clk) disable iff (rst) !unaccessed_entry);
 
   // a napot first-stage leaf over a 4 KiB g-stage page is kept as a 4 KiB first-stage page
   logic napot_widened;
@@ -589,9 +625,12 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .entry_global  (u_cam.global_reg),
   .entry_size    (u_cam.size_reg),
   .entry_s1size  (u_cam.s1size_reg),
+  .entry_s1perm  (u_cam.s1perm_reg),
+  .entry_gperm   (u_cam.gperm_reg),
+  .fill_gstage_used((rsp_kind != `GCR_KIND_S) && (mshr_gstage_mode_reg[rsp_index] != `GCR_MODE_BARE)),
   .lookup_match  (u_cam.lookup_match),
   .fill_target   (u_cam.fill_target),
-  .fill_free     (u_cam.use_free & ~u_cam.replace_smaller),
+  .fill_free     (u_cam.use_free & ~u_cam.replace_duplicate),
   .fill_domain   (u_cam.fill_domain),
   .ct_enable        (ct_enable),
   .ct_deadline      (ct_deadline),

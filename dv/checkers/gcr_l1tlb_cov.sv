@@ -28,7 +28,6 @@ module gcr_l1tlb_cov #(
     input wire                   lookup_hit,
     input wire [`GCR_SIZE_W-1:0] lookup_size,
     input wire [ L1_ENTRIES-1:0] fill_target,
-    input wire                   fill_replace,
     input wire [`GCR_SIZE_W-1:0] fill_size,
     input wire                   flush_fence_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -38,7 +37,29 @@ module gcr_l1tlb_cov #(
     input wire [  L1_ENTRIES-1:0] entry_valid,
     input wire [  `GCR_VPN_W-1:0] entry_vpn   [L1_ENTRIES],
     input wire [ `GCR_KIND_W-1:0] entry_kind  [L1_ENTRIES],
-    input wire [ `GCR_SIZE_W-1:0] entry_size  [L1_ENTRIES]
+    input wire [ `GCR_SIZE_W-1:0] entry_size  [L1_ENTRIES],
+
+    // re-send reasons of l1 hits and l2 responses
+    input wire hit_checked,
+    input wire hit_first_fault,
+    input wire hit_first_update,
+    input wire hit_gstage_fault,
+    input wire hit_gstage_ad,
+    input wire req_gadue,
+    input wire rsp_checked,
+    input wire rsp_first_update,
+    input wire rsp_gstage_update,
+    input wire rsp_gstage_no_gpa,
+    input wire rsp_implicit_update,
+    input wire rsp_update_retry,
+    input wire rsp_final_fault,
+    input wire [L1_ENTRIES-1:0] fill_duplicate,
+
+    // private-on-miss requests sent
+    input wire [             `GCR_MSHRS-1:0] l2req_sent,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_MSHRS*`GCR_L2REQ_W-1:0] l2req
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   wire [`GCR_DOM_W-1:0] domain = s_req[`GCR_XREQ_DOM];
@@ -72,6 +93,30 @@ module gcr_l1tlb_cov #(
 
   c_ct_overrun : cover property (@(posedge clk) disable iff (rst) overrun_valid);
 
+  // overlaps of a fill and private-on-miss requests
+  logic [`GCR_MSHRS-1:0] private_on_miss;
+  logic fill_over_larger;
+  logic fill_over_4k;
+
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      // only the forced and private bits are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [`GCR_L2REQ_W-1:0] request;
+      logic [`GCR_PACC_W-1:0] access;
+      /* verilator lint_on UNUSEDSIGNAL */
+      request = l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W];
+      access = request[`GCR_L2REQ_PACC];
+      private_on_miss[m] = l2req_sent[m] && access[`GCR_PACC_PRIVATE] && !request[`GCR_L2REQ_FORCED];
+    end
+    fill_over_larger = 1'b0;
+    fill_over_4k = 1'b0;
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (fill_duplicate[i] && entry_size[i] > fill_size) fill_over_larger = 1'b1;
+      if (fill_duplicate[i] && entry_size[i] == `GCR_SIZE_4K) fill_over_4k = 1'b1;
+    end
+  end
+
   // 64 KiB entries
   c_l1_hit_64k :
   cover property (@(posedge clk) disable iff (rst)
@@ -79,7 +124,7 @@ module gcr_l1tlb_cov #(
 
   c_l1_64k_replaces_4k :
   cover property (@(posedge clk) disable iff (rst)
-    fill_target != '0 && fill_replace && fill_size == `GCR_SIZE_64K);
+    fill_target != '0 && fill_over_4k && fill_size == `GCR_SIZE_64K);
 
   // the stored page is the walked one; an address fence of a VS entry under hfence.gvma
   // removes it whatever the address and does not count
@@ -99,6 +144,30 @@ module gcr_l1tlb_cov #(
       end
     end
   end
+
+  // re-send reasons
+  c_l1_hit_first_update : cover property (@(posedge clk) disable iff (rst)
+    hit_checked && hit_first_update);
+  c_l1_hit_gstage_update : cover property (@(posedge clk) disable iff (rst)
+    hit_checked && !hit_first_fault && hit_gstage_fault && hit_gstage_ad && req_gadue);
+  c_l1_hit_gstage_gpa : cover property (@(posedge clk) disable iff (rst)
+    hit_checked && !hit_first_fault && hit_gstage_fault && !(hit_gstage_ad && req_gadue));
+  c_l1_rsp_first_update : cover property (@(posedge clk) disable iff (rst)
+    rsp_checked && rsp_first_update);
+  c_l1_rsp_gstage_update : cover property (@(posedge clk) disable iff (rst)
+    rsp_checked && rsp_gstage_update);
+  c_l1_rsp_gstage_gpa : cover property (@(posedge clk) disable iff (rst)
+    rsp_checked && rsp_gstage_no_gpa);
+  c_l1_rsp_abit : cover property (@(posedge clk) disable iff (rst)
+    rsp_checked && rsp_implicit_update);
+  c_l1_rsp_update_retry : cover property (@(posedge clk) disable iff (rst)
+    rsp_checked && rsp_update_retry);
+  c_l1_rsp_final_fault : cover property (@(posedge clk) disable iff (rst)
+    rsp_checked && rsp_final_fault);
+
+  c_l1_private_on_miss : cover property (@(posedge clk) disable iff (rst) private_on_miss != '0);
+  c_l1_fill_over_larger : cover property (@(posedge clk) disable iff (rst)
+    fill_target != '0 && fill_over_larger);
 
   c_l1_fence_64k_other_page :
   cover property (@(posedge clk) disable iff (rst)
@@ -126,7 +195,6 @@ bind gcr_l1tlb gcr_l1tlb_cov #(
     .lookup_hit       (u_cam.lookup_hit),
     .lookup_size      (u_cam.lookup_size),
     .fill_target      (u_cam.fill_target),
-    .fill_replace     (u_cam.replace_smaller),
     .fill_size        (u_cam.fill_size),
     .flush_fence_valid(flush_fence_valid),
     .flush_fence      (flush_fence),
@@ -134,5 +202,22 @@ bind gcr_l1tlb gcr_l1tlb_cov #(
     .entry_valid      (u_cam.valid_reg),
     .entry_vpn        (u_cam.vpn_reg),
     .entry_kind       (u_cam.kind_reg),
-    .entry_size       (u_cam.size_reg)
+    .entry_size       (u_cam.size_reg),
+    .hit_checked        (accept & lookup_needed & lookup_hit),
+    .hit_first_fault    (hit_first_fault),
+    .hit_first_update   (hit_first_update),
+    .hit_gstage_fault   (hit_gstage_fault),
+    .hit_gstage_ad      (hit_gstage_ad),
+    .req_gadue          (req_gadue),
+    .rsp_checked        (rsp_active & ~rsp_retry & ~rsp_discard),
+    .rsp_first_update   (u_rsp.first_update),
+    .rsp_gstage_update  (u_rsp.gstage_update),
+    .rsp_gstage_no_gpa  (u_rsp.gstage_no_gpa),
+    .rsp_implicit_update(u_rsp.implicit_update),
+    .rsp_update_retry   (u_rsp.update_retry),
+    .rsp_final_fault    (u_rsp.final_walk & (u_rsp.first_ad | u_rsp.gstage_ad)
+                         & rsp_word[`GCR_XRSP_FAULT]),
+    .fill_duplicate     (u_cam.duplicate),
+    .l2req_sent         (m_l2req_valid & m_l2req_ready),
+    .l2req              (m_l2req)
 );

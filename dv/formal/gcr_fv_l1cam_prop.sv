@@ -1,7 +1,9 @@
 `include "gcr_defs.vh"
 
 // No two valid entries of the L1 CAM answer one lookup, whatever the lookups, fills, fences
-// and domain flushes. The pairwise rule is the inductive one; the lookup rule follows.
+// and domain flushes. The pairwise rule is the inductive one; the lookup rule follows. The
+// newest fill wins: a fill that overlaps an entry of its domain is written, over one of the
+// overlapped entries, and in the next cycle no other valid entry overlaps it.
 module gcr_fv_l1cam_prop #(
     parameter L1_ENTRIES = 4,
     parameter TAG_W      = 1
@@ -11,6 +13,16 @@ module gcr_fv_l1cam_prop #(
 
     input wire [L1_ENTRIES-1:0] lookup_match,
     input wire [`GCR_SIZE_W-1:0] fill_size,
+
+    input wire                    fill_allowed,
+    input wire [ `GCR_VPN_W-1:0]  fill_vpn,
+    input wire [`GCR_KIND_W-1:0]  fill_kind,
+    input wire [      TAG_W-1:0]  fill_domain,
+    input wire [`GCR_ASID_W-1:0]  fill_asid,
+    input wire [`GCR_VMID_W-1:0]  fill_vmid,
+    input wire                    fill_global,
+    input wire [ L1_ENTRIES-1:0]  fill_duplicate,
+    input wire [ L1_ENTRIES-1:0]  fill_target,
 
     input wire [  L1_ENTRIES-1:0] entry_valid,
     input wire [  `GCR_VPN_W-1:0] entry_vpn   [0:L1_ENTRIES-1],
@@ -38,7 +50,8 @@ module gcr_fv_l1cam_prop #(
     assume (fill_size <= `GCR_SIZE_512G);
   end
 
-  function overlap;
+  // automatic, because the proof flow keeps one copy of a static function for every caller
+  function automatic overlap;
     input [`GCR_VPN_W-1:0] a;
     input [`GCR_VPN_W-1:0] b;
     input [`GCR_SIZE_W-1:0] size;
@@ -76,8 +89,54 @@ module gcr_fv_l1cam_prop #(
     end
   end
 
+  // the fill of the previous cycle, when it was written
+  reg                   written_reg;
+  reg [L1_ENTRIES-1:0]  target_reg;
+  reg [ `GCR_VPN_W-1:0] vpn_reg;
+  reg [`GCR_KIND_W-1:0] kind_reg;
+  reg [      TAG_W-1:0] domain_reg;
+  reg [`GCR_ASID_W-1:0] asid_reg;
+  reg [`GCR_VMID_W-1:0] vmid_reg;
+  reg                   global_reg;
+  reg [`GCR_SIZE_W-1:0] size_reg;
+
+  always @(posedge clk) begin
+    written_reg <= !rst && (fill_target != {L1_ENTRIES{1'b0}});
+    target_reg  <= fill_target;
+    vpn_reg     <= fill_vpn;
+    kind_reg    <= fill_kind;
+    domain_reg  <= fill_domain;
+    asid_reg    <= fill_asid;
+    vmid_reg    <= fill_vmid;
+    global_reg  <= fill_global;
+    size_reg    <= fill_size;
+  end
+
+  reg older_overlap;
+
   always @(*) begin
+    older_overlap = 1'b0;
+    for (i = 0; i < L1_ENTRIES; i = i + 1) begin
+      if (written_reg && !target_reg[i] && entry_valid[i]
+          && (entry_kind[i] == kind_reg)
+          && (entry_domain[i] == domain_reg)
+          && ((kind_reg == `GCR_KIND_S) || (entry_vmid[i] == vmid_reg))
+          && ((kind_reg == `GCR_KIND_G) || entry_global[i] || global_reg
+              || (entry_asid[i] == asid_reg))
+          && overlap(entry_vpn[i], vpn_reg, (entry_size[i] > size_reg) ? entry_size[i] : size_reg)) begin
+        older_overlap = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!init_reg && !rst) begin
+      // an overlapping fill is never dropped, and takes the place of an overlapped entry
+      assert (!(fill_allowed && (fill_duplicate != {L1_ENTRIES{1'b0}}))
+              || ((fill_target & fill_duplicate) != {L1_ENTRIES{1'b0}}));
+    end
     if (!init_reg) begin
+      assert (!older_overlap);
       assert (!duplicate_pair);
       assert ((lookup_match & (lookup_match - 1'b1)) == {L1_ENTRIES{1'b0}});
       // helper: a valid entry holds one of the five sizes
@@ -95,6 +154,15 @@ bind gcr_l1cam gcr_fv_l1cam_prop #(
     .rst         (rst),
     .lookup_match(lookup_match),
     .fill_size   (fill_size),
+    .fill_allowed  (fill_allowed),
+    .fill_vpn      (fill_vpn),
+    .fill_kind     (fill_kind),
+    .fill_domain   (fill_domain),
+    .fill_asid     (fill_asid),
+    .fill_vmid     (fill_vmid),
+    .fill_global   (fill_s1perm[`GCR_S1_G]),
+    .fill_duplicate(duplicate),
+    .fill_target   (fill_target),
     .entry_valid (valid_reg),
     .entry_vpn   (vpn_reg),
     .entry_kind  (kind_reg),

@@ -173,6 +173,8 @@ module tb_l1tlb #(
     logic [43:0] s1ppn;
     logic [3:0]  gmode;
     logic [43:0] gppn;
+    logic        adue;
+    logic        gadue;
     logic [1:0]  bank;
     logic [8:0]  set;
     logic [1:0]  keygen;
@@ -180,6 +182,9 @@ module tb_l1tlb #(
 
   // translation result fields
   typedef struct packed {
+    logic        uretry;
+    logic        abit;
+    logic        implw;
     logic        s1valid;
     logic        impl;
     logic [37:0] gpage;
@@ -226,6 +231,8 @@ module tb_l1tlb #(
     v[`GCR_XREQ_S1PPN] = r.s1ppn;
     v[`GCR_XREQ_GMODE] = r.gmode;
     v[`GCR_XREQ_GPPN] = r.gppn;
+    v[`GCR_XREQ_ADUE] = r.adue;
+    v[`GCR_XREQ_GADUE] = r.gadue;
     return v;
   endfunction
 
@@ -241,6 +248,9 @@ module tb_l1tlb #(
     v[`GCR_XRES_GPAGE] = x.gpage;
     v[`GCR_XRES_IMPL] = x.impl;
     v[`GCR_XRES_S1VALID] = x.s1valid;
+    v[`GCR_XRES_IMPLW] = x.implw;
+    v[`GCR_XRES_ABIT] = x.abit;
+    v[`GCR_XRES_URETRY] = x.uretry;
     return v;
   endfunction
 
@@ -379,6 +389,7 @@ module tb_l1tlb #(
     bit first_ok;
     bit gstage_ok;
     logic [49:0] gpa;
+    logic [XRSP_W-1:0] value;
     needs_gpa = 0;
     first_ok = !first_checked(r) || first_stage_allows(r, x.s1perm);
     gstage_ok = !gstage_checked(r) || gstage_allows(r, x.gperm);
@@ -396,8 +407,11 @@ module tb_l1tlb #(
       `GCR_ST_GPF: begin
         // an implicit fault's offset comes in the low ppn bits, a final one's from the request
         if (x.s1valid && !first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
-        return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2),
-                        {x.gpage, x.impl ? x.ppn[11:0] : r.va[11:0]}, x.impl);
+        value = make_rsp(r.tag, '0, 1, cause_of(r.acc, 2),
+                         {x.gpage, x.impl ? x.ppn[11:0] : r.va[11:0]}, x.impl);
+        // the implicit write of an update is told apart only on an implicit fault
+        value[`GCR_XRSP_IMPLW] = x.impl && x.implw;
+        return value;
       end
       default: begin
         // a bus error in the final g-stage walk comes after the first-stage check
@@ -407,8 +421,65 @@ module tb_l1tlb #(
     endcase
   endfunction
 
+  // Re-send reasons of the release 1.2 decision table. A stage needs an update when its
+  // check passes with a and d taken as set, and a is clear, or d for a store.
+  localparam int RS_NONE = 0;
+  localparam int RS_FIRST_AD = 1;
+  localparam int RS_GSTAGE_AD = 2;
+  localparam int RS_GSTAGE_GPA = 3;
+  localparam int RS_ABIT = 4;
+  localparam int RS_URETRY = 5;
+
+  function automatic bit first_needs_ad(req_t r, logic [6:0] p);
+    logic [6:0] updated;
+    updated = p;
+    updated[`GCR_S1_A] = 1'b1;
+    updated[`GCR_S1_D] = 1'b1;
+    if (!first_checked(r) || !first_stage_allows(r, updated)) return 0;
+    return !p[`GCR_S1_A] || (r.acc == `GCR_ACC_STORE && !p[`GCR_S1_D]);
+  endfunction
+
+  function automatic bit gstage_needs_ad(req_t r, logic [5:0] p);
+    logic [5:0] updated;
+    updated = p;
+    updated[`GCR_GS_A] = 1'b1;
+    updated[`GCR_GS_D] = 1'b1;
+    if (!gstage_checked(r) || !gstage_allows(r, updated)) return 0;
+    return !p[`GCR_GS_A] || (r.acc == `GCR_ACC_STORE && !p[`GCR_GS_D]);
+  endfunction
+
+  // a walk of a private request is final: what it could not set becomes a fault
+  function automatic int resend_reason(req_t r, xres_t x, bit walk, bit private_req);
+    bit final_walk;
+    final_walk = walk && private_req;
+    if (x.uretry) return RS_URETRY;
+    if (x.status == `GCR_ST_OK) begin
+      if (first_checked(r) && !first_stage_allows(r, x.s1perm)) begin
+        return (r.adue && !final_walk && first_needs_ad(r, x.s1perm)) ? RS_FIRST_AD : RS_NONE;
+      end
+      if (gstage_checked(r) && !gstage_allows(r, x.gperm)) begin
+        if (!walk) return RS_GSTAGE_GPA;
+        return (r.gadue && !final_walk && gstage_needs_ad(r, x.gperm)) ? RS_GSTAGE_AD : RS_NONE;
+      end
+      return RS_NONE;
+    end
+    // a final g-stage fault comes after the first stage, whose d a store still sets
+    if (x.status != `GCR_ST_PF && x.s1valid && !x.impl && first_checked(r) &&
+        !first_stage_allows(r, x.s1perm)) begin
+      return (r.adue && !final_walk && first_needs_ad(r, x.s1perm)) ? RS_FIRST_AD : RS_NONE;
+    end
+    if (x.status == `GCR_ST_GPF && x.abit && r.gadue && !final_walk) return RS_ABIT;
+    return RS_NONE;
+  endfunction
+
+  // private: a forced walk, or the miss of a constant-time domain's request with an enable set
+  function automatic bit private_of(req_t r, bit forced, bit paced);
+    return forced || (paced && (r.adue || r.gadue));
+  endfunction
+
   // expected l2 request word for an mshr
   function automatic logic [L2REQ_W-1:0] expected_l2req(req_t r, bit forced, bit paced, int mshr);
+    logic [`GCR_PACC_W-1:0] pacc;
     logic [L2REQ_W-1:0] v;
     logic [1:0] kind;
     bit gstage_used;
@@ -431,6 +502,15 @@ module tb_l1tlb #(
     v[`GCR_L2REQ_FORCED] = forced;
     v[`GCR_L2REQ_CT] = paced;
     v[`GCR_L2REQ_SRC] = {4'(CORE), 1'(TLB), 1'(mshr)};
+    pacc = '0;
+    pacc[`GCR_PACC_ACC] = r.acc;
+    pacc[`GCR_PACC_PRIV] = r.priv;
+    pacc[`GCR_PACC_SUM] = r.sum;
+    pacc[`GCR_PACC_MXR] = r.mxr;
+    pacc[`GCR_PACC_ADUE] = r.adue;
+    pacc[`GCR_PACC_GADUE] = r.gadue;
+    pacc[`GCR_PACC_PRIVATE] = private_of(r, forced, paced);
+    v[`GCR_L2REQ_PACC] = pacc;
     return v;
   endfunction
 
@@ -579,6 +659,8 @@ module tb_l1tlb #(
     end
     x.gpage = (kind == `GCR_KIND_G) ? vpn : h3[63:26];
     x.impl = (x.status == `GCR_ST_GPF) && h3[22];
+    x.abit = x.impl && h3[24] && h3[25];
+    x.implw = x.impl && !x.abit && h3[24];
     x.s1valid = (kind == `GCR_KIND_VS) && (x.status != `GCR_ST_GPF || h3[23]);
     if (kind == `GCR_KIND_S && x.status == `GCR_ST_OK) x.s1valid = 1'b1;
     return x;
@@ -600,6 +682,7 @@ module tb_l1tlb #(
   bit knob_random_traffic = 0;
   bit knob_random_events = 0;
   int knob_fence_rate = 5;
+  int knob_enables = 0;
 
   // scheduled single-cycle events
   int sched_fence_cycle = -1;
@@ -705,12 +788,20 @@ module tb_l1tlb #(
   int cov_retry_waited;
   int cov_forced_hit;
   int cov_forced_l2;
+  int cov_hit_reason[6];
+  int cov_rsp_reason[6];
+  int cov_final_ad[2][2];
+  int cov_ad_fault_off[2][2];
+  int cov_implw;
+  int cov_private_on_miss;
+  int cov_replace_larger;
+  int cov_replace_equal;
+  int cov_napot_over;
+  int cov_nru_same_cycle;
   int cov_fence[4][8];
   int cov_domain_flush;
   int cov_reset_traffic;
   int cov_first_after_reset;
-  int cov_dup_dropped;
-  int cov_napot_dropped;
   int cov_replace_smaller;
   int cov_napot_replace;
   int cov_napot_hit;
@@ -779,6 +870,22 @@ module tb_l1tlb #(
     wake_q.delete();
   endfunction
 
+  // A/D failures that became faults: final private walks, and enables off (stage, access)
+  function automatic void cover_final(req_t r, xres_t x, logic [XRSP_W-1:0] value, bit final_walk);
+    bit store;
+    store = r.acc == `GCR_ACC_STORE;
+    if (value[`GCR_XRSP_IMPLW]) cov_implw++;
+    if (x.status != `GCR_ST_OK || !value[`GCR_XRSP_FAULT]) return;
+    if (first_checked(r) && !first_stage_allows(r, x.s1perm)) begin
+      if (!first_needs_ad(r, x.s1perm)) return;
+      if (final_walk) cov_final_ad[0][store]++;
+      else if (!r.adue) cov_ad_fault_off[0][store]++;
+    end else if (gstage_checked(r) && !gstage_allows(r, x.gperm) && gstage_needs_ad(r, x.gperm)) begin
+      if (final_walk) cov_final_ad[1][store]++;
+      else if (!r.gadue) cov_ad_fault_off[1][store]++;
+    end
+  endfunction
+
   // coverage of the permission rules that decided a result
   function automatic void cover_result(req_t r, xres_t x, logic [XRSP_W-1:0] rsp, int source);
     int fault_kind;
@@ -802,21 +909,17 @@ module tb_l1tlb #(
     end
   endfunction
 
-  // Reference fill with the quota rule; only what is certain is kept as certain. A fill is
-  // dropped under a colliding entry at least as large, and otherwise replaces every smaller
-  // colliding entry, taking the place of one of them.
+  // Reference fill with the quota rule; only what is certain is kept as certain. The newest
+  // fill wins: every colliding entry leaves, whatever its size, and the fill takes the place
+  // of one of them.
   function automatic void reference_fill(req_t r, xres_t x, int now, logic [NDOMAINS-1:0] flushed,
                                          logic [`GCR_QUOTA_W-1:0] domain_quota);
     entry_t fresh;
     int own_present;
     int own_all;
-    int total_present;
     int total_all;
-    bit large_present;
-    bit large_maybe;
-    bit small_present;
-    bit small_maybe;
-    bit napot_under;
+    int total_present;
+    bit collide_present;
     bit sure_free;
     bit replace_possible;
     bit insert_sure;
@@ -841,13 +944,9 @@ module tb_l1tlb #(
     fresh.maybe_cycle = now;
     own_present = 0;
     own_all = 0;
-    total_present = 0;
     total_all = 0;
-    large_present = 0;
-    large_maybe = 0;
-    small_present = 0;
-    small_maybe = 0;
-    napot_under = 0;
+    total_present = 0;
+    collide_present = 0;
     foreach (cache[i]) begin
       total_all++;
       if (!cache[i].maybe) total_present++;
@@ -855,52 +954,36 @@ module tb_l1tlb #(
         own_all++;
         if (!cache[i].maybe) own_present++;
       end
-      if (entries_collide(cache[i], fresh)) begin
-        if (cache[i].size >= fresh.size) begin
-          if (cache[i].maybe) large_maybe = 1;
-          else large_present = 1;
-          if (!cache[i].maybe && cache[i].size == `GCR_SIZE_64K && fresh.size == `GCR_SIZE_4K) napot_under = 1;
+      if (entries_collide(cache[i], fresh) && !cache[i].maybe) begin
+        collide_present = 1;
+        if (cache[i].size > fresh.size) begin
+          cov_replace_larger++;
+          if (cache[i].size == `GCR_SIZE_64K && fresh.size == `GCR_SIZE_4K) cov_napot_over++;
+        end else if (cache[i].size == fresh.size) begin
+          cov_replace_equal++;
         end else begin
-          if (cache[i].maybe) small_maybe = 1;
-          else small_present = 1;
+          cov_replace_smaller++;
+          if (fresh.size == `GCR_SIZE_64K) cov_napot_replace++;
         end
       end
     end
-    if (large_present) begin
-      cov_dup_dropped++;
-      if (napot_under) cov_napot_dropped++;
-      return;
+
+    // a colliding entry, if present, is cleared or written over; none outlives the fill
+    for (int i = cache.size() - 1; i >= 0; i--) begin
+      if (entries_collide(cache[i], fresh)) cache.delete(i);
     end
 
-    // a smaller entry that is surely present takes the fill, and nothing else is evicted
-    if (small_present && !large_maybe) begin
-      for (int i = cache.size() - 1; i >= 0; i--) begin
-        if (entries_collide(cache[i], fresh)) cache.delete(i);
-      end
+    // an entry surely present takes the fill, and nothing else is evicted
+    if (collide_present) begin
       cache.push_back(fresh);
       mru[r.dom] = fresh.uid;
-      cov_replace_smaller++;
-      if (fresh.size == `GCR_SIZE_64K) cov_napot_replace++;
       return;
     end
 
-    // Without a larger entry every smaller one that is present is replaced, so those only
-    // maybe present can be dropped from the reference. Under a larger entry only maybe
-    // present, the fill itself and every smaller entry become uncertain.
-    for (int i = cache.size() - 1; i >= 0; i--) begin
-      if (entries_collide(cache[i], fresh)) begin
-        if (!large_maybe) begin
-          cache.delete(i);
-        end else if (cache[i].size < fresh.size) begin
-          cache[i].maybe = 1;
-          cache[i].maybe_cycle = now;
-        end
-      end
-    end
     sure_free = own_all < int'(domain_quota) && total_all < L1_ENTRIES;
-    replace_possible = !sure_free && own_all > 0 && !small_present;
-    insert_sure = !large_maybe && (sure_free || own_present > 0);
-    insert_possible = sure_free || own_all > 0 || small_maybe
+    replace_possible = !sure_free && own_all > 0;
+    insert_sure = sure_free || own_present > 0;
+    insert_possible = sure_free || own_all > 0
                    || (own_present < int'(domain_quota) && total_present < L1_ENTRIES);
     if (replace_possible) begin
       cov_replace++;
@@ -944,8 +1027,6 @@ module tb_l1tlb #(
   // predicted action on an l2 response: 0 free, 1 resend, 2 wait, 3 resend forced
   function automatic int response_action(int m, logic [L2RSP_W-1:0] rsp, bit fence_now, bit wake_now);
     xres_t x;
-    bit needs_gpa;
-    logic [XRSP_W-1:0] unused;
     if (rsp[`GCR_L2RSP_RETRY]) return (v_wake[m] || wake_now) ? 1 : 2;
     if (fence_now) return 1;
     // a marked mshr keeps only a fill that entered its bank after the last mark
@@ -953,8 +1034,10 @@ module tb_l1tlb #(
       if (!rsp[`GCR_L2RSP_WALK] || s1_count_of(rsp) < v_mark_after[m]) return 1;
     end
     x = xres_t'(rsp[`GCR_L2RSP_XRES]);
-    unused = translated_result(tag_req[v_tag[m]], x, needs_gpa);
-    if (x.status == `GCR_ST_OK && needs_gpa && !rsp[`GCR_L2RSP_WALK]) return 3;
+    if (resend_reason(tag_req[v_tag[m]], x, rsp[`GCR_L2RSP_WALK],
+                      private_of(tag_req[v_tag[m]], v_forced[m], v_paced[m])) != RS_NONE) begin
+      return 3;
+    end
     return 0;
   endfunction
 
@@ -963,6 +1046,48 @@ module tb_l1tlb #(
     req_t r;
     r = tag_req[v_tag[m]];
     return wake_valid[r.bank] && wake_domain[r.bank*4+:4] == r.dom;
+  endfunction
+
+  // A private walk sets what its enables allow, or gives up with an update retry; an
+  // ordinary one returns the bits as read. Directed tests give a private walk's result
+  // of a page in world_private.
+  int knob_uretry = 0;
+  bit knob_update = 0;
+  xres_t world_private[string];
+  int private_retries[string];
+
+  // A walk's result is drawn at its grant and read again at its response from the page
+  // tables of its s1 cycle; an update retry is decided once, at the grant.
+  function automatic xres_t l2_view(int m, xres_t x, bit walk, bit at_grant);
+    req_t r;
+    r = tag_req[v_tag[m]];
+    if (!walk || !private_of(r, v_forced[m], v_paced[m])) return x;
+    if (at_grant && private_retries.exists(page_key(r)) && private_retries[page_key(r)] > 0) begin
+      private_retries[page_key(r)]--;
+      x.uretry = 1'b1;
+      return x;
+    end
+    if (world_private.exists(page_key(r))) return world_private[page_key(r)];
+    if (!knob_update) return x;
+    if (at_grant && chance(knob_uretry)) begin
+      x.uretry = 1'b1;
+      return x;
+    end
+    if (x.status == `GCR_ST_GPF && x.abit && r.gadue) begin
+      x.status = `GCR_ST_OK;
+      x.abit = 1'b0;
+      x.impl = 1'b0;
+      x.s1valid = kind_of(r) != `GCR_KIND_G;
+    end
+    if ((x.status == `GCR_ST_OK || x.s1valid) && r.adue && first_needs_ad(r, x.s1perm)) begin
+      x.s1perm[`GCR_S1_A] = 1'b1;
+      if (r.acc == `GCR_ACC_STORE) x.s1perm[`GCR_S1_D] = 1'b1;
+    end
+    if (x.status == `GCR_ST_OK && r.gadue && gstage_needs_ad(r, x.gperm)) begin
+      x.gperm[`GCR_GS_A] = 1'b1;
+      if (r.acc == `GCR_ACC_STORE) x.gperm[`GCR_GS_D] = 1'b1;
+    end
+    return x;
   endfunction
 
   // l2 model: answer to a granted request
@@ -979,6 +1104,7 @@ module tb_l1tlb #(
     end
     x = world_lookup(tag_req[v_tag[m]]);
     walk = v_forced[m] || x.status != `GCR_ST_OK || chance(knob_walk);
+    x = l2_view(m, x, walk, 1'b1);
     if (!walk) x.gpage = 38'(rnd64());
     rsp[`GCR_L2RSP_XRES] = pack_xres(x);
     rsp[`GCR_L2RSP_WALK] = walk;
@@ -1055,6 +1181,110 @@ module tb_l1tlb #(
     return -1;
   endfunction
 
+  // Placement and replacement marks of the CAM, for directed runs of 4 KiB kind S pages
+  // from reset. Each entry holds a mark; a hit marks its entry in the cycle after the
+  // lookup and a fill marks its target. Once every valid entry of a domain is marked, the
+  // domain's other marks are cleared, keeping the fill's when the fill and a hit of the
+  // domain land together. A fill takes its duplicate, else the first free entry under
+  // quota, else the first own entry neither marked nor hit in that cycle, else the first
+  // own entry not hit, else the first own entry.
+  bit nru_on = 0;
+  bit nru_valid[64];
+  logic [3:0] nru_dom[64];
+  logic [37:0] nru_vpn[64];
+  bit nru_mark[64];
+  int nru_touch = -1;
+  int nru_touch_next;
+  bit nru_fill;
+  logic [3:0] nru_fill_dom;
+  logic [37:0] nru_fill_vpn;
+
+  function automatic void nru_reset();
+    for (int i = 0; i < 64; i++) begin
+      nru_valid[i] = 0;
+      nru_mark[i] = 0;
+    end
+    nru_touch = -1;
+  endfunction
+
+  function automatic int nru_find(logic [3:0] dom, logic [37:0] vpn);
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (nru_valid[i] && nru_dom[i] == dom && nru_vpn[i] == vpn) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void nru_compare();
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (dut.u_cam.valid_reg[i] != nru_valid[i]) begin
+        fail($sformatf("entry %0d valid %0b, mark model %0b", i, dut.u_cam.valid_reg[i], nru_valid[i]));
+      end else if (nru_valid[i]) begin
+        if (dut.u_cam.vpn_reg[i] != nru_vpn[i]) fail($sformatf("entry %0d holds page %h, mark model %h", i,
+                                                               dut.u_cam.vpn_reg[i], nru_vpn[i]));
+        if (dut.u_cam.referenced_reg[i] != nru_mark[i]) begin
+          fail($sformatf("entry %0d mark %0b, mark model %0b", i, dut.u_cam.referenced_reg[i], nru_mark[i]));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void nru_close(logic [3:0] dom, int keep);
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (nru_valid[i] && nru_dom[i] == dom && !nru_mark[i]) return;
+    end
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (nru_valid[i] && nru_dom[i] == dom && i != keep) nru_mark[i] = 0;
+    end
+  endfunction
+
+  function automatic void nru_step();
+    int target;
+    int own;
+    int unmarked;
+    int quota_now;
+    int touch;
+    touch = nru_touch;
+    target = -1;
+    if (nru_fill) begin
+      own = 0;
+      unmarked = 0;
+      for (int i = 0; i < L1_ENTRIES; i++) begin
+        if (nru_valid[i] && nru_dom[i] == nru_fill_dom) begin
+          own++;
+          if (!nru_mark[i]) unmarked++;
+        end
+      end
+      if (touch >= 0 && nru_dom[touch] == nru_fill_dom && unmarked >= 2) cov_nru_same_cycle++;
+      quota_now = int'(p_quota[int'(nru_fill_dom)*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
+      target = nru_find(nru_fill_dom, nru_fill_vpn);
+      if (target < 0 && own < quota_now) begin
+        for (int i = L1_ENTRIES - 1; i >= 0; i--) if (!nru_valid[i]) target = i;
+      end
+      if (target < 0) begin
+        for (int pass = 0; pass < 3 && target < 0; pass++) begin
+          for (int i = L1_ENTRIES - 1; i >= 0; i--) begin
+            if (nru_valid[i] && nru_dom[i] == nru_fill_dom && (pass == 2 || i != touch)
+                && (pass != 0 || !nru_mark[i])) begin
+              target = i;
+            end
+          end
+        end
+      end
+      if (quota_now == 0) target = -1;
+    end
+    if (target >= 0) begin
+      nru_valid[target] = 1;
+      nru_dom[target] = nru_fill_dom;
+      nru_vpn[target] = nru_fill_vpn;
+      nru_mark[target] = 1;
+    end
+    if (touch >= 0 && nru_valid[touch]) nru_mark[touch] = 1;
+    if (target >= 0) nru_close(nru_fill_dom, target);
+    if (touch >= 0 && nru_valid[touch] && !(target >= 0 && nru_dom[touch] == nru_fill_dom)) begin
+      nru_close(nru_dom[touch], touch);
+    end
+  endfunction
+
   // one model step per clock edge
   task automatic model_step();
     int action;
@@ -1072,8 +1302,12 @@ module tb_l1tlb #(
     if (p_rst) begin
       if (p_req_ready) fail("request ready during reset");
       reset_model();
+      nru_reset();
       return;
     end
+    if (nru_on) nru_compare();
+    nru_fill = 0;
+    nru_touch_next = -1;
 
     // registered event outputs predicted in the previous step
     if (p_fault_valid != exp_fault_valid) begin
@@ -1126,7 +1360,7 @@ module tb_l1tlb #(
           bit needs_gpa;
           logic [XRSP_W-1:0] value;
           value = translated_result(r, pend_entries[i].xres, needs_gpa);
-          if (!needs_gpa) begin
+          if (resend_reason(r, pend_entries[i].xres, 0, 0) == RS_NONE) begin
             consistent.push_back(pend_entries[i]);
             tag_expect[pend_tag].push_back(value);
             cover_result(r, pend_entries[i].xres, value, 0);
@@ -1158,15 +1392,21 @@ module tb_l1tlb #(
         if (forced) begin
           int count;
           int only_uid;
+          int only_reason;
+          bit only_gstage_ad;
           count = 0;
           only_uid = 0;
+          only_reason = RS_NONE;
+          only_gstage_ad = 0;
           foreach (pend_entries[i]) begin
             bit needs_gpa;
             logic [XRSP_W-1:0] value;
             value = translated_result(r, pend_entries[i].xres, needs_gpa);
-            if (needs_gpa) begin
+            if (resend_reason(r, pend_entries[i].xres, 0, 0) != RS_NONE) begin
               count++;
               only_uid = pend_entries[i].uid;
+              only_reason = resend_reason(r, pend_entries[i].xres, 0, 0);
+              only_gstage_ad = r.gadue && gstage_needs_ad(r, pend_entries[i].xres.gperm);
             end else if (!pend_entries[i].maybe) begin
               fail($sformatf("tag %0d forced a walk on a present entry that passes", pend_tag));
             end
@@ -1174,6 +1414,9 @@ module tb_l1tlb #(
           if (count == 0) fail($sformatf("tag %0d forced a walk without a failing entry", pend_tag));
           mru[r.dom] = (count == 1) ? only_uid : -1;
           if (count == 1) begin
+            // a g-stage failure on a hit is walked again whatever its reason
+            if (only_reason == RS_GSTAGE_GPA && only_gstage_ad) cov_hit_reason[RS_GSTAGE_AD]++;
+            else cov_hit_reason[only_reason]++;
             confirm_uid(only_uid, pend_cycle);
             foreach (pend_entries[i]) begin
               if (pend_entries[i].uid != only_uid) remove_uid(pend_entries[i].uid);
@@ -1236,6 +1479,7 @@ module tb_l1tlb #(
       end
       if (p_l2req_valid[m] && v_state[m] == ST_SEND) begin
         seen_req = p_l2req[m*L2REQ_W+:L2REQ_W];
+        if (p_l2req_ready[m] && !v_forced[m] && private_of(tag_req[v_tag[m]], 0, v_paced[m])) cov_private_on_miss++;
         if (seen_req != expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)) begin
           fail($sformatf("mshr %0d request %h, expected %h", m, seen_req,
                          expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)));
@@ -1408,6 +1652,7 @@ module tb_l1tlb #(
         cov_bare[p_req.priv == `GCR_PRIV_M ? 0 : (p_req.virt ? 2 : 1)]++;
       end
       pend_entries.delete();
+      if (pend_class == CL_LOOKUP) nru_touch_next = nru_find(p_req.dom, p_req.va[49:12]);
       if (pend_class == CL_LOOKUP) begin
         foreach (cache[i]) begin
           if (entry_matches(cache[i], p_req)) pend_entries.push_back(cache[i]);
@@ -1483,7 +1728,10 @@ module tb_l1tlb #(
           end
         end
         3: begin
+          xres_t x;
+          x = xres_t'(p_l2rsp[`GCR_L2RSP_XRES]);
           v_state[m] = ST_SEND;
+          cov_rsp_reason[resend_reason(r, x, p_l2rsp[`GCR_L2RSP_WALK], private_of(r, v_forced[m], v_paced[m]))]++;
           v_forced[m] = 1;
           cov_forced_l2++;
         end
@@ -1495,6 +1743,7 @@ module tb_l1tlb #(
           value = translated_result(r, x, needs_gpa);
           tag_expect[v_tag[m]].push_back(value);
           cover_result(r, x, value, 1);
+          cover_final(r, x, value, p_l2rsp[`GCR_L2RSP_WALK] && private_of(r, v_forced[m], v_paced[m]));
           if (v_paced[m] && p_l2rsp[`GCR_L2RSP_WALK]) begin
             v_state[m] = ST_HOLD;
             v_held_word[m] = value;
@@ -1522,6 +1771,9 @@ module tb_l1tlb #(
           end
           if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT]) begin
             reference_fill(r, x, cycle, flushed_now, p_quota[int'(r.dom)*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
+            nru_fill = 1;
+            nru_fill_dom = r.dom;
+            nru_fill_vpn = r.va[49:12];
           end
         end
       endcase
@@ -1577,6 +1829,17 @@ module tb_l1tlb #(
                                            p_fence[`GCR_FENCE_DONLY]}]++;
       world_epoch++;
     end
+    // the mark model's pages are kind s, so only an address sfence of every asid reaches them
+    if (nru_on && fence_now) begin
+      for (int i = 0; i < L1_ENTRIES; i++) begin
+        if (p_fence[`GCR_FENCE_TYPE] != `GCR_FENCE_SFENCE || p_fence[`GCR_FENCE_ASV] || p_fence[`GCR_FENCE_DONLY]
+            || !p_fence[`GCR_FENCE_AV]) begin
+          fail("mark model given a fence it does not follow");
+        end else if (nru_vpn[i] == p_fence[`GCR_FENCE_VPN]) begin
+          nru_valid[i] = 0;
+        end
+      end
+    end
     if (p_flush_valid) begin
       for (int i = cache.size() - 1; i >= 0; i--) begin
         if (p_flush[cache[i].dom]) begin
@@ -1589,6 +1852,9 @@ module tb_l1tlb #(
 
     exp_hold = 0;
     for (int m = 0; m < 2; m++) if (v_state[m] != ST_IDLE && v_discards[m] >= 2) exp_hold = 1;
+
+    if (nru_on) nru_step();
+    nru_touch = nru_touch_next;
 
     // age watchdog
     if (cycle % 64 == 0) begin
@@ -1686,6 +1952,8 @@ module tb_l1tlb #(
     r.sum = chance(50);
     r.mxr = chance(50);
     r.gmxr = chance(50);
+    r.adue = chance(knob_enables);
+    r.gadue = chance(knob_enables);
     pick = rnd(100);
     if (pick < 3) r.priv = `GCR_PRIV_M;
     else if (pick < 4) r.priv = 2'd2;
@@ -1802,7 +2070,9 @@ module tb_l1tlb #(
         else s1 = lo + rnd(hi - lo + 1);
         saved = world_epoch;
         world_epoch = world_hist[s1%64];
-        rsp_payload[best][`GCR_L2RSP_XRES] = pack_xres(world_lookup(tag_req[v_tag[best]]));
+        if (!rsp_payload[best][`GCR_XRES_URETRY]) begin
+          rsp_payload[best][`GCR_L2RSP_XRES] = pack_xres(l2_view(best, world_lookup(tag_req[v_tag[best]]), 1'b1, 1'b0));
+        end
         world_epoch = saved;
         rsp_payload[best][`GCR_L2RSP_EPOCH] = 6'(epoch_hist[s1%64]);
       end
@@ -1960,6 +2230,9 @@ module tb_l1tlb #(
     knob_fault_all = 0;
     knob_peer = 0;
     knob_blocked = 0;
+    knob_enables = 0;
+    knob_update = 0;
+    knob_uretry = 0;
   endfunction
 
   task automatic wait_cycles(int n);
@@ -2286,6 +2559,89 @@ module tb_l1tlb #(
         if (hits != 1) fail($sformatf("entry used last was replaced (variant %0d)", variant));
       end
     end
+    set_quota_all(L1_ENTRIES);
+    wait_cycles(2);
+  endtask
+
+  // A hit and a fill of one domain in the same cycle while two or more of its entries are
+  // unmarked, for a fill into a free entry, over an own entry and over a duplicate (the
+  // forced walk of a store to a clean entry), at several timings. A fill at quota first
+  // closes the domain's round, so only its own entry stays marked. Every entry's mark is
+  // compared with the mark model in every cycle. The last variants take the hit in the other
+  // domain, whose round that hit closes.
+  task automatic test_nru_same_cycle();
+    context_t a;
+    context_t b;
+    int result;
+    int quota_now;
+    $display("test: replacement marks with a hit and a fill in one cycle");
+    set_knobs_quiet();
+    world_private.delete();
+    a = context_of(`GCR_KIND_S, 0, 1, 0);
+    b = context_of(`GCR_KIND_S, 1, 1, 0);
+    quota_now = (L1_ENTRIES >= 12) ? 6 : 4;
+    for (int variant = 0; variant < 54; variant++) begin
+      int placement;
+      int hit_page;
+      int offset;
+      bit other_hit;
+      req_t r;
+      placement = variant % 3;
+      offset = 1 + (variant / 3) % 6;
+      other_hit = variant >= 36;
+      hit_page = 2 + (variant / 3) % (quota_now - 1);
+      reset_dut(2);
+      set_quota_all(quota_now);
+      wait_cycles(2);
+      nru_on = 1;
+      fill_pages(b, 38'h8800, 2);
+      fill_pages(a, 38'h8900, quota_now);
+      r = make_req(a, 38'h8900 + 38'(quota_now), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+      run_one(r, result);
+      fill_pages(b, 38'h8810, 1);
+      if (variant >= 18 && !other_hit) begin
+        run_one(make_req(a, 38'h8900 + 38'(hit_page == 2 ? 3 : 2), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+      end
+      if (placement == 0) begin
+        logic [`GCR_FENCE_W-1:0] f;
+        f = '0;
+        f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+        f[`GCR_FENCE_AV] = 1'b1;
+        f[`GCR_FENCE_VPN] = 38'h8901;
+        fence_now(f);
+      end
+
+      // the fill, then a hit timed to land around the cycle of the fill
+      if (placement == 2) begin
+        r = svadu_req(a, 38'h8900 + 38'(quota_now), `GCR_ACC_STORE, 1, 0);
+        world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+      end else begin
+        r = make_req(a, 38'h8a00 + 38'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        world_override[page_key(r)] = ok_page(0, 0, 0);
+      end
+      knob_delay_min = 40;
+      knob_delay_max = 40;
+      issue(r);
+      while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_FLIGHT) rsp_due[m] = cycle + offset;
+      end
+      if (other_hit) issue(make_req(b, 38'h8800, `GCR_ACC_LOAD, `GCR_PRIV_S));
+      else issue(make_req(a, 38'h8900 + 38'(hit_page), `GCR_ACC_LOAD, `GCR_PRIV_S));
+      knob_delay_min = 5;
+      knob_delay_max = 5;
+      wait_idle();
+
+      // later fills at quota follow the marks
+      for (int k = 0; k < 3; k++) begin
+        fill_pages(a, 38'h8b00 + 38'(variant * 4 + k), 1);
+        run_one(make_req(a, 38'h8900 + 38'(2 + (hit_page + k) % (quota_now - 1)), `GCR_ACC_LOAD, `GCR_PRIV_S),
+                result);
+      end
+      nru_on = 0;
+    end
+    world_private.delete();
     set_quota_all(L1_ENTRIES);
     wait_cycles(2);
   endtask
@@ -2741,6 +3097,342 @@ module tb_l1tlb #(
     knob_walk = 50;
   endtask
 
+  // Release 1.2 decision table. Each case names the path of the request, how many times its
+  // MSHR was granted and whether it faulted, all from the rules; the model checks the words.
+  task automatic svadu_case(req_t r, int path, int sends, bit fault, string what);
+    int id;
+    int result;
+    int granted;
+    id = int'(r.id);
+    run_one(r, result);
+    granted = grants_of.exists(id) ? grants_of[id] : 0;
+    if (result != path) fail($sformatf("%s: path %0d, expected %0d", what, result, path));
+    if (granted != sends) fail($sformatf("%s: sent %0d times, expected %0d", what, granted, sends));
+    if (!answer_of.exists(id)) fail($sformatf("%s: no answer", what));
+    else if (answer_of[id][`GCR_XRSP_FAULT] != fault) fail($sformatf("%s: fault %0b, expected %0b", what,
+                                                                   answer_of[id][`GCR_XRSP_FAULT], fault));
+  endtask
+
+  function automatic req_t svadu_req(context_t c, logic [37:0] vpn, logic [1:0] acc, bit adue, bit gadue);
+    req_t r;
+    r = make_req(c, vpn, acc, `GCR_PRIV_S);
+    r.adue = adue;
+    r.gadue = gadue;
+    return r;
+  endfunction
+
+  function automatic xres_t page_with(logic [2:0] size, bit first_a, bit first_d, bit gstage_a, bit gstage_d);
+    xres_t x;
+    x = ok_page(size, size, 0);
+    x.s1perm[`GCR_S1_A] = first_a;
+    x.s1perm[`GCR_S1_D] = first_d;
+    x.gperm[`GCR_GS_A] = gstage_a;
+    x.gperm[`GCR_GS_D] = gstage_d;
+    return x;
+  endfunction
+
+  // l1 hits: a store to a clean page, at each stage, with each enable
+  task automatic test_svadu_hits();
+    context_t s_ctx;
+    context_t vs_ctx;
+    req_t r;
+    xres_t clean;
+    $display("test: a/d decisions on l1 hits");
+    set_knobs_quiet();
+    flush_all();
+    world_private.delete();
+    s_ctx = context_of(`GCR_KIND_S, 0, 1, 0);
+    vs_ctx = context_of(`GCR_KIND_VS, 4'(1 % NDOMAINS), 1, 7);
+
+    // first stage: the fault of release 1.1 without adue, a forced walk with it, and the
+    // updated entry replaces the clean one so that the next store hits
+    r = svadu_req(s_ctx, 38'h9100, `GCR_ACC_LOAD, 0, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 0, "load of a clean page");
+    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 1, "store to a clean hit, adue 0");
+    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 0, 1), OUT_HIT, 0, 1, "store to a clean hit, gadue only");
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 1, 0), OUT_FORCED, 1, 0, "store to a clean hit, adue 1");
+    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store after the update");
+
+    // g stage: every g-stage failure on a hit is walked again; gadue decides what the
+    // forced walk may set, and its result is final
+    r = svadu_req(vs_ctx, 38'h9200, `GCR_ACC_LOAD, 0, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+    svadu_case(r, OUT_MISS, 1, 0, "load of a g-stage clean page");
+    svadu_case(svadu_req(vs_ctx, 38'h9200, `GCR_ACC_STORE, 0, 0), OUT_FORCED, 1, 1, "g-stage clean hit, gadue 0");
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(svadu_req(vs_ctx, 38'h9200, `GCR_ACC_STORE, 0, 1), OUT_FORCED, 1, 0, "g-stage clean hit, gadue 1");
+    svadu_case(svadu_req(vs_ctx, 38'h9200, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store after the g-stage update");
+
+    // the first stage decides first: a clean first-stage page without adue faults from the hit
+    // even when the g stage could be updated
+    r = svadu_req(vs_ctx, 38'h9300, `GCR_ACC_LOAD, 0, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 0);
+    svadu_case(r, OUT_MISS, 1, 0, "load of a page clean at both stages");
+    svadu_case(svadu_req(vs_ctx, 38'h9300, `GCR_ACC_STORE, 0, 1), OUT_HIT, 0, 1, "first stage ahead of the g stage");
+    // with adue the forced walk sets the first stage only, so the g stage faults, finally
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+    svadu_case(svadu_req(vs_ctx, 38'h9300, `GCR_ACC_STORE, 1, 0), OUT_FORCED, 1, 1, "first stage set, g stage final");
+
+    // a first-stage failure other than a or d is a fault with either enable
+    r = svadu_req(s_ctx, 38'h9400, `GCR_ACC_LOAD, 0, 0);
+    clean = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    clean.s1perm[`GCR_S1_W] = 1'b0;
+    world_override[page_key(r)] = clean;
+    svadu_case(r, OUT_MISS, 1, 0, "load of a read-only clean page");
+    svadu_case(svadu_req(s_ctx, 38'h9400, `GCR_ACC_STORE, 1, 1), OUT_HIT, 0, 1, "store to a read-only page, adue 1");
+    world_private.delete();
+  endtask
+
+  // A=0 is never cached: a fetch, load or HLVX of such a page misses every time
+  task automatic test_svadu_unaccessed();
+    $display("test: pages with a clear are not cached");
+    set_knobs_quiet();
+    flush_all();
+    world_private.delete();
+    for (int kind = 0; kind < 3; kind++) begin
+      context_t c;
+      c = context_of(2'(kind), 4'(2 % NDOMAINS), 1, 9);
+      for (int acc = 0; acc < 4; acc++) begin
+        req_t r;
+        logic [37:0] vpn;
+        if (acc == `GCR_ACC_STORE) continue;
+        vpn = 38'h9500 + 38'(kind * 16 + acc);
+        r = svadu_req(c, vpn, 2'(acc), 0, 0);
+        world_override[page_key(r)] = page_with(`GCR_SIZE_4K, kind == `GCR_KIND_G, 1, kind == `GCR_KIND_S, 1);
+        knob_walk = 100;
+        svadu_case(r, OUT_MISS, 1, 1, "first access to a page with a clear");
+        svadu_case(svadu_req(c, vpn, 2'(acc), 0, 0), OUT_MISS, 1, 1, "second access to a page with a clear");
+        // the private walk cannot set it either: the answer is final and nothing is cached
+        svadu_case(svadu_req(c, vpn, 2'(acc), 1, 1), OUT_MISS, 2, 1, "access with enables, update refused");
+        svadu_case(svadu_req(c, vpn, 2'(acc), 0, 0), OUT_MISS, 1, 1, "access after the refused update");
+        // once the walk sets a, the page is cached
+        world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+        svadu_case(svadu_req(c, vpn, 2'(acc), 1, 1), OUT_MISS, 2, 0, "access with enables, a set");
+        svadu_case(svadu_req(c, vpn, 2'(acc), 0, 0), OUT_HIT, 0, 0, "access after a was set");
+      end
+    end
+    knob_walk = 50;
+    world_private.delete();
+  endtask
+
+  // l2 responses: l2 hits, ordinary walks, the a-bit guest-page fault and update retries
+  task automatic test_svadu_responses();
+    context_t s_ctx;
+    context_t vs_ctx;
+    context_t g_ctx;
+    req_t r;
+    xres_t x;
+    $display("test: a/d decisions on l2 responses");
+    set_knobs_quiet();
+    flush_all();
+    world_private.delete();
+    private_retries.delete();
+    s_ctx = context_of(`GCR_KIND_S, 4'(3 % NDOMAINS), 1, 0);
+    vs_ctx = context_of(`GCR_KIND_VS, 4'(3 % NDOMAINS), 2, 7);
+    g_ctx = context_of(`GCR_KIND_G, 4'(3 % NDOMAINS), 1, 9);
+
+    // an l2 hit that needs d at the first stage
+    knob_walk = 0;
+    r = svadu_req(s_ctx, 38'ha100, `GCR_ACC_STORE, 1, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(r, OUT_MISS, 2, 0, "l2 hit, first-stage d, adue 1");
+    r = svadu_req(s_ctx, 38'ha101, `GCR_ACC_STORE, 0, 1);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 1, "l2 hit, first-stage d, adue 0");
+
+    // an ordinary walk that stops at a g-stage leaf with a clear, kind g and kind vs
+    knob_walk = 100;
+    for (int k = 0; k < 2; k++) begin
+      context_t c;
+      c = (k == 0) ? g_ctx : vs_ctx;
+      r = svadu_req(c, 38'ha200 + 38'(k), `GCR_ACC_LOAD, 0, 1);
+      world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 0, 0);
+      world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+      svadu_case(r, OUT_MISS, 2, 0, "walk, g-stage a, gadue 1");
+      r = svadu_req(c, 38'ha210 + 38'(k), `GCR_ACC_LOAD, 1, 0);
+      world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 0, 0);
+      svadu_case(r, OUT_MISS, 1, 1, "walk, g-stage a, gadue 0");
+      // a store whose private walk leaves d clear gets the guest-page fault, finally
+      r = svadu_req(c, 38'ha220 + 38'(k), `GCR_ACC_STORE, 0, 1);
+      world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+      world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+      svadu_case(r, OUT_MISS, 2, 1, "walk, g-stage d, private walk final");
+    end
+
+    // first-stage a clear at a walk, kind vs: the walk stopped at the vs leaf
+    r = svadu_req(vs_ctx, 38'ha300, `GCR_ACC_FETCH, 1, 0);
+    x = page_with(`GCR_SIZE_4K, 0, 1, 0, 0);
+    world_override[page_key(r)] = x;
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(r, OUT_MISS, 2, 0, "walk, first-stage a, adue 1");
+    r = svadu_req(vs_ctx, 38'ha301, `GCR_ACC_FETCH, 0, 1);
+    world_override[page_key(r)] = x;
+    svadu_case(r, OUT_MISS, 1, 1, "walk, first-stage a, adue 0");
+
+    // the a-bit guest-page fault of an implicit read: gadue decides
+    x = '0;
+    x.status = `GCR_ST_GPF;
+    x.impl = 1'b1;
+    x.abit = 1'b1;
+    x.gpage = 38'h1234567;
+    x.ppn = 44'h358;
+    r = svadu_req(vs_ctx, 38'ha400, `GCR_ACC_LOAD, 0, 1);
+    world_override[page_key(r)] = x;
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(r, OUT_MISS, 2, 0, "a-bit guest-page fault, gadue 1");
+    r = svadu_req(vs_ctx, 38'ha401, `GCR_ACC_LOAD, 1, 0);
+    world_override[page_key(r)] = x;
+    svadu_case(r, OUT_MISS, 1, 1, "a-bit guest-page fault, gadue 0");
+    if (!answer_of[int'(r.id)][`GCR_XRSP_IMPL]) fail("a-bit guest-page fault lost its implicit flag");
+
+    // the implicit write of a vs update: the fault carries both flags
+    r = svadu_req(vs_ctx, 38'ha500, `GCR_ACC_STORE, 1, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    x = '0;
+    x.status = `GCR_ST_GPF;
+    x.impl = 1'b1;
+    x.implw = 1'b1;
+    x.gpage = 38'h2345678;
+    x.ppn = 44'h7f8;
+    world_private[page_key(r)] = x;
+    svadu_case(r, OUT_MISS, 2, 1, "implicit write of a vs update");
+    if (!answer_of[int'(r.id)][`GCR_XRSP_IMPLW]) fail("implicit-write flag not reported");
+
+    // update retries: each one walks again, forced
+    r = svadu_req(s_ctx, 38'ha600, `GCR_ACC_LOAD, 1, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 0, 0, 1, 1);
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    private_retries[page_key(r)] = 2;
+    svadu_case(r, OUT_MISS, 4, 0, "two update retries");
+    knob_walk = 50;
+    world_private.delete();
+    private_retries.delete();
+  endtask
+
+  // private-on-miss requests of a constant-time domain, and the finality of their walks
+  task automatic test_svadu_private();
+    context_t c;
+    req_t r;
+    int d;
+    $display("test: private-on-miss requests");
+    set_knobs_quiet();
+    set_pacing_off();
+    flush_all();
+    world_private.delete();
+    private_retries.delete();
+    d = 4 % NDOMAINS;
+    ct_en_value[d] = 1;
+    ct_dl_value[d] = 40;
+    wait_cycles(2);
+    c = context_of(`GCR_KIND_VS, 4'(d), 1, 7);
+
+    // the walk of a private request is final
+    knob_walk = 100;
+    r = svadu_req(c, 38'hb100, `GCR_ACC_LOAD, 1, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 0, 0, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 1, "private walk with a clear, final");
+    r = svadu_req(c, 38'hb101, `GCR_ACC_STORE, 0, 1);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+    svadu_case(r, OUT_MISS, 1, 1, "private walk with g-stage d clear, final");
+    r = svadu_req(c, 38'hb102, `GCR_ACC_STORE, 0, 1);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 0, "private walk that set d");
+    // an update retry of a private-on-miss walk is walked again, forced
+    r = svadu_req(c, 38'hb103, `GCR_ACC_LOAD, 1, 1);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    private_retries[page_key(r)] = 1;
+    svadu_case(r, OUT_MISS, 2, 0, "private-on-miss update retry");
+
+    // an l2 hit of a private-on-miss request is not final
+    knob_walk = 0;
+    r = svadu_req(c, 38'hb200, `GCR_ACC_STORE, 1, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(r, OUT_MISS, 2, 0, "private-on-miss l2 hit needing d");
+
+    // without enables the request is not private, and its walk faults as in release 1.1
+    knob_walk = 100;
+    r = svadu_req(c, 38'hb300, `GCR_ACC_LOAD, 0, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 0, 0, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 1, "paced request without enables");
+    knob_walk = 50;
+    set_pacing_off();
+    world_private.delete();
+    private_retries.delete();
+    wait_cycles(2);
+  endtask
+
+  // the newest fill wins over a larger, an equal and a smaller entry
+  task automatic test_newest_fill();
+    context_t c;
+    req_t r;
+    logic [37:0] base;
+    $display("test: newest fill wins");
+    set_knobs_quiet();
+    world_private.delete();
+    c = context_of(`GCR_KIND_S, 4'(5 % NDOMAINS), 3, 0);
+    base = 38'h7c00;
+
+    // larger: a clean 2 MiB entry, then a store whose private walk returns a dirty 4 KiB page
+    flush_all();
+    r = svadu_req(c, base + 38'h5, `GCR_ACC_LOAD, 0, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_2M, 1, 0, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 0, "clean 2 MiB fill");
+    svadu_case(svadu_req(c, base + 38'h9, `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit in the 2 MiB entry");
+    r = svadu_req(c, base + 38'h9, `GCR_ACC_STORE, 1, 0);
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    svadu_case(r, OUT_FORCED, 1, 0, "store over a clean 2 MiB entry");
+    svadu_case(svadu_req(c, base + 38'h9, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store hits the dirty 4 KiB entry");
+    napot_expect(c, base + 38'ha, 1, 0, "2 MiB entry cleared by a 4 KiB fill");
+
+    // smaller: a clean 4 KiB entry, then a dirty 2 MiB page over it
+    flush_all();
+    r = svadu_req(c, base + 38'h5, `GCR_ACC_LOAD, 0, 0);
+    world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    svadu_case(r, OUT_MISS, 1, 0, "clean 4 KiB fill");
+    r = svadu_req(c, base + 38'h5, `GCR_ACC_STORE, 1, 0);
+    world_private[page_key(r)] = page_with(`GCR_SIZE_2M, 1, 1, 1, 1);
+    svadu_case(r, OUT_FORCED, 1, 0, "store over a clean 4 KiB entry");
+    napot_expect(c, base + 38'h40, 1, 1, "2 MiB entry after replacing a 4 KiB one");
+
+    // equal: two misses of one page outstanding, answered with different frames
+    flush_all();
+    for (int k = 0; k < 2; k++) begin
+      req_t first;
+      req_t second;
+      xres_t older;
+      xres_t newer;
+      first = svadu_req(c, base + 38'h100 + 38'(k), `GCR_ACC_LOAD, 0, 0);
+      second = svadu_req(c, base + 38'h100 + 38'(k), `GCR_ACC_LOAD, 0, 0);
+      older = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+      newer = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+      world_override[page_key(first)] = older;
+      knob_walk = 100;
+      knob_delay_min = 20;
+      knob_delay_max = 20;
+      issue(first);
+      issue(second);
+      while (v_state[0] != ST_FLIGHT || v_state[1] != ST_FLIGHT) @(negedge clk);
+      // the second walk reads the page tables after the first answer has filled
+      for (int m = 0; m < 2; m++) begin
+        if (tag_req[v_tag[m]].id == second.id) rsp_due[m] = rsp_due[m] + 12;
+      end
+      while (!answer_of.exists(int'(first.id))) @(negedge clk);
+      world_override[page_key(first)] = newer;
+      wait_idle();
+      knob_walk = 50;
+      knob_delay_min = 5;
+      knob_delay_max = 5;
+      if (outcome[int'(second.id)] != OUT_MISS) fail("second miss of one page not sent");
+      svadu_case(svadu_req(c, base + 38'h100 + 38'(k), `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit after two equal fills");
+    end
+    world_private.delete();
+  endtask
+
   function automatic void set_pacing_off();
     for (int d = 0; d < NDOMAINS; d++) ct_en_value[d] = 0;
     knob_peer = 0;
@@ -3062,8 +3754,8 @@ module tb_l1tlb #(
       wait_cycles(2);
     end
 
-    // both misses outstanding, answered 64 KiB first (the 4 KiB fill is dropped) and 4 KiB
-    // first (the 64 KiB fill replaces it)
+    // both misses outstanding, answered 64 KiB first (the 4 KiB fill replaces it and the
+    // other pages miss) and 4 KiB first (the 64 KiB fill replaces it)
     for (int order = 0; order < 2; order++) begin
       context_t c;
       int narrow;
@@ -3092,7 +3784,8 @@ module tb_l1tlb #(
       end else if (answer_cycle_of[int'(first.id)] >= answer_cycle_of[int'(second.id)]) begin
         fail("overlapping misses answered out of order");
       end
-      napot_expect(c, base, 16, 16, order == 0 ? "64 KiB then 4 KiB" : "4 KiB then 64 KiB, both outstanding");
+      napot_expect(c, base, 16, order == 0 ? 1 : 16,
+                   order == 0 ? "64 KiB then 4 KiB" : "4 KiB then 64 KiB, both outstanding");
     end
 
     // a fence of each page removes the entry, for each fence type and its kind
@@ -3216,6 +3909,8 @@ module tb_l1tlb #(
       r.sum = chance(50);
       r.mxr = chance(50);
       r.gmxr = chance(50);
+      r.adue = chance(40);
+      r.gadue = chance(40);
       x = '0;
       x.status = chance(70) ? `GCR_ST_OK : 2'(rnd(4));
       x.ppn = 44'(rnd64());
@@ -3231,6 +3926,8 @@ module tb_l1tlb #(
       if (kind == `GCR_KIND_G) x.s1perm = '0;
       x.gpage = 38'(rnd64());
       x.impl = chance(50);
+      x.abit = x.status == `GCR_ST_GPF && x.impl && chance(40);
+      x.implw = x.impl && !x.abit && chance(30);
       x.s1valid = kind == `GCR_KIND_VS ? chance(50) : kind == `GCR_KIND_S;
       world_override[page_key(r)] = x;
       issue(r);
@@ -3244,6 +3941,8 @@ module tb_l1tlb #(
         again.sum = chance(50);
         again.mxr = chance(50);
         again.gmxr = chance(50);
+        again.adue = chance(40);
+        again.gadue = chance(40);
         issue(again);
       end
       if (i % 4 == 3) wait_idle();
@@ -3346,6 +4045,10 @@ module tb_l1tlb #(
       knob_delay_max = knob_delay_min + rnd(30);
       knob_walk = rnd(101);
       knob_fence_rate = chance(30) ? 20 : rnd(6);
+      // a/d enables in about half of the phases, with private walks that update or retry
+      knob_enables = chance(50) ? 0 : 20 + rnd(81);
+      knob_update = 1;
+      knob_uretry = rnd(15);
       // pacing in about half of the phases, with the other l1's releases and a blocked port
       knob_peer = chance(50) ? 5 + rnd(20) : 0;
       knob_blocked = chance(30) ? rnd(10) : 0;
@@ -3359,6 +4062,9 @@ module tb_l1tlb #(
     knob_random_traffic = 0;
     knob_random_events = 0;
     wait_idle();
+    knob_enables = 0;
+    knob_update = 0;
+    knob_uretry = 0;
     set_quota_all(L1_ENTRIES);
     set_pacing_off();
   endtask
@@ -3391,8 +4097,9 @@ module tb_l1tlb #(
     require(cov_domain_flush > 0, "domain flush");
     require(cov_reset_traffic > 0, "reset under traffic");
     require(cov_first_after_reset > 0, "request in the first cycle after reset");
-    require(cov_dup_dropped > 0, "duplicate fill dropped");
-    require(cov_napot_dropped > 0, "4 KiB fill dropped under a 64 KiB entry");
+    require(cov_replace_larger > 0, "fill replacing a larger entry");
+    require(cov_replace_equal > 0, "fill replacing an entry of its own size");
+    require(cov_napot_over > 0, "4 KiB fill replacing a 64 KiB entry");
     require(cov_replace_smaller > 0, "fill replacing smaller entries");
     require(cov_napot_replace > 0, "64 KiB fill replacing a 4 KiB entry");
     require(cov_napot_hit > 0, "hit on a 64 KiB entry");
@@ -3425,6 +4132,21 @@ module tb_l1tlb #(
     require(cov_fault_record > 0, "walk fault record");
     require(cov_gmxr_kept_apart > 0, "entry with g-stage mxr kept from a request without it");
     require(cov_s1_before_bus_error > 0, "first-stage fault ahead of a bus error");
+    require(cov_hit_reason[RS_FIRST_AD] > 0, "l1 hit re-sent for a first-stage update");
+    require(cov_hit_reason[RS_GSTAGE_AD] > 0, "l1 hit re-sent for a g-stage update");
+    require(cov_hit_reason[RS_GSTAGE_GPA] > 0, "l1 hit re-sent for a g-stage gpa");
+    for (int k = RS_FIRST_AD; k <= RS_URETRY; k++) begin
+      require(cov_rsp_reason[k] > 0, $sformatf("l2 response re-sent for reason %0d", k));
+    end
+    for (int st = 0; st < 2; st++) begin
+      for (int store = 0; store < 2; store++) begin
+        require(cov_final_ad[st][store] > 0, $sformatf("final private walk fault, stage %0d store %0d", st, store));
+        require(cov_ad_fault_off[st][store] > 0, $sformatf("a/d fault with the enable off, stage %0d store %0d", st, store));
+      end
+    end
+    require(cov_implw > 0, "implicit-write guest-page fault");
+    require(cov_private_on_miss > 0, "private-on-miss request");
+    require(cov_nru_same_cycle > 0, "hit and fill of one domain in one cycle with two unmarked entries");
   endfunction
 
   initial begin
@@ -3486,12 +4208,18 @@ module tb_l1tlb #(
     test_quota();
     test_replacement();
     test_recent_use();
+    test_nru_same_cycle();
     test_fence_filter(96);
     test_domain_flush();
     test_stale_sweep();
     test_fresh_fill();
     test_retry();
     test_forced_walk();
+    test_svadu_hits();
+    test_svadu_unaccessed();
+    test_svadu_responses();
+    test_svadu_private();
+    test_newest_fill();
     test_gmxr_history();
     test_napot();
     test_napot_recent_use();
@@ -3509,10 +4237,15 @@ module tb_l1tlb #(
       $display("tb_l1tlb: requests %0d: immediate %0d hit %0d miss %0d forced %0d dropped by reset %0d",
                outcome.size(), kinds[OUT_IMMEDIATE], kinds[OUT_HIT], kinds[OUT_MISS], kinds[OUT_FORCED],
                kinds[OUT_NONE]);
-      $display("tb_l1tlb: retries latched %0d waited %0d, forced from l2 %0d, duplicates %0d, replacements %0d",
-               cov_retry_latched, cov_retry_waited, cov_forced_l2, cov_dup_dropped, cov_replace);
-      $display("tb_l1tlb: 64 KiB hits %0d, fills over smaller entries %0d (64 KiB %0d), small fills dropped %0d, fences of another page %0d",
-               cov_napot_hit, cov_replace_smaller, cov_napot_replace, cov_napot_dropped, cov_napot_fence_other);
+      $display("tb_l1tlb: retries latched %0d waited %0d, forced from l2 %0d, replacements %0d",
+               cov_retry_latched, cov_retry_waited, cov_forced_l2, cov_replace);
+      $display("tb_l1tlb: 64 KiB hits %0d, fills over smaller entries %0d (64 KiB %0d), over equal %0d, over larger %0d (4 KiB over 64 KiB %0d), fences of another page %0d",
+               cov_napot_hit, cov_replace_smaller, cov_napot_replace, cov_replace_equal, cov_replace_larger,
+               cov_napot_over, cov_napot_fence_other);
+      $display("tb_l1tlb: re-sent from hits %0d/%0d/%0d, from responses %0d/%0d/%0d/%0d/%0d, private on miss %0d, same-cycle marks %0d",
+               cov_hit_reason[RS_FIRST_AD], cov_hit_reason[RS_GSTAGE_AD], cov_hit_reason[RS_GSTAGE_GPA],
+               cov_rsp_reason[RS_FIRST_AD], cov_rsp_reason[RS_GSTAGE_AD], cov_rsp_reason[RS_GSTAGE_GPA],
+               cov_rsp_reason[RS_ABIT], cov_rsp_reason[RS_URETRY], cov_private_on_miss, cov_nru_same_cycle);
     end
     $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, offered and waiting %0d, held back %0d/%0d, drain %0d (hit at fence %0d), hold %0d, fault records %0d",
              cov_ct_ontime, cov_ct_late, cov_ct_port_blocked, cov_ct_refetch, cov_ct_shown_pending, cov_ct_collision,
