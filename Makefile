@@ -132,6 +132,13 @@ MAX_TESTS     += napot_reserved napot_mixed napot_random
 HARNESS_ARGS_max_napot_mixed ?= +copies=1
 HARNESS_ARGS_max_napot_random ?= +count=40
 
+# hardware A/D update: every mode, coalescing, fills, retries, bus errors, fences, constant time and targets
+HARNESS_TESTS += svadu_modes svadu_zero svadu_newest_fill svadu_napot svadu_bus_errors svadu_coalesce \
+  svadu_retry svadu_fence_write svadu_ct svadu_perf
+MAX_TESTS     += svadu_modes svadu_zero svadu_coalesce svadu_retry svadu_fence_write svadu_bus_errors
+HARNESS_ARGS_max_svadu_coalesce ?= +rounds=4
+HARNESS_ARGS_max_svadu_fence_write ?= +fences=8
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
@@ -317,7 +324,7 @@ SPIKE_MEMORY  := -m0x80000000:0x80000000,0xf0000000000000:0x10000000000
 .PHONY: spike
 spike: $(SPIKE_DIR)/spike_check $(SPIKE_DIR)/probe.elf | $(SPIKE_VENV)/bin/spike
 	rm -f $(SPIKE_DIR)/commit.log
-	$(SPIKE) --isa=rv64gc_svnapot $(SPIKE_MEMORY) --instructions=20000000 -l --log-commits \
+	$(SPIKE) --isa=rv64gc_svnapot_svadu $(SPIKE_MEMORY) --instructions=20000000 -l --log-commits \
 	  --log=$(SPIKE_DIR)/commit.log $(SPIKE_DIR)/probe.elf || echo "spike: simulator exited with $$?"
 	$(SPIKE_DIR)/spike_check compare $(SPIKE_DIR)/expected.txt $(SPIKE_DIR)/probe.sym \
 	  $(SPIKE_DIR)/commit.log

@@ -49,8 +49,38 @@ uint64_t TableBuilder::pte_address(const Space& space, uint64_t address, int lev
   }
 }
 
+void TableBuilder::set_ad_clearing(const AdClearing& clearing) {
+  // the sequence restarts only when the seed changes
+  if (clearing.seed != ad_clearing_.seed) ad_random_ = clearing.seed;
+  ad_clearing_ = clearing;
+}
+
+uint64_t TableBuilder::thin_ad(uint64_t flags, const AdShare& share) {
+  bool leaf = (flags & kPteV) && (flags & (kPteR | kPteX));
+  if (!leaf || !ad_clearing_.enabled()) return flags;
+
+  // splitmix64
+  ad_random_ += 0x9e3779b97f4a7c15ull;
+  uint64_t z = ad_random_;
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  z ^= z >> 31;
+
+  unsigned roll = z % 100;
+  if ((flags & kPteA) && roll < share.a_clear) return flags & ~kPteA;
+  roll = (z >> 32) % 100;
+  if ((flags & kPteA) && (flags & kPteD) && roll < share.d_clear) return flags & ~kPteD;
+  return flags;
+}
+
 uint64_t TableBuilder::map(const Space& space, uint64_t address, int level, uint64_t ppn,
                            uint64_t flags, uint64_t time, int scope, bool global_pointer) {
+  flags = thin_ad(flags, space.g_stage ? ad_clearing_.g_leaf : ad_clearing_.first);
+  return map_exact(space, address, level, ppn, flags, time, scope, global_pointer);
+}
+
+uint64_t TableBuilder::map_exact(const Space& space, uint64_t address, int level, uint64_t ppn,
+                                 uint64_t flags, uint64_t time, int scope, bool global_pointer) {
   uint64_t slot = pte_address(space, address, level, true, global_pointer);
   if (!slot) {
     std::fprintf(stderr, "map %llx level %d blocked by a superpage\n",
@@ -77,7 +107,9 @@ void TableBuilder::write_pte(const Space& space, uint64_t address, int level, ui
 uint64_t GuestBuilder::alloc_guest_table() {
   uint64_t gppn = next_gppn_++;
   uint64_t host = host_.alloc_table_pages(1, 1);
-  host_.map(g_space_, gppn << 12, 0, host, kPteV | kPteR | kPteW | kPteU | kPteA | kPteD);
+  uint64_t flags = kPteV | kPteR | kPteW | kPteU | kPteA | kPteD;
+  flags = host_.thin_ad(flags, host_.ad_clearing().g_tables);
+  host_.map_exact(g_space_, gppn << 12, 0, host, flags);
   table_host_[gppn] = host;
   return gppn;
 }
@@ -122,6 +154,7 @@ uint64_t GuestBuilder::map(const Space& vs_space, uint64_t va, int level, uint64
                            uint64_t flags, uint64_t time, int scope) {
   uint64_t slot = pte_host_address(vs_space, va, level, true);
   if (!slot) std::abort();
+  flags = host_.thin_ad(flags, host_.ad_clearing().first);
   host_.memory().write(slot, make_pte(gppn, flags), time, scope);
   return slot;
 }

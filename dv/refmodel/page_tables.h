@@ -28,6 +28,26 @@ struct Mapping {
 
 constexpr uint64_t kLeafFlags = kPteV | kPteA | kPteD;
 
+// leaves written with A or D clear, for tests of hardware A/D update. Each
+// share is in percent of the leaves of its kind that were asked for with the
+// bit set. A leaf that loses A keeps D as asked, and D is cleared only on
+// leaves that keep A.
+struct AdShare {
+  unsigned a_clear = 0;
+  unsigned d_clear = 0;
+};
+
+struct AdClearing {
+  AdShare first;     // S and VS leaves
+  AdShare g_leaf;    // G-stage leaves mapped by map() on a G-stage space
+  AdShare g_tables;  // G-stage leaves of the pages that hold VS tables
+  uint64_t seed = 1;
+  bool enabled() const {
+    return first.a_clear || first.d_clear || g_leaf.a_clear || g_leaf.d_clear ||
+           g_tables.a_clear || g_tables.d_clear;
+  }
+};
+
 // tables in host physical memory (single stage and G stage)
 class TableBuilder {
  public:
@@ -44,6 +64,10 @@ class TableBuilder {
   // created with pointer flags (V, plus G if `global_pointer`)
   uint64_t map(const Space& space, uint64_t address, int level, uint64_t ppn, uint64_t flags,
                uint64_t time = 0, int scope = -1, bool global_pointer = false);
+  // the same with the flags as given, whatever the A/D clearing
+  uint64_t map_exact(const Space& space, uint64_t address, int level, uint64_t ppn,
+                     uint64_t flags, uint64_t time = 0, int scope = -1,
+                     bool global_pointer = false);
 
   // physical address of the PTE at `level` for `address`, creating the tables
   // above it; 0 if a leaf above blocks the way
@@ -61,8 +85,17 @@ class TableBuilder {
 
   SparseMemory& memory() { return memory_; }
 
+  // off until set; every later map() of a leaf here or through a GuestBuilder
+  // on this builder may clear A or D
+  void set_ad_clearing(const AdClearing& clearing);
+  const AdClearing& ad_clearing() const { return ad_clearing_; }
+  // `flags` with A or D cleared by the share's odds
+  uint64_t thin_ad(uint64_t flags, const AdShare& share);
+
  private:
   SparseMemory& memory_;
+  AdClearing ad_clearing_;
+  uint64_t ad_random_ = 1;
   uint64_t next_ppn_;
   uint64_t pool_end_;
   std::map<uint64_t, std::vector<Mapping>> mappings_;

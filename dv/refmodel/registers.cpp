@@ -7,7 +7,8 @@ namespace gcr {
 const char* counter_name(int kind) {
   static const char* names[kCounterKinds] = {"lookups",      "L2 hits",     "walks",
                                              "PTE reads",    "retries",     "fills dropped",
-                                             "walk faults",  "CT overruns", "fences"};
+                                             "walk faults",  "CT overruns", "fences",
+                                             "A/D writes",   "A/D retries"};
   return kind >= 0 && kind < kCounterKinds ? names[kind] : "?";
 }
 

@@ -45,6 +45,8 @@ enum CounterKind {
   kCountWalkFault = GCR_CNT_WFAULT,
   kCountOverrun = GCR_CNT_OVERRUN,
   kCountFence = GCR_CNT_FENCE,
+  kCountAdWrite = GCR_CNT_ADWRITE,
+  kCountAdRetry = GCR_CNT_ADRETRY,
   kCounterKinds = GCR_NCOUNTERS
 };
 
@@ -61,11 +63,13 @@ static_assert(kRegVersion == 0x030 && kRegFeatures == 0x034, "release registers"
 static_assert(reg_way_mask(0) == 0x100 && reg_way_mask(15) == 0x1f0 && reg_l1_quota(3) == 0x134 &&
                   reg_ct_ctrl(7) == 0x178,
               "per-domain registers at 0x100 + 16d");
-static_assert(reg_count(0, 0) == 0x400 && reg_count(1, 8) == 0x460 && reg_count(15, 3) == 0x7cc,
+static_assert(reg_count(0, 0) == 0x400 && reg_count(1, 8) == 0x460 && reg_count(15, 3) == 0x7cc &&
+                  reg_count(2, 10) == 0x4a8,
               "counters at 0x400 + 64d + 4k");
 static_assert(kCountLookup == 0 && kCountL2Hit == 1 && kCountWalk == 2 && kCountPteRead == 3 &&
                   kCountRetry == 4 && kCountFillDropped == 5 && kCountWalkFault == 6 &&
-                  kCountOverrun == 7 && kCountFence == 8 && kCounterKinds == 9,
+                  kCountOverrun == 7 && kCountFence == 8 && kCountAdWrite == 9 &&
+                  kCountAdRetry == 10 && kCounterKinds == 11,
               "counter codes");
 static_assert(GCR_FQ_DEPTH == 16, "fault queue depth");
 
@@ -103,14 +107,16 @@ static_assert(GCR_L1_QUOTA_QUOTA_MASK == 0x7fu &&
                   field(~0u, GCR_CT_CTRL_DEADLINE_SHIFT, GCR_CT_CTRL_DEADLINE_MASK) == 0xffffu << 16,
               "policy fields");
 
-// release 1.1, built with Svnapot
+// release 1.2, built with Svnapot and Svadu
 constexpr uint32_t kVersionMajor = 1;
-constexpr uint32_t kVersionMinor = 1;
+constexpr uint32_t kVersionMinor = 2;
 constexpr uint32_t kVersionValue = field(kVersionMajor, GCR_VERSION_MAJOR_SHIFT, GCR_VERSION_MAJOR_MASK) |
                                    field(kVersionMinor, GCR_VERSION_MINOR_SHIFT, GCR_VERSION_MINOR_MASK);
-constexpr uint32_t kFeaturesValue = field(1, GCR_FEATURES_SVNAPOT_SHIFT, GCR_FEATURES_SVNAPOT_MASK);
-static_assert(kVersionValue == 0x00000101 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.1");
-static_assert(kFeaturesValue == 0x00000001 && GCR_FEATURES_SVNAPOT == 1u, "FEATURES: Svnapot in bit 0");
+constexpr uint32_t kFeaturesValue = field(1, GCR_FEATURES_SVNAPOT_SHIFT, GCR_FEATURES_SVNAPOT_MASK) |
+                                    field(1, GCR_FEATURES_SVADU_SHIFT, GCR_FEATURES_SVADU_MASK);
+static_assert(kVersionValue == 0x00000102 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.2");
+static_assert(kFeaturesValue == 0x00000003 && GCR_FEATURES_SVNAPOT == 1u && GCR_FEATURES_SVADU == 2u,
+              "FEATURES: Svnapot in bit 0, Svadu in bit 1");
 
 const char* counter_name(int kind);
 

@@ -119,6 +119,17 @@ bool flags_encodable(uint64_t flags) {
   return !(w && !r);
 }
 
+PteWrite pte_write(uint64_t address, uint64_t old_value, uint64_t new_value, int stage,
+                   bool implicit = false) {
+  PteWrite write;
+  write.address = address;
+  write.old_value = old_value;
+  write.new_value = new_value;
+  write.stage = stage;
+  write.implicit = implicit;
+  return write;
+}
+
 const Mapping* covering(const std::vector<Mapping>& mappings, uint64_t address) {
   for (const Mapping& m : mappings) {
     uint64_t bytes = 1ull << (12 + 9 * m.level);
@@ -199,6 +210,7 @@ void test_single_stage(int mode, uint64_t seed) {
   ModelConfig config;
   int compared = 0;
   int napot_pages = 0;
+  int updates = 0;
   for (int trial = 0; trial < 20000; trial++) {
     Request request;
     request.s1mode = mode;
@@ -249,6 +261,43 @@ void test_single_stage(int mode, uint64_t seed) {
     }
     compared++;
     if (napot && !model.fault) napot_pages++;
+
+    // with adue: a leaf that passes but for A, or D on a store, is written
+    Request enabled = request;
+    enabled.adue = true;
+    Outcome updated = translate(enabled, memory, config);
+    Outcome simple_updated = simple;
+    bool store = request.access == kStore;
+    if (m && simple.fault && (uint64_t)extended == request.va) {
+      uint64_t full = m->flags | kPteA | kPteD;
+      uint64_t page_mask = (1ull << (9 * m->level)) - 1;
+      bool passes = flags_encodable(m->flags) && !(m->ppn & page_mask) &&
+                    simple_allowed(full, request.access, request.priv, request.sum, request.mxr);
+      if (napot && (m->level != 0 || (m->ppn & 0xf) != 8)) passes = false;
+      if (passes) {
+        simple_updated.fault = false;
+        simple_updated.cause = 0;
+        if (napot) {
+          simple_updated.pa = (((m->ppn & ~0xfull) << 12) | (request.va & 0xffff)) & kPaMask;
+        } else {
+          simple_updated.pa = ((m->ppn << 12) + (request.va - m->va)) & kPaMask;
+        }
+        uint64_t slot = builder.pte_address(space, request.va, m->level, false);
+        uint64_t old_value = memory.read(slot);
+        uint64_t new_value = old_value | kPteA | (store ? kPteD : 0);
+        if (new_value != old_value) {
+          simple_updated.writes.push_back(pte_write(slot, old_value, new_value, kStageFirst));
+        }
+      }
+    }
+    if (!same_response(updated, simple_updated) || updated.writes != simple_updated.writes ||
+        !model.writes.empty()) {
+      std::printf("  mismatch %s model %s simple %s\n", enabled.describe().c_str(),
+                  updated.describe().c_str(), simple_updated.describe().c_str());
+      expect(false, "single stage walk with adue against the mapping list");
+      return;
+    }
+    if (!updated.writes.empty()) updates++;
     // read count equals the depth of the leaf for mapped addresses
     if (m && (uint64_t)extended == request.va && flags_encodable(m->flags)) {
       if ((int)model.reads.size() != levels - m->level) {
@@ -259,6 +308,7 @@ void test_single_stage(int mode, uint64_t seed) {
   }
   expect(compared == 20000, "single stage comparisons");
   expect(napot_pages >= 100, "single stage: requests to 64 KiB pages");
+  expect(updates >= 500, "single stage: requests that set A or D");
 }
 
 void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
@@ -338,6 +388,8 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
 
   ModelConfig config;
   int wide_translations = 0;
+  int some_written = 0;
+  int both_written = 0;
   for (int trial = 0; trial < 10000; trial++) {
     const Pair& pair = pairs[random() % pairs.size()];
     Request request;
@@ -392,8 +444,57 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
       expect(false, "two stage effective size of 64 KiB pairs");
       return;
     }
+
+    // every enable pair; the G leaves of the table pages have A, D and W, so
+    // only the two leaves of the pair can be written
+    bool store = request.access == kStore;
+    uint64_t vs_slot = guest.pte_host_address(vs_space, request.va, 0, false);
+    uint64_t g_slot = host.pte_address(g_space, gpage << 12, 0, false);
+    uint64_t vs_old = memory.read(vs_slot);
+    uint64_t g_old = memory.read(g_slot);
+    uint64_t vs_new = vs_old | kPteA | (store ? kPteD : 0);
+    uint64_t g_new = g_old | kPteA | (store ? kPteD : 0);
+    bool s1_passes = flags_encodable(pair.vs_flags) &&
+                     simple_allowed(pair.vs_flags | kPteA | kPteD, request.access, request.priv,
+                                    request.sum, request.mxr);
+    bool g_passes = flags_encodable(pair.g_flags) && (pair.g_flags & kPteU) &&
+                    simple_allowed((pair.g_flags | kPteA | kPteD) & ~kPteU, request.access,
+                                   kPrivS, false, request.gmxr);
+    for (int enables = 0; enables < 4; enables++) {
+      Request enabled = request;
+      enabled.adue = enables & 1;
+      enabled.gadue = enables & 2;
+      Outcome expected;
+      if (!s1_passes || (vs_new != vs_old && !enabled.adue)) {
+        expected.fault = true;
+        expected.cause = cause_for(request.access, kPageFault);
+      } else {
+        if (vs_new != vs_old) {
+          expected.writes.push_back(pte_write(vs_slot, vs_old, vs_new, kStageFirst));
+        }
+        if (!g_passes || (g_new != g_old && !enabled.gadue)) {
+          expected.fault = true;
+          expected.cause = cause_for(request.access, kGuestPageFault);
+          expected.gpa = gpa;
+        } else {
+          if (g_new != g_old) expected.writes.push_back(pte_write(g_slot, g_old, g_new, kStageG));
+          expected.pa = (ppn << 12) | (request.va & 0xfff);
+        }
+      }
+      Outcome updated = translate(enabled, memory, config);
+      if (!same_response(updated, expected) || updated.writes != expected.writes) {
+        std::printf("  mismatch %s model %s simple %s\n", enabled.describe().c_str(),
+                    updated.describe().c_str(), expected.describe().c_str());
+        expect(false, "two stage walk with enables against the mapping list");
+        return;
+      }
+      if (enables == 3 && !updated.writes.empty()) some_written++;
+      if (enables == 3 && !updated.fault && updated.writes.size() == 2) both_written++;
+    }
   }
   expect(wide_translations >= 100, "two stage: translations through 64 KiB ranges");
+  expect(some_written >= 500, "two stage: translations that write a leaf");
+  expect(both_written >= 10, "two stage: translations that write both leaves");
 }
 
 // a VS table page whose G-stage mapping lacks U faults implicitly
@@ -1368,6 +1469,701 @@ void test_napot_fences() {
          "napot fence: hfence.gvma of another page keeps a 4K G leaf");
 }
 
+// hardware A/D update, on tables laid out by hand at fixed addresses
+
+struct Expected {
+  bool fault = false;
+  uint32_t cause = 0;
+  uint64_t pa = 0;
+  uint64_t gpa = 0;
+  bool implicit = false;
+  bool implicit_write = false;
+  std::vector<PteWrite> writes;
+};
+
+Expected done(uint64_t pa, std::vector<PteWrite> writes = {}) {
+  Expected e;
+  e.pa = pa;
+  e.writes = writes;
+  return e;
+}
+
+Expected page_fault(uint32_t cause, std::vector<PteWrite> writes = {}) {
+  Expected e;
+  e.fault = true;
+  e.cause = cause;
+  e.writes = writes;
+  return e;
+}
+
+Expected guest_fault(uint32_t cause, uint64_t gpa, bool implicit, bool implicit_write,
+                     std::vector<PteWrite> writes = {}) {
+  Expected e = page_fault(cause, writes);
+  e.gpa = gpa;
+  e.implicit = implicit;
+  e.implicit_write = implicit_write;
+  return e;
+}
+
+void expect_outcome(const Outcome& o, const Expected& e, const std::string& what) {
+  bool match = o.fault == e.fault && o.cause == e.cause && o.pa == e.pa && o.gpa == e.gpa &&
+               o.implicit == e.implicit && o.implicit_write == e.implicit_write &&
+               o.writes == e.writes;
+  expect(match, what.c_str());
+  if (!match) std::printf("      model: %s\n", o.describe().c_str());
+}
+
+std::string label(const char* what, int mode, bool adue, bool gadue) {
+  char text[160];
+  std::snprintf(text, sizeof(text), "svadu %s, mode %d, adue %d gadue %d", what, mode, adue,
+                gadue);
+  return text;
+}
+
+// Sv39: root 0x100, tables 0x101 and 0x102; Sv48 adds 0x103. Every pointer
+// sits at index 1, so va 0x40201abc (Sv48: 0x8040201abc) walks them all.
+struct SingleTables {
+  SparseMemory memory;
+  int mode;
+  bool sv48;
+  uint64_t va;
+  uint64_t leaf;
+  uint64_t leaf_2m;
+
+  explicit SingleTables(int mode_) : mode(mode_), sv48(mode_ == kModeSv48) {
+    for (uint64_t page = 0x100; page < 0x104; page++) memory.claim_table_page(page);
+    memory.write(0x100008, 0x40401);
+    memory.write(0x101008, 0x40801);
+    if (sv48) memory.write(0x102008, 0x40c01);
+    va = sv48 ? 0x8040201abcull : 0x40201abcull;
+    leaf = sv48 ? 0x103008 : 0x102008;
+    leaf_2m = sv48 ? 0x102008 : 0x101008;
+  }
+
+  Request request(int access, bool adue, bool gadue, uint64_t address = 0) const {
+    Request r;
+    r.s1mode = mode;
+    r.s1ppn = 0x100;
+    r.va = address ? address : va;
+    r.access = access;
+    r.adue = adue;
+    r.gadue = gadue;
+    return r;
+  }
+};
+
+void test_svadu_single() {
+  ModelConfig config;
+  for (int mode : {kModeSv39, kModeSv48}) {
+    for (int enables = 0; enables < 4; enables++) {
+      bool adue = enables & 1, gadue = enables & 2;
+      SingleTables t(mode);
+      const uint64_t leaf = t.leaf;
+      auto run = [&](uint64_t pte, int access, const Expected& e, const char* what,
+                     int priv = kPrivS, bool sum = false, bool mxr = false) {
+        t.memory.write(leaf, pte);
+        Request r = t.request(access, adue, gadue);
+        r.priv = priv;
+        r.sum = sum;
+        r.mxr = mxr;
+        expect_outcome(translate(r, t.memory, config), e, label(what, mode, adue, gadue));
+      };
+
+      // leaf ppn 0x5000, so the PA is 0x5000abc
+      run(0x14000cf, kStore, done(0x5000abc), "store, A and D set");
+      run(0x140000b, kFetch,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x140000b, 0x140004b, kStageFirst)})
+               : page_fault(12),
+          "fetch, A clear");
+      run(0x1400003, kLoad,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400003, 0x1400043, kStageFirst)})
+               : page_fault(13),
+          "load, A clear");
+      run(0x1400047, kStore,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400047, 0x14000c7, kStageFirst)})
+               : page_fault(15),
+          "store, D clear");
+      run(0x1400007, kStore,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400007, 0x14000c7, kStageFirst)})
+               : page_fault(15),
+          "store, A and D clear");
+      run(0x1400087, kStore,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400087, 0x14000c7, kStageFirst)})
+               : page_fault(15),
+          "store, A clear and D set");
+      run(0x1400007, kLoad,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400007, 0x1400047, kStageFirst)})
+               : page_fault(13),
+          "load sets A only");
+      run(0x1400003, kStore, page_fault(15), "store without W, A clear, is not written");
+      run(0x140000f, kLoad, page_fault(13), "U-mode load of a supervisor page, A clear",
+          kPrivU);
+      run(0x1400013, kLoad, page_fault(13), "S-mode load of a U page without SUM, A clear");
+      run(0x1400013, kLoad,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400013, 0x1400053, kStageFirst)})
+               : page_fault(13),
+          "S-mode load of a U page with SUM, A clear", kPrivS, true);
+      run(0x1400009, kLoad, page_fault(13), "load of X-only page without MXR, A clear");
+      run(0x1400009, kLoad,
+          adue ? done(0x5000abc, {pte_write(leaf, 0x1400009, 0x1400049, kStageFirst)})
+               : page_fault(13),
+          "load of X-only page with MXR, A clear", kPrivS, false, true);
+      run(0x1400019, kFetch, page_fault(12), "S-mode fetch from a U page, A clear");
+
+      // next write, then the rest from the updated memory
+      t.memory.write(leaf, 0x1400007);
+      Request store = t.request(kStore, adue, gadue);
+      std::vector<PteWrite> next = next_writes(store, t.memory, config);
+      std::vector<PteWrite> want;
+      if (adue) want.push_back(pte_write(leaf, 0x1400007, 0x14000c7, kStageFirst));
+      expect(next == want, label("next_writes of a store", mode, adue, gadue).c_str());
+      expect(write_allowed(store, t.memory, config, leaf, 0x14000c7) == adue,
+             label("write_allowed of A and D", mode, adue, gadue).c_str());
+      expect(!write_allowed(store, t.memory, config, leaf, 0x1400047),
+             label("write_allowed refuses A alone for a store", mode, adue, gadue).c_str());
+      expect(!write_allowed(store, t.memory, config, leaf + 8, 0x14000c7),
+             label("write_allowed refuses another address", mode, adue, gadue).c_str());
+      t.memory.write(leaf, 0x14000c7);
+      expect(next_writes(store, t.memory, config).empty(),
+             label("no write once D is set", mode, adue, gadue).c_str());
+
+      // 2M leaf ppn 0x6000; misaligned ppn 0x6001
+      t.memory.write(t.leaf_2m, 0x1800003);
+      Request load = t.request(kLoad, adue, gadue);
+      expect_outcome(translate(load, t.memory, config),
+                     adue ? done(0x6001abc,
+                                 {pte_write(t.leaf_2m, 0x1800003, 0x1800043, kStageFirst)})
+                          : page_fault(13),
+                     label("2M load, A clear", mode, adue, gadue));
+      t.memory.write(t.leaf_2m, 0x1800403);
+      expect_outcome(translate(load, t.memory, config), page_fault(13),
+                     label("misaligned 2M, A clear, is not written", mode, adue, gadue));
+    }
+  }
+}
+
+// NAPOT range of ppn 0x7008 in the level-0 table; page 5 is walked
+void test_svadu_napot_single() {
+  ModelConfig config;
+  const uint64_t clear_a = 0x8000000001c02007ull;
+  const uint64_t clear_d = 0x8000000001c02047ull;
+  const uint64_t full = 0x8000000001c020c7ull;
+  for (int mode : {kModeSv39, kModeSv48}) {
+    for (bool adue : {false, true}) {
+      SingleTables t(mode);
+      uint64_t table = t.leaf & ~0xfffull;
+      uint64_t walked = table + 0x28;
+      uint64_t va = t.sv48 ? 0x8040205123ull : 0x40205123ull;
+
+      for (uint64_t page = 0; page < 16; page++) t.memory.write(table + 8 * page, clear_a);
+      expect_outcome(translate(t.request(kLoad, adue, false, va), t.memory, config),
+                     adue ? done(0x7005123, {pte_write(walked, clear_a, clear_d, kStageFirst)})
+                          : page_fault(13),
+                     label("napot load, A clear in all sixteen", mode, adue, false));
+
+      for (uint64_t page = 0; page < 16; page++) t.memory.write(table + 8 * page, clear_d);
+      expect_outcome(translate(t.request(kStore, adue, false, va), t.memory, config),
+                     adue ? done(0x7005123, {pte_write(walked, clear_d, full, kStageFirst)})
+                          : page_fault(15),
+                     label("napot store, D clear in all sixteen", mode, adue, false));
+
+      // the own PTE has A clear and the others have it set: a cached 64K
+      // translation may serve without a write, a walk writes the own PTE
+      for (uint64_t page = 0; page < 16; page++) t.memory.write(table + 8 * page, clear_d);
+      t.memory.write(walked, clear_a);
+      std::vector<Outcome> all = translate_all(t.request(kLoad, adue, false, va), t.memory,
+                                               config);
+      if (adue) {
+        expect(all.size() == 2,
+               label("napot own A clear: two outcomes", mode, adue, false).c_str());
+        expect_outcome(all[0], done(0x7005123, {pte_write(walked, clear_a, clear_d, kStageFirst)}),
+                       label("napot own A clear: walk of the own PTE", mode, adue, false));
+        if (all.size() == 2) {
+          expect_outcome(all[1], done(0x7005123),
+                         label("napot own A clear: another PTE's A", mode, adue, false));
+        }
+      } else {
+        expect(all.size() == 2 && all[0].fault && !all[1].fault && all[1].writes.empty(),
+               label("napot own A clear: fault or another PTE", mode, adue, false).c_str());
+      }
+
+      // the own PTE has A set and the others clear: no write to another PTE
+      for (uint64_t page = 0; page < 16; page++) t.memory.write(table + 8 * page, clear_a);
+      t.memory.write(walked, clear_d);
+      all = translate_all(t.request(kLoad, adue, false, va), t.memory, config);
+      expect(all.size() == (adue ? 1u : 2u),
+             label("napot others A clear: outcome count", mode, adue, false).c_str());
+      expect_outcome(all[0], done(0x7005123),
+                     label("napot others A clear: own PTE, no write", mode, adue, false));
+    }
+  }
+}
+
+// old or new leaf value: A clear before the change, set after it
+void test_svadu_old_or_new() {
+  SingleTables t(kModeSv39);
+  t.memory.write(t.leaf, 0x1400003);
+  class TwoValues : public MemoryView {
+   public:
+    TwoValues(const SparseMemory& memory, uint64_t slot) : memory_(memory), slot_(slot) {}
+    void admissible(uint64_t address, std::vector<ReadValue>& values) const override {
+      memory_.admissible(address, values);
+      if ((address & ~7ull) != slot_) return;
+      ReadValue newer = values.front();
+      newer.data = 0x1400043;
+      values.push_back(newer);
+    }
+
+   private:
+    const SparseMemory& memory_;
+    uint64_t slot_;
+  } view(t.memory, t.leaf);
+  ModelConfig config;
+  std::vector<Outcome> all = translate_all(t.request(kLoad, true, false), view, config);
+  expect(all.size() == 2, "svadu old or new: two outcomes");
+  if (all.size() == 2) {
+    expect_outcome(all[0], done(0x5000abc, {pte_write(t.leaf, 0x1400003, 0x1400043, kStageFirst)}),
+                   "svadu old or new: old value written");
+    expect_outcome(all[1], done(0x5000abc), "svadu old or new: new value needs no write");
+  }
+  all = translate_all(t.request(kLoad, false, false), view, config);
+  expect(all.size() == 2 && all[0].fault && all[0].cause == 13 && !all[1].fault &&
+             all[0].writes.empty() && all[1].writes.empty(),
+         "svadu old or new: without adue, a fault or the new value");
+}
+
+// G stage at host ppn 0x200 (16 KiB), tables 0x204 (Sv48x4 above it: 0x207),
+// 0x205 for the VS table pages and 0x206 for the final GPA 0x5000abc. The VS
+// tables sit at guest pages 0x10 up, held in host pages 0x310 up; every VS
+// pointer sits at index 1, the VS leaf maps guest ppn 0x5000 and the final
+// G leaf host ppn 0x9000.
+struct TwoStageTables {
+  SparseMemory memory;
+  int vs_mode;
+  int g_mode;
+  int vs_levels;
+  uint64_t va;
+
+  TwoStageTables(int vs_mode_, int g_mode_) : vs_mode(vs_mode_), g_mode(g_mode_) {
+    vs_levels = vs_mode == kModeSv39 ? 3 : 4;
+    va = vs_mode == kModeSv39 ? 0x40201abcull : 0x8040201abcull;
+    for (uint64_t page = 0x200; page < 0x208; page++) memory.claim_table_page(page);
+    for (uint64_t page = 0x310; page < 0x314; page++) memory.claim_table_page(page);
+    if (g_mode == kModeSv39) {
+      memory.write(0x200000, 0x81001);
+    } else {
+      memory.write(0x200000, 0x81c01);
+      memory.write(0x207000, 0x81001);
+    }
+    memory.write(0x204000, 0x81401);
+    memory.write(0x204140, 0x81801);
+    static const uint64_t table_leaves[] = {0xc40d7, 0xc44d7, 0xc48d7, 0xc4cd7};
+    static const uint64_t vs_pointers[] = {0x4401, 0x4801, 0x4c01};
+    for (int level = 0; level < vs_levels; level++) {
+      memory.write(0x205080 + 8 * level, table_leaves[level]);
+    }
+    for (int level = 0; level < vs_levels - 1; level++) {
+      memory.write(((0x310 + level) << 12) + 8, vs_pointers[level]);
+    }
+  }
+
+  bool sv48() const { return vs_mode == kModeSv48; }
+  uint64_t vs_leaf() const { return sv48() ? 0x313008 : 0x312008; }
+  uint64_t vs_leaf_gpa() const { return sv48() ? 0x13008 : 0x12008; }
+  uint64_t leaf_page_g() const { return sv48() ? 0x205098 : 0x205090; }
+  uint64_t leaf_page_g_value() const { return sv48() ? 0xc4cd7 : 0xc48d7; }
+
+  Request request(int access, bool adue, bool gadue) const {
+    Request r;
+    r.virt = true;
+    r.s1mode = vs_mode;
+    r.s1ppn = 0x10;
+    r.gmode = g_mode;
+    r.gppn = 0x200;
+    r.va = va;
+    r.access = access;
+    r.adue = adue;
+    r.gadue = gadue;
+    return r;
+  }
+};
+
+void test_svadu_two_stage() {
+  ModelConfig config;
+  const std::pair<int, int> modes[] = {
+      {kModeSv39, kModeSv39}, {kModeSv48, kModeSv48}, {kModeSv39, kModeSv48}};
+  for (const auto& mode : modes) {
+    for (int enables = 0; enables < 4; enables++) {
+      bool adue = enables & 1, gadue = enables & 2;
+      int tag = mode.first * 10 + mode.second;
+      auto check = [&](TwoStageTables& t, int access, const Expected& e, const char* what,
+                       int priv = kPrivS, bool gmxr = false) {
+        Request r = t.request(access, adue, gadue);
+        r.priv = priv;
+        r.gmxr = gmxr;
+        expect_outcome(translate(r, t.memory, config), e, label(what, tag, adue, gadue));
+      };
+
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(t.vs_leaf(), 0x14000cf);
+        t.memory.write(0x206000, 0x24000df);
+        check(t, kStore, done(0x9000abc), "two-stage store, every bit set");
+      }
+
+      // VS leaf A clear
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(t.vs_leaf(), 0x1400003);
+        t.memory.write(0x206000, 0x24000df);
+        check(t, kLoad,
+              adue ? done(0x9000abc, {pte_write(t.vs_leaf(), 0x1400003, 0x1400043, kStageFirst)})
+                   : page_fault(13),
+              "VS leaf A clear, load");
+        t.memory.write(t.vs_leaf(), 0x1400009);
+        check(t, kFetch,
+              adue ? done(0x9000abc, {pte_write(t.vs_leaf(), 0x1400009, 0x1400049, kStageFirst)})
+                   : page_fault(12),
+              "VS leaf A clear, fetch");
+      }
+
+      // VS leaf D clear on a store, the G leaf of its page D clear
+      {
+        TwoStageTables t(mode.first, mode.second);
+        uint64_t g_old = t.leaf_page_g_value() & ~kPteD;
+        t.memory.write(t.leaf_page_g(), g_old);
+        t.memory.write(t.vs_leaf(), 0x1400047);
+        t.memory.write(0x206000, 0x24000df);
+        Expected e;
+        if (!adue) {
+          e = page_fault(15);
+        } else if (gadue) {
+          e = done(0x9000abc,
+                   {pte_write(t.leaf_page_g(), g_old, t.leaf_page_g_value(), kStageG, true),
+                    pte_write(t.vs_leaf(), 0x1400047, 0x14000c7, kStageFirst)});
+        } else {
+          e = guest_fault(23, t.vs_leaf_gpa(), true, true);
+        }
+        check(t, kStore, e, "VS leaf D clear, G leaf of its page D clear");
+      }
+
+      // the G leaf of the VS leaf's page denies W
+      {
+        TwoStageTables t(mode.first, mode.second);
+        uint64_t g_read_only = t.leaf_page_g_value() & ~kPteW;
+        t.memory.write(t.leaf_page_g(), g_read_only);
+        t.memory.write(t.vs_leaf(), 0x1400003);
+        t.memory.write(0x206000, 0x24000df);
+        check(t, kLoad, adue ? guest_fault(21, t.vs_leaf_gpa(), true, true) : page_fault(13),
+              "G leaf of the VS leaf's page without W, VS A clear");
+        t.memory.write(t.vs_leaf(), 0x1400043);
+        check(t, kLoad, done(0x9000abc), "G leaf of the VS leaf's page without W, VS A set");
+      }
+
+      // implicit read: G leaf of the VS root page A clear
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(0x205080, 0xc4097);
+        t.memory.write(t.vs_leaf(), 0x14000c3);
+        t.memory.write(0x206000, 0x24000df);
+        check(t, kLoad,
+              gadue ? done(0x9000abc, {pte_write(0x205080, 0xc4097, 0xc40d7, kStageG, true)})
+                    : guest_fault(21, 0x10008, true, false),
+              "G leaf of the VS root page A clear");
+        t.memory.write(0x205080, 0xc4087);
+        check(t, kLoad, guest_fault(21, 0x10008, true, false),
+              "G leaf of the VS root page A clear and U clear is not written");
+        t.memory.write(0x205080, 0xc4099);
+        check(t, kLoad, guest_fault(21, 0x10008, true, false),
+              "G leaf of the VS root page X only, A clear, no gmxr");
+        check(t, kLoad,
+              gadue ? done(0x9000abc, {pte_write(0x205080, 0xc4099, 0xc40d9, kStageG, true)})
+                    : guest_fault(21, 0x10008, true, false),
+              "G leaf of the VS root page X only, A clear, gmxr", kPrivS, true);
+      }
+
+      // final G leaf
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(t.vs_leaf(), 0x14000c3);
+        t.memory.write(0x206000, 0x2400013);
+        check(t, kLoad,
+              gadue ? done(0x9000abc, {pte_write(0x206000, 0x2400013, 0x2400053, kStageG)})
+                    : guest_fault(21, 0x5000abc, false, false),
+              "final G leaf A clear, load");
+        t.memory.write(t.vs_leaf(), 0x14000c7);
+        t.memory.write(0x206000, 0x2400057);
+        check(t, kStore,
+              gadue ? done(0x9000abc, {pte_write(0x206000, 0x2400057, 0x24000d7, kStageG)})
+                    : guest_fault(23, 0x5000abc, false, false),
+              "final G leaf D clear, store");
+        t.memory.write(0x206000, 0x2400019);
+        check(t, kLoad, guest_fault(21, 0x5000abc, false, false),
+              "final G leaf X only, A clear, load is not written");
+      }
+
+      // VS D set although the final G stage then faults
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(t.vs_leaf(), 0x1400047);
+        t.memory.write(0x206000, 0x2400013);
+        check(t, kStore,
+              adue ? guest_fault(23, 0x5000abc, false, false,
+                                 {pte_write(t.vs_leaf(), 0x1400047, 0x14000c7, kStageFirst)})
+                   : page_fault(15),
+              "VS D set, final G leaf without W");
+      }
+
+      // HLVX of an execute-only U page, A clear at both stages
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(t.vs_leaf(), 0x1400019);
+        t.memory.write(0x206000, 0x2400019);
+        Expected e;
+        if (!adue) {
+          e = page_fault(13);
+        } else if (gadue) {
+          e = done(0x9000abc, {pte_write(t.vs_leaf(), 0x1400019, 0x1400059, kStageFirst),
+                               pte_write(0x206000, 0x2400019, 0x2400059, kStageG)});
+        } else {
+          e = guest_fault(21, 0x5000abc, false, false,
+                          {pte_write(t.vs_leaf(), 0x1400019, 0x1400059, kStageFirst)});
+        }
+        check(t, kHlvx, e, "HLVX, A clear at both stages", kPrivU);
+        check(t, kLoad, page_fault(13), "U-mode load of an execute-only page, A clear", kPrivU);
+      }
+
+      // VS store without W: nothing written, although the G leaf of its page lacks D
+      {
+        TwoStageTables t(mode.first, mode.second);
+        t.memory.write(t.leaf_page_g(), t.leaf_page_g_value() & ~kPteD);
+        t.memory.write(t.vs_leaf(), 0x1400003);
+        t.memory.write(0x206000, 0x24000df);
+        check(t, kStore, page_fault(15), "VS store without W, A clear");
+      }
+
+      // the VS leaf maps its own table page, so one G leaf serves the implicit
+      // accesses and the final GPA, and the later uses see the earlier writes
+      {
+        TwoStageTables t(mode.first, mode.second);
+        uint64_t g_old = t.leaf_page_g_value() & ~(kPteA | kPteD);
+        uint64_t vs_old = t.sv48() ? 0x4c07 : 0x4807;
+        uint64_t pa = t.sv48() ? 0x313abc : 0x312abc;
+        t.memory.write(t.leaf_page_g(), g_old);
+        t.memory.write(t.vs_leaf(), vs_old);
+        PteWrite g_a = pte_write(t.leaf_page_g(), g_old, g_old | kPteA, kStageG, true);
+        PteWrite g_d = pte_write(t.leaf_page_g(), g_old | kPteA, g_old | kPteA | kPteD, kStageG,
+                                 true);
+        PteWrite vs_ad = pte_write(t.vs_leaf(), vs_old, vs_old | kPteA | kPteD, kStageFirst);
+        Expected e;
+        if (!gadue) {
+          e = guest_fault(23, t.vs_leaf_gpa(), true, false);
+        } else if (!adue) {
+          e = page_fault(15, {g_a});
+        } else {
+          e = done(pa, {g_a, g_d, vs_ad});
+        }
+        check(t, kStore, e, "VS leaf over its own table page, store");
+        t.memory.write(t.vs_leaf(), vs_old | kPteA | kPteD);
+        check(t, kLoad, gadue ? done(pa, {g_a}) : guest_fault(21, t.vs_leaf_gpa(), true, false),
+              "VS leaf over its own table page, load");
+      }
+
+      // every bit clear, store
+      {
+        TwoStageTables t(mode.first, mode.second);
+        static const uint64_t table_leaves[] = {0xc4097, 0xc4497, 0xc4897, 0xc4c97};
+        for (int level = 0; level < t.vs_levels - 1; level++) {
+          t.memory.write(0x205080 + 8 * level, table_leaves[level]);
+        }
+        uint64_t leaf_page_old = t.leaf_page_g_value() & ~(kPteA | kPteD);
+        t.memory.write(t.leaf_page_g(), leaf_page_old);
+        t.memory.write(t.vs_leaf(), 0x1400007);
+        t.memory.write(0x206000, 0x2400017);
+        std::vector<PteWrite> reads_a = {pte_write(0x205080, 0xc4097, 0xc40d7, kStageG, true),
+                                         pte_write(0x205088, 0xc4497, 0xc44d7, kStageG, true)};
+        if (t.sv48()) reads_a.push_back(pte_write(0x205090, 0xc4897, 0xc48d7, kStageG, true));
+        reads_a.push_back(
+            pte_write(t.leaf_page_g(), leaf_page_old, leaf_page_old | kPteA, kStageG, true));
+        std::vector<PteWrite> all = reads_a;
+        all.push_back(pte_write(t.leaf_page_g(), leaf_page_old | kPteA,
+                                leaf_page_old | kPteA | kPteD, kStageG, true));
+        all.push_back(pte_write(t.vs_leaf(), 0x1400007, 0x14000c7, kStageFirst));
+        all.push_back(pte_write(0x206000, 0x2400017, 0x24000d7, kStageG));
+        Expected e;
+        if (!gadue) {
+          e = guest_fault(23, 0x10008, true, false);
+        } else if (!adue) {
+          e = page_fault(15, reads_a);
+        } else {
+          e = done(0x9000abc, all);
+        }
+        check(t, kStore, e, "every A and D clear, store");
+
+        // one write at a time, each landing before the next is asked for
+        if (adue && gadue) {
+          Request r = t.request(kStore, adue, gadue);
+          size_t step = 0;
+          bool same = true;
+          for (std::vector<PteWrite> next = next_writes(r, t.memory, config); !next.empty();
+               next = next_writes(r, t.memory, config)) {
+            same = same && step < all.size() && next.front() == all[step] &&
+                   write_allowed(r, t.memory, config, all[step].address, all[step].new_value);
+            t.memory.write(next.front().address, next.front().new_value);
+            if (++step > all.size()) break;
+          }
+          expect(same && step == all.size(),
+                 label("writes one at a time", tag, adue, gadue).c_str());
+          expect_outcome(translate(r, t.memory, config), done(0x9000abc),
+                         label("every bit set after the writes", tag, adue, gadue));
+        }
+      }
+    }
+  }
+}
+
+// kind G and VS over G Bare
+void test_svadu_kind_g() {
+  ModelConfig config;
+  for (int g_mode : {kModeSv39, kModeSv48}) {
+    for (int enables = 0; enables < 4; enables++) {
+      bool adue = enables & 1, gadue = enables & 2;
+      TwoStageTables t(kModeSv39, g_mode);
+      auto g_request = [&](int access, uint64_t gpa) {
+        Request r = t.request(access, adue, gadue);
+        r.s1mode = kModeBare;
+        r.s1ppn = 0;
+        r.va = gpa;
+        return r;
+      };
+      t.memory.write(0x206000, 0x2400013);
+      expect_outcome(translate(g_request(kLoad, 0x5000abc), t.memory, config),
+                     gadue ? done(0x9000abc, {pte_write(0x206000, 0x2400013, 0x2400053, kStageG)})
+                           : guest_fault(21, 0x5000abc, false, false),
+                     label("kind G load, A clear", g_mode, adue, gadue));
+      expect_outcome(translate(g_request(kFetch, 0x5000abc), t.memory, config),
+                     guest_fault(20, 0x5000abc, false, false),
+                     label("kind G fetch without X, A clear", g_mode, adue, gadue));
+      t.memory.write(0x206000, 0x2400057);
+      expect_outcome(translate(g_request(kStore, 0x5000abc), t.memory, config),
+                     gadue ? done(0x9000abc, {pte_write(0x206000, 0x2400057, 0x24000d7, kStageG)})
+                           : guest_fault(23, 0x5000abc, false, false),
+                     label("kind G store, D clear", g_mode, adue, gadue));
+
+      // NAPOT G range of ppn 0x9008 at gpa 0x5000000; page 3 is walked
+      const uint64_t clear_a = 0x8000000002402017ull;
+      for (uint64_t page = 0; page < 16; page++) t.memory.write(0x206000 + 8 * page, clear_a);
+      expect_outcome(
+          translate(g_request(kLoad, 0x5003abc), t.memory, config),
+          gadue ? done(0x9003abc, {pte_write(0x206018, clear_a, 0x8000000002402057ull, kStageG)})
+                : guest_fault(21, 0x5003abc, false, false),
+          label("kind G napot load, A clear", g_mode, adue, gadue));
+      expect_outcome(
+          translate(g_request(kStore, 0x5003abc), t.memory, config),
+          gadue ? done(0x9003abc, {pte_write(0x206018, clear_a, 0x80000000024020d7ull, kStageG)})
+                : guest_fault(23, 0x5003abc, false, false),
+          label("kind G napot store, A and D clear", g_mode, adue, gadue));
+
+      // own G PTE A clear, the others set; then the reverse
+      t.memory.write(0x206018, clear_a);
+      for (uint64_t page = 0; page < 16; page++) {
+        if (page != 3) t.memory.write(0x206000 + 8 * page, 0x8000000002402057ull);
+      }
+      std::vector<Outcome> all = translate_all(g_request(kLoad, 0x5003abc), t.memory, config);
+      bool first_ok = gadue ? !all[0].fault && all[0].writes.size() == 1
+                            : all[0].fault && all[0].cause == 21 && all[0].writes.empty();
+      expect(all.size() == 2 && first_ok && !all[1].fault && all[1].pa == 0x9003abc &&
+                 all[1].writes.empty(),
+             label("kind G napot own A clear: walk or another PTE", g_mode, adue, gadue).c_str());
+      t.memory.write(0x206018, 0x8000000002402057ull);
+      for (uint64_t page = 0; page < 16; page++) {
+        if (page != 3) t.memory.write(0x206000 + 8 * page, clear_a);
+      }
+      all = translate_all(g_request(kLoad, 0x5003abc), t.memory, config);
+      expect(all.size() == (gadue ? 1u : 2u),
+             label("kind G napot others A clear: outcome count", g_mode, adue, gadue).c_str());
+      expect_outcome(all[0], done(0x9003abc),
+                     label("kind G napot others A clear: own PTE, no write", g_mode, adue, gadue));
+      for (uint64_t page = 0; page < 16; page++) t.memory.write(0x206000 + 8 * page, clear_a);
+
+      // two-stage NAPOT at the final G stage
+      Request two = t.request(kLoad, adue, gadue);
+      t.memory.write(t.vs_leaf(), 0x1400cc3);
+      expect_outcome(
+          translate(two, t.memory, config),
+          gadue ? done(0x9003abc, {pte_write(0x206018, clear_a, 0x8000000002402057ull, kStageG)})
+                : guest_fault(21, 0x5003abc, false, false),
+          label("two-stage napot final G leaf, A clear", g_mode, adue, gadue));
+    }
+  }
+
+  // VS over G Bare: the VS tables are in host memory
+  for (int enables = 0; enables < 4; enables++) {
+    bool adue = enables & 1, gadue = enables & 2;
+    SingleTables t(kModeSv39);
+    t.memory.write(t.leaf, 0x1400007);
+    Request r = t.request(kStore, adue, gadue);
+    r.virt = true;
+    expect_outcome(translate(r, t.memory, config),
+                   adue ? done(0x5000abc, {pte_write(t.leaf, 0x1400007, 0x14000c7, kStageFirst)})
+                        : page_fault(15),
+                   label("VS over G Bare, store, A and D clear", kModeSv39, adue, gadue));
+  }
+}
+
+// builders leave A or D clear by their shares and never elsewhere
+void test_ad_clearing() {
+  SparseMemory memory;
+  TableBuilder host(memory, 0x100000, 0x10000);
+  Space space = host.new_space(kModeSv39, false);
+  Space g_space = host.new_space(kModeSv39, true);
+  for (uint64_t page = 0; page < 64; page++) {
+    host.map(space, 0x1000000 + (page << 12), 0, 0x500 + page, kLeafFlags | kPteR | kPteW);
+  }
+  int changed = 0;
+  for (uint64_t page = 0; page < 64; page++) {
+    uint64_t pte = memory.read(host.pte_address(space, 0x1000000 + (page << 12), 0, false));
+    changed += pte != make_pte(0x500 + page, kLeafFlags | kPteR | kPteW);
+  }
+  expect(changed == 0, "ad clearing: off by default");
+
+  AdClearing clearing;
+  clearing.first.a_clear = 50;
+  clearing.first.d_clear = 50;
+  clearing.g_tables.a_clear = 100;
+  clearing.seed = 7;
+  host.set_ad_clearing(clearing);
+  int a_clear = 0, d_clear = 0, other = 0;
+  for (uint64_t page = 0; page < 400; page++) {
+    uint64_t va = 0x2000000 + (page << 12);
+    uint64_t wanted = make_pte(0x600 + page, kLeafFlags | kPteR | kPteW);
+    host.map(space, va, 0, 0x600 + page, kLeafFlags | kPteR | kPteW);
+    uint64_t pte = memory.read(host.pte_address(space, va, 0, false));
+    if (pte == (wanted & ~kPteA)) a_clear++;
+    else if (pte == (wanted & ~kPteD)) d_clear++;
+    else if (pte != wanted) other++;
+  }
+  expect(other == 0, "ad clearing: only A or D changes");
+  expect(a_clear > 140 && a_clear < 260, "ad clearing: about half without A");
+  expect(d_clear > 50 && d_clear < 150, "ad clearing: about a quarter without D");
+
+  uint64_t pointer = make_pte(0x700, kPteV);
+  host.map(space, 0x3000000, 1, 0x700, kPteV);
+  expect(memory.read(host.pte_address(space, 0x3000000, 1, false)) == pointer,
+         "ad clearing: a pointer is left alone");
+
+  // G stage: final leaves keep their bits, leaves of VS table pages lose A
+  host.map(g_space, 0x4000000, 0, 0x800, kLeafFlags | kPteR | kPteU);
+  expect(memory.read(host.pte_address(g_space, 0x4000000, 0, false)) ==
+             make_pte(0x800, kLeafFlags | kPteR | kPteU),
+         "ad clearing: G leaf share of zero");
+  GuestBuilder guest(host, g_space, 0x900);
+  Space vs_space = guest.new_vs_space(kModeSv39);
+  expect(memory.read(host.pte_address(g_space, vs_space.root << 12, 0, false)) ==
+             (make_pte(guest.host_of_gppn(vs_space.root), kPteV | kPteR | kPteW | kPteU | kPteD)),
+         "ad clearing: G leaf of a VS table page without A");
+}
+
 }  // namespace
 
 int main() {
@@ -1390,6 +2186,12 @@ int main() {
   test_napot_paths();
   test_napot_small_only();
   test_napot_fences();
+  test_svadu_single();
+  test_svadu_napot_single();
+  test_svadu_old_or_new();
+  test_svadu_two_stage();
+  test_svadu_kind_g();
+  test_ad_clearing();
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -7,6 +7,41 @@ namespace gcr {
 
 namespace {
 
+// memory as the translation sees it: a PTE that it wrote reads back as written
+class WrittenView : public MemoryView {
+ public:
+  WrittenView(const MemoryView& memory, const std::vector<PteWrite>* writes)
+      : memory_(memory), writes_(writes) {}
+
+  void admissible(uint64_t address, std::vector<ReadValue>& values) const override {
+    if (!written(address, values)) memory_.admissible(address, values);
+  }
+
+  void admissible_napot(uint64_t address, std::vector<ReadValue>& values) const override {
+    if (!written(address, values)) {
+      memory_.admissible_napot(address, values);
+    } else if (!(values.front().data >> 63)) {
+      values.clear();
+    }
+  }
+
+ private:
+  bool written(uint64_t address, std::vector<ReadValue>& values) const {
+    for (auto write = writes_->rbegin(); write != writes_->rend(); ++write) {
+      if (write->address != (address & ~7ull)) continue;
+      values.clear();
+      ReadValue value;
+      value.data = write->new_value;
+      values.push_back(value);
+      return true;
+    }
+    return false;
+  }
+
+  const MemoryView& memory_;
+  const std::vector<PteWrite>* writes_;
+};
+
 // picks one option at each choice point, enumerating all combinations over runs
 class Chooser {
  public:
@@ -82,11 +117,12 @@ uint64_t leaf_address(uint64_t pte, int level, bool napot, uint64_t address) {
 
 // the value a level-0 PTE read stands for: the slot's own admissible values,
 // then every admissible value of another PTE of its 64 KiB group that is a
-// valid NAPOT leaf
-ReadValue level0_value(Chooser& chooser, uint64_t slot) {
+// valid NAPOT leaf. borrowed: the value came from another PTE only.
+ReadValue level0_value(Chooser& chooser, uint64_t slot, bool& borrowed) {
   std::vector<ReadValue> options;
   std::vector<ReadValue> other;
   chooser.memory().admissible(slot, options);
+  size_t own_count = options.size();
   uint64_t own = slot & ~7ull;
   uint64_t group = slot & ~0x7full;
   for (uint64_t address = group; address < group + 0x80; address += 8) {
@@ -104,7 +140,9 @@ ReadValue level0_value(Chooser& chooser, uint64_t slot) {
       if (!seen) options.push_back(value);
     }
   }
-  return chooser.pick(options);
+  size_t index = chooser.choose(options.size());
+  borrowed = index >= own_count;
+  return options[index];
 }
 
 struct StageResult {
@@ -113,11 +151,19 @@ struct StageResult {
   int level = 0;
   bool napot = false;
   uint64_t pte = 0;
+  uint64_t pte_address = 0;
+  // the leaf's value after its A/D update, 0 when it needs none
+  uint64_t update = 0;
+  bool borrowed = false;
   std::vector<uint64_t> reads;
-  bool same(const StageResult& other) const {
-    return status == other.status && address == other.address && level == other.level &&
-           napot == other.napot;
+  bool same(const StageResult& other, bool svadu) const {
+    bool alike = status == other.status && address == other.address && level == other.level &&
+                 napot == other.napot;
+    if (!svadu) return alike;
+    return alike && pte == other.pte && pte_address == other.pte_address &&
+           update == other.update && borrowed == other.borrowed;
   }
+  uint64_t value() const { return update ? update : pte; }
 };
 
 // G-stage translation of a guest physical address, as a U-mode access.
@@ -135,7 +181,8 @@ StageResult g_walk(const Request& request, Chooser& chooser, uint64_t gpa, bool 
     uint64_t index_mask = level == levels - 1 ? 0x7ff : 0x1ff;
     uint64_t index = (gpa >> (12 + 9 * level)) & index_mask;
     uint64_t slot = table + index * 8;
-    ReadValue value = level == 0 ? level0_value(chooser, slot) : chooser.read(slot);
+    bool borrowed = false;
+    ReadValue value = level == 0 ? level0_value(chooser, slot, borrowed) : chooser.read(slot);
     result.reads.push_back(slot);
     if (value.bus_error()) {
       result.status = kAccessFault;
@@ -158,8 +205,9 @@ StageResult g_walk(const Request& request, Chooser& chooser, uint64_t gpa, bool 
     bool ok = true;
     if (napot && (level > 0 || (pte_ppn(pte) & kNapotPpnMask) != kNapotPpn)) ok = false;
     if (level > 0 && (pte_ppn(pte) & low_mask(9 * level))) ok = false;
-    if (!bit(pte, kPteU) || !bit(pte, kPteA)) ok = false;
+    if (!bit(pte, kPteU)) ok = false;
     bool readable = bit(pte, kPteR) || (bit(pte, kPteX) && request.gmxr);
+    bool store = !implicit && request.access == kStore;
     if (implicit) {
       if (!readable) ok = false;
     } else {
@@ -167,10 +215,11 @@ StageResult g_walk(const Request& request, Chooser& chooser, uint64_t gpa, bool 
         case kFetch: ok = ok && bit(pte, kPteX); break;
         case kLoad: ok = ok && readable; break;
         case kHlvx: ok = ok && bit(pte, kPteX); break;
-        default: ok = ok && bit(pte, kPteW) && bit(pte, kPteD); break;
+        default: ok = ok && bit(pte, kPteW); break;
       }
     }
-    if (!ok) {
+    bool clear = !bit(pte, kPteA) || (store && !bit(pte, kPteD));
+    if (!ok || (clear && !request.gadue)) {
       result.status = kGuestPageFault;
       return result;
     }
@@ -178,6 +227,9 @@ StageResult g_walk(const Request& request, Chooser& chooser, uint64_t gpa, bool 
     result.level = level;
     result.napot = napot;
     result.pte = pte;
+    result.pte_address = slot;
+    result.borrowed = borrowed;
+    if (clear) result.update = pte | kPteA | (store ? kPteD : 0);
     return result;
   }
   result.status = kGuestPageFault;
@@ -189,9 +241,10 @@ class Walker {
   Walker(const Request& request, Chooser& chooser, Outcome& out, const ModelConfig& config)
       : request_(request), chooser_(chooser), out_(out), config_(config) {}
 
-  // the path used a value that only a translation cached below 64 KiB may use
+  // the path used a value that only a translation cached below 64 KiB may use,
+  // or updated a leaf whose value came from another PTE of its NAPOT group
   bool discarded() const {
-    return small_only_ && !out_.fault && out_.s1size == 0 && out_.s1napot;
+    return borrowed_update_ || (small_only_ && !out_.fault && out_.s1size == 0 && out_.s1napot);
   }
 
   // every distinct G-stage result for the address, enumerated apart so that the
@@ -206,11 +259,12 @@ class Walker {
     std::vector<StageResult> results;
     Chooser nested(chooser_.memory());
     size_t paths = 0;
+    bool svadu = request_.adue || request_.gadue;
     while (true) {
       nested.start();
       StageResult result = g_walk(request_, nested, gpa, implicit);
-      bool seen = false;
-      for (const StageResult& known : results) seen = seen || known.same(result);
+      bool seen = result.borrowed && result.update;
+      for (const StageResult& known : results) seen = seen || known.same(result, svadu);
       if (!seen) results.push_back(result);
       bool more = nested.next();
       if (!more) break;
@@ -221,7 +275,21 @@ class Walker {
     }
     const StageResult& chosen = results[chooser_.choose(results.size())];
     out_.reads.insert(out_.reads.end(), chosen.reads.begin(), chosen.reads.end());
+    if (chosen.status == kOk && chosen.update) {
+      add_write(chosen.pte_address, chosen.pte, chosen.update, kStageG, implicit);
+    }
     return chosen;
+  }
+
+  void add_write(uint64_t address, uint64_t old_value, uint64_t new_value, int stage,
+                 bool implicit) {
+    PteWrite write;
+    write.address = address;
+    write.old_value = old_value;
+    write.new_value = new_value;
+    write.stage = stage;
+    write.implicit = implicit;
+    out_.writes.push_back(write);
   }
 
   bool s1_permitted(uint64_t pte) const {
@@ -231,16 +299,15 @@ class Walker {
     if (r.priv != kPrivU && user_page) {
       if (r.access == kFetch || !r.sum) return false;
     }
-    if (!bit(pte, kPteA)) return false;
     switch (r.access) {
       case kFetch: return bit(pte, kPteX);
       case kLoad: return bit(pte, kPteR) || (bit(pte, kPteX) && r.mxr);
       case kHlvx: return bit(pte, kPteX);
-      default: return bit(pte, kPteW) && bit(pte, kPteD);
+      default: return bit(pte, kPteW);
     }
   }
 
-  void fault(int status, uint64_t gpa = 0, bool implicit = false) {
+  void fault(int status, uint64_t gpa = 0, bool implicit = false, bool implicit_write = false) {
     out_.fault = true;
     out_.pa = 0;
     out_.status = status;
@@ -248,7 +315,28 @@ class Walker {
     if (status == kGuestPageFault) {
       out_.gpa = gpa & kGpaMask;
       out_.implicit = implicit;
+      out_.implicit_write = implicit_write;
     }
+  }
+
+  // G-stage leaf of the page that holds the VS leaf, for the leaf's A/D write:
+  // it must grant W and have D, which is set first where gadue allows
+  bool implicit_write_granted(const StageResult& g, uint64_t pte_gpa) {
+    uint64_t value = g.value();
+    bool clear = !bit(value, kPteD);
+    if (!bit(value, kPteW) || (clear && !request_.gadue)) {
+      fault(kGuestPageFault, pte_gpa, true, true);
+      return false;
+    }
+    if (clear) {
+      if (g.borrowed) {
+        borrowed_update_ = true;
+        fault(kGuestPageFault, pte_gpa, true, true);
+        return false;
+      }
+      add_write(g.pte_address, value, value | kPteA | kPteD, kStageG, true);
+    }
+    return true;
   }
 
   // first stage (kind S, or kind VS with every table address a GPA)
@@ -262,6 +350,9 @@ class Walker {
       return;
     }
     uint64_t table = r.s1ppn << 12;
+    bool g_translated = two_stage && r.gmode != kModeBare;
+    StageResult table_g;
+    uint64_t pte_gpa = 0;
     for (int level = levels - 1; level >= 0; level--) {
       uint64_t index = (r.va >> (12 + 9 * level)) & 0x1ff;
       uint64_t pte_address = table + index * 8;
@@ -271,10 +362,14 @@ class Walker {
           fault(g.status, pte_address, g.status == kGuestPageFault);
           return;
         }
+        pte_gpa = pte_address;
         pte_address = g.address;
+        table_g = g;
       }
       out_.reads.push_back(pte_address);
-      ReadValue value = level == 0 ? level0_value(chooser_, pte_address) : chooser_.read(pte_address);
+      bool borrowed = false;
+      ReadValue value = level == 0 ? level0_value(chooser_, pte_address, borrowed)
+                                   : chooser_.read(pte_address);
       if (value.small_only) small_only_ = true;
       if (value.bus_error()) {
         fault(kAccessFault);
@@ -306,6 +401,24 @@ class Walker {
         fault(kPageFault);
         return;
       }
+
+      // a/d update
+      bool store = r.access == kStore;
+      bool clear = !bit(pte, kPteA) || (store && !bit(pte, kPteD));
+      if (clear && !r.adue) {
+        fault(kPageFault);
+        return;
+      }
+      if (clear) {
+        if (borrowed) {
+          borrowed_update_ = true;
+          fault(kPageFault);
+          return;
+        }
+        if (g_translated && !implicit_write_granted(table_g, pte_gpa)) return;
+        add_write(pte_address, pte, pte | kPteA | (store ? kPteD : 0), kStageFirst, false);
+      }
+
       uint64_t gpa = leaf_address(pte, level, napot, r.va);
       out_.s1size = level;
       out_.s1napot = napot;
@@ -374,6 +487,7 @@ class Walker {
   Outcome& out_;
   const ModelConfig& config_;
   bool small_only_ = false;
+  bool borrowed_update_ = false;
 };
 
 }  // namespace
@@ -397,7 +511,7 @@ uint32_t cause_for(int access, int status) {
 
 bool same_response(const Outcome& a, const Outcome& b) {
   return a.fault == b.fault && a.cause == b.cause && a.pa == b.pa && a.gpa == b.gpa &&
-         a.implicit == b.implicit;
+         a.implicit == b.implicit && a.implicit_write == b.implicit_write;
 }
 
 std::vector<Outcome> translate_all(const Request& request, const MemoryView& memory,
@@ -415,18 +529,22 @@ std::vector<Outcome> translate_all(const Request& request, const MemoryView& mem
     outcomes.push_back(out);
     return outcomes;
   }
-  Chooser chooser(memory);
+  Outcome out;
+  WrittenView view(memory, &out.writes);
+  Chooser chooser(view);
   size_t paths = 0;
   bool truncated = false;
   while (true) {
     chooser.start();
-    Outcome out;
+    out = Outcome();
     Walker walker(request, chooser, out, config);
     walker.run();
     truncated = truncated || out.truncated;
     if (!walker.discarded()) {
       bool seen = false;
-      for (const Outcome& known : outcomes) seen = seen || same_response(known, out);
+      for (const Outcome& known : outcomes) {
+        seen = seen || (same_response(known, out) && known.writes == out.writes);
+      }
       if (!seen) outcomes.push_back(out);
     }
     bool more = chooser.next();
@@ -439,10 +557,10 @@ std::vector<Outcome> translate_all(const Request& request, const MemoryView& mem
   if (outcomes.empty()) {
     // every path needed a retired value; the current contents stand alone
     std::fprintf(stderr, "translate_all: no admissible path for %s\n", request.describe().c_str());
-    Outcome out;
-    out.fault = true;
-    out.truncated = true;
-    outcomes.push_back(out);
+    Outcome none;
+    none.fault = true;
+    none.truncated = true;
+    outcomes.push_back(none);
   }
   outcomes.front().truncated = truncated;
   return outcomes;
@@ -451,6 +569,18 @@ std::vector<Outcome> translate_all(const Request& request, const MemoryView& mem
 Outcome translate(const Request& request, const MemoryView& memory, const ModelConfig& config) {
   std::vector<Outcome> all = translate_all(request, memory, config);
   return all.front();
+}
+
+std::vector<PteWrite> next_writes(const Request& request, const MemoryView& memory,
+                                  const ModelConfig& config) {
+  return translate(request, memory, config).writes;
+}
+
+bool write_allowed(const Request& request, const MemoryView& memory, const ModelConfig& config,
+                   uint64_t address, uint64_t value) {
+  std::vector<PteWrite> writes = next_writes(request, memory, config);
+  return !writes.empty() && writes.front().address == (address & ~7ull) &&
+         writes.front().new_value == value;
 }
 
 std::string Request::describe() const {
@@ -463,6 +593,19 @@ std::string Request::describe() const {
                 (unsigned long long)va, access_names[access & 3], priv_names[priv & 3], virt, sum,
                 mxr, gmxr, asid, vmid, domain, s1mode, (unsigned long long)s1ppn, gmode,
                 (unsigned long long)gppn);
+  std::string result = text;
+  if (adue || gadue) {
+    result += adue ? " adue=1" : " adue=0";
+    result += gadue ? " gadue=1" : " gadue=0";
+  }
+  return result;
+}
+
+std::string PteWrite::describe() const {
+  char text[120];
+  std::snprintf(text, sizeof(text), "%s%s %014llx %016llx->%016llx", stage ? "G" : "S1",
+                implicit ? " implicit" : "", (unsigned long long)address,
+                (unsigned long long)old_value, (unsigned long long)new_value);
   return text;
 }
 
@@ -471,10 +614,12 @@ std::string Outcome::describe() const {
   if (!fault) {
     std::snprintf(text, sizeof(text), "pa=%014llx", (unsigned long long)pa);
   } else {
-    std::snprintf(text, sizeof(text), "fault cause=%u gpa=%013llx implicit=%d", cause,
-                  (unsigned long long)gpa, implicit);
+    std::snprintf(text, sizeof(text), "fault cause=%u gpa=%013llx implicit=%d%s", cause,
+                  (unsigned long long)gpa, implicit, implicit_write ? " implicit_write=1" : "");
   }
-  return text;
+  std::string result = text;
+  for (const PteWrite& write : writes) result += " [" + write.describe() + "]";
+  return result;
 }
 
 }  // namespace gcr

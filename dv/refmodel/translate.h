@@ -71,7 +71,29 @@ struct Request {
   uint64_t s1ppn = 0;
   int gmode = kModeBare;
   uint64_t gppn = 0;
+  // hardware A/D update: adue for the first stage (menvcfg.ADUE when V=0,
+  // henvcfg.ADUE when V=1), gadue for the G stage (menvcfg.ADUE)
+  bool adue = false;
+  bool gadue = false;
 
+  std::string describe() const;
+};
+
+enum UpdateStage { kStageFirst = 0, kStageG = 1 };
+
+// one A/D write of a translation. implicit: a G-stage leaf written for the
+// implicit read or write of a VS-stage PTE
+struct PteWrite {
+  uint64_t address = 0;
+  uint64_t old_value = 0;
+  uint64_t new_value = 0;
+  int stage = kStageFirst;
+  bool implicit = false;
+
+  bool operator==(const PteWrite& other) const {
+    return address == other.address && old_value == other.old_value &&
+           new_value == other.new_value && stage == other.stage && implicit == other.implicit;
+  }
   std::string describe() const;
 };
 
@@ -81,6 +103,11 @@ struct Outcome {
   uint64_t pa = 0;
   uint64_t gpa = 0;
   bool implicit = false;
+  // guest-page fault from the implicit write of a VS-stage update (implicit is set too)
+  bool implicit_write = false;
+
+  // A/D writes in the order of the translation algorithm
+  std::vector<PteWrite> writes;
 
   // side information for tests, not compared
   int status = kOk;
@@ -104,7 +131,7 @@ struct Outcome {
 };
 
 // equality of every response field; unused fields are zero (pa on a fault,
-// cause without one, gpa and implicit except on a guest-page fault)
+// cause without one, gpa, implicit and implicit_write except on a guest-page fault)
 bool same_response(const Outcome& a, const Outcome& b);
 
 uint32_t cause_for(int access, int status);
@@ -123,14 +150,27 @@ struct ModelConfig {
 
 // every outcome that the privileged specification allows for the request,
 // given every value that each read may return (old or new table contents);
-// outcomes are distinct, and the first uses the first admissible value of
-// every read. A level-0 leaf may also come from any other PTE of its 64 KiB
-// group that is a valid NAPOT leaf (Svnapot), with ppn[3:0] from the page
-// being translated.
+// outcomes are distinct in their response or writes, and the first uses the
+// first admissible value of every read. A level-0 leaf may also come from any
+// other PTE of its 64 KiB group that is a valid NAPOT leaf (Svnapot), with
+// ppn[3:0] from the page being translated, but only where it needs no A/D
+// update: an update always follows a walk of the page's own PTE. A PTE that
+// the translation has written reads back as written for the rest of it.
 std::vector<Outcome> translate_all(const Request& request, const MemoryView& memory,
                                    const ModelConfig& config);
 
 // single outcome from the current memory contents
 Outcome translate(const Request& request, const MemoryView& memory, const ModelConfig& config);
+
+// the A/D writes that the translation makes from the memory as it is now (the
+// first admissible value of every read; a SparseMemory gives its current
+// contents), so the first element is the next write. Once that write has
+// landed, the rest follow from calling again on the updated memory.
+std::vector<PteWrite> next_writes(const Request& request, const MemoryView& memory,
+                                  const ModelConfig& config);
+
+// the next write of next_writes goes to `address` and stores `value`
+bool write_allowed(const Request& request, const MemoryView& memory, const ModelConfig& config,
+                   uint64_t address, uint64_t value);
 
 }  // namespace gcr

@@ -1,6 +1,7 @@
 #define MSTATUS_MPRV (1 << 17)
 #define STORE_TAG    (0xa5 << 56)
 #define POISON       0x5a5a000000000000
+#define PROBE_BYTES  72
 
   .section .text.init, "ax"
   .globl _start
@@ -30,7 +31,18 @@ _start:
 2:
   la s1, probe_list
 
+  # read back the leaf PTE of the last probe, then restore it
 next:
+  la t0, pending_pte
+  ld t1, 0(t0)
+  beqz t1, 7f
+  .globl probe_pte
+probe_pte:
+  ld a1, 0(t1)
+  ld t2, 8(t0)
+  sd t2, 0(t1)
+  sd zero, 0(t0)
+7:
   la t0, probe_list_end
   bgeu s1, t0, finish
   .globl probe_begin
@@ -41,10 +53,17 @@ probe_begin:
   ld s5, 24(s1)
   ld s6, 32(s1)
   ld s7, 40(s1)
-  addi s1, s1, 48
+  ld s9, 48(s1)
+  ld t3, 56(s1)
+  ld t4, 64(s1)
+  addi s1, s1, PROBE_BYTES
   la t0, cursor
   sd s1, 0(t0)
+  la t0, pending_pte
+  sd t3, 0(t0)
+  sd t4, 8(t0)
 
+  csrw menvcfg, s9
   csrw satp, s5
   sfence.vma
   fence.i
@@ -138,3 +157,5 @@ fromhost:
   .balign 8
 cursor:
   .dword 0
+pending_pte:
+  .dword 0, 0

@@ -32,6 +32,7 @@ constexpr uint64_t kMstatusMxr = 1ull << 19;
 constexpr int kMstatusMppShift = 11;
 constexpr uint64_t kStoreTag = 0xa5ull << 56;
 constexpr uint64_t kEcall = 0x73;
+constexpr uint64_t kMenvcfgAdue = 1ull << 61;
 
 constexpr uint64_t kSeed = 0x5eed39480001ull;
 
@@ -49,6 +50,10 @@ struct Probe {
   Request request;
   Outcome expected;
   uint64_t word = 0;  // expected contents of the word at the expected address
+  // leaf PTE read back after the access (0: none), its value before and after
+  uint64_t pte_address = 0;
+  uint64_t pte_before = 0;
+  uint64_t pte_after = 0;
 };
 
 class Generator {
@@ -96,6 +101,31 @@ class Generator {
       placed.push_back(builder_.mappings(space).back());
     }
 
+    // leaves with A or D clear, probed with and without menvcfg.ADUE
+    std::vector<Mapping> unset;
+    static const uint64_t clear_bits[4] = {kPteA, kPteD, kPteA | kPteD, 0};
+    for (int count = 0; count < 60; count++) {
+      int level = count < 36 ? 0 : pick(levels);
+      uint64_t va = free_va(space, level);
+      uint64_t ppn = random_ppn(level);
+      static const uint64_t kinds[5] = {kPteR, kPteR | kPteW, kPteX, kPteR | kPteX,
+                                        kPteR | kPteW | kPteX};
+      uint64_t flags = kLeafFlags | kinds[pick(5)] | (pick(2) ? kPteU : 0);
+      flags &= ~clear_bits[pick(4)];
+      builder_.map(space, va, level, ppn, flags);
+      unset.push_back(builder_.mappings(space).back());
+    }
+    for (int count = 0; count < 8; count++) {
+      uint64_t va = free_range(space);
+      uint64_t ppn = random_ppn(0) & ~kNapotPpnMask;
+      uint64_t flags = (kLeafFlags | kPteR | kPteW | (pick(2) ? kPteU : 0)) & ~clear_bits[pick(3)];
+      for (uint64_t page = 0; page < 16; page++) {
+        builder_.map(space, va + (page << 12), 0, ppn | kNapotPpn, flags | kPteN);
+      }
+      const std::vector<Mapping>& range = builder_.mappings(space);
+      for (uint64_t page : {pick(16), pick(16)}) unset.push_back(range[range.size() - 16 + page]);
+    }
+
     // Damaged pointers come last, because the builder would walk through them.
     for (int count = 0; count < 24; count++) {
       int level = 1 + pick(levels - 1);
@@ -136,6 +166,13 @@ class Generator {
       for (int count = 0; count < probes; count++) {
         uint64_t offset = pick(page_bytes(mapping.level) / 8) * 8;
         add_probe(space, mapping.va + offset, pick(2) ? &mapping : nullptr);
+      }
+    }
+    for (const Mapping& mapping : unset) {
+      uint64_t slot = builder_.pte_address(space, mapping.va, mapping.level, false);
+      for (int count = 0; count < 4; count++) {
+        uint64_t offset = pick(page_bytes(mapping.level) / 8) * 8;
+        add_probe(space, mapping.va + offset, &mapping, count != 3, slot);
       }
     }
     int va_bits = mode == kModeSv39 ? 39 : 48;
@@ -192,13 +229,19 @@ class Generator {
       uint64_t mstatus = ((uint64_t)r.priv << kMstatusMppShift) | (r.sum ? kMstatusSum : 0) |
                          (r.mxr ? kMstatusMxr : 0);
       uint64_t check = (r.access == kStore && !probe.expected.fault) ? probe.expected.pa : 0;
+      uint64_t menvcfg = r.adue ? kMenvcfgAdue : 0;
       std::fprintf(assembly,
-                   "  .dword %zu, 0x%" PRIx64 ", 0x%" PRIx64 ", 0x%" PRIx64 ", %d, 0x%" PRIx64 "\n",
-                   index, r.va, mstatus, satp_of(r.s1mode, r.s1ppn), r.access, check);
+                   "  .dword %zu, 0x%" PRIx64 ", 0x%" PRIx64 ", 0x%" PRIx64 ", %d, 0x%" PRIx64
+                   ", 0x%" PRIx64 ", 0x%" PRIx64 ", 0x%" PRIx64 "\n",
+                   index, r.va, mstatus, satp_of(r.s1mode, r.s1ppn), r.access, check, menvcfg,
+                   probe.pte_address, probe.pte_before);
 
-      std::fprintf(expected, "%zu %d %d %d %d %" PRIx64 " %" PRIx64 " %d %u %" PRIx64 " %" PRIx64,
+      std::fprintf(expected,
+                   "%zu %d %d %d %d %" PRIx64 " %" PRIx64 " %d %u %" PRIx64 " %" PRIx64 " %" PRIx64
+                   " %" PRIx64 " %" PRIx64,
                    index, r.access, r.priv, r.sum, r.mxr, satp_of(r.s1mode, r.s1ppn), r.va,
-                   probe.expected.fault, probe.expected.cause, probe.expected.pa, probe.word);
+                   probe.expected.fault, probe.expected.cause, probe.expected.pa, probe.word,
+                   menvcfg, probe.pte_address, probe.pte_after);
       std::fprintf(expected, " | %s | %s |", r.describe().c_str(),
                    probe.expected.describe().c_str());
       for (uint64_t address : probe.expected.reads) {
@@ -277,10 +320,13 @@ class Generator {
     return flags;
   }
 
-  void add_probe(const Space& space, uint64_t va, const Mapping* aim) {
+  // adue: probe with menvcfg.ADUE set; pte_slot: read that PTE back after the access
+  void add_probe(const Space& space, uint64_t va, const Mapping* aim, bool adue = false,
+                 uint64_t pte_slot = 0) {
     Probe probe;
     Request& r = probe.request;
     r.va = va;
+    r.adue = adue;
     r.access = pick(4) == 0 ? kFetch : (pick(3) == 0 ? kStore : kLoad);
     r.priv = pick(2) ? kPrivS : kPrivU;
     r.sum = pick(2);
@@ -296,6 +342,18 @@ class Generator {
     r.s1mode = space.mode;
     r.s1ppn = space.root;
     probe.expected = translate(r, memory_, config_);
+    if (pte_slot) {
+      const std::vector<PteWrite>& writes = probe.expected.writes;
+      probe.pte_address = pte_slot;
+      probe.pte_before = memory_.read(pte_slot);
+      probe.pte_after = probe.pte_before;
+      if (writes.size() > 1 || (writes.size() == 1 && writes[0].address != pte_slot)) {
+        std::fprintf(stderr, "spike_check: unexpected A/D writes for %s: %s\n",
+                     r.describe().c_str(), probe.expected.describe().c_str());
+        std::exit(2);
+      }
+      if (!writes.empty()) probe.pte_after = writes[0].new_value;
+    }
 
     // Fill the word that any leaf over this address maps it to, so that a
     // simulator result that differs from the model still names its address.
@@ -342,6 +400,7 @@ struct Expected {
   int fault = 0;
   unsigned cause = 0;
   uint64_t pa = 0, word = 0;
+  uint64_t menvcfg = 0, pte_address = 0, pte_after = 0;
   std::string text;
 };
 
@@ -363,6 +422,10 @@ struct Seen {
   uint64_t lower_pc = 0;
   bool a0_written = false;
   uint64_t a0 = 0;
+  bool menvcfg_written = false;
+  uint64_t menvcfg = 0;
+  bool pte_read = false;
+  uint64_t pte = 0;
 };
 
 std::string describe(const Seen& seen) {
@@ -383,8 +446,16 @@ std::string describe(const Seen& seen) {
     out += text;
   }
   if (seen.trapped) {
-    std::snprintf(text, sizeof(text), "trap cause %d epc %016" PRIx64 " tval %016" PRIx64,
+    std::snprintf(text, sizeof(text), "trap cause %d epc %016" PRIx64 " tval %016" PRIx64 "; ",
                   seen.cause, seen.epc, seen.tval);
+    out += text;
+  }
+  if (seen.menvcfg_written && seen.menvcfg) {
+    std::snprintf(text, sizeof(text), "menvcfg %016" PRIx64 "; ", seen.menvcfg);
+    out += text;
+  }
+  if (seen.pte_read) {
+    std::snprintf(text, sizeof(text), "PTE after %016" PRIx64, seen.pte);
     out += text;
   }
   return out.empty() ? "nothing" : out;
@@ -394,6 +465,12 @@ bool matches(const Expected& e, const Seen& s, uint64_t load_pc, uint64_t store_
              std::string& why) {
   if (!s.begun) return why = "probe never ran", false;
   if (!s.satp_written || s.satp != e.satp) return why = "satp not taken", false;
+  if (e.menvcfg && (!s.menvcfg_written || s.menvcfg != e.menvcfg)) {
+    return why = "menvcfg.ADUE not taken", false;
+  }
+  if (e.pte_address && (!s.pte_read || s.pte != e.pte_after)) {
+    return why = "PTE after differs", false;
+  }
   if (e.fault) {
     if (!s.trapped || s.cause != (int)e.cause) return why = "cause differs", false;
     if (s.tval != e.va) return why = "tval differs", false;
@@ -431,7 +508,8 @@ int compare(const char* expected_path, const char* symbols_path, const char* log
     std::string address, type, name;
     if (fields >> address >> type >> name) symbols[name] = std::stoull(address, nullptr, 16);
   }
-  for (const char* name : {"probe_begin", "probe_load", "probe_store", "probe_check", "finish"}) {
+  for (const char* name :
+       {"probe_begin", "probe_load", "probe_store", "probe_check", "probe_pte", "finish"}) {
     if (!symbols.count(name)) {
       std::printf("spike_check: symbol %s missing\n", name);
       return 1;
@@ -444,7 +522,8 @@ int compare(const char* expected_path, const char* symbols_path, const char* log
     Expected e;
     std::istringstream fields(line);
     fields >> e.index >> e.access >> e.priv >> e.sum >> e.mxr >> std::hex >> e.satp >> e.va >>
-        std::dec >> e.fault >> e.cause >> std::hex >> e.pa >> e.word;
+        std::dec >> e.fault >> e.cause >> std::hex >> e.pa >> e.word >> e.menvcfg >>
+        e.pte_address >> e.pte_after;
     if (!fields || e.index != expected.size()) {
       std::printf("spike_check: bad expectation line %zu\n", expected.size());
       return 1;
@@ -528,6 +607,10 @@ int compare(const char* expected_path, const char* symbols_path, const char* log
       current->satp_written = true;
       current->satp = data;
     }
+    if (written("c778_menvcfg", data)) {
+      current->menvcfg_written = true;
+      current->menvcfg = data;
+    }
     if (privilege != 3) {
       if (!current->lower) current->lower_pc = pc;
       current->lower = true;
@@ -541,6 +624,8 @@ int compare(const char* expected_path, const char* symbols_path, const char* log
       current->stored = true;
     } else if (pc == symbols["probe_check"]) {
       current->checked = written("x10", current->check);
+    } else if (pc == symbols["probe_pte"]) {
+      current->pte_read = written("x11", current->pte);
     }
   }
 
