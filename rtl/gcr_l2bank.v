@@ -55,11 +55,12 @@ module gcr_l2bank #(
     input  wire                   sp_wr_dropped,
 
     // miss table to the walker allocator
-    output wire [           `GCR_MISS_ENTRIES-1:0] walk_queued,
-    output wire [`GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] walk_ctx,
-    output wire [           `GCR_MISS_ENTRIES-1:0] walk_ct,
-    input  wire                                    walk_grant_valid,
-    input  wire [               `GCR_MENTRY_W-1:0] walk_grant_entry,
+    output wire [            `GCR_MISS_ENTRIES-1:0] walk_queued,
+    output wire [ `GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] walk_ctx,
+    output wire [            `GCR_MISS_ENTRIES-1:0] walk_ct,
+    output wire [`GCR_MISS_ENTRIES*`GCR_PACC_W-1:0] walk_pacc,
+    input  wire                                     walk_grant_valid,
+    input  wire [                `GCR_MENTRY_W-1:0] walk_grant_entry,
 
     // key state and partitioning
     input wire [              NDOMAINS-1:0] key_valid,
@@ -115,6 +116,7 @@ module gcr_l2bank #(
   localparam DOM_W = `GCR_DOM_W;
   localparam KIND_W = `GCR_KIND_W;
   localparam KEYGEN_W = `GCR_KEYGEN_W;
+  localparam PACC_W = `GCR_PACC_W;
   localparam DOM_SLOTS = 1 << DOM_W;
   localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
   localparam TAG_SLOTS = 1 << TAG_W;
@@ -187,6 +189,7 @@ module gcr_l2bank #(
   wire [MISS_ENTRIES*KEYGEN_W-1:0] mt_keygen;
   wire [MISS_ENTRIES*SET_W-1:0] mt_set;
   wire [MISS_ENTRIES-1:0] mt_ct;
+  wire [MISS_ENTRIES*PACC_W-1:0] mt_pacc;
   wire [MISS_ENTRIES*WAITERS-1:0] mt_waiters;
   wire mt_lapse;
 
@@ -212,6 +215,7 @@ module gcr_l2bank #(
   reg s2_forced_reg;
   reg s2_ct_reg;
   reg [`GCR_SRC_W-1:0] s2_src_reg;
+  reg [PACC_W-1:0] s2_pacc_reg;
   reg [MENTRY_W-1:0] s2_entry_reg;
   reg [XRES_W-1:0] s2_xres_reg;
   reg s2_killed_reg;
@@ -226,12 +230,14 @@ module gcr_l2bank #(
   reg s3_forced_reg;
   reg s3_ct_reg;
   reg [`GCR_SRC_W-1:0] s3_src_reg;
+  reg [PACC_W-1:0] s3_pacc_reg;
   reg [MENTRY_W-1:0] s3_entry_reg;
   reg [XRES_W-1:0] s3_xres_reg;
   reg s3_hit_reg;
   reg s3_set_hit_reg;
   reg [WAY_W-1:0] s3_way_reg;
-  reg s3_dup_reg;
+  reg s3_in_place_reg;
+  reg [L2_WAYS-1:0] s3_replaced_reg;
   reg s3_victim_valid_reg;
   reg [L2_WAYS-1:0] s3_mask_reg;
   reg s3_killed_reg;
@@ -318,6 +324,7 @@ module gcr_l2bank #(
       s2_forced_reg <= s_req[`GCR_L2REQ_FORCED];
       s2_ct_reg     <= s_req[`GCR_L2REQ_CT];
       s2_src_reg    <= s_req[`GCR_L2REQ_SRC];
+      s2_pacc_reg   <= s_req[`GCR_L2REQ_PACC];
       s2_entry_reg  <= fill_entry;
       s2_xres_reg   <= fill_xres;
       s2_killed_reg <= flush_all[s1_domain];
@@ -467,6 +474,24 @@ module gcr_l2bank #(
       .plru_next   (s2_plru_unused)
   );
 
+  // The newest fill wins. A fill overwrites the first way of its mask that one of its
+  // lookups would hit, and clears every other such way, so that no set holds two.
+  wire [L2_WAYS-1:0] s2_match_masked = way_match & s2_mask;
+  wire [L2_WAYS-1:0] s2_match_first = s2_match_masked & (~s2_match_masked + 1'b1);
+  wire s2_in_place = |s2_match_masked;
+  wire [L2_WAYS-1:0] s2_replaced = way_match & ~s2_match_first;
+  reg [WAY_W-1:0] s2_place_way;
+  integer pw;
+
+  always @* begin
+    s2_place_way = {WAY_W{1'b0}};
+    for (pw = 0; pw < L2_WAYS; pw = pw + 1) begin
+      s2_place_way = s2_place_way | ({WAY_W{s2_match_first[pw]}} & pw[WAY_W-1:0]);
+    end
+  end
+
+  wire [WAY_W-1:0] s2_fill_way = s2_in_place ? s2_place_way : s2_victim_way;
+
   always @(posedge clk) begin
     if (rst) begin
       s3_valid_reg <= 1'b0;
@@ -484,12 +509,14 @@ module gcr_l2bank #(
       s3_forced_reg       <= s2_forced_reg;
       s3_ct_reg           <= s2_ct_reg;
       s3_src_reg          <= s2_src_reg;
+      s3_pacc_reg         <= s2_pacc_reg;
       s3_entry_reg        <= s2_entry_reg;
       s3_xres_reg         <= s2_fill ? s2_xres_reg : s2_hit_xres;
       s3_hit_reg          <= s2_set_hit || s2_sp_hit;
       s3_set_hit_reg      <= s2_set_hit && !s2_sp_hit;
-      s3_way_reg          <= s2_fill ? s2_victim_way : s2_hit_way;
-      s3_dup_reg          <= s2_set_hit;
+      s3_way_reg          <= s2_fill ? s2_fill_way : s2_hit_way;
+      s3_in_place_reg     <= s2_in_place;
+      s3_replaced_reg     <= s2_replaced;
       s3_victim_valid_reg <= s2_victim_valid;
       s3_mask_reg         <= s2_mask;
       s3_killed_reg       <= s2_killed_reg || flush_all[s2_domain];
@@ -519,15 +546,19 @@ module gcr_l2bank #(
   assign mt_miss_valid = lookup_miss;
 
   // fill: the walk result is written when it is a translation that is still
-  // current and has a place; its response goes out in every case
+  // current and has a place, unless a private walk gave up its update; its
+  // response goes out in every case
   wire [KEYGEN_W-1:0] fill_keygen = mt_keygen[s3_entry_reg*KEYGEN_W+:KEYGEN_W];
   wire fill_ok = (s3_xres_reg[`GCR_XRES_STATUS] == `GCR_ST_OK);
+  wire fill_retry = s3_xres_reg[`GCR_XRES_URETRY];
   wire fill_super = (s3_xres_reg[`GCR_XRES_SIZE] >= `GCR_SIZE_2M);
   wire fill_current = s3_keyed && (fill_keygen == s3_key_gen);
   wire fill_fenced;
   wire fill_live = !s3_killed_reg && !flush_all[s3_domain] && !fill_fenced;
-  wire fill_cacheable = s3_fill && fill_ok && fill_current && fill_live;
-  wire set_write = fill_cacheable && !fill_super && !s3_dup_reg && s3_victim_valid_reg;
+  wire fill_unused;
+  wire fill_cacheable = s3_fill && fill_ok && !fill_retry && !fill_unused && fill_current &&
+      fill_live;
+  wire set_write = fill_cacheable && !fill_super && (s3_in_place_reg || s3_victim_valid_reg);
 
   assign mt_free_valid = s3_fill;
 
@@ -553,8 +584,13 @@ module gcr_l2bank #(
   // fill write check against every running fence, superpages included
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_S1PERM_W-1:0] s3_new_s1perm = s3_xres_reg[`GCR_XRES_S1PERM];
+  wire [`GCR_GPERM_W-1:0] s3_new_gperm = s3_xres_reg[`GCR_XRES_GPERM];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NCORES-1:0] fill_slot_match;
+
+  // a leaf with A clear at a stage it has is answered but cached nowhere
+  assign fill_unused = (s3_xres_reg[`GCR_XRES_S1VALID] && !s3_new_s1perm[`GCR_S1_A]) ||
+      ((s3_kind != `GCR_KIND_S) && !s3_new_gperm[`GCR_GS_A]);
 
   genvar fs;
   generate
@@ -679,6 +715,13 @@ module gcr_l2bank #(
         end
       end
     end
+    if (set_write) begin
+      for (fe = 0; fe < L2_WAYS; fe = fe + 1) begin
+        if (s3_replaced_reg[fe]) begin
+          valid_kept[{{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT + fe[INDEX_W-1:0]] = 1'b0;
+        end
+      end
+    end
     valid_next = valid_kept;
     if (set_write) begin
       valid_next[write_index] = 1'b1;
@@ -732,6 +775,7 @@ module gcr_l2bank #(
       .miss_set      (s3_set_reg),
       .miss_ct       (s3_ct_reg),
       .miss_src      (s3_src_reg),
+      .miss_pacc     (s3_pacc_reg),
       .miss_joined   (mt_joined),
       .miss_allocated(mt_allocated),
       .miss_retry    (mt_retry),
@@ -745,6 +789,7 @@ module gcr_l2bank #(
       .entry_keygen  (mt_keygen),
       .entry_set     (mt_set),
       .entry_ct      (mt_ct),
+      .entry_pacc    (mt_pacc),
       .entry_waiters (mt_waiters),
       .wake_valid    (m_wake_valid),
       .wake_domain   (m_wake_domain),
@@ -754,6 +799,7 @@ module gcr_l2bank #(
   assign walk_queued = mt_queued;
   assign walk_ctx    = mt_ctx;
   assign walk_ct     = mt_ct;
+  assign walk_pacc   = mt_pacc;
 
   // output queue
   reg [RSP_W-1:0] s3_rsp;
@@ -802,7 +848,7 @@ module gcr_l2bank #(
   // single-cycle events; a superpage fill that finds no room in the array is
   // counted as a drop by the unit above
   wire stat_fill_no_way = fill_cacheable && (fill_super ? (s3_mask_reg == {L2_WAYS{1'b0}}) :
-      (!s3_dup_reg && !s3_victim_valid_reg));
+      (!s3_in_place_reg && !s3_victim_valid_reg));
 
   assign stat_domain = s3_domain;
   assign stat_lookup = s3_lookup;
@@ -815,11 +861,13 @@ module gcr_l2bank #(
   wire stat_miss_alloc = mt_allocated;
   wire stat_fill = s3_fill;
   wire stat_fill_fault = s3_fill && !fill_ok;
+  wire stat_fill_retry = s3_fill && fill_retry;
+  wire stat_fill_unused = s3_fill && fill_ok && !fill_retry && fill_unused;
   wire stat_fill_unkeyed = s3_fill && fill_ok && !s3_keyed;
   wire stat_fill_stale = s3_fill && fill_ok && s3_keyed && !fill_current;
   wire stat_fill_flushed = s3_fill && fill_ok && fill_current && !fill_live;
   wire stat_fill_written = set_write || sp_wr_written;
-  wire stat_fill_duplicate = fill_cacheable && !fill_super && s3_dup_reg;
+  wire stat_fill_in_place = set_write && s3_in_place_reg;
   wire stat_fill_super_dropped = sp_wr_dropped;
   wire stat_wake = m_wake_valid;
   wire stat_lapse = mt_lapse;

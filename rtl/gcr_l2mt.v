@@ -16,6 +16,7 @@ module gcr_l2mt #(
     input  wire [        SET_W-1:0] miss_set,
     input  wire                     miss_ct,
     input  wire [   `GCR_SRC_W-1:0] miss_src,
+    input  wire [  `GCR_PACC_W-1:0] miss_pacc,
     output wire                     miss_joined,
     output wire                     miss_allocated,
     output wire                     miss_retry,
@@ -35,6 +36,7 @@ module gcr_l2mt #(
     output wire [`GCR_MISS_ENTRIES*`GCR_KEYGEN_W-1:0] entry_keygen,
     output wire [        `GCR_MISS_ENTRIES*SET_W-1:0] entry_set,
     output wire [              `GCR_MISS_ENTRIES-1:0] entry_ct,
+    output wire [  `GCR_MISS_ENTRIES*`GCR_PACC_W-1:0] entry_pacc,
     output wire [     `GCR_MISS_ENTRIES*4*NCORES-1:0] entry_waiters,
 
     // wake-up of the domain that got a reserved entry
@@ -51,6 +53,7 @@ module gcr_l2mt #(
   localparam KEYGEN_W = `GCR_KEYGEN_W;
   localparam WAITERS = 4 * NCORES;
   localparam SRC_W = `GCR_SRC_W;
+  localparam PACC_W = `GCR_PACC_W;
   localparam STATE_W = 2;
 
   localparam [STATE_W-1:0] ST_FREE = 2'd0;
@@ -63,6 +66,7 @@ module gcr_l2mt #(
   reg  [   ENTRIES*CTX_W-1:0] ctx_reg;
   reg  [ENTRIES*KEYGEN_W-1:0] keygen_reg;
   reg  [   ENTRIES*SET_W-1:0] set_reg;
+  reg  [  ENTRIES*PACC_W-1:0] pacc_reg;
   reg  [         ENTRIES-1:0] ct_reg;
   reg  [         ENTRIES-1:0] ct_next;
   reg  [ ENTRIES*WAITERS-1:0] waiters_reg;
@@ -89,6 +93,7 @@ module gcr_l2mt #(
   wire [           DOM_W-1:0] miss_domain = miss_ctx[`GCR_CTX_DOM];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           TAG_W-1:0] miss_tag = miss_domain[TAG_W-1:0];
+  wire                        miss_private = miss_pacc[`GCR_PACC_PRIVATE];
 
   // entry state decode
   wire [         ENTRIES-1:0] free_hot;
@@ -99,6 +104,7 @@ module gcr_l2mt #(
   wire [         ENTRIES-1:0] mine_hot;
   wire [         ENTRIES-1:0] own_hot;
   wire [         ENTRIES-1:0] passing_hot;
+  wire [         ENTRIES-1:0] private_hot;
 
   genvar e;
   generate
@@ -107,15 +113,18 @@ module gcr_l2mt #(
       // the roots and modes are not part of the match
       /* verilator lint_off UNUSEDSIGNAL */
       wire [  CTX_W-1:0] ctx = ctx_reg[e*CTX_W+:CTX_W];
+      wire [ PACC_W-1:0] pacc = pacc_reg[e*PACC_W+:PACC_W];
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign free_hot[e] = (state == ST_FREE);
       assign queued_hot[e] = (state == ST_QUEUED);
       assign walking_hot[e] = (state == ST_WALKING);
       assign reserved_hot[e] = (state == ST_RESERVED);
+      assign private_hot[e] = pacc[`GCR_PACC_PRIVATE];
 
-      // same walk: vpn, kind, asid, vmid, domain and g-stage mxr
-      assign match_hot[e] = (queued_hot[e] || walking_hot[e]) &&
+      // same walk: vpn, kind, asid, vmid, domain and g-stage mxr, and a private walk is
+      // shared with no other miss
+      assign match_hot[e] = (queued_hot[e] || walking_hot[e]) && !private_hot[e] &&
           (ctx[`GCR_CTX_VPN] == miss_ctx[`GCR_CTX_VPN]) &&
           (ctx[`GCR_CTX_KIND] == miss_ctx[`GCR_CTX_KIND]) &&
           (ctx[`GCR_CTX_ASID] == miss_ctx[`GCR_CTX_ASID]) &&
@@ -138,7 +147,7 @@ module gcr_l2mt #(
   wire [ENTRIES-1:0] own_first = own_hot & (~own_hot + 1'b1);
   wire [ENTRIES-1:0] free_first = free_hot & (~free_hot + 1'b1);
   wire [ENTRIES-1:0] alloc_hot = (|own_hot) ? own_first : free_first;
-  wire               matched = |match_hot;
+  wire               matched = (|match_hot) && !miss_private;
   wire               can_alloc;
 
   assign miss_joined = miss_valid && matched;
@@ -387,6 +396,7 @@ module gcr_l2mt #(
         ctx_reg[m*CTX_W+:CTX_W]          <= miss_ctx;
         keygen_reg[m*KEYGEN_W+:KEYGEN_W] <= miss_keygen;
         set_reg[m*SET_W+:SET_W]          <= miss_set;
+        pacc_reg[m*PACC_W+:PACC_W]       <= miss_pacc;
       end
     end
   end
@@ -397,6 +407,7 @@ module gcr_l2mt #(
   assign entry_keygen  = keygen_reg;
   assign entry_set     = set_reg;
   assign entry_ct      = ct_reg;
+  assign entry_pacc    = pacc_reg;
   assign entry_waiters = waiters_reg;
   assign wake_valid    = wake_valid_reg;
   assign wake_domain   = wake_domain_reg;

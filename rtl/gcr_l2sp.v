@@ -19,7 +19,7 @@ module gcr_l2sp #(
     output wire [ `GCR_NBANKS*`GCR_L2E_W-1:0] cmp_entry,
     output wire [`GCR_NBANKS*`GCR_SIZE_W-1:0] cmp_size,
 
-    // write port, checked against every entry and the fence before it writes
+    // write port, checked against the fence before it writes and replacing what it overlaps
     input  wire                   wr_valid,
     input  wire [ `GCR_L2E_W-1:0] wr_entry,
     input  wire [`GCR_KIND_W-1:0] wr_kind,
@@ -145,7 +145,7 @@ module gcr_l2sp #(
 
   // per entry compares
   wire [      SP_ENTRIES-1:0] flushed;
-  wire [      SP_ENTRIES-1:0] duplicate;
+  wire [      SP_ENTRIES-1:0] overlapped;
   wire [      SP_ENTRIES-1:0] free_entry;
   wire [      SP_ENTRIES-1:0] own_entry;
   wire [      SP_ENTRIES-1:0] after_pointer = {SP_ENTRIES{1'b1}} << pointer;
@@ -193,12 +193,12 @@ module gcr_l2sp #(
           (larger >= `GCR_SIZE_1G || vpn[VPN_1G_LSB-1:VPN_2M_LSB] == wr_vpn[VPN_1G_LSB-1:VPN_2M_LSB]) &&
           (larger != `GCR_SIZE_4K || vpn[VPN_2M_LSB-1:0] == wr_vpn[VPN_2M_LSB-1:0]);
 
-      assign duplicate[e] = valid_reg[e] && wr_vpn_same && kind == wr_kind &&
+      assign overlapped[e] = valid_reg[e] && wr_vpn_same && kind == wr_kind &&
           domain_wide == wr_domain && (kind == `GCR_KIND_S || vmid == wr_vmid) &&
           (kind == `GCR_KIND_G || is_global || wr_global || asid == wr_asid);
 
-      // room for the write in the writer's groups
-      assign free_entry[e] = !valid_reg[e] && wr_mask[e/GROUP_SIZE];
+      // room for the write in the writer's groups; an entry it replaces counts as free
+      assign free_entry[e] = (!valid_reg[e] || overlapped[e]) && wr_mask[e/GROUP_SIZE];
       assign own_entry[e] = valid_reg[e] && domain_wide == wr_domain && wr_mask[e/GROUP_SIZE];
 
       // lookups, an entry flushed in this cycle no longer hits
@@ -229,9 +229,11 @@ module gcr_l2sp #(
   wire use_free = |free_entry;
   wire [SP_ENTRIES-1:0] victim;
 
-  wire write_ok = wr_valid && !rst && wr_domain_ok && !(|duplicate) && (use_free || |own_entry) &&
-      !wr_killed;
+  wire write_ok = wr_valid && !rst && wr_domain_ok && (use_free || |own_entry) && !wr_killed;
   wire [SP_ENTRIES-1:0] write_hot = victim & {SP_ENTRIES{write_ok}};
+
+  // the newest fill wins: a write clears every entry of its domain that it overlaps
+  wire [SP_ENTRIES-1:0] replaced = overlapped & {SP_ENTRIES{write_ok}};
 
   // The pointer moves to the entry after the victim. Both own picks are rotated and
   // encoded before the choice between them, which keeps an incrementer and the
@@ -259,7 +261,7 @@ module gcr_l2sp #(
   assign victim = use_free ? free_pick : own_pick;
 
   // entry update
-  wire [SP_ENTRIES-1:0] valid_next = (valid_reg & ~flushed) | write_hot;
+  wire [SP_ENTRIES-1:0] valid_next = (valid_reg & ~flushed & ~replaced) | write_hot;
   integer we;
 
   always @(posedge clk) begin
@@ -339,7 +341,6 @@ module gcr_l2sp #(
   assign cmp_size = cmp_size_reg;
   assign wr_written = write_ok;
   assign wr_dropped = wr_valid && !write_ok;
-  assign wr_full = wr_valid && wr_domain_ok && !(|duplicate) && !(use_free || |own_entry) &&
-      !wr_killed;
+  assign wr_full = wr_valid && wr_domain_ok && !(use_free || |own_entry) && !wr_killed;
 
 endmodule

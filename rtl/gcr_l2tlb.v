@@ -166,6 +166,7 @@ module gcr_l2tlb #(
   wire [BANKS*MISS_ENTRIES-1:0] walk_queued;
   wire [BANKS*MISS_ENTRIES*CTX_W-1:0] walk_ctx;
   wire [BANKS*MISS_ENTRIES-1:0] walk_ct;
+  wire [BANKS*MISS_ENTRIES*`GCR_PACC_W-1:0] walk_pacc;
   wire [BANKS-1:0] walk_grant_valid;
   wire [MENTRY_W-1:0] walk_grant_entry;
 
@@ -225,6 +226,7 @@ module gcr_l2tlb #(
           .walk_queued       (walk_queued[b*MISS_ENTRIES+:MISS_ENTRIES]),
           .walk_ctx          (walk_ctx[b*MISS_ENTRIES*CTX_W+:MISS_ENTRIES*CTX_W]),
           .walk_ct           (walk_ct[b*MISS_ENTRIES+:MISS_ENTRIES]),
+          .walk_pacc         (walk_pacc[b*MISS_ENTRIES*`GCR_PACC_W+:MISS_ENTRIES*`GCR_PACC_W]),
           .walk_grant_valid  (walk_grant_valid[b]),
           .walk_grant_entry  (walk_grant_entry),
           .key_valid         (key_valid),
@@ -377,6 +379,7 @@ module gcr_l2tlb #(
       .entry_queued(walk_queued),
       .entry_ctx   (walk_ctx),
       .entry_ct    (walk_ct),
+      .entry_pacc  (walk_pacc),
       .grant_valid (walk_grant_valid),
       .grant_entry (walk_grant_entry),
       .m_walk_valid(m_walk_valid),

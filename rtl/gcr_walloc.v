@@ -8,11 +8,12 @@ module gcr_walloc #(
     input wire rst,
 
     // miss entries of every bank, bank-major
-    input  wire [           `GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] entry_queued,
-    input  wire [`GCR_NBANKS*`GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] entry_ctx,
-    input  wire [           `GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] entry_ct,
-    output wire [                             `GCR_NBANKS-1:0] grant_valid,
-    output wire [                           `GCR_MENTRY_W-1:0] grant_entry,
+    input  wire [            `GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] entry_queued,
+    input  wire [ `GCR_NBANKS*`GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] entry_ctx,
+    input  wire [            `GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] entry_ct,
+    input  wire [`GCR_NBANKS*`GCR_MISS_ENTRIES*`GCR_PACC_W-1:0] entry_pacc,
+    output wire [                              `GCR_NBANKS-1:0] grant_valid,
+    output wire [                            `GCR_MENTRY_W-1:0] grant_entry,
 
     // walk requests
     output wire [            NWALKERS-1:0] m_walk_valid,
@@ -26,6 +27,7 @@ module gcr_walloc #(
   localparam ENTRY_W = `GCR_MENTRY_W;
   localparam SLOTS = BANKS * ENTRIES;
   localparam CTX_W = `GCR_CTX_W;
+  localparam PACC_W = `GCR_PACC_W;
   localparam DOM_W = `GCR_DOM_W;
   localparam WREQ_W = `GCR_WREQ_W;
   localparam WALKER_W = (NWALKERS > 1) ? $clog2(NWALKERS) : 1;
@@ -293,6 +295,7 @@ module gcr_walloc #(
     walk_req[`GCR_WREQ_CT] = entry_ct[sel_slot];
     walk_req[`GCR_WREQ_BANK] = sel_bank_reg;
     walk_req[`GCR_WREQ_ENTRY] = sel_entry_reg;
+    walk_req[`GCR_WREQ_PACC] = entry_pacc[sel_slot*PACC_W+:PACC_W];
   end
 
   assign m_walk_valid = sel_hot;

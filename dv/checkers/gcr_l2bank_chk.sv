@@ -36,6 +36,7 @@ module gcr_l2bank_chk #(
     input logic [                 `GCR_KIND_W-1:0] write_kind,
     input logic [          L2_WAYS*`GCR_L2E_W-1:0] write_word,
     input logic [                L2_ENTRIES/4-1:0] valid_reg,
+    input logic [                L2_ENTRIES/4-1:0] valid_next,
     input logic [    L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
     input logic [          L2_ENTRIES/4*TAG_W-1:0] domain_reg,
 
@@ -54,6 +55,8 @@ module gcr_l2bank_chk #(
     input logic                          s2_victim_valid,
     input logic [   $clog2(L2_WAYS)-1:0] s2_victim_way,
     input logic [        `GCR_DOM_W-1:0] s2_domain,
+    input logic                          s2_lookup,
+    input logic [           L2_WAYS-1:0] s2_way_match,
     input logic                          s3_fill,
     input logic                          sp_wr_valid,
     input logic [           L2_WAYS-1:0] sp_wr_mask,
@@ -234,13 +237,14 @@ module gcr_l2bank_chk #(
     return 1'b0;
   endfunction
 
+  // the ways that stay valid beside the write, after the fill has cleared the ones it replaces
   assert property (@(posedge clk) disable iff (rst) set_write |-> !write_overlaps(
       write_word,
       int'(write_set),
       int'(write_way),
       write_kind,
       write_domain,
-      valid_reg,
+      valid_next,
       kind_reg,
       domain_reg
   ))
@@ -250,6 +254,10 @@ module gcr_l2bank_chk #(
         write_set,
         write_way
     );
+
+  a_set_one_match :
+  assert property (@(posedge clk) disable iff (rst) s2_lookup |-> $onehot0(s2_way_match))
+  else $error("l2bank: lookup matched two ways of one set");
 
   // a set-array hit on a marked entry returns the whole 64 KiB page
   a_napot_hit_size :
@@ -356,6 +364,7 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .write_kind     (s3_kind),
     .write_word     (ram_wdata),
     .valid_reg      (valid_reg),
+    .valid_next     (valid_next),
     .kind_reg       (kind_reg),
     .domain_reg     (domain_reg),
     .lookup_hit     (lookup_hit),
@@ -370,6 +379,8 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .s2_victim_valid(s2_victim_valid),
     .s2_victim_way  (s2_victim_way),
     .s2_domain      (s2_domain),
+    .s2_lookup      (s2_valid_reg && s2_op_reg == OP_LOOKUP),
+    .s2_way_match   (way_match),
     .s3_fill        (s3_fill),
     .sp_wr_valid    (sp_wr_valid),
     .sp_wr_mask     (sp_wr_mask),

@@ -45,7 +45,14 @@ module gcr_l2bank_cov #(
     input wire [            L2_ENTRIES/4-1:0] valid_reg,
     input wire [            L2_ENTRIES/4-1:0] napot_reg,
     input wire [L2_ENTRIES/4*`GCR_KIND_W-1:0] kind_reg,
-    input wire [      L2_ENTRIES/4*TAG_W-1:0] domain_reg
+    input wire [      L2_ENTRIES/4*TAG_W-1:0] domain_reg,
+
+    // walk results in s3 that are not cached, and fills that overwrite in place
+    input wire s3_fill,
+    input wire fill_retry,
+    input wire fill_unused,
+    input wire fill_in_place,
+    input wire place_napot
 );
 
   // a lookup counts as traffic of its domain for this many cycles
@@ -131,6 +138,17 @@ module gcr_l2bank_cov #(
   c_global_under_vmid_fence :
   cover property (@(posedge clk) disable iff (rst) global_under_vmid_fence);
 
+  // a private walk that gave up its update, and a leaf with A clear
+  c_fill_update_retry : cover property (@(posedge clk) disable iff (rst) s3_fill && fill_retry);
+
+  c_fill_a_clear : cover property (@(posedge clk) disable iff (rst) s3_fill && fill_unused);
+
+  // the newest fill overwrites the way that one of its lookups would hit
+  c_fill_in_place : cover property (@(posedge clk) disable iff (rst) set_write && fill_in_place);
+
+  c_fill_in_place_napot :
+  cover property (@(posedge clk) disable iff (rst) set_write && fill_in_place && place_napot);
+
   // 64 KiB translations in the set array
   c_napot_fill :
   cover property (@(posedge clk) disable iff (rst) set_write && new_napot);
@@ -209,5 +227,10 @@ bind gcr_l2bank gcr_l2bank_cov #(
     .valid_reg        (valid_reg),
     .napot_reg        (napot_reg),
     .kind_reg         (kind_reg),
-    .domain_reg       (domain_reg)
+    .domain_reg       (domain_reg),
+    .s3_fill          (s3_fill),
+    .fill_retry       (fill_retry),
+    .fill_unused      (fill_unused),
+    .fill_in_place    (s3_in_place_reg),
+    .place_napot      (napot_reg[s3_index])
 );

@@ -11,6 +11,7 @@ module gcr_l2mt_chk #(
     input logic                                       miss_valid,
     input logic [               `GCR_CTX_GMXR:0] miss_key,
     input logic [                     `GCR_SRC_W-1:0] miss_src,
+    input logic                                       miss_private,
     input logic                                       miss_joined,
     input logic                                       miss_allocated,
     input logic                                       miss_retry,
@@ -20,6 +21,7 @@ module gcr_l2mt_chk #(
     input logic [              `GCR_MISS_ENTRIES-1:0] entry_walking,
     input logic [   `GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] entry_ctx,
     input logic [     `GCR_MISS_ENTRIES*4*NCORES-1:0] entry_waiters,
+    input logic [              `GCR_MISS_ENTRIES-1:0] entry_private,
 
     // reservations
     input logic [              `GCR_MISS_ENTRIES-1:0] entry_reserved,
@@ -50,6 +52,15 @@ module gcr_l2mt_chk #(
       for (int j = i + 1; j < ENTRIES; j++) begin
         if (live[i] && live[j] && same_walk(ctx[i*CTX_W+:KEY_W], ctx[j*CTX_W+:KEY_W])) return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  // the number of waiters of each live private entry, which must be one
+  function automatic bit private_shared(logic [ENTRIES-1:0] live,
+                                        logic [ENTRIES*WAITERS-1:0] waiters);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live[e] && !$onehot(waiters[e*WAITERS+:WAITERS])) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -114,9 +125,20 @@ module gcr_l2mt_chk #(
   assert property (@(posedge clk) disable iff (rst) miss_valid |-> (waiting_reg & src_hot) == '0)
   else $error("l2mt: second miss of a waiting source");
 
-  // at most one walk per page and context
-  assert property (@(posedge clk) disable iff (rst) !walk_twice(busy, entry_ctx))
+  // at most one shared walk per page and context, beside which private walks may run
+  assert property (@(posedge clk) disable iff (rst) !walk_twice(busy & ~entry_private, entry_ctx))
   else $error("l2mt: two live entries for one walk");
+
+  // a private miss joins no walk, and no miss joins a private walk, which keeps its one
+  // waiter
+  a_private_not_joining :
+  assert property (@(posedge clk) disable iff (rst) miss_valid && miss_private |-> !miss_joined)
+  else $error("l2mt: private miss joined a walk");
+
+  a_private_one_waiter :
+  assert property (@(posedge clk) disable iff (rst)
+    !private_shared(busy & entry_private, entry_waiters))
+  else $error("l2mt: private walk with other than one waiter");
 
   // every waiting source is in exactly one live entry, which walks its context, and the
   // fill of that entry answers it once
@@ -266,6 +288,7 @@ bind gcr_l2mt gcr_l2mt_chk #(
     .miss_valid    (miss_valid),
     .miss_key      (miss_ctx[`GCR_CTX_GMXR:0]),
     .miss_src      (miss_src),
+    .miss_private  (miss_private),
     .miss_joined   (miss_joined),
     .miss_allocated(miss_allocated),
     .miss_retry    (miss_retry),
@@ -275,6 +298,7 @@ bind gcr_l2mt gcr_l2mt_chk #(
     .entry_walking (entry_walking),
     .entry_ctx     (entry_ctx),
     .entry_waiters (entry_waiters),
+    .entry_private (private_hot),
     .entry_reserved(reserved_hot),
     .entry_holder  (holder_reg),
     .alloc_hot     (alloc_hot),

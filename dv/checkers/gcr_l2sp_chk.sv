@@ -26,7 +26,8 @@ module gcr_l2sp_chk #(
     input logic [           `GCR_KIND_W-1:0] kind_reg          [SP_ENTRIES],
     input logic [           `GCR_SIZE_W-1:0] size_reg          [SP_ENTRIES],
     input logic [              DOMAIN_W-1:0] domain_reg        [SP_ENTRIES],
-    input logic [            SP_ENTRIES-1:0] write_hot
+    input logic [            SP_ENTRIES-1:0] write_hot,
+    input logic [            SP_ENTRIES-1:0] replaced
 );
 
   localparam int GROUP_SIZE = SP_ENTRIES / L2_WAYS;
@@ -183,6 +184,7 @@ module gcr_l2sp_chk #(
       // entries the fence matched are gone after its cycle, one written in it included
       if (fence_prev_valid && valid_reg[e] && fence_matches(fence_prev, slot(e))) fenced_left = 1'b1;
       if (write_hot[e] && valid_reg[e] && widen(domain_reg[e]) != wr_domain) foreign_write = 1'b1;
+      if (replaced[e] && (!valid_reg[e] || widen(domain_reg[e]) != wr_domain)) foreign_write = 1'b1;
       if (write_hot[e] && !wr_mask[e/GROUP_SIZE]) outside_groups = 1'b1;
     end
 
@@ -206,9 +208,12 @@ module gcr_l2sp_chk #(
   a_no_overlap_after_write :
   assert property (@(posedge clk) disable iff (rst) !overlap_found);
 
-  // no write evicts another domain's entry
+  // no write evicts or replaces another domain's entry
   a_no_foreign_eviction :
   assert property (@(posedge clk) disable iff (rst) !foreign_write);
+
+  a_replace_only_when_written :
+  assert property (@(posedge clk) disable iff (rst) replaced != '0 |-> wr_written);
 
   a_domain_kept :
   assert property (@(posedge clk) disable iff (rst) !domain_changed);
@@ -268,5 +273,6 @@ bind gcr_l2sp gcr_l2sp_chk #(
     .kind_reg          (kind_reg),
     .size_reg          (size_reg),
     .domain_reg        (domain_reg),
-    .write_hot         (write_hot)
+    .write_hot         (write_hot),
+    .replaced          (replaced)
 );

@@ -202,6 +202,31 @@ module gcr_fv_arb #(
         end
       end
 
+      // the granted request reaches the bank input register whole, access fields included
+      reg [REQ_W-1:0] granted_req;
+      reg loaded;
+      reg [REQ_W-1:0] loaded_req;
+
+      always @(*) begin
+        granted_req = {REQ_W{1'b0}};
+        for (k = 0; k < NREQ; k = k + 1) begin
+          if (granted[k]) begin
+            granted_req = granted_req | s_l2req[k*REQ_W+:REQ_W];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        loaded <= !rst && take;
+        loaded_req <= granted_req;
+      end
+
+      always @(posedge clk) begin
+        if (!first && !rst && loaded) begin
+          assert (m_bank_valid[b] && m_bank_req[b*REQ_W+:REQ_W] == loaded_req);
+        end
+      end
+
       for (d = 0; d < NDOMAINS; d = d + 1) begin : g_domain
         wire [NREQ-1:0] own;
         reg [COUNT_W-1:0] passed;

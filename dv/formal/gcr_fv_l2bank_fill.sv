@@ -23,7 +23,10 @@ module gcr_fv_l2bank_fill_prop #(
     input wire [16*L2_WAYS-1:0] way_mask_all,
     input wire sp_wr_valid,
     input wire [L2_WAYS-1:0] sp_wr_mask,
-    input wire [`GCR_DOM_W-1:0] sp_wr_domain
+    input wire [`GCR_DOM_W-1:0] sp_wr_domain,
+    // the fill's tag compare in s2 and the set it writes
+    input wire [L2_WAYS-1:0] s2_way_match,
+    input wire [INDEX_W-1:0] write_set
 );
 
   localparam DOM_W = `GCR_DOM_W;
@@ -59,6 +62,27 @@ module gcr_fv_l2bank_fill_prop #(
     written_napot <= (write_size == `GCR_SIZE_64K);
   end
 
+  // the ways that the fill's compare matched in s2, which a lookup of its page would hit
+  reg [L2_WAYS-1:0] matched;
+
+  always @(posedge clk) begin
+    if (s2_fill) begin
+      matched <= s2_way_match;
+    end
+  end
+
+  // after an in-place write, every other matched way of the set is invalid
+  reg [L2_WAYS-1:0] replaced;
+  reg [INDEX_W-1:0] replaced_set;
+
+  always @(posedge clk) begin
+    replaced <= {L2_WAYS{1'b0}};
+    if (!rst && set_write) begin
+      replaced <= matched & ~({{(L2_WAYS - 1) {1'b0}}, 1'b1} << write_way);
+    end
+    replaced_set <= write_set;
+  end
+
   reg first = 1'b1;
 
   always @(posedge clk) begin
@@ -77,6 +101,16 @@ module gcr_fv_l2bank_fill_prop #(
         assert (chosen_mask[write_way]);
         // the set array takes 4 KiB and 64 KiB translations only
         assert (write_size == `GCR_SIZE_4K || write_size == `GCR_SIZE_64K);
+        // the newest fill overwrites a matched way of its mask rather than taking a victim
+        if ((matched & chosen_mask) != {L2_WAYS{1'b0}}) begin
+          assert (matched[write_way]);
+        end
+      end
+      // so the set keeps one way that its lookups hit
+      for (integer w = 0; w < L2_WAYS; w = w + 1) begin
+        if (replaced[w]) begin
+          assert (!valid_reg[replaced_set*L2_WAYS+w]);
+        end
       end
       // a written entry is marked exactly when it is a 64 KiB translation
       if (written_valid) begin
@@ -119,5 +153,7 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .way_mask_all(way_mask_all),
     .sp_wr_valid (sp_wr_valid),
     .sp_wr_mask  (sp_wr_mask),
-    .sp_wr_domain(sp_wr_domain)
+    .sp_wr_domain(sp_wr_domain),
+    .s2_way_match(way_match),
+    .write_set   ({{(INDEX_W - SET_W) {1'b0}}, s3_set_reg})
 );

@@ -10,7 +10,7 @@ read_slang -I . gcr_defs.vh gcr_rr.v gcr_ram_macro.v gcr_ram.v gcr_repl.v gcr_sd
 hierarchy -top gcr_fv_l2bank
 proc
 # miss table, output queue and set ram left free: their outputs only feed op fields,
-# issue room and the duplicate check, which can only stop a write
+# issue room and the fill's tag compare, whose matches are valid ways of the filling domain
 cutpoint c:u_bank.u_mt.* c:u_bank.u_oq.* c:u_bank.u_ram.*
 prep -top gcr_fv_l2bank
 # out-of-range slices read as x, taken as any value

@@ -3,7 +3,8 @@
 // Miss tables of banks 0 and 1 and the walker allocator, connected as in the L2 TLB, with
 // walkers and the fill path modelled from their specifications. Banks 2 and 3 stay empty,
 // which keeps the proof short. Contexts vary in the page, ASID and domain bits only, the
-// rest being zero.
+// rest being zero. A miss may be private, and its access type stands for the other access
+// fields, which the entry keeps and the walk request carries.
 module gcr_miss_formal #(
     parameter int NCORES   = 2,
     parameter int NDOMAINS = 2,
@@ -22,6 +23,8 @@ module gcr_miss_formal #(
     input logic [`GCR_NBANKS*`GCR_KEYGEN_W-1:0] miss_keygen,
     input logic [`GCR_NBANKS*SET_W-1:0] miss_set,
     input logic [`GCR_NBANKS-1:0] miss_ct,
+    input logic [`GCR_NBANKS-1:0] miss_private,
+    input logic [`GCR_NBANKS*`GCR_ACC_W-1:0] miss_acc,
 
     // walker choices
     input logic [NWALKERS-1:0] walker_ready,
@@ -36,6 +39,7 @@ module gcr_miss_formal #(
   localparam int WAITERS = 4 * NCORES;
   localparam int SRC_W = `GCR_SRC_W;
   localparam int WREQ_W = `GCR_WREQ_W;
+  localparam int PACC_W = `GCR_PACC_W;
 
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -56,6 +60,8 @@ module gcr_miss_formal #(
   logic [BANKS*ENTRIES-1:0] walking;
   logic [BANKS*ENTRIES*CTX_W-1:0] entry_ctx;
   logic [BANKS*ENTRIES-1:0] entry_ct;
+  logic [BANKS*PACC_W-1:0] pacc;
+  logic [BANKS*ENTRIES*PACC_W-1:0] entry_pacc;
   logic [BANKS*ENTRIES*WAITERS-1:0] waiters;
 
   localparam int LIVE = 2;
@@ -68,6 +74,7 @@ module gcr_miss_formal #(
     assign walking[b*ENTRIES+:ENTRIES] = '0;
     assign entry_ctx[b*ENTRIES*CTX_W+:ENTRIES*CTX_W] = '0;
     assign entry_ct[b*ENTRIES+:ENTRIES] = '0;
+    assign entry_pacc[b*ENTRIES*PACC_W+:ENTRIES*PACC_W] = '0;
     assign waiters[b*ENTRIES*WAITERS+:ENTRIES*WAITERS] = '0;
     always_comb if (!rst) assume (!miss_valid[b]);
   end
@@ -81,6 +88,9 @@ module gcr_miss_formal #(
       ctx[b*CTX_W+2+:2] = miss_page[b*2+:2];
       ctx[b*CTX_W+40] = miss_asid[b];
       ctx[b*CTX_W+70] = miss_domain[b];
+      pacc[b*PACC_W+:PACC_W] = '0;
+      pacc[b*PACC_W+`GCR_PACC_PRIVATE] = miss_private[b];
+      pacc[b*PACC_W+:`GCR_ACC_W] = miss_acc[b*`GCR_ACC_W+:`GCR_ACC_W];
     end
 
     /* verilator lint_off PINCONNECTEMPTY */
@@ -98,6 +108,7 @@ module gcr_miss_formal #(
         .miss_set      (miss_set[b*SET_W+:SET_W]),
         .miss_ct       (miss_ct[b]),
         .miss_src      (miss_src[b*SRC_W+:SRC_W]),
+        .miss_pacc     (pacc[b*PACC_W+:PACC_W]),
         .miss_joined   (joined[b]),
         .miss_allocated(allocated[b]),
         .miss_retry    (retry[b]),
@@ -111,6 +122,7 @@ module gcr_miss_formal #(
         .entry_keygen  (),
         .entry_set     (),
         .entry_ct      (entry_ct[b*ENTRIES+:ENTRIES]),
+        .entry_pacc    (entry_pacc[b*ENTRIES*PACC_W+:ENTRIES*PACC_W]),
         .entry_waiters (waiters[b*ENTRIES*WAITERS+:ENTRIES*WAITERS]),
         .wake_valid    (),
         .wake_domain   (),
@@ -133,6 +145,7 @@ module gcr_miss_formal #(
       .entry_queued(queued),
       .entry_ctx   (entry_ctx),
       .entry_ct    (entry_ct),
+      .entry_pacc  (entry_pacc),
       .grant_valid (grant_valid),
       .grant_entry (grant_entry),
       .m_walk_valid(walk_valid),
@@ -257,14 +270,26 @@ module gcr_miss_formal #(
   logic [BANKS-1:0] misplaced;
   logic presented;
   logic [`GCR_BANK_W+ENTRY_W-1:0] presented_slot;
+  logic [PACC_W-1:0] presented_pacc;
+  logic [BANKS*ENTRIES-1:0] private_live;
+  logic [BANKS*ENTRIES*7-1:0] waiter_count;
 
   always_comb begin
     presented = 1'b0;
     presented_slot = '0;
+    presented_pacc = '0;
     for (int w = 0; w < NWALKERS; w++) begin
       if (walk_valid[w]) begin
         presented = 1'b1;
         presented_slot = {walk_req[w*WREQ_W+172+:`GCR_BANK_W], walk_req[w*WREQ_W+174+:ENTRY_W]};
+        presented_pacc = walk_req[w*WREQ_W+177+:PACC_W];
+      end
+    end
+    for (int q = 0; q < BANKS * ENTRIES; q++) begin
+      private_live[q] = (queued[q] || walking[q]) && entry_pacc[q*PACC_W+`GCR_PACC_PRIVATE];
+      waiter_count[q*7+:7] = '0;
+      for (int s = 0; s < WAITERS; s++) begin
+        waiter_count[q*7+:7] = waiter_count[q*7+:7] + 7'(waiters[q*WAITERS+s]);
       end
     end
     owners = '0;
@@ -301,11 +326,16 @@ module gcr_miss_formal #(
         // a miss joins, allocates or is retried, exactly one of them
         assert (32'(joined[b]) + 32'(allocated[b]) + 32'(retry[b]) == 32'(miss_valid[b]));
 
-        // at most one walk per page and context: no two live entries of one walk
+        // a private miss joins no walk
+        assert (!(miss_valid[b] && miss_private[b] && joined[b]));
+
+        // at most one shared walk per page and context: no two live entries of one walk
+        // unless one of them is private
         for (int i = 0; i < ENTRIES; i++) begin
           for (int j = i + 1; j < ENTRIES; j++) begin
             if ((queued[b*ENTRIES+i] || walking[b*ENTRIES+i]) &&
-                (queued[b*ENTRIES+j] || walking[b*ENTRIES+j])) begin
+                (queued[b*ENTRIES+j] || walking[b*ENTRIES+j]) &&
+                !private_live[b*ENTRIES+i] && !private_live[b*ENTRIES+j]) begin
               assert (!same_walk(entry_ctx[(b*ENTRIES+i)*CTX_W+:CTX_W],
                                  entry_ctx[(b*ENTRIES+j)*CTX_W+:CTX_W]));
             end
@@ -313,11 +343,16 @@ module gcr_miss_formal #(
         end
       end
 
-      // a walking entry has exactly one walk, a queued or free one none
+      // a walking entry has exactly one walk, a queued or free one none, and a private
+      // entry has exactly one waiter, which no later miss joins
       for (int q = 0; q < BANKS * ENTRIES; q++) begin
         assert (owners[q*2+:2] == 2'(walking[q]));
         assert (!(queued[q] && walking[q]));
+        if (private_live[q]) assert (waiter_count[q*7+:7] == 7'd1);
       end
+
+      // the walk request carries the access fields of the miss that allocated its entry
+      if (presented) assert (presented_pacc == entry_pacc[presented_slot*PACC_W+:PACC_W]);
 
       // every waiting source is in exactly one live entry and is answered by its fill
       for (int s = 0; s < WAITERS; s++) begin

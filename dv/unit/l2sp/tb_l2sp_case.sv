@@ -97,7 +97,10 @@ module tb_l2sp_case #(
   int             misses;
   int             written_free;
   int             written_own;
-  int             dropped_duplicate;
+  // entries replaced by a newer write that overlaps them: larger, equal, smaller than it
+  int             replaced_larger;
+  int             replaced_equal;
+  int             replaced_smaller;
   int             dropped_full;
   int             dropped_flush;
   int             flushed_entries;
@@ -182,7 +185,7 @@ module tb_l2sp_case #(
     if (start && !done) begin
       bit exp_written;
       int victim;
-      bit duplicate;
+      bit overlaps[SP_ENTRIES];
 
       // registered compare results, defined from the first reset edge on
       for (int b = 0; b < PORTS && reset_seen; b++) begin
@@ -229,10 +232,12 @@ module tb_l2sp_case #(
         end
       end
 
-      // the write: duplicate, free entry in the groups, own entry from the pointer
+      // The write: it replaces every entry of its domain that it overlaps under the larger of
+      // the two sizes, and takes the lowest free or replaced entry of its groups, else its own
+      // next entry from the pointer.
       exp_written = 1'b0;
       victim = -1;
-      duplicate = 1'b0;
+      for (int e = 0; e < SP_ENTRIES; e++) overlaps[e] = 1'b0;
       if (!rst && wr_valid) begin
         slot_t incoming;
         incoming.valid  = 1'b1;
@@ -252,19 +257,17 @@ module tb_l2sp_case #(
               ) || model[e].entry[`GCR_L2E_ASID] == wr_entry[`GCR_L2E_ASID]) && page_same(
                   model[e].entry[`GCR_L2E_VPN], wr_entry[`GCR_L2E_VPN], larger
               )) begin
-            duplicate = 1'b1;
+            overlaps[e] = 1'b1;
           end
         end
         if (int'(wr_domain) >= NDOMAINS || flushing(wr_domain)) begin
           dropped_flush++;
-        end else if (duplicate) begin
-          dropped_duplicate++;
         end else if (fencing(incoming)) begin
           // the fence of this cycle matches the write, which the bank could not see
           dropped_fence++;
         end else begin
           for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
-            if (!model[e].valid && wr_mask[e/GROUP_SIZE]) victim = e;
+            if ((!model[e].valid || overlaps[e]) && wr_mask[e/GROUP_SIZE]) victim = e;
           end
           if (victim >= 0) begin
             written_free++;
@@ -289,6 +292,15 @@ module tb_l2sp_case #(
           fail("model evicted another domain's entry");
         end
         if (victim >= 0) begin
+          for (int e = 0; e < SP_ENTRIES; e++) begin
+            if (overlaps[e]) begin
+              if (model[e].domain != wr_domain) fail("model replaced another domain's entry");
+              if (model[e].size > wr_size) replaced_larger++;
+              else if (model[e].size == wr_size) replaced_equal++;
+              else replaced_smaller++;
+              model[e].valid = 1'b0;
+            end
+          end
           // flush and fence first, the written entry survives them
           for (int e = 0; e < SP_ENTRIES; e++) begin
             if (model[e].valid && flushing(model[e].domain)) begin
@@ -510,12 +522,14 @@ module tb_l2sp_case #(
     @(negedge clk);
     @(negedge clk);
     $display(
-        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d dropped dup %0d full %0d flush %0d fence %0d flushed %0d fenced %0d resets %0d",
-        CASE_ID, hits, misses, written_free, written_own, dropped_duplicate, dropped_full,
-        dropped_flush, dropped_fence, flushed_entries, fenced_entries, resets);
+        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d replaced larger %0d equal %0d smaller %0d dropped full %0d flush %0d fence %0d flushed %0d fenced %0d resets %0d",
+        CASE_ID, hits, misses, written_free, written_own, replaced_larger, replaced_equal,
+        replaced_smaller, dropped_full, dropped_flush, dropped_fence, flushed_entries,
+        fenced_entries, resets);
     if (hits == 0 || misses == 0 || written_free == 0 || written_own == 0 ||
-        dropped_duplicate == 0 || dropped_full == 0 || flushed_entries == 0 ||
-        fenced_entries == 0 || dropped_fence == 0) begin
+        replaced_larger == 0 || replaced_equal == 0 || replaced_smaller == 0 ||
+        dropped_full == 0 || flushed_entries == 0 || fenced_entries == 0 ||
+        dropped_fence == 0) begin
       fail("some event was never exercised");
     end
     done = 1'b1;

@@ -136,9 +136,12 @@ module tb_l2tlb #(
   // write decisions inside the banks, to check the victims that the plru picks
   logic [  BANKS-1:0] obs_set_write;
   logic [BANKS*4-1:0] obs_way;
+  // and the miss entry that an allocation took, which the walk request and fill name later
+  logic [BANKS*MISS_ENTRIES-1:0] obs_alloc;
   for (genvar gb = 0; gb < BANKS; gb++) begin : g_obs
     assign obs_set_write[gb] = dut.g_bank[gb].u_bank.set_write;
     assign obs_way[gb*4+:4]  = 4'(dut.g_bank[gb].u_bank.s3_way_reg);
+    assign obs_alloc[gb*MISS_ENTRIES+:MISS_ENTRIES] = dut.g_bank[gb].u_bank.u_mt.alloc_hot;
   end
 
   // bookkeeping
@@ -156,6 +159,8 @@ module tb_l2tlb #(
   int n_sp_killed;
   int n_napot_fill, n_napot_hit, n_napot_mop_clear;
   int n_napot_clear[3];
+  int n_private, n_private_alloc, n_uretry, n_unused, n_in_place, n_in_place_napot;
+  int n_sp_replace[3];
 
   function automatic void fail(string msg);
     errors++;
@@ -220,6 +225,12 @@ module tb_l2tlb #(
 
   region_t regions[$];
   logic [37:0] force_global[$];
+  // pages whose leaf has D set by an update, and pages whose leaf has A clear at the first
+  // stage or at the G stage
+  logic [37:0] dirty_pages[$];
+  logic [37:0] aclear_first[$];
+  logic [37:0] aclear_gstage[$];
+  int aclear_pct = 0;
   int fault_pct = 0;
   int set_span = SETS;
 
@@ -311,6 +322,18 @@ module tb_l2tlb #(
     r[`GCR_XRES_S1SIZE] = 3'(s1size);
     s1perm = {h[30], 1'b1, glob, h[31], h[32], h[33], 1'b1};
     gperm = {h[34], 1'b1, 1'b1, h[35], h[36], 1'b1};
+    foreach (dirty_pages[i]) begin
+      if (vpn_same(dirty_pages[i], vpn, size)) begin
+        s1perm[`GCR_S1_D] = 1'b1;
+        gperm[`GCR_GS_D]  = 1'b1;
+      end
+    end
+    foreach (aclear_first[i]) if (vpn_same(aclear_first[i], vpn, size)) s1perm[`GCR_S1_A] = 1'b0;
+    foreach (aclear_gstage[i]) if (vpn_same(aclear_gstage[i], vpn, size)) gperm[`GCR_GS_A] = 1'b0;
+    if (aclear_pct > 0 && int'(h[55:48]) % 100 < aclear_pct) begin
+      if (kind == KIND_S || (kind == KIND_VS && h[56])) s1perm[`GCR_S1_A] = 1'b0;
+      else gperm[`GCR_GS_A] = 1'b0;
+    end
     r[`GCR_XRES_S1PERM] = (kind == KIND_G) ? 7'd0 : s1perm;
     r[`GCR_XRES_GPERM] = (kind == KIND_S) ? 6'd0 : gperm;
     r[`GCR_XRES_GPAGE] = (kind == KIND_S) ? 38'd0 : h[37:0] ^ h[63:26];
@@ -347,7 +370,7 @@ module tb_l2tlb #(
   int tb_key_gen[16];
 
   function automatic req_t make_req(input ctx_t c, input bit forced, input bit ct, input int src,
-                                    output int bank);
+                                    input logic [`GCR_PACC_W-1:0] pacc, output int bank);
     req_t r;
     int   set;
     int   gen;
@@ -361,13 +384,39 @@ module tb_l2tlb #(
     r[`GCR_L2REQ_FORCED] = forced;
     r[`GCR_L2REQ_CT] = ct;
     r[`GCR_L2REQ_SRC] = 6'(src);
+    r[`GCR_L2REQ_PACC] = pacc;
     return r;
   endfunction
 
+  function automatic bit req_private(input req_t r);
+    logic [`GCR_PACC_W-1:0] p;
+    p = r[`GCR_L2REQ_PACC];
+    return p[`GCR_PACC_PRIVATE];
+  endfunction
+
+  function automatic bit walk_private(input logic [WREQ_W-1:0] r);
+    logic [`GCR_PACC_W-1:0] p;
+    p = r[`GCR_WREQ_PACC];
+    return p[`GCR_PACC_PRIVATE];
+  endfunction
+
+  // the access fields of a request, with the private flag that a forced walk always has
+  function automatic logic [`GCR_PACC_W-1:0] make_pacc(input bit private_walk);
+    logic [`GCR_PACC_W-1:0] p;
+    p = `GCR_PACC_W'(rnd(256));
+    p[`GCR_PACC_PRIVATE] = private_walk;
+    return p;
+  endfunction
+
   function automatic void send(input int src, input ctx_t c, input bit forced, input bit ct);
+    send_private(src, c, forced, ct, forced);
+  endfunction
+
+  function automatic void send_private(input int src, input ctx_t c, input bit forced, input bit ct,
+                                       input bit private_walk);
     int bank;
     if (ms_state[src] != M_IDLE) fail($sformatf("test sends from busy source %0d", src));
-    ms_req[src] = make_req(c, forced, ct, src, bank);
+    ms_req[src] = make_req(c, forced, ct, src, make_pacc(private_walk || forced), bank);
     ms_bank[src] = bank;
     ms_state[src] = M_PEND;
     ms_wake[src] = 1'b0;
@@ -390,6 +439,9 @@ module tb_l2tlb #(
   int wk_due[NWALKERS];
   int wk_start[NWALKERS];
   bit hold_walks = 1'b0;
+  // a private walk may give up its update and answer with a retry
+  bit wk_retry[NWALKERS];
+  int uretry_pct = 0;
   int walk_min = 1;
   int walk_max = 20;
   int rest_max = 3;
@@ -432,6 +484,8 @@ module tb_l2tlb #(
     bit ct;
     bit ct_any;
     logic [63:0] waiters;
+    logic [`GCR_PACC_W-1:0] pacc;
+    int slot;
     int dut;
   } mte_t;
 
@@ -453,6 +507,7 @@ module tb_l2tlb #(
     bit set_hit;
     way_t set_ent;
     bit dup;
+    logic [15:0] dup_ways;
     logic [15:0] mask;
     logic [15:0] inv_cands;
     logic [15:0] own_cands;
@@ -745,6 +800,12 @@ module tb_l2tlb #(
     x = rsp[`GCR_L2RSP_XRES];
     want = page_table(c);
     if (rsp[`GCR_L2RSP_WALK]) begin
+      // a retry of an update comes only from a private walk, which serves its own request
+      if (x[`GCR_XRES_URETRY]) begin
+        if (!req_private(ms_req[src]))
+          fail($sformatf("source %0d got the update retry of another request's walk", src));
+        want[`GCR_XRES_URETRY] = 1'b1;
+      end
       if (x != want) fail($sformatf("source %0d walk response %h, page table %h", src, x, want));
     end else begin
       if (ms_req[src][`GCR_L2REQ_FORCED]) fail($sformatf("forced walk of source %0d hit", src));
@@ -967,7 +1028,10 @@ module tb_l2tlb #(
             ng = p[`GCR_S1_G];
             pipe[b][i].mask = mask_of(dom);
             for (int w = 0; w < L2_WAYS; w++) begin
-              if (fill_match(cx, ng, sa[b][set][w])) pipe[b][i].dup = 1'b1;
+              if (fill_match(cx, ng, sa[b][set][w])) begin
+                pipe[b][i].dup = 1'b1;
+                pipe[b][i].dup_ways[w] = 1'b1;
+              end
               if (pipe[b][i].mask[w] && !sa[b][set][w].v) pipe[b][i].inv_cands[w] = 1'b1;
               if (pipe[b][i].mask[w] && sa[b][set][w].v && int'(sa[b][set][w].dom) == dom)
                 pipe[b][i].own_cands[w] = 1'b1;
@@ -1067,8 +1131,16 @@ module tb_l2tlb #(
           n_hit++;
         end else begin
           int k;
+          bit private_walk;
+          // a private miss joins nothing, and nothing joins a private walk
+          private_walk = req_private(op.req);
+          if (private_walk) n_private++;
           k = -1;
-          for (int i = 0; i < mt[b].size(); i++) if (walk_key_eq(mt[b][i].ctx, op.ctx)) k = i;
+          for (int i = 0; i < mt[b].size(); i++) begin
+            if (!private_walk && !mt[b][i].pacc[`GCR_PACC_PRIVATE] &&
+                walk_key_eq(mt[b][i].ctx, op.ctx))
+              k = i;
+          end
           if (k >= 0) begin
             mt[b][k].waiters[src] = 1'b1;
             if (op.req[`GCR_L2REQ_CT]) mt[b][k].ct_any = 1'b1;
@@ -1102,8 +1174,14 @@ module tb_l2tlb #(
               m.ct = op.req[`GCR_L2REQ_CT];
               m.ct_any = op.req[`GCR_L2REQ_CT];
               m.waiters = 64'd1 << src;
+              m.pacc = op.req[`GCR_L2REQ_PACC];
+              m.slot = lowest(16'(obs_alloc[b*MISS_ENTRIES+:MISS_ENTRIES]));
               m.dut = -1;
+              if (m.slot < 0) fail($sformatf("bank %0d allocation took no entry", b));
+              for (int i = 0; i < mt[b].size(); i++)
+              if (mt[b][i].slot == m.slot) fail($sformatf("bank %0d entry %0d taken twice", b, m.slot));
               mt[b].push_back(m);
+              if (private_walk) n_private_alloc++;
               n_alloc++;
             end else begin
               oqe_t q;
@@ -1123,7 +1201,9 @@ module tb_l2tlb #(
 
       if (has_s3 && op.fill) begin
         int k, dom, set, size, way;
-        bit ok, current, live, cache;
+        bit ok, current, live, cache, retry, unused, in_place;
+        logic [6:0] s1p;
+        logic [5:0] gp;
         oqe_t q;
         mte_t m;
         k = find_bound(b, op.entry);
@@ -1132,20 +1212,41 @@ module tb_l2tlb #(
         set = m.set;
         size = int'(op.xres[`GCR_XRES_SIZE]);
         ok = (op.xres[`GCR_XRES_STATUS] == `GCR_ST_OK);
+        // a retried update and a leaf with A clear at a stage of the result are not cached
+        retry = op.xres[`GCR_XRES_URETRY];
+        s1p = op.xres[`GCR_XRES_S1PERM];
+        gp = op.xres[`GCR_XRES_GPERM];
+        unused = (op.xres[`GCR_XRES_S1VALID] && !s1p[`GCR_S1_A]) ||
+            (field_kind(m.ctx) != KIND_S && !gp[`GCR_GS_A]);
+        if (retry && $countones(m.waiters) != 1) fail("update retry of a walk with several waiters");
         current = key_valid[dom] && (m.keygen == key_gen[dom*2+:2]);
         live = !op.killed && !flushed_now(dom) && !fill_fenced(m.ctx, op.xres);
-        if (ok && current && !op.killed && !flushed_now(dom) && !live) n_fill_fenced++;
-        cache = ok && current && live;
+        if (ok && !retry && !unused && current && !op.killed && !flushed_now(dom) && !live)
+          n_fill_fenced++;
+        cache = ok && !retry && !unused && current && live;
         n_fill++;
+        if (retry) n_uretry++;
         if (!ok) n_fault++;
+        else if (retry) begin
+        end else if (unused) n_unused++;
         else if (!key_valid[dom]) n_unkeyed++;
         else if (!current) n_stale++;
         else if (!live) n_killed++;
-        if (cache && size <= SIZE_64K && !op.dup && (op.inv_cands | op.own_cands) != '0) begin
+        // the newest fill overwrites the first matching way of its mask in place and clears
+        // any other matching way; without one it takes a victim
+        in_place = (op.dup_ways & op.mask) != '0;
+        if (cache && size <= SIZE_64K && (in_place || (op.inv_cands | op.own_cands) != '0)) begin
           expect_write = 1'b1;
           way = int'(obs_way[b*4+:4]);
           if (!obs_set_write[b]) begin
             fail($sformatf("bank %0d fill of set %0d not written", b, set));
+          end else if (in_place) begin
+            if (way != lowest(op.dup_ways & op.mask))
+              fail($sformatf("bank %0d fill wrote way %0d, its matching way is %0d", b, way,
+                             lowest(op.dup_ways & op.mask)));
+            n_dup++;
+            n_in_place++;
+            if (sa[b][set][way].n) n_in_place_napot++;
           end else if (op.inv_cands != '0) begin
             if (way != lowest(op.inv_cands))
               fail($sformatf(
@@ -1168,6 +1269,12 @@ module tb_l2tlb #(
           if (sa[b][set][way].v && int'(sa[b][set][way].dom) != dom)
             fail($sformatf(
                  "bank %0d fill evicted domain %0d for domain %0d", b, sa[b][set][way].dom, dom));
+          for (int w = 0; w < L2_WAYS; w++) begin
+            if (op.dup_ways[w]) begin
+              sa[b][set][w].v = 1'b0;
+              sa[b][set][w].n = 1'b0;
+            end
+          end
           sa[b][set][way].v = 1'b1;
           sa[b][set][way].n = (size == SIZE_64K);
           if (size == SIZE_64K) n_napot_fill++;
@@ -1177,12 +1284,9 @@ module tb_l2tlb #(
           written_set[b] = set;
           written_way[b] = way;
           n_set_write++;
-        end else begin
-          if (cache && size <= SIZE_64K && op.dup) n_dup++;
-          if (cache && size <= SIZE_64K && !op.dup) begin
-            n_no_way++;
-            ev_drop = 1'b1;
-          end
+        end else if (cache && size <= SIZE_64K) begin
+          n_no_way++;
+          ev_drop = 1'b1;
         end
         if (cache && size >= SIZE_2M && op.mask != '0) begin
           sp_next.kind = m.ctx[`GCR_CTX_KIND];
@@ -1301,8 +1405,7 @@ module tb_l2tlb #(
         b  = int'(r[`GCR_WREQ_BANK]);
         e  = int'(r[`GCR_WREQ_ENTRY]);
         k  = -1;
-        for (int i = 0; i < mt[b].size(); i++)
-        if (mt[b][i].dut < 0 && walk_key_eq(mt[b][i].ctx, cx)) k = i;
+        for (int i = 0; i < mt[b].size(); i++) if (mt[b][i].dut < 0 && mt[b][i].slot == e) k = i;
         if (k < 0) begin
           fail($sformatf("walk request bank %0d entry %0d matches no queued miss", b, e));
         end else begin
@@ -1310,8 +1413,12 @@ module tb_l2tlb #(
           if (mt[b][k].ctx != cx) fail("walk request context differs from the allocating miss");
           if (r[`GCR_WREQ_CT] < mt[b][k].ct || r[`GCR_WREQ_CT] > mt[b][k].ct_any)
             fail("walk request constant-time flag wrong");
+          if (r[`GCR_WREQ_PACC] != mt[b][k].pacc)
+            fail($sformatf("walk request access fields %h, allocating miss %h", r[`GCR_WREQ_PACC],
+                           mt[b][k].pacc));
           mt[b][k].dut = e;
         end
+        wk_retry[w] = walk_private(r) && chance(uretry_pct);
         wk_state[w] = W_BUSY;
         wk_req[w]   = r;
         wk_start[w] = c;
@@ -1339,25 +1446,34 @@ module tb_l2tlb #(
       if (oq[b].size() > 4) fail($sformatf("bank %0d output queue over four", b));
     end
 
-    // The array writes the superpage write of the last cycle's s3 now, unless it duplicates
-    // an entry valid at the start of the cycle or this cycle's flush or fence matches it.
+    // The array writes the superpage write of the last cycle's s3 now, unless this cycle's
+    // flush or fence matches it, and the write replaces every entry of its domain that it
+    // overlaps under the larger of the two sizes.
     if (sp_pend_valid) begin
-      bit d, killed;
-      d = 1'b0;
-      foreach (spm[j]) if (sp_dup(spm[j], sp_pend)) d = 1'b1;
+      bit killed;
       killed = flushed_now(int'(sp_pend.dom)) ||
           (flush_fence_valid && fence_hit_sp(flush_fence, sp_pend));
-      if (!dut.sp_wr_valid_reg || dut.u_sp.wr_written != !(d || killed))
+      if (!dut.sp_wr_valid_reg || dut.u_sp.wr_written != !killed)
         fail($sformatf(
-             "superpage write %0b written %0b, model duplicate %0b killed %0b",
+             "superpage write %0b written %0b, model killed %0b",
              dut.sp_wr_valid_reg,
              dut.u_sp.wr_written,
-             d,
              killed
              ));
-      if (d) n_dup++;
-      else if (killed) n_sp_killed++;
-      else sp_add = 1'b1;
+      if (killed) begin
+        n_sp_killed++;
+      end else begin
+        sp_add = 1'b1;
+        for (int j = spm.size() - 1; j >= 0; j--) begin
+          if (sp_dup(spm[j], sp_pend)) begin
+            n_dup++;
+            if (spm[j].size > sp_pend.size) n_sp_replace[0]++;
+            else if (spm[j].size == sp_pend.size) n_sp_replace[1]++;
+            else n_sp_replace[2]++;
+            spm.delete(j);
+          end
+        end
+      end
     end else if (dut.sp_wr_valid_reg) begin
       fail("superpage write registered without one sent");
     end
@@ -1521,6 +1637,7 @@ module tb_l2tlb #(
   int mix_domains[$];
   logic [37:0] mix_pages[$];
   int forced_pct = 5;
+  int private_pct = 0;
   int ct_pct = 10;
   int gmxr_pct = 5;
   int super_pct = 10;
@@ -1559,7 +1676,7 @@ module tb_l2tlb #(
     if (random_mode && !rst) begin
       for (int s = 0; s < WAITERS; s++) begin
         if (ms_state[s] == M_IDLE && cyc >= ms_next[s] && chance(req_pct))
-          send(s, random_ctx(), chance(forced_pct), chance(ct_pct));
+          send_private(s, random_ctx(), chance(forced_pct), chance(ct_pct), chance(private_pct));
       end
     end
     // held retries whose wake came during the hold
@@ -1583,8 +1700,11 @@ module tb_l2tlb #(
       s_wres_valid[w] = !rst && wk_state[w] == W_DONE;
       if (wk_state[w] == W_DONE) begin
         logic [WRES_W-1:0] r;
+        xres_t x;
         r = '0;
-        r[`GCR_WRES_XRES] = page_table(wk_req[w][`GCR_WREQ_CTX]);
+        x = page_table(wk_req[w][`GCR_WREQ_CTX]);
+        x[`GCR_XRES_URETRY] = wk_retry[w];
+        r[`GCR_WRES_XRES] = x;
         r[`GCR_WRES_BANK] = wk_req[w][`GCR_WREQ_BANK];
         r[`GCR_WRES_ENTRY] = wk_req[w][`GCR_WREQ_ENTRY];
         s_wres[w*WRES_W+:WRES_W] = r;
@@ -1802,13 +1922,14 @@ module tb_l2tlb #(
     walks = n_walk;
     walk_min = 40;
     walk_max = 40;
-    // the same page from several sources, back to back and with gaps
+    // the same page from several sources, back to back and with gaps; the forced request of
+    // source 2 is private, so it walks on its own and the others share one walk
     for (int i = 0; i < 4 && i < WAITERS; i++) begin
       send(i, cx, (i == 2), (i == 3));
       step(1 + gaps[i]);
     end
     for (int i = 0; i < 4 && i < WAITERS; i++) wait_source(i, 400);
-    if (n_walk - walks != 1) fail($sformatf("%0d walks for one page", n_walk - walks));
+    if (n_walk - walks != 2) fail($sformatf("%0d walks for one page and a forced request", n_walk - walks));
     for (int i = 0; i < 4 && i < WAITERS; i++)
       if (!ms_rsp[i][`GCR_L2RSP_WALK]) fail($sformatf("source %0d not answered by the walk", i));
     walk_min = 1;
@@ -1994,8 +2115,8 @@ module tb_l2tlb #(
     drain("unkeyed");
   endtask
 
-  // tables rewritten without a fence: a global fill meets a non-global entry
-  // of another asid, which one lookup would also hit, so it is dropped
+  // tables rewritten without a fence: a global fill meets a non-global entry of another
+  // asid, which one lookup would also hit, so it overwrites that entry in place
   task automatic phase_global_rewrite();
     ctx_t c1, c2;
     logic [37:0] vpn;
@@ -2016,10 +2137,14 @@ module tb_l2tlb #(
     send(0, c1, 1'b0, 1'b0);
     wait_source(0, 300);
     force_global.push_back(vpn);
-    dups = n_dup;
+    dups = n_in_place;
     send(1, c2, 1'b0, 1'b0);
     wait_source(1, 300);
-    if (n_dup != dups + 1) fail("global fill beside a non-global entry was not dropped");
+    if (n_in_place != dups + 1) fail("global fill beside a non-global entry did not replace it");
+    drain("global rewrite fill");
+    // both asids now hit the global entry, which the page table gives for either
+    lookup_expect(2, c1, 1'b0, "asid 1 after the global fill");
+    lookup_expect(3, c2, 1'b0, "asid 2 after the global fill");
     flush_domain(16'd1 << d);
     force_global.delete();
     drain("global rewrite");
@@ -2539,6 +2664,342 @@ module tb_l2tlb #(
     regions.delete();
   endtask
 
+  // release 1.2: private walks, update retries, leaves with A clear, newest fill wins
+
+  function automatic bit rsp_retried(input rsp_t rsp);
+    xres_t x;
+    x = rsp[`GCR_L2RSP_XRES];
+    return x[`GCR_XRES_URETRY];
+  endfunction
+
+  task automatic release_all();
+    while (release_walk(-1)) begin
+    end
+  endtask
+
+  task automatic expect_walks(input int since, input int count, input string what);
+    if (n_walk - since != count)
+      fail($sformatf("%s: %0d walks, expected %0d", what, n_walk - since, count));
+  endtask
+
+  task automatic expect_answered_by_walk(input int src, input string what);
+    if (ms_rsp[src][`GCR_L2RSP_RETRY] || !ms_rsp[src][`GCR_L2RSP_WALK])
+      fail($sformatf("%s: source %0d not answered by a walk", what, src));
+  endtask
+
+  // the miss entries of a bank that are queued or walking, as the table holds them
+  function automatic int live_entries(input int b);
+    logic [MISS_ENTRIES-1:0] busy;
+    case (b)
+      0: busy = dut.g_bank[0].u_bank.mt_queued | dut.g_bank[0].u_bank.mt_walking;
+      1: busy = dut.g_bank[1].u_bank.mt_queued | dut.g_bank[1].u_bank.mt_walking;
+      2: busy = dut.g_bank[2].u_bank.mt_queued | dut.g_bank[2].u_bank.mt_walking;
+      default: busy = dut.g_bank[3].u_bank.mt_queued | dut.g_bank[3].u_bank.mt_walking;
+    endcase
+    return $countones(busy);
+  endfunction
+
+  task automatic phase_private();
+    ctx_t cx;
+    int walks, joins, b, d;
+    $display("[%0d] private misses: never joined, never joining", cyc);
+    if (WAITERS < 12) begin
+      $display("  not reachable: %0d sources", WAITERS);
+      return;
+    end
+    b = 1;
+    d = dm(1);
+    walk_min = 1;
+    walk_max = 20;
+
+    // an ordinary miss, a private miss of its page a cycle later and a second ordinary miss:
+    // the private one walks alone and the second ordinary one joins the first
+    cx = make_ctx(page_at(b, 9, KIND_S, 0, d, 1100), KIND_S, 1, 0, d, 1'b0);
+    hold_walks = 1'b1;
+    walks = n_walk;
+    joins = n_join;
+    send_private(0, cx, 1'b0, 1'b0, 1'b0);
+    step(1);
+    send_private(1, cx, 1'b0, 1'b1, 1'b1);
+    step(1);
+    send_private(2, cx, 1'b0, 1'b0, 1'b0);
+    step(30);
+    if (live_entries(b) != 2) fail($sformatf("private beside ordinary: %0d live entries", live_entries(b)));
+    if (n_join - joins != 1) fail("second ordinary miss did not join the first");
+    release_all();
+    hold_walks = 1'b0;
+    for (int s = 0; s < 3; s++) wait_source(s, 400);
+    for (int s = 0; s < 3; s++) expect_answered_by_walk(s, "private beside ordinary");
+    expect_walks(walks, 2, "private beside ordinary");
+    drain("private beside ordinary");
+
+    // in one arbiter cycle: a private miss, then an ordinary miss and a second ordinary miss
+    // of the same page, which the bank takes in consecutive cycles; the first ordinary miss
+    // does not join the private allocation that is a cycle ahead of it
+    cx = make_ctx(page_at(b, 10, KIND_S, 0, d, 1110), KIND_S, 1, 0, d, 1'b0);
+    hold_walks = 1'b1;
+    walks = n_walk;
+    send_private(3, cx, 1'b0, 1'b0, 1'b1);
+    send_private(4, cx, 1'b0, 1'b0, 1'b0);
+    send_private(5, cx, 1'b0, 1'b0, 1'b0);
+    step(30);
+    if (live_entries(b) != 2) fail($sformatf("ordinary after private: %0d live entries", live_entries(b)));
+    release_all();
+    hold_walks = 1'b0;
+    for (int s = 3; s < 6; s++) wait_source(s, 400);
+    for (int s = 3; s < 6; s++) expect_answered_by_walk(s, "ordinary after private");
+    expect_walks(walks, 2, "ordinary after private");
+    drain("ordinary after private");
+
+    // two private misses of one page in one cycle, and an ordinary one: three walks
+    cx = make_ctx(page_at(b, 11, KIND_VS, 3, d, 1120), KIND_VS, 1, 3, d, 1'b0);
+    hold_walks = 1'b1;
+    walks = n_walk;
+    send_private(6, cx, 1'b0, 1'b1, 1'b1);
+    send_private(7, cx, 1'b0, 1'b1, 1'b1);
+    send_private(8, cx, 1'b0, 1'b0, 1'b0);
+    step(30);
+    if (live_entries(b) != 3) fail($sformatf("two private misses: %0d live entries", live_entries(b)));
+    release_all();
+    hold_walks = 1'b0;
+    for (int s = 6; s < 9; s++) wait_source(s, 400);
+    for (int s = 6; s < 9; s++) expect_answered_by_walk(s, "two private misses");
+    expect_walks(walks, 3, "two private misses");
+    drain("two private misses");
+
+    // a private request takes an L2 hit, a forced one never does
+    walks = n_walk;
+    lookup_expect(9, cx, 1'b0, "private request of a cached page");
+    send(10, cx, 1'b1, 1'b0);
+    wait_source(10, 400);
+    expect_answered_by_walk(10, "forced request of a cached page");
+    expect_walks(walks, 1, "private hit and forced walk");
+    drain("private hit");
+  endtask
+
+  // a private walk that gives up its update fills nothing, frees its entry and answers its
+  // one waiter with the result as given
+  task automatic phase_update_retry();
+    ctx_t cx, cs;
+    region_t r;
+    int writes, sp_writes, walks, b, d;
+    $display("[%0d] update retry of a private walk", cyc);
+    b = 2;
+    d = dm(2);
+    uretry_pct = 100;
+    cx = make_ctx(page_at(b, 12, KIND_S, 0, d, 1200), KIND_S, 1, 0, d, 1'b0);
+    writes = n_set_write;
+    walks = n_walk;
+    hold_walks = 1'b1;
+    send_private(0, cx, 1'b0, 1'b1, 1'b1);
+    send_private(1, cx, 1'b0, 1'b0, 1'b0);
+    step(30);
+    if (live_entries(b) != 2) fail("private walk joined by an ordinary miss");
+    release_all();
+    hold_walks = 1'b0;
+    wait_source(0, 400);
+    wait_source(1, 400);
+    expect_walks(walks, 2, "update retry beside an ordinary walk");
+    if (!ms_rsp[0][`GCR_L2RSP_WALK] || !rsp_retried(ms_rsp[0]))
+      fail("private walk answered without its retry");
+    if (rsp_retried(ms_rsp[1])) fail("ordinary walk answered with a retry");
+    drain("update retry");
+    if (live_entries(b) != 0) fail("retried walk left its entry live");
+    // only the ordinary walk was filled, so a forced request walks again and retries again
+    if (n_set_write != writes + 1) fail("retried walk written into the set array");
+    send(2, cx, 1'b1, 1'b0);
+    wait_source(2, 400);
+    if (!rsp_retried(ms_rsp[2])) fail("forced walk answered without its retry");
+    drain("update retry forced");
+    flush_domain(16'd1 << d);
+
+    // a superpage result of a retried walk is not written either
+    r.dom = d;
+    r.kind = KIND_S;
+    r.vmid = 0;
+    r.size = SIZE_2M;
+    r.base = 38'(mix64(64'd1234)) & ~low_mask(SIZE_2M);
+    regions.push_back(r);
+    cs = make_ctx(r.base | 38'd7, KIND_S, 1, 0, d, 1'b0);
+    sp_writes = n_sp_write;
+    send_private(3, cs, 1'b0, 1'b1, 1'b1);
+    wait_source(3, 400);
+    drain("update retry superpage");
+    if (n_sp_write != sp_writes) fail("retried walk written into the superpage array");
+    uretry_pct = 0;
+    lookup_expect(4, cs, 1'b1, "superpage after a retried walk");
+    drain("update retry superpage lookup");
+    regions.delete(regions.size() - 1);
+    flush_domain(16'd1 << d);
+  endtask
+
+  // a leaf with A clear at a stage of the result is answered to every waiter and filled
+  // nowhere
+  task automatic phase_a_clear();
+    ctx_t cx;
+    region_t r;
+    int writes, sp_writes, walks, b, d, kind, vmid;
+    $display("[%0d] results with A clear", cyc);
+    b = 3;
+    d = dm(3);
+    for (int i = 0; i < 5; i++) begin
+      // first stage of S and VS, G stage of VS and G, and a 2 MiB page of kind S
+      kind = (i == 0 || i == 4) ? KIND_S : ((i == 1 || i == 2) ? KIND_VS : KIND_G);
+      vmid = (kind == KIND_S) ? 0 : 5;
+      if (i == 4) begin
+        r.dom = d;
+        r.kind = KIND_S;
+        r.vmid = 0;
+        r.size = SIZE_2M;
+        r.base = 38'(mix64(64'd4321)) & ~low_mask(SIZE_2M);
+        regions.push_back(r);
+        cx = make_ctx(r.base | 38'd9, KIND_S, 1, 0, d, 1'b0);
+      end else begin
+        cx = make_ctx(page_at(b, 13 + i, kind, vmid, d, 1300 + i), kind, 1, vmid, d, 1'b0);
+      end
+      if (i == 2 || i == 3) aclear_gstage.push_back(cx[`GCR_CTX_VPN]);
+      else aclear_first.push_back(cx[`GCR_CTX_VPN]);
+      writes = n_set_write;
+      sp_writes = n_sp_write;
+      walks = n_walk;
+      hold_walks = 1'b1;
+      for (int s = 0; s < 3; s++) begin
+        send(s, cx, 1'b0, 1'b0);
+        step(1);
+      end
+      step(30);
+      release_all();
+      hold_walks = 1'b0;
+      for (int s = 0; s < 3; s++) wait_source(s, 400);
+      for (int s = 0; s < 3; s++) expect_answered_by_walk(s, "result with A clear");
+      expect_walks(walks, 1, "result with A clear");
+      drain("a clear");
+      if (n_set_write != writes || n_sp_write != sp_writes)
+        fail($sformatf("result %0d with A clear was filled", i));
+      lookup_expect(3, cx, 1'b1, "page whose leaf has A clear");
+      drain("a clear lookup");
+      aclear_first.delete();
+      aclear_gstage.delete();
+      if (i == 4) regions.delete(regions.size() - 1);
+    end
+    flush_domain(16'd1 << d);
+  endtask
+
+  // a first-stage leaf of kind S that has D clear as the tables stand
+  function automatic bit clean_leaf(input ctx_t c);
+    xres_t x;
+    logic [6:0] p;
+    x = page_table(c);
+    p = x[`GCR_XRES_S1PERM];
+    return x[`GCR_XRES_STATUS] == `GCR_ST_OK && !p[`GCR_S1_D];
+  endfunction
+
+  // the set array: a fill with D set overwrites the entry with D clear in place, for a 4 KiB
+  // and for a marked 64 KiB entry
+  task automatic phase_in_place();
+    ctx_t cx;
+    int placed, napot_placed, d;
+    $display("[%0d] newest fill wins in the set array", cyc);
+    d = dm(1);
+    for (int i = 0; i < 2; i++) begin
+      if (i == 0) begin
+        for (int salt = 1400; salt < 1500; salt++) begin
+          cx = make_ctx(page_at(0, 14, KIND_S, 0, d, salt), KIND_S, 1, 0, d, 1'b0);
+          if (clean_leaf(cx)) break;
+        end
+      end else begin
+        for (int salt = 1500; salt < 1600; salt++) begin
+          cx = napot_page(KIND_S, d, 0, salt, 9, 0);
+          if (clean_leaf(cx)) break;
+          regions.delete(regions.size() - 1);
+        end
+      end
+      if (!clean_leaf(cx)) $fatal(1, "no leaf with D clear found");
+      lookup_expect(0, cx, 1'b1, "first lookup of a page with D clear");
+      drain("in place fill");
+      lookup_expect(1, cx, 1'b0, "page with D clear cached");
+      drain("in place hit");
+      // an update sets D, and the forced walk of the store brings the new leaf
+      dirty_pages.push_back(cx[`GCR_CTX_VPN]);
+      placed = n_in_place;
+      napot_placed = n_in_place_napot;
+      send(2, cx, 1'b1, 1'b0);
+      wait_source(2, 400);
+      expect_answered_by_walk(2, "forced walk after the update");
+      drain("in place overwrite");
+      if (n_in_place != placed + 1) fail($sformatf("fill %0d did not overwrite its page in place", i));
+      if (i == 1 && n_in_place_napot != napot_placed + 1) fail("marked entry not overwritten in place");
+      // the next lookup hits the leaf with D set, which the page table now gives
+      lookup_expect(3, cx, 1'b0, "page after the in-place fill");
+      drain("in place lookup");
+      dirty_pages.delete();
+      if (i == 1) regions.delete(regions.size() - 1);
+    end
+    flush_domain(16'd1 << d);
+  endtask
+
+  // the superpage array: a fill replaces a larger, an equal and a smaller entry of its
+  // domain that it overlaps
+  task automatic phase_sp_newest();
+    region_t big, part;
+    ctx_t inner, outer;
+    int replaced[3];
+    int d;
+    $display("[%0d] newest fill wins in the superpage array", cyc);
+    d = dm(2);
+    for (int i = 0; i < 3; i++) replaced[i] = n_sp_replace[i];
+    big.dom = d;
+    big.kind = KIND_S;
+    big.vmid = 0;
+    big.size = SIZE_1G;
+    // a 1 GiB leaf with D clear, which the last case updates
+    for (int salt = 0; salt < 100; salt++) begin
+      big.base = 38'(mix64(64'(777 + salt))) & ~low_mask(SIZE_1G);
+      regions.push_back(big);
+      outer = make_ctx(big.base | 38'h3_0011, KIND_S, 1, 0, d, 1'b0);
+      if (clean_leaf(outer)) break;
+      regions.delete(regions.size() - 1);
+    end
+    if (!clean_leaf(outer)) $fatal(1, "no 1 GiB leaf with D clear found");
+    inner = make_ctx(big.base | 38'h0_0605, KIND_S, 1, 0, d, 1'b0);
+    lookup_expect(0, outer, 1'b1, "first lookup of a 1 GiB page");
+    drain("sp newest 1g");
+    lookup_expect(1, inner, 1'b0, "another page of the cached 1 GiB page");
+    drain("sp newest 1g hit");
+
+    // the tables map a 2 MiB page inside it now; its forced walk replaces the 1 GiB entry
+    part = big;
+    part.size = SIZE_2M;
+    part.base = inner[`GCR_CTX_VPN] & ~low_mask(SIZE_2M);
+    regions.push_back(part);
+    send(2, inner, 1'b1, 1'b0);
+    wait_source(2, 400);
+    drain("sp newest 2m fill");
+    if (n_sp_replace[0] != replaced[0] + 1) fail("2 MiB fill did not replace the 1 GiB entry");
+    lookup_expect(3, inner, 1'b0, "page of the new 2 MiB entry");
+    lookup_expect(4, outer, 1'b1, "page of the replaced 1 GiB entry");
+    drain("sp newest outer walk");
+    if (n_sp_replace[2] != replaced[2] + 1) fail("1 GiB fill did not replace the 2 MiB entry");
+    lookup_expect(5, outer, 1'b0, "page of the 1 GiB entry filled again");
+    drain("sp newest outer hit");
+    regions.delete(regions.size() - 1);
+    flush_domain(16'd1 << d);
+
+    // an equal one, with D set by an update
+    lookup_expect(6, outer, 1'b1, "1 GiB page with D clear");
+    drain("sp newest equal fill");
+    dirty_pages.push_back(outer[`GCR_CTX_VPN]);
+    send(7, outer, 1'b1, 1'b0);
+    wait_source(7, 400);
+    drain("sp newest equal forced");
+    if (n_sp_replace[1] != replaced[1] + 1) fail("fill did not replace the entry of its own size");
+    lookup_expect(8, inner, 1'b0, "1 GiB page after the update");
+    drain("sp newest equal hit");
+    dirty_pages.delete();
+    regions.delete(regions.size() - 1);
+    flush_domain(16'd1 << d);
+  endtask
+
   // random phases
 
   task automatic random_phase(input string name, input int cycles, input int page_count,
@@ -2740,6 +3201,11 @@ module tb_l2tlb #(
     phase_fences();
     phase_sp_write_race();
     phase_napot();
+    phase_private();
+    phase_update_retry();
+    phase_a_clear();
+    phase_in_place();
+    phase_sp_newest();
 
     // masks: disjoint, overlapping and zero, with few sets so that fills evict
     mix_domains.delete();
@@ -2779,6 +3245,9 @@ module tb_l2tlb #(
     regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_G, vmid: 3, base: 38'h00_0042_1110,
                       size: SIZE_64K});
     fault_pct = 8;
+    private_pct = 10;
+    uretry_pct = 20;
+    aclear_pct = 5;
     set_span  = 4;
     random_phase("mixed, small page set", 8000, 40, 1, 0);
     set_span = SETS;
@@ -2799,6 +3268,9 @@ module tb_l2tlb #(
     block_pct = 0;
     lookup_block = 1'b0;
     for (int k = 0; k < NCORES; k++) tb_active[k] = 1'b0;
+    private_pct = 0;
+    uretry_pct = 0;
+    aclear_pct = 0;
 
     phase_plru_mask_write();
 
@@ -2825,6 +3297,14 @@ module tb_l2tlb #(
     if (n_napot_fill == 0 || n_napot_hit == 0 || n_napot_clear[KIND_S] == 0 ||
         n_napot_clear[KIND_VS] == 0 || n_napot_clear[KIND_G] == 0 || n_napot_mop_clear == 0)
       fail("a 64 KiB feature was never exercised");
+    $display(
+        "private misses %0d walking alone %0d, update retries %0d, A clear %0d, in place %0d (marked %0d), superpage replacements of larger %0d equal %0d smaller %0d",
+        n_private, n_private_alloc, n_uretry, n_unused, n_in_place, n_in_place_napot,
+        n_sp_replace[0], n_sp_replace[1], n_sp_replace[2]);
+    if (n_private_alloc == 0 || n_uretry == 0 || n_unused == 0 || n_in_place == 0 ||
+        n_in_place_napot == 0 || n_sp_replace[0] == 0 || n_sp_replace[1] == 0 ||
+        n_sp_replace[2] == 0)
+      fail("a release 1.2 feature was never exercised");
     if (n_hit == 0 || n_join == 0 || n_set_write == 0 || n_sp_write == 0 || n_dup == 0 ||
         n_fault == 0 || n_stale + n_unkeyed == 0 || n_sp_hit == 0)
       fail("a feature was never exercised");
