@@ -22,6 +22,8 @@ gcr_l2tlb.v
 gcr_pwc.v
 gcr_walk_fctx.v
 gcr_walk_rr.v
+gcr_walk_pte.v
+gcr_walk_ad.v
 gcr_walk.v
 gcr_axi.v
 gcr_walkers.v

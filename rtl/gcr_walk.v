@@ -24,52 +24,65 @@ module gcr_walk #(
     output wire                   m_ctx_gmxr,
 
     // progress and events
-    output wire                   m_hold,
+    output wire m_hold,
+    output wire m_fence_wait,
+    output wire m_ev_adwrite,
+    output wire m_ev_adretry,
 
     // first-stage walk cache
-    output wire                   m_slook_valid,
-    input  wire                   m_slook_ready,
-    output wire [`GCR_VPN_W-10:0] m_slook_prefix,
-    input  wire                   m_slook_rsp_valid,
-    input  wire                   m_slook_hit,
+    output wire                    m_slook_valid,
+    input  wire                    m_slook_ready,
+    output wire [ `GCR_VPN_W-10:0] m_slook_prefix,
+    input  wire                    m_slook_rsp_valid,
+    input  wire                    m_slook_hit,
     input  wire [`GCR_LEVEL_W-1:0] m_slook_level,
-    input  wire                   m_slook_global,
-    input  wire                   m_slook_gmxr,
-    input  wire [ `GCR_PPN_W-1:0] m_slook_ppn,
-    output wire                   m_sins_valid,
-    input  wire                   m_sins_ready,
-    output wire [`GCR_VPN_W-10:0] m_sins_prefix,
+    input  wire                    m_slook_global,
+    input  wire                    m_slook_gmxr,
+    input  wire [  `GCR_PPN_W-1:0] m_slook_ppn,
+    output wire                    m_sins_valid,
+    input  wire                    m_sins_ready,
+    output wire [ `GCR_VPN_W-10:0] m_sins_prefix,
     output wire [`GCR_LEVEL_W-1:0] m_sins_level,
-    output wire                   m_sins_global,
-    output wire                   m_sins_gmxr,
-    output wire [ `GCR_PPN_W-1:0] m_sins_ppn,
+    output wire                    m_sins_global,
+    output wire                    m_sins_gmxr,
+    output wire [  `GCR_PPN_W-1:0] m_sins_ppn,
 
     // g-stage walk cache
-    output wire                   m_glook_valid,
-    input  wire                   m_glook_ready,
-    output wire [`GCR_VPN_W-10:0] m_glook_prefix,
-    input  wire                   m_glook_rsp_valid,
-    input  wire                   m_glook_hit,
+    output wire                    m_glook_valid,
+    input  wire                    m_glook_ready,
+    output wire [ `GCR_VPN_W-10:0] m_glook_prefix,
+    input  wire                    m_glook_rsp_valid,
+    input  wire                    m_glook_hit,
     input  wire [`GCR_LEVEL_W-1:0] m_glook_level,
-    input  wire [ `GCR_PPN_W-1:0] m_glook_ppn,
-    output wire                   m_gins_valid,
-    input  wire                   m_gins_ready,
-    output wire [`GCR_VPN_W-10:0] m_gins_prefix,
+    input  wire [  `GCR_PPN_W-1:0] m_glook_ppn,
+    output wire                    m_gins_valid,
+    input  wire                    m_gins_ready,
+    output wire [ `GCR_VPN_W-10:0] m_gins_prefix,
     output wire [`GCR_LEVEL_W-1:0] m_gins_level,
-    output wire                   m_gins_global,
-    output wire [ `GCR_PPN_W-1:0] m_gins_ppn,
+    output wire                    m_gins_global,
+    output wire [  `GCR_PPN_W-1:0] m_gins_ppn,
 
     // memory reads
     output wire                      m_ar_valid,
     input  wire                      m_ar_ready,
     output wire [     `GCR_PA_W-1:0] m_ar_addr,
+    output wire                      m_ar_lock,
     input  wire                      m_r_valid,
     output wire                      m_r_ready,
     // bits 9:8 of a pte are left to software
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`GCR_PTE_WIDTH-1:0] m_r_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                      m_r_error,
+    input  wire [               1:0] m_r_resp,
+
+    // a/d writes, address and data in one handshake
+    output wire                      m_aw_valid,
+    input  wire                      m_aw_ready,
+    output wire [     `GCR_PA_W-1:0] m_aw_addr,
+    output wire [`GCR_PTE_WIDTH-1:0] m_aw_data,
+    input  wire                      m_b_valid,
+    output wire                      m_b_ready,
+    input  wire [               1:0] m_b_resp,
 
     // fence broadcast
     input wire                    flush_fence_valid,
@@ -93,6 +106,13 @@ module gcr_walk #(
   localparam [STATE_W-1:0] ST_READ_WAIT = 4'd10;
   localparam [STATE_W-1:0] ST_FINISH = 4'd11;
   localparam [STATE_W-1:0] ST_DONE = 4'd12;
+  localparam [STATE_W-1:0] ST_UPDATE = 4'd13;
+  localparam [STATE_W-1:0] ST_UPDATE_WAIT = 4'd14;
+  localparam [STATE_W-1:0] ST_RESUME = 4'd15;
+
+  // outcome of one a/d update
+  localparam [1:0] UPD_OK = 2'd0;
+  localparam [1:0] UPD_FAULT = 2'd1;
 
   // what the outstanding read fetches
   localparam PHASE_W = 2;
@@ -115,91 +135,120 @@ module gcr_walk #(
   endfunction
 
   // request
-  reg [   `GCR_VPN_W-1:0] vpn_reg;
-  reg [  `GCR_KIND_W-1:0] kind_reg;
-  reg [  `GCR_ASID_W-1:0] asid_reg;
-  reg [  `GCR_VMID_W-1:0] vmid_reg;
-  reg [        TAG_W-1:0] domain_reg;
-  reg                     gmxr_reg;
-  reg                     s1wide_reg;
-  reg [   `GCR_PPN_W-1:0] s1root_reg;
-  reg                     gwide_reg;
-  reg                     gbare_reg;
-  reg [   `GCR_PPN_W-1:0] groot_reg;
-  reg                     ct_reg;
-  reg [  `GCR_BANK_W-1:0] bank_reg;
-  reg [`GCR_MENTRY_W-1:0] entry_reg;
+  reg [    `GCR_VPN_W-1:0] vpn_reg;
+  reg [   `GCR_KIND_W-1:0] kind_reg;
+  reg [   `GCR_ASID_W-1:0] asid_reg;
+  reg [   `GCR_VMID_W-1:0] vmid_reg;
+  reg [         TAG_W-1:0] domain_reg;
+  reg                      gmxr_reg;
+  reg                      s1wide_reg;
+  reg [    `GCR_PPN_W-1:0] s1root_reg;
+  reg                      gwide_reg;
+  reg                      gbare_reg;
+  reg [    `GCR_PPN_W-1:0] groot_reg;
+  reg                      ct_reg;
+  reg [   `GCR_BANK_W-1:0] bank_reg;
+  reg [ `GCR_MENTRY_W-1:0] entry_reg;
+  reg [    `GCR_ACC_W-1:0] acc_reg;
+  reg [   `GCR_PRIV_W-1:0] priv_reg;
+  reg                      sum_reg;
+  reg                      mxr_reg;
+  reg                      adue_reg;
+  reg                      gadue_reg;
+  reg                      private_reg;
 
   // restarts of the current walk
-  reg [              1:0] restarts_reg;
-  reg                     hold_reg;
+  reg [               1:0] restarts_reg;
+  reg                      hold_reg;
 
   // walk state
-  reg [      STATE_W-1:0] state_reg;
-  reg [      STATE_W-1:0] state_next;
-  reg                     stale_reg;
-  reg [      PHASE_W-1:0] phase_reg;
-  reg [      PHASE_W-1:0] phase_next;
+  reg [       STATE_W-1:0] state_reg;
+  reg [       STATE_W-1:0] state_next;
+  reg                      stale_reg;
+  reg [       PHASE_W-1:0] phase_reg;
+  reg [       PHASE_W-1:0] phase_next;
   reg [  `GCR_LEVEL_W-1:0] s1_level_reg;
   reg [  `GCR_LEVEL_W-1:0] s1_level_next;
-  reg [   `GCR_PPN_W-1:0] s1_base_reg;
-  reg [   `GCR_PPN_W-1:0] s1_base_next;
-  reg                     s1_global_reg;
-  reg                     s1_global_next;
-  reg                     s1_gmxr_reg;
-  reg                     s1_gmxr_next;
-  reg [        GPA_W-1:0] gpa_reg;
-  reg [        GPA_W-1:0] gpa_next;
-  reg                     gpa_final_reg;
-  reg                     gpa_final_next;
+  reg [    `GCR_PPN_W-1:0] s1_base_reg;
+  reg [    `GCR_PPN_W-1:0] s1_base_next;
+  reg                      s1_global_reg;
+  reg                      s1_global_next;
+  reg                      s1_gmxr_reg;
+  reg                      s1_gmxr_next;
+  reg [         GPA_W-1:0] gpa_reg;
+  reg [         GPA_W-1:0] gpa_next;
+  reg                      gpa_final_reg;
+  reg                      gpa_final_next;
   reg [  `GCR_LEVEL_W-1:0] g_level_reg;
   reg [  `GCR_LEVEL_W-1:0] g_level_next;
-  reg [   `GCR_PPN_W-1:0] g_base_reg;
-  reg [   `GCR_PPN_W-1:0] g_base_next;
-  reg [    `GCR_PA_W-1:0] rd_addr_reg;
-  reg [    `GCR_PA_W-1:0] rd_addr_next;
-  reg [      COUNT_W-1:0] rd_count_reg;
-  reg [      COUNT_W-1:0] rd_count_next;
+  reg [    `GCR_PPN_W-1:0] g_base_reg;
+  reg [    `GCR_PPN_W-1:0] g_base_next;
+  reg [     `GCR_PA_W-1:0] rd_addr_reg;
+  reg [     `GCR_PA_W-1:0] rd_addr_next;
+  reg [       COUNT_W-1:0] rd_count_reg;
+  reg [       COUNT_W-1:0] rd_count_next;
 
   // result
-  reg [`GCR_STATUS_W-1:0] res_status_reg;
-  reg [`GCR_STATUS_W-1:0] res_status_next;
-  reg [   `GCR_PPN_W-1:0] res_ppn_reg;
-  reg [   `GCR_PPN_W-1:0] res_ppn_next;
-  reg [  `GCR_SIZE_W-1:0] res_size_reg;
-  reg [  `GCR_SIZE_W-1:0] res_size_next;
-  reg [  `GCR_SIZE_W-1:0] res_s1size_reg;
-  reg [  `GCR_SIZE_W-1:0] res_s1size_next;
-  reg [`GCR_S1PERM_W-1:0] res_s1perm_reg;
-  reg [`GCR_S1PERM_W-1:0] res_s1perm_next;
-  reg [ `GCR_GPERM_W-1:0] res_gperm_reg;
-  reg [ `GCR_GPERM_W-1:0] res_gperm_next;
-  reg [   `GCR_VPN_W-1:0] res_gpage_reg;
-  reg [   `GCR_VPN_W-1:0] res_gpage_next;
-  reg                     res_implicit_reg;
-  reg                     res_implicit_next;
-  reg                     res_s1valid_reg;
-  reg                     res_s1valid_next;
+  reg [ `GCR_STATUS_W-1:0] res_status_reg;
+  reg [ `GCR_STATUS_W-1:0] res_status_next;
+  reg [    `GCR_PPN_W-1:0] res_ppn_reg;
+  reg [    `GCR_PPN_W-1:0] res_ppn_next;
+  reg [   `GCR_SIZE_W-1:0] res_size_reg;
+  reg [   `GCR_SIZE_W-1:0] res_size_next;
+  reg [   `GCR_SIZE_W-1:0] res_s1size_reg;
+  reg [   `GCR_SIZE_W-1:0] res_s1size_next;
+  reg [ `GCR_S1PERM_W-1:0] res_s1perm_reg;
+  reg [ `GCR_S1PERM_W-1:0] res_s1perm_next;
+  reg [  `GCR_GPERM_W-1:0] res_gperm_reg;
+  reg [  `GCR_GPERM_W-1:0] res_gperm_next;
+  reg [    `GCR_VPN_W-1:0] res_gpage_reg;
+  reg [    `GCR_VPN_W-1:0] res_gpage_next;
+  reg                      res_implicit_reg;
+  reg                      res_implicit_next;
+  reg                      res_s1valid_reg;
+  reg                      res_s1valid_next;
+  reg                      res_implw_reg;
+  reg                      res_implw_next;
+  reg                      res_abit_reg;
+  reg                      res_abit_next;
+  reg                      res_uretry_reg;
+  reg                      res_uretry_next;
+
+  // a/d update: the leaf, the bits it gets, and the g-stage leaf of the current vs pte page
+  reg [`GCR_PTE_WIDTH-1:0] leaf_pte_reg;
+  reg [`GCR_PTE_WIDTH-1:0] leaf_pte_next;
+  reg [`GCR_PTE_WIDTH-1:0] leaf_set_reg;
+  reg [`GCR_PTE_WIDTH-1:0] leaf_set_next;
+  reg                      gwrite_reg;
+  reg                      gwrite_next;
+  reg                      s1_pass_reg;
+  reg                      s1_pass_next;
+  reg [     `GCR_PA_W-1:0] gleaf_addr_reg;
+  reg [     `GCR_PA_W-1:0] gleaf_addr_next;
+  reg [`GCR_PTE_WIDTH-1:0] gleaf_pte_reg;
+  reg [`GCR_PTE_WIDTH-1:0] gleaf_pte_next;
+  reg [  `GCR_LEVEL_W-1:0] gleaf_level_reg;
+  reg [  `GCR_LEVEL_W-1:0] gleaf_level_next;
 
   // pending walk-cache inserts
-  reg                     sins_pending_reg;
-  reg                     sins_pending_next;
+  reg                      sins_pending_reg;
+  reg                      sins_pending_next;
   reg [  `GCR_LEVEL_W-1:0] sins_level_reg;
   reg [  `GCR_LEVEL_W-1:0] sins_level_next;
-  reg                     sins_global_reg;
-  reg                     sins_global_next;
-  reg                     sins_gmxr_reg;
-  reg                     sins_gmxr_next;
-  reg [   `GCR_PPN_W-1:0] sins_ppn_reg;
-  reg [   `GCR_PPN_W-1:0] sins_ppn_next;
-  reg                     gins_pending_reg;
-  reg                     gins_pending_next;
-  reg [     PREFIX_W-1:0] gins_prefix_reg;
-  reg [     PREFIX_W-1:0] gins_prefix_next;
+  reg                      sins_global_reg;
+  reg                      sins_global_next;
+  reg                      sins_gmxr_reg;
+  reg                      sins_gmxr_next;
+  reg [    `GCR_PPN_W-1:0] sins_ppn_reg;
+  reg [    `GCR_PPN_W-1:0] sins_ppn_next;
+  reg                      gins_pending_reg;
+  reg                      gins_pending_next;
+  reg [      PREFIX_W-1:0] gins_prefix_reg;
+  reg [      PREFIX_W-1:0] gins_prefix_next;
   reg [  `GCR_LEVEL_W-1:0] gins_level_reg;
   reg [  `GCR_LEVEL_W-1:0] gins_level_next;
-  reg [   `GCR_PPN_W-1:0] gins_ppn_reg;
-  reg [   `GCR_PPN_W-1:0] gins_ppn_next;
+  reg [    `GCR_PPN_W-1:0] gins_ppn_reg;
+  reg [    `GCR_PPN_W-1:0] gins_ppn_next;
 
   // leaf page number: ppn with the low bits of a superpage or napot page taken from the page
   function [`GCR_PPN_W-1:0] leaf_page;
@@ -244,15 +293,15 @@ module gcr_walk #(
   endfunction
 
   // mode decode
-  wire                   kind_vs = (kind_reg == `GCR_KIND_VS);
-  wire                   kind_g = (kind_reg == `GCR_KIND_G);
+  wire                    kind_vs = (kind_reg == `GCR_KIND_VS);
+  wire                    kind_g = (kind_reg == `GCR_KIND_G);
   // a bare g stage passes every gpa through unchanged
-  wire                   two_stage = kind_vs && !gbare_reg;
+  wire                    two_stage = kind_vs && !gbare_reg;
   wire [`GCR_LEVEL_W-1:0] s1_top = s1wide_reg ? 2'd3 : 2'd2;
   wire [`GCR_LEVEL_W-1:0] g_top = gwide_reg ? 2'd3 : 2'd2;
 
   // full read count of a constant-time walk
-  reg  [    COUNT_W-1:0] full_count;
+  reg  [     COUNT_W-1:0] full_count;
 
   always @* begin
     if (two_stage) begin
@@ -296,35 +345,70 @@ module gcr_walk #(
   wire handoff = m_wres_valid && m_wres_ready;
   wire fence_hit = flush_fence_valid && fence_match && (state_reg != ST_IDLE) && !handoff;
 
+  // The pte comes straight from the r buffer register, or from the leaf register once an
+  // update has landed. An exclusive read's changed value goes through the same checks.
+  wire resume = (state_reg == ST_RESUME);
+  wire [`GCR_PTE_WIDTH-1:0] pte_data = resume ? leaf_pte_reg : m_r_data;
+
   // pte fields
-  wire [`GCR_PPN_W-1:0] pte_ppn = m_r_data[`GCR_PTE_PPN];
-  wire pte_v = m_r_data[`GCR_PTE_V];
-  wire pte_r = m_r_data[`GCR_PTE_R];
-  wire pte_w = m_r_data[`GCR_PTE_W];
-  wire pte_x = m_r_data[`GCR_PTE_X];
-  wire pte_u = m_r_data[`GCR_PTE_U];
-  wire pte_g = m_r_data[`GCR_PTE_G];
-  wire pte_a = m_r_data[`GCR_PTE_A];
-  wire pte_d = m_r_data[`GCR_PTE_D];
-  wire pte_n = m_r_data[`GCR_PTE_N];
+  wire [`GCR_PPN_W-1:0] pte_ppn = pte_data[`GCR_PTE_PPN];
+  wire pte_r = pte_data[`GCR_PTE_R];
+  wire pte_w = pte_data[`GCR_PTE_W];
+  wire pte_x = pte_data[`GCR_PTE_X];
+  wire pte_u = pte_data[`GCR_PTE_U];
+  wire pte_g = pte_data[`GCR_PTE_G];
+  wire pte_a = pte_data[`GCR_PTE_A];
+  wire pte_d = pte_data[`GCR_PTE_D];
+  wire pte_n = pte_data[`GCR_PTE_N];
   wire [`GCR_LEVEL_W-1:0] pte_level = (phase_reg == PH_G) ? g_level_reg : s1_level_reg;
+  // the d update of a vs pte page's g-stage leaf checks that leaf at its own level
+  wire [`GCR_LEVEL_W-1:0] check_level = gwrite_reg ? gleaf_level_reg : pte_level;
 
-  // pte checks common to both stages
-  wire pte_malformed = !pte_v || (pte_w && !pte_r) || (|m_r_data[`GCR_PTE_RSVD]) ||
-      (|m_r_data[`GCR_PTE_PBMT]);
-  wire pte_leaf = pte_r || pte_x;
-  wire pte_misaligned = ((pte_level == 2'd1) && (|pte_ppn[8:0])) ||
-      ((pte_level == 2'd2) && (|pte_ppn[17:0])) || ((pte_level == 2'd3) && (|pte_ppn[26:0]));
-  // n is reserved on a pointer, and on a leaf other than a level-0 one with ppn[3:0] = 1000
-  wire pte_napot_bad = (pte_level != 2'd0) || (pte_ppn[`GCR_NAPOT_BITS-1:0] != `GCR_NAPOT_PPN);
-  wire pte_pointer_bad = pte_a || pte_d || pte_u || pte_n || (pte_level == 2'd0);
-  wire pte_leaf_bad = pte_misaligned || !pte_a || (pte_n && pte_napot_bad);
+  // pte checks, the same for a read and for an exclusive read's changed value
+  wire pte_leaf;
+  wire s1_fault;
+  wire g_fault;
+  wire first_pass;
+  wire first_ad;
+  wire gstage_ad;
+  wire recheck_ok;
 
-  // g-stage extras: user page, and read permission for an implicit pte read
-  wire g_read_ok = pte_r || (pte_x && gmxr_reg);
-  wire g_leaf_bad = pte_leaf_bad || !pte_u || (!gpa_final_reg && !g_read_ok);
-  wire s1_fault = pte_malformed || (pte_leaf ? pte_leaf_bad : pte_pointer_bad);
-  wire g_fault = pte_malformed || (pte_leaf ? g_leaf_bad : pte_pointer_bad);
+  gcr_walk_pte u_pte (
+      .pte        (pte_data),
+      .level      (check_level),
+      .final_gpa  (gpa_final_reg),
+      .first_stage(phase_reg == PH_S1),
+      .gleaf_write(gwrite_reg),
+      .gmxr       (gmxr_reg),
+      .access     (acc_reg),
+      .priv       (priv_reg),
+      .sum        (sum_reg),
+      .mxr        (mxr_reg),
+      .leaf       (pte_leaf),
+      .s1_fault   (s1_fault),
+      .g_fault    (g_fault),
+      .first_pass (first_pass),
+      .first_ad   (first_ad),
+      .gstage_ad  (gstage_ad),
+      .recheck_ok (recheck_ok)
+  );
+
+  // updates a private walk makes at this pte, and the d bit a store adds
+  wire is_store = (acc_reg == `GCR_ACC_STORE);
+  wire update_first = private_reg && adue_reg && first_ad && !resume;
+  wire update_gread = private_reg && gadue_reg && !resume;
+  wire update_gfinal = private_reg && gadue_reg && s1_pass_reg && gstage_ad && !resume;
+  wire [`GCR_PTE_WIDTH-1:0] set_a = {
+    {(`GCR_PTE_WIDTH - 1 - `GCR_PTE_A) {1'b0}}, 1'b1, {`GCR_PTE_A{1'b0}}
+  };
+  wire [`GCR_PTE_WIDTH-1:0] set_d = {
+    {(`GCR_PTE_WIDTH - 1 - `GCR_PTE_D) {1'b0}}, 1'b1, {`GCR_PTE_D{1'b0}}
+  };
+  wire [`GCR_PTE_WIDTH-1:0] set_ad = set_a | (is_store ? set_d : {`GCR_PTE_WIDTH{1'b0}});
+
+  // the vs leaf is written only through a g-stage leaf that grants w and has d
+  wire gleaf_w = gleaf_pte_reg[`GCR_PTE_W];
+  wire gleaf_d = gleaf_pte_reg[`GCR_PTE_D];
 
   // page numbers
   wire [`GCR_VPN_W-1:0] gpa_page = gpa_reg[49:12];
@@ -348,6 +432,53 @@ module gcr_walk #(
   // a guest-page fault carries the offset of its gpa in the ppn field
   wire [`GCR_PPN_W-1:0] gpf_offset = {{(`GCR_PPN_W - 12) {1'b0}}, gpa_reg[11:0]};
 
+  // a/d update sequencer
+  wire update_start = (state_reg == ST_UPDATE) && !stale_reg;
+  wire update_busy;
+  wire update_done;
+  wire [1:0] update_outcome;
+  wire [`GCR_PTE_WIDTH-1:0] update_value;
+  wire update_ar_valid;
+  wire [`GCR_PA_W-1:0] update_ar_addr;
+  wire update_r_ready;
+  wire update_write_out;
+
+  gcr_walk_ad u_ad (
+      .clk         (clk),
+      .rst         (rst),
+      .s_start     (update_start),
+      .s_addr      (gwrite_reg ? gleaf_addr_reg : rd_addr_reg),
+      .s_value     (gwrite_reg ? gleaf_pte_reg : leaf_pte_reg),
+      .s_set       (gwrite_reg ? set_d : leaf_set_reg),
+      .stale       (stale_reg),
+      .recheck_ok  (recheck_ok),
+      .m_busy      (update_busy),
+      .m_done      (update_done),
+      .m_outcome   (update_outcome),
+      .m_value     (update_value),
+      .m_ar_valid  (update_ar_valid),
+      .m_ar_ready  (m_ar_ready),
+      .m_ar_addr   (update_ar_addr),
+      .m_r_valid   (m_r_valid),
+      .m_r_ready   (update_r_ready),
+      .m_r_data    (m_r_data),
+      .m_r_resp    (m_r_resp),
+      .m_aw_valid  (m_aw_valid),
+      .m_aw_ready  (m_aw_ready),
+      .m_aw_addr   (m_aw_addr),
+      .m_aw_data   (m_aw_data),
+      .m_b_valid   (m_b_valid),
+      .m_b_ready   (m_b_ready),
+      .m_b_resp    (m_b_resp),
+      .m_write_out (update_write_out),
+      .m_ev_adwrite(m_ev_adwrite),
+      .m_ev_adretry(m_ev_adretry)
+  );
+
+  // an ordinary read fails on slverr or decerr only
+  wire r_error = m_r_resp[1] && !resume;
+  wire r_taken = m_r_valid || resume;
+
   always @* begin
     state_next        = state_reg;
     phase_next        = phase_reg;
@@ -370,6 +501,16 @@ module gcr_walk #(
     res_gpage_next    = res_gpage_reg;
     res_implicit_next = res_implicit_reg;
     res_s1valid_next  = res_s1valid_reg;
+    res_implw_next    = res_implw_reg;
+    res_abit_next     = res_abit_reg;
+    res_uretry_next   = res_uretry_reg;
+    leaf_pte_next     = leaf_pte_reg;
+    leaf_set_next     = leaf_set_reg;
+    gwrite_next       = gwrite_reg;
+    s1_pass_next      = s1_pass_reg;
+    gleaf_addr_next   = gleaf_addr_reg;
+    gleaf_pte_next    = gleaf_pte_reg;
+    gleaf_level_next  = gleaf_level_reg;
     sins_pending_next = sins_pending_reg && !m_sins_ready;
     sins_level_next   = sins_level_reg;
     sins_global_next  = sins_global_reg;
@@ -389,18 +530,23 @@ module gcr_walk #(
 
       // first attempt and every restart
       ST_START: begin
-        rd_count_next     = {COUNT_W{1'b0}};
-        s1_global_next    = 1'b0;
-        s1_gmxr_next      = 1'b0;
-        res_status_next   = `GCR_ST_OK;
-        res_ppn_next      = {`GCR_PPN_W{1'b0}};
-        res_size_next     = `GCR_SIZE_4K;
-        res_s1size_next   = `GCR_SIZE_4K;
-        res_s1perm_next   = {`GCR_S1PERM_W{1'b0}};
-        res_gperm_next    = {`GCR_GPERM_W{1'b0}};
-        res_gpage_next    = {`GCR_VPN_W{1'b0}};
+        rd_count_next = {COUNT_W{1'b0}};
+        s1_global_next = 1'b0;
+        s1_gmxr_next = 1'b0;
+        res_status_next = `GCR_ST_OK;
+        res_ppn_next = {`GCR_PPN_W{1'b0}};
+        res_size_next = `GCR_SIZE_4K;
+        res_s1size_next = `GCR_SIZE_4K;
+        res_s1perm_next = {`GCR_S1PERM_W{1'b0}};
+        res_gperm_next = {`GCR_GPERM_W{1'b0}};
+        res_gpage_next = {`GCR_VPN_W{1'b0}};
         res_implicit_next = 1'b0;
-        res_s1valid_next  = 1'b0;
+        res_s1valid_next = 1'b0;
+        res_implw_next = 1'b0;
+        res_abit_next = 1'b0;
+        res_uretry_next = 1'b0;
+        gwrite_next = 1'b0;
+        s1_pass_next = 1'b1;
         // padding target of a walk that ends before its first read
         rd_addr_next      = two_stage || kind_g ? {groot_reg[`GCR_PPN_W-1:2], 14'h0000} : {s1root_reg, 12'h000};
         if (kind_g) begin
@@ -520,14 +666,14 @@ module gcr_walk #(
         end
       end
 
-      // pte checks straight from the r buffer register
-      ST_READ_WAIT: begin
-        if (m_r_valid) begin
+      // pte checks straight from the r buffer register, or on the leaf an update wrote
+      ST_READ_WAIT, ST_RESUME: begin
+        if (r_taken) begin
           if (stale_reg) begin
             state_next = ST_START;
           end else if (phase_reg == PH_PAD) begin
             state_next = ST_FINISH;
-          end else if (m_r_error) begin
+          end else if (r_error) begin
             res_status_next  = `GCR_ST_AF;
             res_s1valid_next = (phase_reg == PH_G) && gpa_final_reg && kind_vs;
             state_next       = ST_FINISH;
@@ -549,14 +695,32 @@ module gcr_walk #(
               res_s1perm_next  = {pte_d, pte_a, s1_global_reg || pte_g, pte_u, pte_x, pte_w, pte_r};
               res_s1size_next  = s1_leaf_size;
               res_s1valid_next = 1'b1;
-              if (two_stage) begin
+              s1_pass_next     = first_pass;
+              leaf_pte_next    = pte_data;
+              leaf_set_next    = set_ad;
+              if (update_first && two_stage && (!gleaf_w || (!gleaf_d && !gadue_reg))) begin
+                // the implicit write of the vs leaf is denied at the g stage
+                res_status_next   = `GCR_ST_GPF;
+                res_ppn_next      = gpf_offset;
+                res_gpage_next    = gpa_reg[49:12];
+                res_implicit_next = 1'b1;
+                res_implw_next    = 1'b1;
+                res_s1perm_next   = {`GCR_S1PERM_W{1'b0}};
+                res_s1size_next   = `GCR_SIZE_4K;
+                res_s1valid_next  = 1'b0;
+                state_next        = ST_FINISH;
+              end else if (update_first) begin
+                gwrite_next = two_stage && !gleaf_d;
+                state_next  = ST_UPDATE;
+              end else if (two_stage && pte_a) begin
                 gpa_next       = {s1_leaf_page, 12'h000};
                 gpa_final_next = 1'b1;
                 state_next     = ST_G_START;
               end else if (kind_vs) begin
+                // a vs leaf with a clear a bit ends a two-stage walk before the g stage
                 res_ppn_next   = s1_leaf_page;
                 res_size_next  = s1_leaf_size;
-                res_gperm_next = {`GCR_GPERM_W{1'b1}};
+                res_gperm_next = two_stage ? {`GCR_GPERM_W{1'b0}} : {`GCR_GPERM_W{1'b1}};
                 res_gpage_next = s1_leaf_page[`GCR_VPN_W-1:0];
                 state_next     = ST_FINISH;
               end else begin
@@ -581,12 +745,31 @@ module gcr_walk #(
               g_level_next      = g_level_reg - 2'd1;
               g_base_next       = pte_ppn;
               state_next        = ST_G_ADDR;
+            end else if (!gpa_final_reg && !pte_a && update_gread) begin
+              leaf_pte_next = pte_data;
+              leaf_set_next = set_a;
+              state_next    = ST_UPDATE;
+            end else if (!gpa_final_reg && !pte_a) begin
+              // the implicit read passes but for its a bit
+              res_status_next   = `GCR_ST_GPF;
+              res_ppn_next      = gpf_offset;
+              res_gpage_next    = gpa_reg[49:12];
+              res_implicit_next = 1'b1;
+              res_abit_next     = 1'b1;
+              state_next        = ST_FINISH;
             end else if (!gpa_final_reg) begin
               // a table page readable only through gmxr marks what is cached below it
-              s1_gmxr_next = s1_gmxr_reg || !pte_r;
-              rd_addr_next = {g_leaf_page, gpa_reg[11:0]};
-              phase_next   = PH_S1;
-              state_next   = ST_READ;
+              s1_gmxr_next     = s1_gmxr_reg || !pte_r;
+              gleaf_addr_next  = rd_addr_reg;
+              gleaf_pte_next   = pte_data;
+              gleaf_level_next = g_level_reg;
+              rd_addr_next     = {g_leaf_page, gpa_reg[11:0]};
+              phase_next       = PH_S1;
+              state_next       = ST_READ;
+            end else if (update_gfinal) begin
+              leaf_pte_next = pte_data;
+              leaf_set_next = set_ad;
+              state_next    = ST_UPDATE;
             end else begin
               res_ppn_next    = g_leaf_page;
               res_size_next   = g_size;
@@ -595,6 +778,56 @@ module gcr_walk #(
               res_gpage_next  = gpa_reg[49:12];
               state_next      = ST_FINISH;
             end
+          end
+        end
+      end
+
+      // exclusive read and write of the leaf, or first of the vs pte page's g-stage leaf
+      ST_UPDATE: begin
+        if (stale_reg) begin
+          state_next = ST_START;
+        end else begin
+          state_next = ST_UPDATE_WAIT;
+        end
+      end
+
+      // a stale walk waits for its outstanding exclusive access, then begins again
+      ST_UPDATE_WAIT: begin
+        if (update_done) begin
+          if (stale_reg) begin
+            state_next = ST_START;
+          end else if (update_outcome == UPD_OK && gwrite_reg) begin
+            gleaf_pte_next = update_value;
+            gwrite_next    = 1'b0;
+            state_next     = ST_UPDATE;
+          end else if (update_outcome == UPD_OK) begin
+            leaf_pte_next = update_value;
+            state_next    = ST_RESUME;
+          end else if (update_outcome == UPD_FAULT) begin
+            // as a bus error on the ordinary read of that pte
+            res_status_next  = `GCR_ST_AF;
+            res_s1valid_next = (phase_reg == PH_G) && gpa_final_reg && kind_vs;
+            if (phase_reg == PH_S1) begin
+              res_s1perm_next = {`GCR_S1PERM_W{1'b0}};
+              res_s1size_next = `GCR_SIZE_4K;
+            end
+            gwrite_next = 1'b0;
+            state_next  = ST_FINISH;
+          end else begin
+            // A retry; an abort comes only to a stale walk. Nothing of this walk is filled,
+            // and the request walks again as a forced walk.
+            res_status_next   = `GCR_ST_OK;
+            res_ppn_next      = {`GCR_PPN_W{1'b0}};
+            res_size_next     = `GCR_SIZE_4K;
+            res_s1size_next   = `GCR_SIZE_4K;
+            res_s1perm_next   = {`GCR_S1PERM_W{1'b0}};
+            res_gperm_next    = {`GCR_GPERM_W{1'b0}};
+            res_gpage_next    = {`GCR_VPN_W{1'b0}};
+            res_implicit_next = 1'b0;
+            res_s1valid_next  = 1'b0;
+            res_uretry_next   = 1'b1;
+            gwrite_next       = 1'b0;
+            state_next        = ST_FINISH;
           end
         end
       end
@@ -636,11 +869,13 @@ module gcr_walk #(
     if (rst) begin
       state_reg        <= ST_IDLE;
       stale_reg        <= 1'b0;
+      gwrite_reg       <= 1'b0;
       sins_pending_reg <= 1'b0;
       gins_pending_reg <= 1'b0;
       rd_count_reg     <= {COUNT_W{1'b0}};
     end else begin
       state_reg        <= state_next;
+      gwrite_reg       <= gwrite_next;
       // a restart begins after the fence, so a fence in the restart cycle needs no mark
       stale_reg        <= (fence_hit || stale_reg) && (state_next != ST_START);
       sins_pending_reg <= sins_pending_next;
@@ -651,8 +886,8 @@ module gcr_walk #(
 
   // A restart is counted when a fence marks the walk. A fence that finds the
   // walk already marked adds none.
-  wire       accept = s_walk_valid && s_walk_ready;
-  wire       restart_mark = fence_hit && !stale_reg;
+  wire accept = s_walk_valid && s_walk_ready;
+  wire restart_mark = fence_hit && !stale_reg;
   wire [1:0] restarts_next = accept ? 2'd0 :
       ((restart_mark && restarts_reg != 2'd2) ? restarts_reg + 2'd1 : restarts_reg);
 
@@ -668,26 +903,34 @@ module gcr_walk #(
 
   // tags are below NDOMAINS, so the bits above TAG_W are zero
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`GCR_DOM_W-1:0] req_domain = s_walk_req[`GCR_CTX_DOM];
+  wire [ `GCR_DOM_W-1:0] req_domain = s_walk_req[`GCR_CTX_DOM];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [`GCR_PACC_W-1:0] req_pacc = s_walk_req[`GCR_WREQ_PACC];
 
   // request copy
   always @(posedge clk) begin
     if (accept) begin
-      vpn_reg    <= s_walk_req[`GCR_CTX_VPN];
-      kind_reg   <= s_walk_req[`GCR_CTX_KIND];
-      asid_reg   <= s_walk_req[`GCR_CTX_ASID];
-      vmid_reg   <= s_walk_req[`GCR_CTX_VMID];
-      domain_reg <= req_domain[TAG_W-1:0];
-      gmxr_reg   <= s_walk_req[`GCR_CTX_GMXR];
-      s1wide_reg <= (s_walk_req[`GCR_CTX_S1MODE] == `GCR_MODE_SV48);
-      s1root_reg <= s_walk_req[`GCR_CTX_S1PPN];
-      gwide_reg  <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_SV48);
-      gbare_reg  <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_BARE);
-      groot_reg  <= s_walk_req[`GCR_CTX_GPPN];
-      ct_reg     <= s_walk_req[`GCR_WREQ_CT];
-      bank_reg   <= s_walk_req[`GCR_WREQ_BANK];
-      entry_reg  <= s_walk_req[`GCR_WREQ_ENTRY];
+      vpn_reg     <= s_walk_req[`GCR_CTX_VPN];
+      kind_reg    <= s_walk_req[`GCR_CTX_KIND];
+      asid_reg    <= s_walk_req[`GCR_CTX_ASID];
+      vmid_reg    <= s_walk_req[`GCR_CTX_VMID];
+      domain_reg  <= req_domain[TAG_W-1:0];
+      gmxr_reg    <= s_walk_req[`GCR_CTX_GMXR];
+      s1wide_reg  <= (s_walk_req[`GCR_CTX_S1MODE] == `GCR_MODE_SV48);
+      s1root_reg  <= s_walk_req[`GCR_CTX_S1PPN];
+      gwide_reg   <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_SV48);
+      gbare_reg   <= (s_walk_req[`GCR_CTX_GMODE] == `GCR_MODE_BARE);
+      groot_reg   <= s_walk_req[`GCR_CTX_GPPN];
+      ct_reg      <= s_walk_req[`GCR_WREQ_CT];
+      bank_reg    <= s_walk_req[`GCR_WREQ_BANK];
+      entry_reg   <= s_walk_req[`GCR_WREQ_ENTRY];
+      acc_reg     <= req_pacc[`GCR_PACC_ACC];
+      priv_reg    <= req_pacc[`GCR_PACC_PRIV];
+      sum_reg     <= req_pacc[`GCR_PACC_SUM];
+      mxr_reg     <= req_pacc[`GCR_PACC_MXR];
+      adue_reg    <= req_pacc[`GCR_PACC_ADUE];
+      gadue_reg   <= req_pacc[`GCR_PACC_GADUE];
+      private_reg <= req_pacc[`GCR_PACC_PRIVATE];
     end
   end
 
@@ -712,6 +955,15 @@ module gcr_walk #(
     res_gpage_reg    <= res_gpage_next;
     res_implicit_reg <= res_implicit_next;
     res_s1valid_reg  <= res_s1valid_next;
+    res_implw_reg    <= res_implw_next;
+    res_abit_reg     <= res_abit_next;
+    res_uretry_reg   <= res_uretry_next;
+    leaf_pte_reg     <= leaf_pte_next;
+    leaf_set_reg     <= leaf_set_next;
+    s1_pass_reg      <= s1_pass_next;
+    gleaf_addr_reg   <= gleaf_addr_next;
+    gleaf_pte_reg    <= gleaf_pte_next;
+    gleaf_level_reg  <= gleaf_level_next;
     sins_level_reg   <= sins_level_next;
     sins_global_reg  <= sins_global_next;
     sins_gmxr_reg    <= sins_gmxr_next;
@@ -726,6 +978,9 @@ module gcr_walk #(
   assign m_wres_valid = !rst && (state_reg == ST_DONE) && !stale_reg;
 
   assign m_wres[`GCR_WRES_XRES] = {
+    res_uretry_reg,
+    res_abit_reg,
+    res_implw_reg,
     res_s1valid_reg,
     res_implicit_reg,
     res_gpage_reg,
@@ -747,6 +1002,8 @@ module gcr_walk #(
   assign m_ctx_gwide = gwide_reg;
   assign m_ctx_gmxr = gmxr_reg;
   assign m_hold = hold_reg;
+  // every a/d write this walker has out while a fence marks it, the aw cycle included
+  assign m_fence_wait = (update_write_out || (m_aw_valid && m_aw_ready)) && (stale_reg || fence_hit);
 
   assign m_slook_valid = (state_reg == ST_S1_LOOKUP) && !stale_reg;
   assign m_slook_prefix = vpn_reg[`GCR_VPN_W-1:9];
@@ -765,8 +1022,9 @@ module gcr_walk #(
   assign m_gins_global = 1'b1;
   assign m_gins_ppn = gins_ppn_reg;
 
-  assign m_ar_valid = (state_reg == ST_READ) && !stale_reg;
-  assign m_ar_addr = rd_addr_reg;
-  assign m_r_ready = (state_reg == ST_READ_WAIT);
+  assign m_ar_valid = ((state_reg == ST_READ) && !stale_reg) || update_ar_valid;
+  assign m_ar_addr = update_busy ? update_ar_addr : rd_addr_reg;
+  assign m_ar_lock = update_busy;
+  assign m_r_ready = (state_reg == ST_READ_WAIT) || update_r_ready;
 
 endmodule

@@ -14,9 +14,18 @@ module gcr_walk_chk #(
   input wire                    m_ar_valid,
   input wire                    m_ar_ready,
   input wire [`GCR_PA_W-1:0]    m_ar_addr,
+  input wire                    m_ar_lock,
   input wire                    m_r_valid,
   input wire                    m_r_ready,
-  input wire                    m_r_error,
+  input wire [1:0]              m_r_resp,
+  input wire                    m_aw_valid,
+  input wire                    m_aw_ready,
+  input wire [`GCR_PA_W-1:0]    m_aw_addr,
+  input wire                    m_b_valid,
+  input wire                    m_b_ready,
+  input wire                    m_fence_wait,
+  input wire                    private_walk,
+  input wire                    updating,
   // only the flags, n and ppn[3:0] are checked
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [`GCR_PTE_WIDTH-1:0] m_r_data,
@@ -49,8 +58,9 @@ module gcr_walk_chk #(
   input wire                    m_hold
 );
 
-  // 24 reads for the longest walk, plus walk-cache lookups and checks
-  localparam int WALK_BOUND = 24 * READ_BOUND + 256;
+  // 24 reads for the longest walk, seven updates of at most two exclusive pairs each, plus
+  // walk-cache lookups and checks
+  localparam int WALK_BOUND = (24 + 7 * 4) * READ_BOUND + 256;
 
   wire [`GCR_STATUS_W-1:0] status = m_wres[`GCR_XRES_STATUS];
   wire [`GCR_SIZE_W-1:0] size = m_wres[`GCR_XRES_SIZE];
@@ -59,6 +69,11 @@ module gcr_walk_chk #(
   wire [`GCR_GPERM_W-1:0] gperm = m_wres[`GCR_XRES_GPERM];
   wire implicit = m_wres[`GCR_XRES_IMPL];
   wire s1valid = m_wres[`GCR_XRES_S1VALID];
+  wire implicit_write = m_wres[`GCR_XRES_IMPLW];
+  wire abit = m_wres[`GCR_XRES_ABIT];
+  wire uretry = m_wres[`GCR_XRES_URETRY];
+  // an ordinary read fails on slverr or decerr, an exclusive one on anything but exokay
+  wire m_r_error = m_ar_lock ? m_r_resp != `GCR_RESP_EXOKAY : m_r_resp[1];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_PPN_W-1:0] ppn = m_wres[`GCR_XRES_PPN];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -76,9 +91,10 @@ module gcr_walk_chk #(
     else ct_reads = s1_levels * (g_levels + 1) + g_levels;
   end
 
-  // outstanding read and lookups
+  // outstanding read, write and lookups
   int   attempt_reads;
   logic read_out;
+  logic write_out;
   logic slook_out;
   logic glook_out;
   int   attempt_cycles;
@@ -86,6 +102,7 @@ module gcr_walk_chk #(
   always_ff @(posedge clk) begin
     if (rst) begin
       read_out       <= 1'b0;
+      write_out      <= 1'b0;
       slook_out      <= 1'b0;
       glook_out      <= 1'b0;
       attempt_cycles <= 0;
@@ -93,13 +110,15 @@ module gcr_walk_chk #(
     end else begin
       if (m_ar_valid && m_ar_ready) read_out <= 1'b1;
       else if (m_r_valid && m_r_ready) read_out <= 1'b0;
+      if (m_aw_valid && m_aw_ready) write_out <= 1'b1;
+      else if (m_b_valid && m_b_ready) write_out <= 1'b0;
       if (m_slook_valid && m_slook_ready) slook_out <= 1'b1;
       else if (m_slook_rsp_valid) slook_out <= 1'b0;
       if (m_glook_valid && m_glook_ready) glook_out <= 1'b1;
       else if (m_glook_rsp_valid) glook_out <= 1'b0;
       attempt_cycles <= (idle || done || restart) ? 0 : attempt_cycles + 1;
       if (idle || restart) attempt_reads <= 0;
-      else if (m_ar_valid && m_ar_ready) attempt_reads <= attempt_reads + 1;
+      else if (m_ar_valid && m_ar_ready && !m_ar_lock) attempt_reads <= attempt_reads + 1;
     end
   end
 
@@ -118,12 +137,82 @@ module gcr_walk_chk #(
   a_result_only_done :
   assert property (@(posedge clk) disable iff (rst) m_wres_valid |-> done);
 
-  // one read and one lookup per cache at a time
+  // one memory access, read or write, and one lookup per cache at a time
   a_one_read :
-  assert property (@(posedge clk) disable iff (rst) m_ar_valid |-> !read_out);
+  assert property (@(posedge clk) disable iff (rst) m_ar_valid |-> !read_out && !write_out && !m_aw_valid);
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (rst) m_aw_valid |-> !read_out && !write_out);
 
   a_r_expected :
   assert property (@(posedge clk) disable iff (rst) m_r_valid |-> read_out);
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (rst) m_b_valid |-> write_out);
+
+  // only a private walk reads exclusively or writes
+  a_write_private :
+  assert property (@(posedge clk) disable iff (rst) m_aw_valid || (m_ar_valid && m_ar_lock) |-> private_walk);
+
+  // A write goes only to the address of the last exclusive read that returned EXOKAY, one
+  // write per such read.
+  logic                 armed;
+  logic [`GCR_PA_W-1:0] exclusive_addr;
+  logic [`GCR_PA_W-1:0] read_addr;
+
+  always_ff @(posedge clk) begin
+    if (rst || idle) begin
+      armed <= 1'b0;
+    end else if (m_r_valid && m_r_ready) begin
+      armed <= m_ar_lock && m_r_resp == `GCR_RESP_EXOKAY;
+    end else if (m_aw_valid && m_aw_ready) begin
+      armed <= 1'b0;
+    end
+    if (m_ar_valid && m_ar_ready) read_addr <= m_ar_addr;
+    if (m_r_valid && m_r_ready) exclusive_addr <= read_addr;
+  end
+
+  a_write_after_exclusive_read :
+  assert property (@(posedge clk) disable iff (rst) m_aw_valid |-> armed && m_aw_addr == exclusive_addr);
+
+  // the lock marks the reads of an update only, and stays through its response
+  a_lock_stable :
+  assert property (@(posedge clk) disable iff (rst) read_out && !m_r_valid |-> $stable(m_ar_lock));
+
+  a_lock_updating :
+  assert property (@(posedge clk) disable iff (rst) m_ar_valid && m_ar_lock |-> updating);
+
+  // a fence waits for every write a walk it marks has out, and for nothing else
+  a_fence_wait_covers :
+  assert property (@(posedge clk) disable iff (rst)
+    (write_out || (m_aw_valid && m_aw_ready)) && (stale || fence_hit) |-> m_fence_wait);
+
+  a_fence_wait_only_writes :
+  assert property (@(posedge clk) disable iff (rst)
+    m_fence_wait |-> (write_out || (m_aw_valid && m_aw_ready)) && (stale || fence_hit));
+
+  // the result leaves only after the last write's response
+  a_result_no_access_out :
+  assert property (@(posedge clk) disable iff (rst) m_wres_valid |-> !write_out && !read_out);
+
+  a_stale_while_write_out :
+  assert property (@(posedge clk) disable iff (rst)
+    stale && write_out && !m_b_valid |=> stale);
+
+  // the update flags
+  a_result_retry :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && uretry |-> private_walk && status == `GCR_ST_OK && !s1valid && !implicit && !abit &&
+      !implicit_write);
+
+  a_result_abit :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && abit |-> status == `GCR_ST_GPF && implicit && !implicit_write);
+
+  a_result_implicit_write :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && implicit_write |-> status == `GCR_ST_GPF && implicit && private_walk &&
+      kind == `GCR_KIND_VS);
 
   a_one_slookup :
   assert property (@(posedge clk) disable iff (rst) m_slook_valid |-> !slook_out);
@@ -140,7 +229,7 @@ module gcr_walk_chk #(
   // a stale walk issues and writes nothing
   a_stale_quiet :
   assert property (@(posedge clk) disable iff (rst)
-    stale |-> !m_wres_valid && !m_sins_valid && !m_gins_valid && !m_ar_valid &&
+    stale |-> !m_wres_valid && !m_sins_valid && !m_gins_valid && !m_ar_valid && !m_aw_valid &&
               !m_slook_valid && !m_glook_valid);
 
   // every attempt ends within the bound
@@ -158,7 +247,7 @@ module gcr_walk_chk #(
 
   a_result_sizes :
   assert property (@(posedge clk) disable iff (rst)
-    m_wres_valid && status == `GCR_ST_OK |->
+    m_wres_valid && status == `GCR_ST_OK && !uretry |->
       s1valid == (kind != `GCR_KIND_G) && size <= s1size && s1size <= `GCR_SIZE_512G);
 
   // one leaf gives both sizes
@@ -168,7 +257,7 @@ module gcr_walk_chk #(
 
   // Leaves of the current attempt, read straight off the PTE data. A NAPOT leaf is a
   // level-0 leaf with N set and ppn[3:0] = 1000; any other N ends the walk with a fault.
-  wire r_taken = m_r_valid && m_r_ready && !stale && !read_pad && !m_r_error;
+  wire r_taken = m_r_valid && m_r_ready && !stale && !read_pad && !m_r_error && !m_ar_lock;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_PPN_W-1:0] r_ppn = m_r_data[`GCR_PTE_PPN];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -263,10 +352,17 @@ module gcr_walk_chk #(
   assert property (@(posedge clk) disable iff (rst)
     implicit_napot && m_ar_valid && !read_pad |-> m_ar_addr[12+:`GCR_NAPOT_BITS] == implicit_bits);
 
-  a_result_leaf_accessed :
+  // a first-stage leaf with A clear ends a two-stage walk before the G stage; a G-stage leaf
+  // that gives a translation is a user page
+  a_result_a_clear_stops :
   assert property (@(posedge clk) disable iff (rst)
-    m_wres_valid && status == `GCR_ST_OK |->
-      (kind == `GCR_KIND_G || s1perm[`GCR_S1_A]) && (kind == `GCR_KIND_S || gperm[`GCR_GS_A] && gperm[`GCR_GS_U]));
+    m_wres_valid && status == `GCR_ST_OK && !uretry && kind == `GCR_KIND_VS && !gbare && !s1perm[`GCR_S1_A] |->
+      gperm == '0);
+
+  a_result_g_user :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid && status == `GCR_ST_OK && !uretry && kind != `GCR_KIND_S &&
+      (kind == `GCR_KIND_G || s1perm[`GCR_S1_A]) |-> gperm[`GCR_GS_U]);
 
   // a constant-time walk issues exactly the full read count of its mode
   a_ct_reads :
@@ -283,7 +379,7 @@ module gcr_walk_chk #(
   // a bare g stage grants every g-stage permission
   a_bare_gperm :
   assert property (@(posedge clk) disable iff (rst)
-    m_wres_valid && status == `GCR_ST_OK && kind == `GCR_KIND_VS && gbare |-> gperm == '1);
+    m_wres_valid && status == `GCR_ST_OK && !uretry && kind == `GCR_KIND_VS && gbare |-> gperm == '1);
 
   a_hold_busy :
   assert property (@(posedge clk) disable iff (rst) m_hold |-> !idle);
@@ -299,11 +395,16 @@ module gcr_walk_chk #(
   a_hold_after_second_restart :
   assert property (@(posedge clk) disable iff (rst) m_hold == (restarts == 2 && !idle));
 
-  // a marked walk begins again in the cycle after its outstanding read returns,
-  // or in the cycle after the mark shows when no read is outstanding
+  // A marked walk begins again in the cycle after its outstanding read returns, or in the
+  // cycle after the mark shows when no read is outstanding. An update takes one cycle more
+  // to end, after its read or write response.
   a_restart_without_read :
   assert property (@(posedge clk) disable iff (rst)
-    stale && (!read_out || (m_r_valid && m_r_ready)) |=> restart && !stale);
+    stale && !updating && (!read_out || (m_r_valid && m_r_ready)) |=> restart && !stale);
+
+  a_restart_after_update :
+  assert property (@(posedge clk) disable iff (rst)
+    stale && updating && !write_out && (!read_out || (m_r_valid && m_r_ready)) |-> ##[1:2] restart);
 
   a_stale_while_read_out :
   assert property (@(posedge clk) disable iff (rst)
@@ -315,8 +416,8 @@ module gcr_walk_chk #(
   logic                 l0_gstage;
   logic [`GCR_PA_W-1:0] last_addr;
 
-  wire l0_pointer = m_r_valid && m_r_ready && !stale && !read_pad && !m_r_error && read_pointer &&
-      read_level == '0;
+  wire l0_pointer = m_r_valid && m_r_ready && !stale && !read_pad && !m_r_error && !m_ar_lock &&
+      read_pointer && read_level == '0;
 
   always_ff @(posedge clk) begin
     if (rst || idle || restart) begin
@@ -353,11 +454,20 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .m_ar_valid       (m_ar_valid),
   .m_ar_ready       (m_ar_ready),
   .m_ar_addr        (m_ar_addr),
+  .m_ar_lock        (m_ar_lock),
   .m_r_valid        (m_r_valid),
   .m_r_ready        (m_r_ready),
-  .m_r_error        (m_r_error),
+  .m_r_resp         (m_r_resp),
+  .m_aw_valid       (m_aw_valid),
+  .m_aw_ready       (m_aw_ready),
+  .m_aw_addr        (m_aw_addr),
+  .m_b_valid        (m_b_valid),
+  .m_b_ready        (m_b_ready),
+  .m_fence_wait     (m_fence_wait),
+  .private_walk     (private_reg),
+  .updating         (state_reg == ST_UPDATE || state_reg == ST_UPDATE_WAIT),
   .m_r_data         (m_r_data),
-  .read_pointer     (pte_v && !pte_leaf),
+  .read_pointer     (m_r_data[`GCR_PTE_V] && !pte_leaf),
   .read_level       (pte_level),
   .read_gstage      (phase_reg == PH_G),
   .read_pad         (phase_reg == PH_PAD),

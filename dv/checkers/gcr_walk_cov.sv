@@ -18,7 +18,20 @@ module gcr_walk_cov (
     input wire                    m_r_valid,
     input wire                    m_r_ready,
     input wire [`GCR_PTE_WIDTH-1:0] m_r_data,
-    input wire                    m_r_error,
+    input wire [               1:0] m_r_resp,
+    input wire                    m_ar_lock,
+    input wire                    m_aw_valid,
+    input wire                    m_aw_ready,
+    input wire                    m_b_valid,
+    input wire                    m_b_ready,
+    input wire [               1:0] m_b_resp,
+    input wire                    m_fence_wait,
+    input wire                    m_ev_adretry,
+    input wire                    update_start,
+    input wire                    update_gwrite,
+    input wire                    store,
+    input wire                    gleaf_w,
+    input wire                    stale,
     input wire [`GCR_LEVEL_W-1:0] read_level,
     input wire                    read_gstage,
     input wire                    read_final,
@@ -43,7 +56,7 @@ module gcr_walk_cov (
   always @(posedge clk) begin
     if (rst || (s_walk_valid && s_walk_ready)) begin
       read_seen_reg <= 1'b0;
-    end else if (m_r_valid && m_r_ready && !read_pad) begin
+    end else if (m_r_valid && m_r_ready && !read_pad && !m_ar_lock) begin
       read_seen_reg <= 1'b1;
       pte_reg       <= m_r_data;
       level_reg     <= read_level;
@@ -55,7 +68,8 @@ module gcr_walk_cov (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_PPN_W-1:0] r_ppn = m_r_data[`GCR_PTE_PPN];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire r_leaf = m_r_valid && m_r_ready && !read_pad && !m_r_error
+  wire m_r_error = m_ar_lock ? m_r_resp != `GCR_RESP_EXOKAY : m_r_resp[1];
+  wire r_leaf = m_r_valid && m_r_ready && !read_pad && !m_r_error && !m_ar_lock
     && (m_r_data[`GCR_PTE_R] || m_r_data[`GCR_PTE_X]);
   wire r_napot = m_r_data[`GCR_PTE_N] && read_level == '0
     && r_ppn[`GCR_NAPOT_BITS-1:0] == `GCR_NAPOT_PPN;
@@ -129,7 +143,6 @@ module gcr_walk_cov (
   c_s_reserved : cover property (@(posedge clk) disable iff (rst) stage_s && cause_reserved);
   c_s_nonleaf_adu : cover property (@(posedge clk) disable iff (rst) stage_s && cause_nonleaf_bits);
   c_s_no_leaf : cover property (@(posedge clk) disable iff (rst) stage_s && cause_no_leaf);
-  c_s_a_clear : cover property (@(posedge clk) disable iff (rst) stage_s && cause_a_clear);
   c_s_misaligned : cover property (@(posedge clk) disable iff (rst) stage_s && cause_leaf_other);
 
   c_vs_invalid : cover property (@(posedge clk) disable iff (rst) stage_vs && cause_invalid);
@@ -137,7 +150,6 @@ module gcr_walk_cov (
   c_vs_nonleaf_adu :
   cover property (@(posedge clk) disable iff (rst) stage_vs && cause_nonleaf_bits);
   c_vs_no_leaf : cover property (@(posedge clk) disable iff (rst) stage_vs && cause_no_leaf);
-  c_vs_a_clear : cover property (@(posedge clk) disable iff (rst) stage_vs && cause_a_clear);
   c_vs_misaligned : cover property (@(posedge clk) disable iff (rst) stage_vs && cause_leaf_other);
 
   c_g_bus_error_kind_g :
@@ -150,7 +162,7 @@ module gcr_walk_cov (
   c_g_reserved : cover property (@(posedge clk) disable iff (rst) stage_g && cause_reserved);
   c_g_nonleaf_adu : cover property (@(posedge clk) disable iff (rst) stage_g && cause_nonleaf_bits);
   c_g_no_leaf : cover property (@(posedge clk) disable iff (rst) stage_g && cause_no_leaf);
-  c_g_a_clear : cover property (@(posedge clk) disable iff (rst) stage_g && cause_a_clear);
+  c_g_a_clear : cover property (@(posedge clk) disable iff (rst) stage_g && cause_a_clear && implicit);
   c_g_user_clear : cover property (@(posedge clk) disable iff (rst) stage_g && cause_g_user);
   c_g_implicit_denied :
   cover property (@(posedge clk) disable iff (rst) stage_g && cause_implicit_read);
@@ -208,6 +220,102 @@ module gcr_walk_cov (
   c_napot_g_implicit :
   cover property (@(posedge clk) disable iff (rst) two_stage && implicit_napot_reg);
 
+  // a leaf with A clear that ends a walk without a fault
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_S1PERM_W-1:0] s1perm = m_wres[`GCR_XRES_S1PERM];
+  wire [`GCR_GPERM_W-1:0] gperm = m_wres[`GCR_XRES_GPERM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire uretry = m_wres[`GCR_XRES_URETRY];
+  wire stopped = m_wres_valid && m_wres_ready && status == `GCR_ST_OK && !uretry;
+
+  c_s_a_clear_stop :
+  cover property (@(posedge clk) disable iff (rst)
+    stopped && m_ctx_kind == `GCR_KIND_S && !s1perm[`GCR_S1_A]);
+  c_vs_a_clear_stop :
+  cover property (@(posedge clk) disable iff (rst)
+    stopped && m_ctx_kind == `GCR_KIND_VS && !gbare && !s1perm[`GCR_S1_A]);
+  c_g_a_clear_stop :
+  cover property (@(posedge clk) disable iff (rst)
+    stopped && m_ctx_kind != `GCR_KIND_S && s1perm[`GCR_S1_A] == (m_ctx_kind == `GCR_KIND_VS)
+      && !gperm[`GCR_GS_A]);
+  c_implicit_a_bit :
+  cover property (@(posedge clk) disable iff (rst) stage_g && m_wres[`GCR_XRES_ABIT]);
+
+  // updates by kind: first-stage leaf, g-stage leaf of a vs pte page, its d for the vs
+  // leaf's write, and the final g-stage leaf
+  wire update_first = update_start && !read_gstage && !update_gwrite;
+  wire update_gtable = update_start && read_gstage && !read_final;
+  wire update_gfinal = update_start && read_gstage && read_final;
+
+  c_update_s_leaf_a :
+  cover property (@(posedge clk) disable iff (rst) update_first && m_ctx_kind == `GCR_KIND_S && !store);
+  c_update_s_leaf_d :
+  cover property (@(posedge clk) disable iff (rst) update_first && m_ctx_kind == `GCR_KIND_S && store);
+  c_update_vs_leaf :
+  cover property (@(posedge clk) disable iff (rst) update_first && m_ctx_kind == `GCR_KIND_VS && !gbare);
+  c_update_vs_bare_leaf :
+  cover property (@(posedge clk) disable iff (rst) update_first && m_ctx_kind == `GCR_KIND_VS && gbare);
+  c_update_vs_table_gleaf :
+  cover property (@(posedge clk) disable iff (rst) update_gtable);
+  c_update_vs_leaf_page_d :
+  cover property (@(posedge clk) disable iff (rst) update_start && update_gwrite);
+  c_update_final_gleaf_a :
+  cover property (@(posedge clk) disable iff (rst) update_gfinal && m_ctx_kind == `GCR_KIND_VS && !store);
+  c_update_final_gleaf_d :
+  cover property (@(posedge clk) disable iff (rst) update_gfinal && m_ctx_kind == `GCR_KIND_VS && store);
+  c_update_kind_g_a :
+  cover property (@(posedge clk) disable iff (rst) update_gfinal && m_ctx_kind == `GCR_KIND_G && !store);
+  c_update_kind_g_d :
+  cover property (@(posedge clk) disable iff (rst) update_gfinal && m_ctx_kind == `GCR_KIND_G && store);
+
+  // exclusive responses, retries and failures
+  wire xread = m_r_valid && m_r_ready && m_ar_lock;
+  wire bresp = m_b_valid && m_b_ready;
+  // what the last retry event of the walk was: 1 a changed pte, 2 a lost monitor
+  logic [1:0] retry_cause_reg;
+  logic lost_reg;
+
+  always @(posedge clk) begin
+    if (rst || (s_walk_valid && s_walk_ready)) begin
+      retry_cause_reg <= 2'd0;
+      lost_reg        <= 1'b0;
+    end else if (m_ev_adretry) begin
+      retry_cause_reg <= xread ? 2'd1 : 2'd2;
+      lost_reg        <= lost_reg || !xread;
+    end
+  end
+
+  c_xread_okay :
+  cover property (@(posedge clk) disable iff (rst) xread && m_r_resp == `GCR_RESP_OKAY);
+  c_xread_slverr :
+  cover property (@(posedge clk) disable iff (rst) xread && m_r_resp == `GCR_RESP_SLVERR);
+  c_xread_decerr :
+  cover property (@(posedge clk) disable iff (rst) xread && m_r_resp == `GCR_RESP_DECERR);
+  c_xread_changed :
+  cover property (@(posedge clk) disable iff (rst) xread && m_ev_adretry);
+  c_write_lost :
+  cover property (@(posedge clk) disable iff (rst) bresp && m_b_resp == `GCR_RESP_OKAY);
+  c_write_lost_then_done :
+  cover property (@(posedge clk) disable iff (rst) bresp && m_b_resp == `GCR_RESP_EXOKAY && lost_reg);
+  c_write_error :
+  cover property (@(posedge clk) disable iff (rst) bresp && m_b_resp[1]);
+  c_retry_changed :
+  cover property (@(posedge clk) disable iff (rst)
+    m_wres_valid && m_wres_ready && uretry && retry_cause_reg == 2'd1);
+  c_retry_lost :
+  cover property (@(posedge clk) disable iff (rst)
+    m_wres_valid && m_wres_ready && uretry && retry_cause_reg == 2'd2);
+  c_implicit_write_no_w :
+  cover property (@(posedge clk) disable iff (rst)
+    stage_g && m_wres[`GCR_XRES_IMPLW] && !gleaf_w);
+  c_implicit_write_no_d :
+  cover property (@(posedge clk) disable iff (rst)
+    stage_g && m_wres[`GCR_XRES_IMPLW] && gleaf_w);
+  c_fence_write_out :
+  cover property (@(posedge clk) disable iff (rst) m_fence_wait && stale);
+  c_fence_write_issue :
+  cover property (@(posedge clk) disable iff (rst) m_fence_wait && !stale && m_aw_valid && m_aw_ready);
+
   // a fence of the walk's context while its result waits for the bank
   wire [1:0] fence_type = flush_fence[`GCR_FENCE_TYPE];
   wire fence_kind_match = fence_type == `GCR_FENCE_SFENCE ? m_ctx_kind == `GCR_KIND_S
@@ -242,7 +350,20 @@ bind gcr_walk gcr_walk_cov u_walk_cov (
     .m_r_valid        (m_r_valid),
     .m_r_ready        (m_r_ready),
     .m_r_data         (m_r_data),
-    .m_r_error        (m_r_error),
+    .m_r_resp         (m_r_resp),
+    .m_ar_lock        (m_ar_lock),
+    .m_aw_valid       (m_aw_valid),
+    .m_aw_ready       (m_aw_ready),
+    .m_b_valid        (m_b_valid),
+    .m_b_ready        (m_b_ready),
+    .m_b_resp         (m_b_resp),
+    .m_fence_wait     (m_fence_wait),
+    .m_ev_adretry     (m_ev_adretry),
+    .update_start     (update_start),
+    .update_gwrite    (gwrite_reg),
+    .store            (is_store),
+    .gleaf_w          (gleaf_w),
+    .stale            (stale_reg),
     .read_level       (pte_level),
     .read_gstage      (phase_reg == PH_G),
     .read_final       (gpa_final_reg),

@@ -1,6 +1,9 @@
 +incdir+../../../rtl/include
 ../../../rtl/gcr_walkers.v
 ../../../rtl/gcr_walk.v
+../../../rtl/gcr_walk_ad.v
+../../../rtl/gcr_walk_pte.v
+../../../rtl/gcr_l1perm.v
 ../../../rtl/gcr_pwc.v
 ../../../rtl/gcr_axi.v
 ../../../rtl/gcr_walk_rr.v
@@ -35,4 +38,5 @@
 tb_walk_case.sv
 tb_walk_dir.sv
 tb_walk_l2mxr.sv
+tb_walk_ad.sv
 tb_walk.sv

@@ -1,7 +1,7 @@
 module tb_walk;
 
   localparam int CASES = 9;
-  localparam int DIRECTED = 5;
+  localparam int DIRECTED = 6;
   localparam int WATCHDOG_CYCLES = 4000000;
 
   logic clk = 1'b0;
@@ -36,6 +36,8 @@ module tb_walk;
   tb_walk_dir #(.NWALKERS(2), .NDOMAINS(2),  .PWC_ENTRIES(8),  .CASE_ID(23)) u_dir_w2_p8  (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[3]), .errors(dir_errors[3]));
   // g-stage mxr history of the l2 entries filled by walks
   tb_walk_l2mxr u_l2mxr (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[4]), .errors(dir_errors[4]));
+  // hardware a/d updates of one walker against an exclusive-access memory
+  tb_walk_ad #(.CASE_ID(30)) u_ad (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(dir_done[5]), .errors(dir_errors[5]));
 
   initial begin
     int total_errors;

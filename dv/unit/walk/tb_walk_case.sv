@@ -47,6 +47,9 @@ module tb_walk_case #(
 
   // same bit order as a walk result
   typedef struct packed {
+    logic        uretry;
+    logic        abit;
+    logic        implw;
     logic        s1valid;
     logic        implicit;
     logic [37:0] gpage;
@@ -110,6 +113,9 @@ module tb_walk_case #(
   logic [63:0]                   rdata;
   logic [1:0]                    rresp;
   logic                          rlast;
+  logic                          arlock;
+  logic                          awvalid;
+  logic                          wvalid;
   logic                          fence_valid;
   logic [`GCR_FENCE_W-1:0]       fence;
   logic                          dflush_valid;
@@ -142,6 +148,14 @@ module tb_walk_case #(
     .m_axi_rdata       (rdata),
     .m_axi_rresp       (rresp),
     .m_axi_rlast       (rlast),
+    .m_axi_arlock      (arlock),
+    .m_axi_awvalid     (awvalid),
+    .m_axi_awready     (1'b1),
+    .m_axi_wvalid      (wvalid),
+    .m_axi_wready      (1'b1),
+    .m_axi_bvalid      (1'b0),
+    .m_axi_bid         (3'd0),
+    .m_axi_bresp       (2'b00),
     .flush_fence_valid (fence_valid),
     .flush_fence       (fence),
     .flush_domain_valid(dflush_valid),
@@ -505,10 +519,12 @@ module tb_walk_case #(
     return 1;
   endfunction
 
-  // G-stage translation, every access as U mode; implicit: a VS-stage pte read
+  // G-stage translation, every access as U mode; implicit: a VS-stage pte read. A walk
+  // that no update serves stops at a final leaf with A clear and returns it; an implicit
+  // read that passes but for A faults with the a-bit flag.
   function automatic int m_gstage(space_t sp, bit gmxr, logic [55:0] gpa, bit implicit,
                                   output logic [55:0] spa, output int gsize,
-                                  output logic [63:0] leaf);
+                                  output logic [63:0] leaf, output bit abit);
     int levels = sp.gwide ? 4 : 3;
     int gpa_bits = sp.gwide ? 50 : 41;
     logic [55:0] a;
@@ -518,6 +534,7 @@ module tb_walk_case #(
     spa = '0;
     gsize = SZ_4K;
     leaf = '0;
+    abit = 0;
     if ((gpa >> gpa_bits) != 0) return ST_GPF;
     a = {sp.groot[43:2], 2'b00, 12'h000};
     for (int i = levels - 1; i >= 0; i--) begin
@@ -533,8 +550,12 @@ module tb_walk_case #(
       if (pte[N] && (i != 0 || pte[13:10] != 4'b1000)) return ST_GPF;
       mask = (44'(1) << (9 * i)) - 1;
       if (i > 0 && (pte[53:10] & mask) != 0) return ST_GPF;
-      if (!pte[U] || !pte[A]) return ST_GPF;
+      if (!pte[U]) return ST_GPF;
       if (implicit && !(pte[R] || (pte[X] && gmxr))) return ST_GPF;
+      if (implicit && !pte[A]) begin
+        abit = 1;
+        return ST_GPF;
+      end
       if (pte[N]) mask = 44'hf;
       spa = {(pte[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
       gsize = pte[N] ? SZ_64K : (i == 0 ? SZ_4K : i + 1);
@@ -559,13 +580,14 @@ module tb_walk_case #(
     int gsize;
     int s1size;
     int st;
+    bit abit;
     bit global_path = 0;
     m_reads.delete();
     m_read_g.delete();
     m_read_level.delete();
     if (sp.kind == KIND_G) begin
       gpa = {6'b0, w.vpn, 12'h000};
-      st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf);
+      st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf, abit);
       res.status = 2'(st);
       if (st == ST_GPF) res.gpage = w.vpn;
       if (st == ST_OK) begin
@@ -581,7 +603,7 @@ module tb_walk_case #(
     for (int i = levels - 1; i >= 0; i--) begin
       pte_addr = a + 56'(w.vpn[9*i+:9]) * 8;
       if (sp.kind == KIND_VS) begin
-        st = m_gstage(sp, w.gmxr, pte_addr, 1, spa, gsize, gleaf);
+        st = m_gstage(sp, w.gmxr, pte_addr, 1, spa, gsize, gleaf, abit);
         if (st != ST_OK) begin
           res.status = 2'(st);
           if (st == ST_GPF) begin
@@ -589,6 +611,7 @@ module tb_walk_case #(
             res.gpage = pte_addr[49:12];
             res.ppn = 44'(pte_addr[11:0]);
             res.implicit = 1;
+            res.abit = abit;
           end
           return res;
         end
@@ -613,7 +636,7 @@ module tb_walk_case #(
         continue;
       end
       mask = (44'(1) << (9 * i)) - 1;
-      if ((i > 0 && (pte[53:10] & mask) != 0) || !pte[A] || (pte[N] && (i != 0 || pte[13:10] != 4'b1000))) begin
+      if ((i > 0 && (pte[53:10] & mask) != 0) || (pte[N] && (i != 0 || pte[13:10] != 4'b1000))) begin
         res.status = ST_PF;
         return res;
       end
@@ -629,8 +652,15 @@ module tb_walk_case #(
         res.size = 3'(s1size);
         return res;
       end
+      if (!pte[A]) begin
+        // a VS leaf with A clear ends the walk; the final gpa is not translated
+        res.ppn = page;
+        res.size = 3'(s1size);
+        res.gpage = page[37:0];
+        return res;
+      end
       gpa = {page, 12'h000};
-      st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf);
+      st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf, abit);
       res.status = 2'(st);
       if (st == ST_GPF) res.gpage = gpa[49:12];
       if (st == ST_OK) begin
@@ -730,6 +760,8 @@ module tb_walk_case #(
   int cov_withdrawn;
   int cov_pad_errors;
   int cov_restart_new;
+  int cov_a_stop[3];
+  int cov_abit;
 
   function automatic void fail(string what);
     errors++;
@@ -738,8 +770,8 @@ module tb_walk_case #(
   endfunction
 
   function automatic string res_text(res_t r);
-    return $sformatf("st=%0d ppn=%011h size=%0d s1size=%0d s1perm=%07b gperm=%06b gpage=%010h impl=%0d s1v=%0d",
-                     r.status, r.ppn, r.size, r.s1size, r.s1perm, r.gperm, r.gpage, r.implicit, r.s1valid);
+    return $sformatf("st=%0d ppn=%011h size=%0d s1size=%0d s1perm=%07b gperm=%06b gpage=%010h impl=%0d s1v=%0d abit=%0d",
+                     r.status, r.ppn, r.size, r.s1size, r.s1perm, r.gperm, r.gpage, r.implicit, r.s1valid, r.abit);
   endfunction
 
   function automatic void dump_reads(int wi);
@@ -825,12 +857,13 @@ module tb_walk_case #(
       logic [55:0] spa;
       int level;
       logic [63:0] leaf;
+      bit abit;
       if (spaces[s].kind == KIND_VS) begin
         void'(g_build(s, {spaces[s].s1root, 12'h000}, spa));
         m_reads.delete();
         m_err_pos = -1;
         m_ovr_valid = 0;
-        if (m_gstage(spaces[s], 0, {spaces[s].s1root, 12'h000}, 1, spa, level, leaf) != ST_OK) begin
+        if (m_gstage(spaces[s], 0, {spaces[s].s1root, 12'h000}, 1, spa, level, leaf, abit) != ST_OK) begin
           fail($sformatf("space %0d: guest root not mapped", s));
         end
         foreach (m_reads[k]) protected_slot[m_reads[k]>>3] = 1;
@@ -1066,6 +1099,12 @@ module tb_walk_case #(
     if (got.implicit) cov_implicit++;
     if (got.status == ST_GPF && got.s1valid) cov_s1valid_gpf++;
     if (got.status == ST_AF && got.s1valid) cov_s1valid_af++;
+    // Leaves with A clear that end a walk without a fault, first stage or g stage. They are
+    // rare here; the directed cases make each one.
+    if (got.status == ST_OK && sp.kind != KIND_G && !got.s1perm[5]) cov_a_stop[sp.kind]++;
+    if (got.status == ST_OK && sp.kind != KIND_S && got.s1perm[5] == (sp.kind == KIND_VS) && !got.gperm[4])
+      cov_a_stop[KIND_G]++;
+    if (got.abit) cov_abit++;
     if (got.status == ST_OK && got.size < NSIZES) begin
       cov_size[got.size]++;
       if (sp.kind == KIND_VS && got.s1size < NSIZES) cov_napot_combo[got.s1size][got.size]++;
@@ -1296,6 +1335,9 @@ module tb_walk_case #(
     end
     if (rvalid && rready) r_busy = 0;
     if (!rready) fail("rready low out of reset");
+    // walks here are ordinary: no exclusive read and no write
+    if (arvalid && arlock) fail("exclusive read from an ordinary walk");
+    if (awvalid || wvalid) fail("write from an ordinary walk");
 
     // table changes and fences
     fence_valid <= 0;
@@ -1432,6 +1474,8 @@ module tb_walk_case #(
              cov_err_injected, cov_fenced, cov_mods, cov_old_seen, cov_restart_new);
     $display("  resets %0d, first-cycle requests %0d, withdrawn results %0d, padding bus errors %0d", cov_resets,
              cov_first_cycle, cov_withdrawn, cov_pad_errors);
+    $display("  leaves with A clear: S %0d, VS %0d, G %0d; implicit A faults %0d", cov_a_stop[0], cov_a_stop[1],
+             cov_a_stop[2], cov_abit);
     for (int k = 0; k < 3; k++) begin
       need(cov_status[k][ST_OK] > 0, $sformatf("kind %0d success", k));
       need(cov_status[k][ST_AF] > 0, $sformatf("kind %0d access fault", k));

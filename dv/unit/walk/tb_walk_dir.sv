@@ -44,6 +44,9 @@ module tb_walk_dir #(
 
   // same bit order as a walk result
   typedef struct packed {
+    logic        uretry;
+    logic        abit;
+    logic        implw;
     logic        s1valid;
     logic        implicit;
     logic [37:0] gpage;
@@ -86,6 +89,9 @@ module tb_walk_dir #(
   logic [2:0]                arsize;
   logic [1:0]                arburst;
   logic [2:0]                arprot;
+  logic                      arlock;
+  logic                      awvalid;
+  logic                      wvalid;
   logic                      rvalid;
   logic                      rready;
   logic [2:0]                rid;
@@ -128,6 +134,14 @@ module tb_walk_dir #(
     .m_axi_rdata       (rdata),
     .m_axi_rresp       (rresp),
     .m_axi_rlast       (1'b1),
+    .m_axi_arlock      (arlock),
+    .m_axi_awvalid     (awvalid),
+    .m_axi_awready     (1'b1),
+    .m_axi_wvalid      (wvalid),
+    .m_axi_wready      (1'b1),
+    .m_axi_bvalid      (1'b0),
+    .m_axi_bid         (3'd0),
+    .m_axi_bresp       (2'b00),
     .flush_fence_valid (fence_valid),
     .flush_fence       (fence),
     .flush_domain_valid(dflush_valid),
@@ -148,8 +162,8 @@ module tb_walk_dir #(
   endfunction
 
   function automatic string res_text(res_t r);
-    return $sformatf("st=%0d ppn=%011h size=%0d s1size=%0d s1perm=%07b gperm=%06b gpage=%010h impl=%0d s1v=%0d",
-                     r.status, r.ppn, r.size, r.s1size, r.s1perm, r.gperm, r.gpage, r.implicit, r.s1valid);
+    return $sformatf("st=%0d ppn=%011h size=%0d s1size=%0d s1perm=%07b gperm=%06b gpage=%010h impl=%0d s1v=%0d abit=%0d",
+                     r.status, r.ppn, r.size, r.s1size, r.s1perm, r.gperm, r.gpage, r.implicit, r.s1valid, r.abit);
   endfunction
 
   function automatic string reads_text(addr_q q);
@@ -346,9 +360,11 @@ module tb_walk_dir #(
     return (44'(1) << (9 * level)) - 1;
   endfunction
 
-  // g stage of one gpa, as a U-mode access; implicit: a first-stage pte read
+  // g stage of one gpa, as a U-mode access; implicit: a first-stage pte read. A final leaf
+  // with A clear is returned as it is; an implicit read that passes but for A faults with
+  // the a-bit flag.
   function automatic int m_g(ctx_t c, bit gmxr, logic [55:0] gpa, bit implicit, output logic [55:0] spa,
-                             output int size, output logic [63:0] leaf);
+                             output int size, output logic [63:0] leaf, output bit abit);
     int levels = c.gmode == 2 ? 4 : 3;
     int width = c.gmode == 2 ? 50 : 41;
     logic [55:0] tbl;
@@ -357,6 +373,7 @@ module tb_walk_dir #(
     spa = gpa;
     size = SZ_BARE;
     leaf = '0;
+    abit = 0;
     if (c.gmode == 0) return ST_OK;
     if ((gpa >> width) != 0) return ST_GPF;
     tbl = {c.groot[43:2], 2'b00, 12'h000};
@@ -369,8 +386,12 @@ module tb_walk_dir #(
         continue;
       end
       mask = (44'(1) << (9 * l)) - 1;
-      if ((e[53:10] & mask) != 0 || !e[U] || !e[A]) return ST_GPF;
+      if ((e[53:10] & mask) != 0 || !e[U]) return ST_GPF;
       if (implicit && !(e[R] || (e[X] && gmxr))) return ST_GPF;
+      if (implicit && !e[A]) begin
+        abit = 1;
+        return ST_GPF;
+      end
       mask = leaf_mask(e, l);
       spa = {(e[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
       size = leaf_size(e, l);
@@ -393,10 +414,11 @@ module tb_walk_dir #(
     int gsize;
     int s1size;
     int st;
+    bit abit;
     bit global_path = 0;
     m_reads.delete();
     if (c.kind == KIND_G) begin
-      st = m_g(c, gmxr, {6'b0, vpn, 12'h000}, 0, spa, gsize, gleaf);
+      st = m_g(c, gmxr, {6'b0, vpn, 12'h000}, 0, spa, gsize, gleaf, abit);
       r.status = 2'(st);
       // the walk knows no access offset; the l1 adds its own to a final fault
       if (st == ST_GPF) r.gpage = vpn;
@@ -413,7 +435,7 @@ module tb_walk_dir #(
     for (int l = levels - 1; l >= 0; l--) begin
       slot = tbl + 56'(vpn[9*l+:9]) * 8;
       if (c.kind == KIND_VS) begin
-        st = m_g(c, gmxr, slot, 1, spa, gsize, gleaf);
+        st = m_g(c, gmxr, slot, 1, spa, gsize, gleaf, abit);
         if (st != ST_OK) begin
           r.status = 2'(st);
           if (st == ST_GPF) begin
@@ -421,6 +443,7 @@ module tb_walk_dir #(
             r.gpage = slot[49:12];
             r.ppn = 44'(slot[11:0]);
             r.implicit = 1;
+            r.abit = abit;
           end
           return r;
         end
@@ -444,7 +467,7 @@ module tb_walk_dir #(
         continue;
       end
       mask = (44'(1) << (9 * l)) - 1;
-      if ((e[53:10] & mask) != 0 || !e[A]) begin
+      if ((e[53:10] & mask) != 0) begin
         r.status = ST_PF;
         return r;
       end
@@ -459,7 +482,14 @@ module tb_walk_dir #(
         r.size = 3'(s1size);
         return r;
       end
-      st = m_g(c, gmxr, {page, 12'h000}, 0, spa, gsize, gleaf);
+      if (!e[A] && c.gmode != 0) begin
+        // a VS leaf with A clear ends the walk; the final gpa is not translated
+        r.ppn = page;
+        r.size = 3'(s1size);
+        r.gpage = page[37:0];
+        return r;
+      end
+      st = m_g(c, gmxr, {page, 12'h000}, 0, spa, gsize, gleaf, abit);
       r.status = 2'(st);
       if (st == ST_GPF) r.gpage = page[37:0];
       if (st == ST_OK) begin
@@ -555,6 +585,9 @@ module tb_walk_dir #(
         void'(pend.pop_front());
       end
       if (!rst && !rready) fail("rready low out of reset");
+      // walks here are ordinary: no exclusive read and no write
+      if (!rst && arvalid && arlock) fail("exclusive read from an ordinary walk");
+      if (!rst && (awvalid || wvalid)) fail("write from an ordinary walk");
     end
   end
 
@@ -1431,6 +1464,53 @@ module tb_walk_dir #(
     end
   endtask
 
+  // 13: a leaf with A clear ends an ordinary walk with its bits as read. An implicit read
+  // of a g-stage leaf with A clear faults with the a-bit flag, unless the leaf fails another
+  // check first.
+  task automatic t_a_clear();
+    ctx_t c;
+    logic [37:0] vpn;
+    logic [43:0] gp;
+    logic [55:0] slot;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int gmode = kind == KIND_G ? 1 : 0; gmode <= (kind == KIND_S ? 0 : 2); gmode++) begin
+        for (int ct = 0; ct < 2; ct++) begin
+          new_test($sformatf("leaf with A clear, kind %0d, gmode %0d, ct %0d", kind, gmode, ct));
+          c = kind == KIND_G ? make_ctx(KIND_G, 5, 0, gmode, 14'h0031) : make_space(kind, 5, 1, gmode, 14'h0031);
+          vpn = vpn_of(c, 1, 2, 3, 4);
+          if (kind == KIND_G) begin
+            map_page(c, vpn, 0, 8'h9f);
+            check_walk(0, c, vpn, 0, ct, 1, "kind G leaf", r);
+            if (r.status != ST_OK || r.gperm[4]) fail($sformatf("kind G leaf with A clear: %s", res_text(r)));
+            continue;
+          end
+          void'(s1_map(c, vpn, 0, pte(kind == KIND_S || gmode == 0 ? alloc(1) : guest_data(c, F_GDATA), 8'h8f)));
+          check_walk(0, c, vpn, 0, ct, 1, "first-stage leaf", r);
+          if (r.status != ST_OK || r.s1perm[5] || !r.s1valid || (kind == KIND_VS && gmode != 0 && r.gperm != 0))
+            fail($sformatf("first-stage leaf with A clear: %s", res_text(r)));
+          if (kind == KIND_S || gmode == 0) continue;
+          vpn = vpn_of(c, 1, 2, 3, 5);
+          map_page(c, vpn, 0, 8'h9f);
+          check_walk(0, c, vpn, 0, ct, 0, "final g leaf", r);
+          if (r.status != ST_OK || !r.s1perm[5] || r.gperm[4])
+            fail($sformatf("final g leaf with A clear: %s", res_text(r)));
+          vpn = vpn_of(c, 1, 2, 9, 6);
+          map_page(c, vpn, 0, F_GDATA);
+          gp = s1_table(c, vpn, 0);
+          slot = g_leaf_slot(c, gp);
+          mem[slot>>3] = pte(g2s[{c.groot, gp}], 8'h9f);
+          check_walk(0, c, vpn, 0, ct, 0, "table page g leaf", r);
+          if (r.status != ST_GPF || !r.implicit || !r.abit)
+            fail($sformatf("table page g leaf with A clear: %s", res_text(r)));
+          mem[slot>>3] = pte(g2s[{c.groot, gp}], 8'h8f);
+          check_walk(NW - 1, c, vpn, 0, ct, 0, "table page g leaf, not a user page", r);
+          if (r.status != ST_GPF || !r.implicit || r.abit)
+            fail($sformatf("table page g leaf with A and U clear: %s", res_text(r)));
+        end
+      end
+    end
+  endtask
+
   // address of the g-stage slot of a guest page at a level of its walk
   function automatic logic [55:0] g_slot_at(ctx_t c, logic [43:0] gpage, int level);
     int levels = c.gmode == 2 ? 4 : 3;
@@ -1482,6 +1562,7 @@ module tb_walk_dir #(
       t_napot_sizes();
       t_napot_tables();
       t_napot_reserved();
+      t_a_clear();
       $display("directed case %0d (NWALKERS=%0d PWC_ENTRIES=%0d NDOMAINS=%0d): %0d cycles, %0d reads, %0d errors",
                CASE_ID, NWALKERS, PWC_ENTRIES, NDOMAINS, cycle, pte_events, errors);
       done = 1;

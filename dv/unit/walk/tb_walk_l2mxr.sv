@@ -212,14 +212,16 @@ module tb_walk_l2mxr (
       repeat (2) @(posedge clk);
       for (int size = 0; size < 2; size++) begin
         logic [37:0] base = size ? 38'h0004_0000 : 38'h0000_1235;
-        // VS filled with gmxr: only gmxr lookups hit, and a fill without gmxr does not replace it
+        // VS filled with gmxr: only gmxr lookups hit, and the newest fill, made without gmxr,
+        // replaces it and serves both
         test_name = $sformatf("VS with gmxr, size %0d", size);
         fill(KIND_VS, base, 1, 44'h7000 << (9 * size), size);
-        expect_lookup(KIND_VS, base, 0, 0, 0, size, "lookup without gmxr");
-        expect_lookup(KIND_VS, base, 0, 0, 0, size, "lookup without gmxr after its own walk");
         expect_lookup(KIND_VS, base, 1, 1, 44'h7000 << (9 * size), size, "lookup with gmxr");
         if (size) expect_lookup(KIND_VS, base + 38'h33, 1, 1, 44'h7000 << 9, size, "superpage lookup with gmxr");
-        if (size) expect_lookup(KIND_VS, base + 38'h33, 0, 0, 0, size, "superpage lookup without gmxr");
+        expect_lookup(KIND_VS, base, 0, 0, 0, size, "lookup without gmxr");
+        expect_lookup(KIND_VS, base, 0, 1, 44'hbad00 << (9 * size), size, "lookup without gmxr after its own walk");
+        expect_lookup(KIND_VS, base, 1, 1, 44'hbad00 << (9 * size), size, "lookup with gmxr after the newer fill");
+        if (size) expect_lookup(KIND_VS, base + 38'h33, 0, 1, 44'hbad00 << 9, size, "superpage lookup without gmxr");
         // VS filled without gmxr serves both
         test_name = $sformatf("VS without gmxr, size %0d", size);
         fill(KIND_VS, base + 38'h0400, 0, 44'h7100 << (9 * size), size);
@@ -228,8 +230,9 @@ module tb_walk_l2mxr (
         // G filled with gmxr
         test_name = $sformatf("G with gmxr, size %0d", size);
         fill(KIND_G, base + 38'h0800, 1, 44'h7200 << (9 * size), size);
-        expect_lookup(KIND_G, base + 38'h0800, 0, 0, 0, size, "lookup without gmxr");
         expect_lookup(KIND_G, base + 38'h0800, 1, 1, 44'h7200 << (9 * size), size, "lookup with gmxr");
+        expect_lookup(KIND_G, base + 38'h0800, 0, 0, 0, size, "lookup without gmxr");
+        expect_lookup(KIND_G, base + 38'h0800, 1, 1, 44'hbad00 << (9 * size), size, "lookup with gmxr after the newer fill");
         // S never records the bit
         test_name = $sformatf("S with gmxr, size %0d", size);
         fill(KIND_S, base + 38'h0c00, 1, 44'h7300 << (9 * size), size);
