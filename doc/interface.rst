@@ -909,7 +909,10 @@ effect, ``s_fence_ready`` is low for every core.
   the data beat of the walk's last PTE read, and before any response that the
   walk serves is valid at a core port.
 * Discard hold. The fence ports are closed while any MSHR has discarded two
-  responses for its current request, until that request has been answered.
+  responses for its current request, until that request has been answered or
+  a private walk of it has abandoned its A/D update. The abandoned walk hands
+  a result to the L2 like any other walk, which also ends its walk hold, so
+  another master that keeps writing a PTE cannot keep the fence ports closed.
 * Lookup-starvation hold. A bank counts the consecutive cycles in which a
   lookup or fill waits at its input while a probe or scan read is offered to
   its S1 or probes of a fence are still to be placed. Every other cycle,
@@ -921,7 +924,7 @@ effect, ``s_fence_ready`` is low for every core.
 No fence is accepted while a hold is in effect, so at most ``NCORES`` fences
 are broadcast after the last cycle before a hold closes the ports. A walk
 therefore takes at most ``NCORES + 3`` attempts, and a request has at most
-``NCORES + 2`` responses discarded.
+``NCORES + 2`` responses discarded between two abandoned updates.
 
 The ports show the cycles in which a walker takes a walk and hands its result
 over only within bounds. For one walk, with no other walk in flight and no

@@ -610,6 +610,7 @@ module gcr_l1tlb #(
   reg [`GCR_MSHRS-1:0] wake_next;
   reg [`GCR_MSHRS-1:0] forced_next;
   reg [`GCR_MSHRS-1:0] discarded;
+  reg [`GCR_MSHRS-1:0] update_retried;
   reg [`GCR_MSHRS-1:0] hold_next;
 
   always @(*) begin
@@ -619,6 +620,7 @@ module gcr_l1tlb #(
       wake_next[m]   = mshr_wake_reg[m];
       forced_next[m] = mshr_forced_reg[m];
       discarded[m]   = 1'b0;
+      update_retried[m] = 1'b0;
       if (mshr_allocate[m]) begin
         state_next[m]  = MSHR_SEND;
         stale_next[m]  = 1'b0;
@@ -654,6 +656,7 @@ module gcr_l1tlb #(
                 stale_next[m] = 1'b0;
               end
               discarded[m] = ~rsp_retry & rsp_discard;
+              update_retried[m] = ~rsp_retry & ~rsp_discard & rsp_result[`GCR_XRES_URETRY];
               if (~rsp_retry & ~rsp_discard & rsp_force) begin
                 forced_next[m] = 1'b1;
               end
@@ -679,8 +682,10 @@ module gcr_l1tlb #(
         endcase
       end
 
-      // discards of the current request, counted to two
-      if (mshr_allocate[m]) begin
+      // discards of the current request, counted to two. An abandoned update starts the
+      // count again, so that another master's writes to a pte cannot keep the fence
+      // ports closed.
+      if (mshr_allocate[m] | update_retried[m]) begin
         discard_next[m] = 2'd0;
       end else if (discarded[m] & (mshr_discard_reg[m] != 2'd2)) begin
         discard_next[m] = mshr_discard_reg[m] + 2'd1;

@@ -1731,6 +1731,8 @@ module tb_l1tlb #(
           xres_t x;
           x = xres_t'(p_l2rsp[`GCR_L2RSP_XRES]);
           v_state[m] = ST_SEND;
+          // an abandoned update ends the discard hold of its request
+          if (x.uretry) v_discards[m] = 0;
           cov_rsp_reason[resend_reason(r, x, p_l2rsp[`GCR_L2RSP_WALK], private_of(r, v_forced[m], v_paced[m]))]++;
           v_forced[m] = 1;
           cov_forced_l2++;
