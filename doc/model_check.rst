@@ -9,7 +9,10 @@ the same agents one clock cycle at a time, with the bank pipeline and every
 table that the pipeline reads in one stage and writes in a later one. Both are
 checked with rumur. Its C output is compiled with ``cc -O2 -mcx16`` and run
 with two threads. ``make model`` runs ``dv/model/check.sh``, which checks
-every configuration listed under Results, outside CI.
+every configuration listed under Results and under Hardware A/D update,
+outside CI. A third model, ``dv/model/ad_write.m``, checks the A/D writes of
+release 1.2 against fences and against other masters (section Hardware A/D
+update).
 
 Both models are written for the fence rule recommended below (rule B with the
 request hold). Constants at the top of each file select the other rule and
@@ -500,3 +503,244 @@ the fence is accepted at its port.
 #. Latency. Address fence and SFENCE.VMA without address at the default size
    with a fill in S2 of every bank in A+1 and six walks in flight. Expected:
    done within 32 and 80 cycles of acceptance.
+
+Hardware A/D update
+-------------------
+
+``dv/model/ad_write.m`` checks the A/D writes of private walks against fences
+and against another master that writes the same PTE. Each rule is one event,
+as in the message model. The walk is cut down to what the update needs: one
+PTE read stands for the reads of the walk, and one leaf is updated.
+
+.. list-table:: Contents of ad_write.m
+   :header-rows: 1
+
+   * - Agent
+     - Modeled as
+   * - Cores (two)
+     - One request each, in domains 0 and 1, always needing an update. Core
+       0's request looks up the L2 first (a constant-time domain with an
+       enable set): a hit is answered, or discarded and sent again when a
+       fence of its context has marked the MSHR; a miss walks privately.
+       Core 1 always misses. A retry response is re-sent as a forced walk.
+   * - Walkers (two, or one)
+     - Given out by round robin over the two domains. PTE read, exclusive
+       read, write request (``m_aw_valid`` up), write taken, B. At most one
+       transaction outstanding.
+   * - Memory
+     - One PTE per domain and one exclusive monitor per walker. A taken write
+       lands in a step of its own, before its B: it is applied when the
+       monitor holds (``EXOKAY``), not applied otherwise (``OKAY``), or
+       refused (``SLVERR``). An exclusive read may also fault.
+   * - Other master
+     - Writes the PTE of domain 0 any number of times while a walk of that
+       domain is busy, which clears the monitor. Writing the same value stands
+       for a lost monitor. A value either still passes the checks of its
+       level or does not.
+   * - Fence port (one)
+     - One fence at a time, of the context of domain 0 or domain 1. Accepting
+       it marks the walkers and the MSHRs in lookup of that domain; done is a
+       later step. The walk hold and the discard hold close the port.
+
+The properties are checked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - No A/D write of a marked walk lands after done (A4)
+     - Each attempt carries whether a fence that marked it has raised done.
+       Error when such an attempt's write is applied in memory
+   * - At most two exclusive pairs per update (A1)
+     - Error when an update issues a third exclusive read
+   * - No fence waits on a retry
+     - Error when a request that holds the fence port closed, while a fence
+       waits there, issues a third exclusive pair
+   * - Another domain's walk is not starved
+     - Error when two walks of the other domain begin while a walk waits for
+       a walker
+   * - Restarts and discards stay within their bounds
+     - As in the message model
+   * - No deadlock
+     - A liveness property, as in the message model. rumur's stuck-state
+       check sees only states in which no walk of domain 0 is busy, because
+       the other master can always write during one
+
+Cover properties make sure that a fence waits for a write in flight, that
+fences mark walks with their exclusive read outstanding and with their write
+request up, that a changed PTE is accepted, that an update takes a second
+pair and is retried, and that each hold is in effect during an update.
+
+The request of domain 0 is not bounded: while the other master keeps
+changing its PTE it is retried again and again, as a store-conditional loop
+would be. The liveness property holds only because the other master may stop.
+The bounds above are the ones that hold whatever the other master does.
+
+The model leaves out the walk's levels, two-stage walks and the order of the
+updates of one walk, more than one update per walk, the walk cache, fills and
+responses in flight to the L1 (a marked walk always restarts, so a walk
+response is always fresh), the L2 lookup of core 1, fences from a second port,
+domain flushes, NAPOT ranges, counters and constant-time pacing. Two walkers
+of one domain never meet on one PTE, because each domain has one request. A
+run with core 1's lookup in the model took about 250 seconds and 9 million
+states, too close to the five-minute limit.
+
+Decisions
+~~~~~~~~~
+
+#. A write is outstanding for the fence wait from the cycle in which its
+   walker raises ``m_aw_valid``, not from the handshake. A walker that is
+   marked with ``m_aw_valid`` up cannot know whether ``gcr_axi`` has already
+   presented the address on AW, so it keeps the request up; the write is
+   taken, lands and is awaited. Withdrawing the request at the mark is equally
+   safe in the model (run ad_write_withdraw), but only if ``gcr_axi``
+   registers every write before AW. The walker interface should define
+   ``m_fence_wait`` from ``m_aw_valid``.
+#. A marked walker that gets its exclusive read data discards it and restarts,
+   even on ``EXOKAY``. The monitor that the read set is left to the next
+   exclusive read of the same ID.
+#. A marked walker restarts on any B response, ``OKAY`` and ``SLVERR``
+   included, so a lost monitor or an error of an abandoned attempt is neither
+   retried nor reported.
+#. A changed PTE is counted at the exclusive read and a lost monitor at the
+   B response, separately. One of each is allowed, so an update has at most
+   two exclusive pairs. The bound is exact (run cex_ad_pair_bound).
+#. A retry ends both holds of its request: the walk hold goes with the
+   miss-table entry, and the L1 clears the request's discard count when it
+   takes the retry response. The re-sent forced walk starts both counts from
+   zero. Counting the retry as a restart or as a discard, or only keeping the
+   discard count, keeps the fence port closed for as long as the other master
+   keeps writing. The interface specification's discard hold, which lasts
+   until the request is answered, should say that a retry response ends it.
+#. The fence wait covers every marked walker, whichever fence marked it.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Rule removed
+     - Run
+   * - A4a
+     - A walker of domain 1 has its A/D write taken. A fence of domain 1 is
+       accepted and marks it, done is raised at once, and the write lands
+       after done
+     - Done waits for writes in flight
+     - cex_ad_fence_wait
+   * - A4b
+     - A fence is accepted while a walker's exclusive read is outstanding and
+       is done before the data returns. The marked walker goes on, issues the
+       write, and it lands after done
+     - A marked walker issues no new exclusive write
+     - cex_ad_stale_issue
+   * - A4c
+     - A walker raises its write request. A fence marks it before the
+       request is taken (in the cycle it is raised, or while AW is not
+       ready) and is done because no write is taken yet. The write is taken
+       afterwards and lands after done
+     - Wait from ``m_aw_valid`` (decision 1)
+     - cex_ad_aw_valid
+   * - A1a
+     - The other master writes the PTE with its own value between each
+       exclusive read and write, so every write gets ``OKAY``. The update
+       goes back to the exclusive read a third time and never ends
+     - Retry on the second change or lost monitor
+     - cex_ad_unbounded
+   * - A1b
+     - Two fences restart a walk of domain 0 and close the fence port. A
+       third fence waits. The update is retried, and because the retry counts
+       as a restart the re-sent walk keeps the port closed through further
+       exclusive pairs
+     - A retry is not a restart
+     - cex_ad_retry_restart
+   * - A1c
+     - Two fences each make core 0 discard an L2 hit response, which closes
+       the port. The request misses, walks privately and is retried, and the
+       discard count is kept, so the port stays closed through the re-sent
+       walk's pairs
+     - A retry clears the discard count (decision 5)
+     - cex_ad_retry_keep
+   * - A1d
+     - As A1c, with each retry counted as a further discard
+     - A retry is not a discard
+     - cex_ad_retry_discard
+   * - A1e
+     - With one walker, a retried walk of domain 0 is begun again in its
+       walker without going back to the queue, while a walk of domain 1
+       waits for that walker
+     - A retried request is re-sent and queued behind other domains
+     - cex_ad_retry_ahead
+
+Directed tests
+~~~~~~~~~~~~~~
+
+The top-level test svadu_fence_write covers A4a to A4c. A private walk of
+core 0 (a store to a page with D clear) updates its leaf; the harness slave
+records the cycle in which each write is applied, holds B for 50 cycles and,
+in a second run, holds ``m_axi_awready`` low for 20 cycles.
+
+#. A4a. SFENCE.VMA of core 0's context from core 1, accepted in each cycle
+   from the AW handshake to the B beat (one run per cycle), and the same for
+   HFENCE.GVMA with a two-stage walk. Expected: ``done`` after the B beat and
+   the applied write before ``done``.
+#. A4b. The fence accepted in each cycle from the exclusive read's AR
+   handshake to its data beat. Expected: no AW from the marked attempt, and
+   the walk reads from the root again.
+#. A4c. The fence accepted in the cycle the walker raises its write request
+   and in the cycle before and after, with ``m_axi_awready`` low. Expected:
+   the write is issued and ``done`` waits for its B, or no write is issued.
+
+The top-level test svadu_retry covers A1a to A1e. The harness writes domain
+0's leaf between the exclusive read and write of each update, or answers the
+write with ``OKAY``, as many times as the walk issues pairs.
+
+#. A1a. Changed value once then ``OKAY`` once, twice changed, twice ``OKAY``,
+   and a change to a value that fails the checks. Expected: at most two
+   exclusive pairs per update on AXI, a retry response after the second
+   event, and the request re-sent as a forced walk.
+#. A1b. Two fences of domain 0's context restart the walk, a third waits at
+   its port, and the update is then retried. Expected: the fence port opens
+   at the retry, the waiting fence is accepted and done while the request
+   keeps retrying.
+#. A1c and A1d. A constant-time request of domain 0 with an enable set has
+   two L2 hit responses discarded by fences of its context, then misses and
+   is retried under the harness writes. Expected: the fence port opens when
+   the retry response reaches the L1.
+#. A1e. Domain 0's PTE written forever, with walks of domain 0 holding every
+   walker, and a walk of domain 1. Expected: domain 1's walk takes the first
+   walker that a retry of domain 0 frees after it was queued, and its
+   response time stays within the bound of Latency and progress.
+
+Runs
+~~~~
+
+.. list-table:: Runs of ad_write.m (two threads)
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - States
+     - Time (s)
+     - Result
+   * - ad_write
+     - two walkers, write request waited for from its valid
+     - 2,076,847
+     - 54
+     - pass
+   * - ad_write_one
+     - one walker
+     - 61,653
+     - 1
+     - pass
+   * - ad_write_withdraw
+     - a marked walker withdraws its write request
+     - 2,028,487
+     - 53
+     - pass
+
+Each counterexample run stops with its error within ten seconds. ``cex_ad_pair_bound`` lowers the pair limit to one and fails, so the
+bound of two pairs is exact.

@@ -32,6 +32,18 @@ cex_hit_a1|bank_pipe|HIT_A1_DRAIN=false|translation read before the fence is ret
 cex_valid_s3|bank_pipe|VALID_AT_S3=false|lookup of an entry read before the fence answers a live MSHR after done
 cex_walk_cache_a1|bank_pipe|WALK_CACHE_A1_MISS=false|live walk holds a PTE read before the fence at done
 cex_latency|bank_pipe|LATENCY_CHECK=true LATENCY_LIMIT=6|fence took longer than its latency limit
+ad_write|ad_write||pass
+ad_write_one|ad_write|NWALK=1|pass
+ad_write_withdraw|ad_write|AW_PENDING=2|pass
+cex_ad_fence_wait|ad_write|FENCE_WRITE_WAIT=false|A/D write of a marked walk lands after done
+cex_ad_stale_issue|ad_write|STALE_NO_ISSUE=false|A/D write of a marked walk lands after done
+cex_ad_aw_valid|ad_write|AW_PENDING=0|A/D write of a marked walk lands after done
+cex_ad_unbounded|ad_write|RETRY_RULE=false|exclusive pairs of one update past their limit
+cex_ad_pair_bound|ad_write|PAIR_LIMIT=1|exclusive pairs of one update past their limit
+cex_ad_retry_restart|ad_write|RETRY_IS_RESTART=true|fence held past its limit
+cex_ad_retry_keep|ad_write|RETRY_DISCARDS=1|fence held past its limit
+cex_ad_retry_discard|ad_write|RETRY_DISCARDS=2|fence held past its limit
+cex_ad_retry_ahead|ad_write|NWALK=1 RETRY_REQUEUE=false|walk of another domain waited past its limit
 '
 
 for name in $only; do
