@@ -61,6 +61,10 @@ module gcr_csr #(
     input wire [   NWALKERS*`GCR_DOM_W-1:0] stat_walk_domain,
     input wire                              stat_pte,
     input wire [            `GCR_DOM_W-1:0] stat_pte_domain,
+    input wire [              NWALKERS-1:0] stat_adwrite,
+    input wire [   NWALKERS*`GCR_DOM_W-1:0] stat_adwrite_domain,
+    input wire [              NWALKERS-1:0] stat_adretry,
+    input wire [   NWALKERS*`GCR_DOM_W-1:0] stat_adretry_domain,
     input wire [              2*NCORES-1:0] fault_valid,
     input wire [  2*NCORES*`GCR_FREC_W-1:0] fault_rec,
     input wire [              2*NCORES-1:0] overrun_valid,
@@ -82,7 +86,8 @@ module gcr_csr #(
   // register words
   localparam [31:0] ID_VALUE = 32'h47435442;
   localparam [31:0] VERSION_VALUE = {16'd0, `GCR_VERSION_MAJOR, `GCR_VERSION_MINOR};
-  localparam [31:0] FEATURES_VALUE = 32'd1 << `GCR_FEATURE_SVNAPOT;
+  localparam [31:0] FEATURES_VALUE = (32'd1 << `GCR_FEATURE_SVNAPOT) |
+      (32'd1 << `GCR_FEATURE_SVADU);
   localparam [5:0] W_ID = 6'd0;
   localparam [5:0] W_PARAM0 = 6'd1;
   localparam [5:0] W_PARAM1 = 6'd2;
@@ -497,27 +502,31 @@ module gcr_csr #(
       .NWALKERS(NWALKERS),
       .NDOMAINS(NDOMAINS)
   ) u_cnt (
-      .clk              (clk),
-      .rst              (rst),
-      .stat_lookup      (stat_lookup),
-      .stat_hit         (stat_hit),
-      .stat_retry       (stat_retry),
-      .stat_domain      (stat_domain),
-      .stat_drop        (stat_drop),
-      .stat_drop_domain (stat_drop_domain),
-      .stat_walk        (stat_walk),
-      .stat_walk_domain (stat_walk_domain),
-      .stat_pte         (stat_pte),
-      .stat_pte_domain  (stat_pte_domain),
-      .wfault_valid     (fault_valid),
-      .wfault_domain    (wfault_domain),
-      .overrun_valid    (overrun_valid),
-      .overrun_domain   (overrun_domain),
-      .stat_fence       (stat_fence),
-      .stat_fence_domain(stat_fence_domain),
-      .rd_domain        (cnt_domain),
-      .rd_code          (cnt_code),
-      .rd_data          (cnt_data)
+      .clk                (clk),
+      .rst                (rst),
+      .stat_lookup        (stat_lookup),
+      .stat_hit           (stat_hit),
+      .stat_retry         (stat_retry),
+      .stat_domain        (stat_domain),
+      .stat_drop          (stat_drop),
+      .stat_drop_domain   (stat_drop_domain),
+      .stat_walk          (stat_walk),
+      .stat_walk_domain   (stat_walk_domain),
+      .stat_pte           (stat_pte),
+      .stat_pte_domain    (stat_pte_domain),
+      .stat_adwrite       (stat_adwrite),
+      .stat_adwrite_domain(stat_adwrite_domain),
+      .stat_adretry       (stat_adretry),
+      .stat_adretry_domain(stat_adretry_domain),
+      .wfault_valid       (fault_valid),
+      .wfault_domain      (wfault_domain),
+      .overrun_valid      (overrun_valid),
+      .overrun_domain     (overrun_domain),
+      .stat_fence         (stat_fence),
+      .stat_fence_domain  (stat_fence_domain),
+      .rd_domain          (cnt_domain),
+      .rd_code            (cnt_code),
+      .rd_data            (cnt_data)
   );
 
 endmodule

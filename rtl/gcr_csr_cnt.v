@@ -21,6 +21,10 @@ module gcr_csr_cnt #(
     input wire [NWALKERS*`GCR_DOM_W-1:0] stat_walk_domain,
     input wire                           stat_pte,
     input wire [         `GCR_DOM_W-1:0] stat_pte_domain,
+    input wire [           NWALKERS-1:0] stat_adwrite,
+    input wire [NWALKERS*`GCR_DOM_W-1:0] stat_adwrite_domain,
+    input wire [           NWALKERS-1:0] stat_adretry,
+    input wire [NWALKERS*`GCR_DOM_W-1:0] stat_adretry_domain,
 
     // l1 tlbs
     input wire [           2*NCORES-1:0] wfault_valid,
@@ -56,35 +60,45 @@ module gcr_csr_cnt #(
   reg [NWALKERS*DOM_W-1:0] walk_domain_reg;
   reg pte_reg;
   reg [DOM_W-1:0] pte_domain_reg;
+  reg [NWALKERS-1:0] adwrite_reg;
+  reg [NWALKERS*DOM_W-1:0] adwrite_domain_reg;
+  reg [NWALKERS-1:0] adretry_reg;
+  reg [NWALKERS*DOM_W-1:0] adretry_domain_reg;
   reg [NCORES-1:0] fence_reg;
   reg [NCORES*DOM_W-1:0] fence_domain_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      lookup_reg <= {NBANKS{1'b0}};
-      hit_reg    <= {NBANKS{1'b0}};
-      retry_reg  <= {NBANKS{1'b0}};
-      drop_reg   <= {NBANKS{1'b0}};
-      walk_reg   <= {NWALKERS{1'b0}};
-      pte_reg    <= 1'b0;
-      fence_reg  <= {NCORES{1'b0}};
+      lookup_reg  <= {NBANKS{1'b0}};
+      hit_reg     <= {NBANKS{1'b0}};
+      retry_reg   <= {NBANKS{1'b0}};
+      drop_reg    <= {NBANKS{1'b0}};
+      walk_reg    <= {NWALKERS{1'b0}};
+      pte_reg     <= 1'b0;
+      fence_reg   <= {NCORES{1'b0}};
+      adwrite_reg <= {NWALKERS{1'b0}};
+      adretry_reg <= {NWALKERS{1'b0}};
     end else begin
-      lookup_reg <= stat_lookup;
-      hit_reg    <= stat_hit;
-      retry_reg  <= stat_retry;
-      drop_reg   <= stat_drop;
-      walk_reg   <= stat_walk;
-      pte_reg    <= stat_pte;
-      fence_reg  <= stat_fence;
+      lookup_reg  <= stat_lookup;
+      hit_reg     <= stat_hit;
+      retry_reg   <= stat_retry;
+      drop_reg    <= stat_drop;
+      walk_reg    <= stat_walk;
+      pte_reg     <= stat_pte;
+      fence_reg   <= stat_fence;
+      adwrite_reg <= stat_adwrite;
+      adretry_reg <= stat_adretry;
     end
   end
 
   always @(posedge clk) begin
-    domain_reg       <= stat_domain;
-    drop_domain_reg  <= stat_drop_domain;
-    walk_domain_reg  <= stat_walk_domain;
-    pte_domain_reg   <= stat_pte_domain;
-    fence_domain_reg <= stat_fence_domain;
+    domain_reg         <= stat_domain;
+    drop_domain_reg    <= stat_drop_domain;
+    walk_domain_reg    <= stat_walk_domain;
+    pte_domain_reg     <= stat_pte_domain;
+    fence_domain_reg   <= stat_fence_domain;
+    adwrite_domain_reg <= stat_adwrite_domain;
+    adretry_domain_reg <= stat_adretry_domain;
   end
 
   // The l1 events leave a flop in the cycle after the event, so they skip the input register.
@@ -180,6 +194,26 @@ module gcr_csr_cnt #(
       .domain(fence_domain_reg),
       .valid (fence_reg),
       .inc   (class_inc[`GCR_CNT_FENCE*NDOMAINS*INC_W+:NDOMAINS*INC_W])
+  );
+
+  gcr_csr_evinc #(
+      .N       (NWALKERS),
+      .NDOMAINS(NDOMAINS),
+      .INC_W   (INC_W)
+  ) u_adwrite (
+      .domain(adwrite_domain_reg),
+      .valid (adwrite_reg),
+      .inc   (class_inc[`GCR_CNT_ADWRITE*NDOMAINS*INC_W+:NDOMAINS*INC_W])
+  );
+
+  gcr_csr_evinc #(
+      .N       (NWALKERS),
+      .NDOMAINS(NDOMAINS),
+      .INC_W   (INC_W)
+  ) u_adretry (
+      .domain(adretry_domain_reg),
+      .valid (adretry_reg),
+      .inc   (class_inc[`GCR_CNT_ADRETRY*NDOMAINS*INC_W+:NDOMAINS*INC_W])
   );
 
   // increments registered, then added; counter d*NCNT + k

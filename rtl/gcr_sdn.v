@@ -26,10 +26,11 @@ module gcr_sdn #(
     output wire [             NCORES-1:0] s_fence_done_valid,
     input  wire [             NCORES-1:0] s_fence_done_ready,
 
-    // progress holds and response drain
+    // progress holds, response drain and a/d writes of marked walks
     input wire [2*NCORES-1:0] fence_hold,
     input wire                walk_hold,
     input wire [2*NCORES-1:0] fence_drain,
+    input wire                walk_write_wait,
 
     // domain flush requests and the rekey switch
     input  wire                  dflush_valid,
@@ -267,7 +268,9 @@ module gcr_sdn #(
   );
 
   // completion: ops finished, fills that entered before the broadcast
-  // written, and the held responses drained in a cycle two or more after it
+  // written, and the held responses drained in a cycle two or more after it.
+  // A walk marked by the broadcast raises its write wait in the broadcast cycle and keeps
+  // it up until the B response, so a wait read from the settled age on lets no done pass.
   wire drain_low = !(|fence_drain);
   reg [NCORES-1:0] settled;
   reg [NCORES-1:0] complete;
@@ -275,7 +278,8 @@ module gcr_sdn #(
   always @* begin
     for (s = 0; s < NCORES; s = s + 1) begin
       settled[s]  = (age_reg[s*2+:2] == AGE_SETTLED);
-      complete[s] = running[s] && settled[s] && !slot_busy[s] && (drained_reg[s] || drain_low);
+      complete[s] = running[s] && settled[s] && !slot_busy[s] && (drained_reg[s] || drain_low) &&
+          !walk_write_wait;
     end
   end
 

@@ -31,6 +31,8 @@ module gcr_top #(
   input  wire [NCORES*`GCR_PPN_W-1:0]   s_xlat_satp_ppn,
   input  wire [NCORES*`GCR_MODE_W-1:0]  s_xlat_hgatp_mode,
   input  wire [NCORES*`GCR_PPN_W-1:0]   s_xlat_hgatp_ppn,
+  input  wire [NCORES-1:0]              s_xlat_adue,
+  input  wire [NCORES-1:0]              s_xlat_gadue,
 
   // translate response
   output wire [NCORES-1:0]              s_xlat_rsp_valid,
@@ -41,6 +43,7 @@ module gcr_top #(
   output wire [NCORES*`GCR_CAUSE_W-1:0] s_xlat_rsp_cause,
   output wire [NCORES*`GCR_GPA_W-1:0]   s_xlat_rsp_gpa,
   output wire [NCORES-1:0]              s_xlat_rsp_implicit,
+  output wire [NCORES-1:0]              s_xlat_rsp_implicit_write,
 
   // fence
   input  wire [NCORES-1:0]              s_fence_valid,
@@ -57,7 +60,7 @@ module gcr_top #(
   output wire [NCORES-1:0]              s_fence_done_valid,
   input  wire [NCORES-1:0]              s_fence_done_ready,
 
-  // axi4 read master
+  // axi4 master
   output wire                           m_axi_arvalid,
   input  wire                           m_axi_arready,
   output wire [`GCR_AXI_ID_W-1:0]       m_axi_arid,
@@ -66,12 +69,33 @@ module gcr_top #(
   output wire [2:0]                     m_axi_arsize,
   output wire [1:0]                     m_axi_arburst,
   output wire [2:0]                     m_axi_arprot,
+  output wire [3:0]                     m_axi_arcache,
+  output wire                           m_axi_arlock,
   input  wire                           m_axi_rvalid,
   output wire                           m_axi_rready,
   input  wire [`GCR_AXI_ID_W-1:0]       m_axi_rid,
   input  wire [`GCR_AXI_DATA_W-1:0]     m_axi_rdata,
   input  wire [1:0]                     m_axi_rresp,
   input  wire                           m_axi_rlast,
+  output wire                           m_axi_awvalid,
+  input  wire                           m_axi_awready,
+  output wire [`GCR_AXI_ID_W-1:0]       m_axi_awid,
+  output wire [`GCR_PA_W-1:0]           m_axi_awaddr,
+  output wire [7:0]                     m_axi_awlen,
+  output wire [2:0]                     m_axi_awsize,
+  output wire [1:0]                     m_axi_awburst,
+  output wire [2:0]                     m_axi_awprot,
+  output wire [3:0]                     m_axi_awcache,
+  output wire                           m_axi_awlock,
+  output wire                           m_axi_wvalid,
+  input  wire                           m_axi_wready,
+  output wire [`GCR_AXI_DATA_W-1:0]     m_axi_wdata,
+  output wire [7:0]                     m_axi_wstrb,
+  output wire                           m_axi_wlast,
+  input  wire                           m_axi_bvalid,
+  output wire                           m_axi_bready,
+  input  wire [`GCR_AXI_ID_W-1:0]       m_axi_bid,
+  input  wire [1:0]                     m_axi_bresp,
 
   // apb4 slave
   input  wire                           s_apb_psel,
@@ -152,6 +176,8 @@ module gcr_top #(
       assign req[`GCR_XREQ_S1PPN]  = s_xlat_satp_ppn[c*`GCR_PPN_W+:`GCR_PPN_W];
       assign req[`GCR_XREQ_GMODE]  = s_xlat_hgatp_mode[c*`GCR_MODE_W+:`GCR_MODE_W];
       assign req[`GCR_XREQ_GPPN]   = s_xlat_hgatp_ppn[c*`GCR_PPN_W+:`GCR_PPN_W];
+      assign req[`GCR_XREQ_ADUE]   = s_xlat_adue[c];
+      assign req[`GCR_XREQ_GADUE]  = s_xlat_gadue[c];
       assign xreq[c*`GCR_XREQ_W+:`GCR_XREQ_W] = req;
 
       assign rsp = xrsp[c*`GCR_XRSP_W+:`GCR_XRSP_W];
@@ -161,6 +187,7 @@ module gcr_top #(
       assign s_xlat_rsp_cause[c*`GCR_CAUSE_W+:`GCR_CAUSE_W] = rsp[`GCR_XRSP_CAUSE];
       assign s_xlat_rsp_gpa[c*`GCR_GPA_W+:`GCR_GPA_W] = rsp[`GCR_XRSP_GPA];
       assign s_xlat_rsp_implicit[c] = rsp[`GCR_XRSP_IMPL];
+      assign s_xlat_rsp_implicit_write[c] = rsp[`GCR_XRSP_IMPLW];
     end
   endgenerate
 
@@ -304,10 +331,15 @@ module gcr_top #(
 
   // walker hold and events
   wire                             walk_hold;
+  wire                             walk_write_wait;
   wire [NWALKERS-1:0]              stat_walk;
   wire [NWALKERS*`GCR_DOM_W-1:0]   stat_walk_domain;
   wire                             stat_pte;
   wire [`GCR_DOM_W-1:0]            stat_pte_domain;
+  wire [NWALKERS-1:0]              stat_adwrite;
+  wire [NWALKERS*`GCR_DOM_W-1:0]   stat_adwrite_domain;
+  wire [NWALKERS-1:0]              stat_adretry;
+  wire [NWALKERS*`GCR_DOM_W-1:0]   stat_adretry_domain;
 
   // shootdown: fences, domain flushes and the bank maintenance ops
   wire                             flush_fence_valid;
@@ -351,6 +383,7 @@ module gcr_top #(
     .s_fence_done_ready (s_fence_done_ready),
     .fence_hold         (fence_hold),
     .walk_hold          (walk_hold),
+    .walk_write_wait    (walk_write_wait),
     .fence_drain        (fence_drain),
     .dflush_valid       (dflush_valid),
     .dflush_ready       (dflush_ready),
@@ -494,43 +527,69 @@ module gcr_top #(
     .stat_drop_domain  (stat_drop_domain)
   );
 
-  // walkers, walk caches, read master
+  // walkers, walk caches, axi master
   gcr_walkers #(
     .NWALKERS   (NWALKERS),
     .NDOMAINS   (NDOMAINS),
     .PWC_ENTRIES(PWC_ENTRIES)
   ) u_walkers (
-    .clk               (clk),
-    .rst               (rst),
-    .s_walk_valid      (walk_valid),
-    .s_walk_ready      (walk_ready),
-    .s_walk_req        (walk_req),
-    .m_wres_valid      (wres_valid),
-    .m_wres_ready      (wres_ready),
-    .m_wres            (wres),
-    .m_axi_arvalid     (m_axi_arvalid),
-    .m_axi_arready     (m_axi_arready),
-    .m_axi_arid        (m_axi_arid),
-    .m_axi_araddr      (m_axi_araddr),
-    .m_axi_arlen       (m_axi_arlen),
-    .m_axi_arsize      (m_axi_arsize),
-    .m_axi_arburst     (m_axi_arburst),
-    .m_axi_arprot      (m_axi_arprot),
-    .m_axi_rvalid      (m_axi_rvalid),
-    .m_axi_rready      (m_axi_rready),
-    .m_axi_rid         (m_axi_rid),
-    .m_axi_rdata       (m_axi_rdata),
-    .m_axi_rresp       (m_axi_rresp),
-    .m_axi_rlast       (m_axi_rlast),
-    .flush_fence_valid (flush_fence_valid),
-    .flush_fence       (flush_fence),
-    .flush_domain_valid(flush_domain_valid),
-    .flush_domains     (flush_domains),
-    .walk_hold         (walk_hold),
-    .stat_walk         (stat_walk),
-    .stat_walk_domain  (stat_walk_domain),
-    .stat_pte          (stat_pte),
-    .stat_pte_domain   (stat_pte_domain)
+    .clk                (clk),
+    .rst                (rst),
+    .s_walk_valid       (walk_valid),
+    .s_walk_ready       (walk_ready),
+    .s_walk_req         (walk_req),
+    .m_wres_valid       (wres_valid),
+    .m_wres_ready       (wres_ready),
+    .m_wres             (wres),
+    .m_axi_arvalid      (m_axi_arvalid),
+    .m_axi_arready      (m_axi_arready),
+    .m_axi_arid         (m_axi_arid),
+    .m_axi_araddr       (m_axi_araddr),
+    .m_axi_arlen        (m_axi_arlen),
+    .m_axi_arsize       (m_axi_arsize),
+    .m_axi_arburst      (m_axi_arburst),
+    .m_axi_arprot       (m_axi_arprot),
+    .m_axi_arcache      (m_axi_arcache),
+    .m_axi_arlock       (m_axi_arlock),
+    .m_axi_rvalid       (m_axi_rvalid),
+    .m_axi_rready       (m_axi_rready),
+    .m_axi_rid          (m_axi_rid),
+    .m_axi_rdata        (m_axi_rdata),
+    .m_axi_rresp        (m_axi_rresp),
+    .m_axi_rlast        (m_axi_rlast),
+    .m_axi_awvalid      (m_axi_awvalid),
+    .m_axi_awready      (m_axi_awready),
+    .m_axi_awid         (m_axi_awid),
+    .m_axi_awaddr       (m_axi_awaddr),
+    .m_axi_awlen        (m_axi_awlen),
+    .m_axi_awsize       (m_axi_awsize),
+    .m_axi_awburst      (m_axi_awburst),
+    .m_axi_awprot       (m_axi_awprot),
+    .m_axi_awcache      (m_axi_awcache),
+    .m_axi_awlock       (m_axi_awlock),
+    .m_axi_wvalid       (m_axi_wvalid),
+    .m_axi_wready       (m_axi_wready),
+    .m_axi_wdata        (m_axi_wdata),
+    .m_axi_wstrb        (m_axi_wstrb),
+    .m_axi_wlast        (m_axi_wlast),
+    .m_axi_bvalid       (m_axi_bvalid),
+    .m_axi_bready       (m_axi_bready),
+    .m_axi_bid          (m_axi_bid),
+    .m_axi_bresp        (m_axi_bresp),
+    .flush_fence_valid  (flush_fence_valid),
+    .flush_fence        (flush_fence),
+    .flush_domain_valid (flush_domain_valid),
+    .flush_domains      (flush_domains),
+    .walk_hold          (walk_hold),
+    .walk_write_wait    (walk_write_wait),
+    .stat_walk          (stat_walk),
+    .stat_walk_domain   (stat_walk_domain),
+    .stat_pte           (stat_pte),
+    .stat_pte_domain    (stat_pte_domain),
+    .stat_adwrite       (stat_adwrite),
+    .stat_adwrite_domain(stat_adwrite_domain),
+    .stat_adretry       (stat_adretry),
+    .stat_adretry_domain(stat_adretry_domain)
   );
 
   // register file
@@ -544,49 +603,53 @@ module gcr_top #(
     .SP_ENTRIES (SP_ENTRIES),
     .PWC_ENTRIES(PWC_ENTRIES)
   ) u_csr (
-    .clk              (clk),
-    .rst              (rst),
-    .s_apb_psel       (s_apb_psel),
-    .s_apb_penable    (s_apb_penable),
-    .s_apb_pwrite     (s_apb_pwrite),
-    .s_apb_paddr      (s_apb_paddr),
-    .s_apb_pwdata     (s_apb_pwdata),
-    .s_apb_pstrb      (s_apb_pstrb),
-    .s_apb_pprot      (s_apb_pprot),
-    .s_apb_pready     (s_apb_pready),
-    .s_apb_prdata     (s_apb_prdata),
-    .s_apb_pslverr    (s_apb_pslverr),
-    .irq              (irq),
-    .way_mask         (way_mask),
-    .quota            (quota),
-    .ct_enable        (ct_enable),
-    .ct_deadline      (ct_deadline),
-    .dflush_valid     (dflush_valid),
-    .dflush_ready     (dflush_ready),
-    .dflush_domains   (dflush_domains),
-    .rekey_valid      (rekey_valid),
-    .rekey_ready      (rekey_ready),
-    .rekey_domain     (rekey_domain),
-    .switch_valid     (switch_valid),
-    .switch_ready     (switch_ready),
-    .switch_domain    (switch_domain),
-    .key_valid        (key_valid),
-    .stat_lookup      (stat_lookup),
-    .stat_hit         (stat_hit),
-    .stat_retry       (stat_retry),
-    .stat_domain      (stat_domain),
-    .stat_drop        (stat_drop),
-    .stat_drop_domain (stat_drop_domain),
-    .stat_walk        (stat_walk),
-    .stat_walk_domain (stat_walk_domain),
-    .stat_pte         (stat_pte),
-    .stat_pte_domain  (stat_pte_domain),
-    .fault_valid      (fault_valid),
-    .fault_rec        (fault_rec),
-    .overrun_valid    (overrun_valid),
-    .overrun_domain   (overrun_domain),
-    .stat_fence       (stat_fence),
-    .stat_fence_domain(s_fence_domain)
+    .clk                (clk),
+    .rst                (rst),
+    .s_apb_psel         (s_apb_psel),
+    .s_apb_penable      (s_apb_penable),
+    .s_apb_pwrite       (s_apb_pwrite),
+    .s_apb_paddr        (s_apb_paddr),
+    .s_apb_pwdata       (s_apb_pwdata),
+    .s_apb_pstrb        (s_apb_pstrb),
+    .s_apb_pprot        (s_apb_pprot),
+    .s_apb_pready       (s_apb_pready),
+    .s_apb_prdata       (s_apb_prdata),
+    .s_apb_pslverr      (s_apb_pslverr),
+    .irq                (irq),
+    .way_mask           (way_mask),
+    .quota              (quota),
+    .ct_enable          (ct_enable),
+    .ct_deadline        (ct_deadline),
+    .dflush_valid       (dflush_valid),
+    .dflush_ready       (dflush_ready),
+    .dflush_domains     (dflush_domains),
+    .rekey_valid        (rekey_valid),
+    .rekey_ready        (rekey_ready),
+    .rekey_domain       (rekey_domain),
+    .switch_valid       (switch_valid),
+    .switch_ready       (switch_ready),
+    .switch_domain      (switch_domain),
+    .key_valid          (key_valid),
+    .stat_lookup        (stat_lookup),
+    .stat_hit           (stat_hit),
+    .stat_retry         (stat_retry),
+    .stat_domain        (stat_domain),
+    .stat_drop          (stat_drop),
+    .stat_drop_domain   (stat_drop_domain),
+    .stat_walk          (stat_walk),
+    .stat_walk_domain   (stat_walk_domain),
+    .stat_pte           (stat_pte),
+    .stat_pte_domain    (stat_pte_domain),
+    .stat_adwrite       (stat_adwrite),
+    .stat_adwrite_domain(stat_adwrite_domain),
+    .stat_adretry       (stat_adretry),
+    .stat_adretry_domain(stat_adretry_domain),
+    .fault_valid        (fault_valid),
+    .fault_rec          (fault_rec),
+    .overrun_valid      (overrun_valid),
+    .overrun_domain     (overrun_domain),
+    .stat_fence         (stat_fence),
+    .stat_fence_domain  (s_fence_domain)
   );
 
 endmodule

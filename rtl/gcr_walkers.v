@@ -16,7 +16,7 @@ module gcr_walkers #(
     input  wire [            NWALKERS-1:0] m_wres_ready,
     output wire [NWALKERS*`GCR_WRES_W-1:0] m_wres,
 
-    // axi4 read master
+    // axi4 master
     output wire                       m_axi_arvalid,
     input  wire                       m_axi_arready,
     output wire [  `GCR_AXI_ID_W-1:0] m_axi_arid,
@@ -25,12 +25,33 @@ module gcr_walkers #(
     output wire [                2:0] m_axi_arsize,
     output wire [                1:0] m_axi_arburst,
     output wire [                2:0] m_axi_arprot,
+    output wire [                3:0] m_axi_arcache,
+    output wire                       m_axi_arlock,
     input  wire                       m_axi_rvalid,
     output wire                       m_axi_rready,
     input  wire [  `GCR_AXI_ID_W-1:0] m_axi_rid,
     input  wire [`GCR_AXI_DATA_W-1:0] m_axi_rdata,
     input  wire [                1:0] m_axi_rresp,
     input  wire                       m_axi_rlast,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [  `GCR_AXI_ID_W-1:0] m_axi_awid,
+    output wire [      `GCR_PA_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire [                2:0] m_axi_awprot,
+    output wire [                3:0] m_axi_awcache,
+    output wire                       m_axi_awlock,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    output wire [`GCR_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [                7:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    input  wire [  `GCR_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
 
     // flushes
     input wire                    flush_fence_valid,
@@ -39,11 +60,16 @@ module gcr_walkers #(
     input wire [    NDOMAINS-1:0] flush_domains,
 
     // progress and events
-    output wire                             walk_hold,
-    output wire [                 NWALKERS-1:0] stat_walk,
-    output wire [      NWALKERS*`GCR_DOM_W-1:0] stat_walk_domain,
-    output wire                             stat_pte,
-    output wire [               `GCR_DOM_W-1:0] stat_pte_domain
+    output wire                           walk_hold,
+    output wire                           walk_write_wait,
+    output wire [           NWALKERS-1:0] stat_walk,
+    output wire [NWALKERS*`GCR_DOM_W-1:0] stat_walk_domain,
+    output wire                           stat_pte,
+    output wire [         `GCR_DOM_W-1:0] stat_pte_domain,
+    output wire [           NWALKERS-1:0] stat_adwrite,
+    output wire [NWALKERS*`GCR_DOM_W-1:0] stat_adwrite_domain,
+    output wire [           NWALKERS-1:0] stat_adretry,
+    output wire [NWALKERS*`GCR_DOM_W-1:0] stat_adretry_domain
 );
 
   localparam PREFIX_W = `GCR_VPN_W - 9;
@@ -57,6 +83,9 @@ module gcr_walkers #(
   wire [               NWALKERS-1:0] ctx_gwide;
   wire [               NWALKERS-1:0] ctx_gmxr;
   wire [               NWALKERS-1:0] hold;
+  wire [               NWALKERS-1:0] fence_wait;
+  wire [               NWALKERS-1:0] ev_adwrite;
+  wire [               NWALKERS-1:0] ev_adretry;
 
   // first-stage walk cache ports
   wire [               NWALKERS-1:0] slook_valid;
@@ -64,14 +93,14 @@ module gcr_walkers #(
   wire [      NWALKERS*PREFIX_W-1:0] slook_prefix;
   wire [               NWALKERS-1:0] slook_rsp_valid;
   wire                               slook_hit;
-  wire [            `GCR_LEVEL_W-1:0] slook_level;
+  wire [           `GCR_LEVEL_W-1:0] slook_level;
   wire                               slook_global;
   wire                               slook_gmxr;
   wire [             `GCR_PPN_W-1:0] slook_ppn;
   wire [               NWALKERS-1:0] sins_valid;
   wire [               NWALKERS-1:0] sins_ready;
   wire [      NWALKERS*PREFIX_W-1:0] sins_prefix;
-  wire [   NWALKERS*`GCR_LEVEL_W-1:0] sins_level;
+  wire [  NWALKERS*`GCR_LEVEL_W-1:0] sins_level;
   wire [               NWALKERS-1:0] sins_global;
   wire [               NWALKERS-1:0] sins_gmxr;
   wire [    NWALKERS*`GCR_PPN_W-1:0] sins_ppn;
@@ -82,7 +111,7 @@ module gcr_walkers #(
   wire [      NWALKERS*PREFIX_W-1:0] glook_prefix;
   wire [               NWALKERS-1:0] glook_rsp_valid;
   wire                               glook_hit;
-  wire [            `GCR_LEVEL_W-1:0] glook_level;
+  wire [           `GCR_LEVEL_W-1:0] glook_level;
   // g-stage entries are always global
   /* verilator lint_off UNUSEDSIGNAL */
   wire                               glook_global;
@@ -92,18 +121,26 @@ module gcr_walkers #(
   wire [               NWALKERS-1:0] gins_valid;
   wire [               NWALKERS-1:0] gins_ready;
   wire [      NWALKERS*PREFIX_W-1:0] gins_prefix;
-  wire [   NWALKERS*`GCR_LEVEL_W-1:0] gins_level;
+  wire [  NWALKERS*`GCR_LEVEL_W-1:0] gins_level;
   wire [               NWALKERS-1:0] gins_global;
   wire [    NWALKERS*`GCR_PPN_W-1:0] gins_ppn;
 
-  // read ports
+  // memory ports
   wire [               NWALKERS-1:0] ar_valid;
   wire [               NWALKERS-1:0] ar_ready;
   wire [     NWALKERS*`GCR_PA_W-1:0] ar_addr;
+  wire [               NWALKERS-1:0] ar_lock;
   wire [               NWALKERS-1:0] r_valid;
   wire [               NWALKERS-1:0] r_ready;
   wire [NWALKERS*`GCR_PTE_WIDTH-1:0] r_data;
-  wire [               NWALKERS-1:0] r_error;
+  wire [             NWALKERS*2-1:0] r_resp;
+  wire [               NWALKERS-1:0] aw_valid;
+  wire [               NWALKERS-1:0] aw_ready;
+  wire [     NWALKERS*`GCR_PA_W-1:0] aw_addr;
+  wire [NWALKERS*`GCR_PTE_WIDTH-1:0] aw_data;
+  wire [               NWALKERS-1:0] b_valid;
+  wire [               NWALKERS-1:0] b_ready;
+  wire [             NWALKERS*2-1:0] b_resp;
 
   // g-stage entries carry kind G and no ASID
   wire [   NWALKERS*`GCR_KIND_W-1:0] g_kind;
@@ -166,10 +203,21 @@ module gcr_walkers #(
           .m_ar_valid       (ar_valid[w]),
           .m_ar_ready       (ar_ready[w]),
           .m_ar_addr        (ar_addr[w*`GCR_PA_W+:`GCR_PA_W]),
+          .m_ar_lock        (ar_lock[w]),
           .m_r_valid        (r_valid[w]),
           .m_r_ready        (r_ready[w]),
           .m_r_data         (r_data[w*`GCR_PTE_WIDTH+:`GCR_PTE_WIDTH]),
-          .m_r_error        (r_error[w]),
+          .m_r_resp         (r_resp[w*2+:2]),
+          .m_aw_valid       (aw_valid[w]),
+          .m_aw_ready       (aw_ready[w]),
+          .m_aw_addr        (aw_addr[w*`GCR_PA_W+:`GCR_PA_W]),
+          .m_aw_data        (aw_data[w*`GCR_PTE_WIDTH+:`GCR_PTE_WIDTH]),
+          .m_b_valid        (b_valid[w]),
+          .m_b_ready        (b_ready[w]),
+          .m_b_resp         (b_resp[w*2+:2]),
+          .m_fence_wait     (fence_wait[w]),
+          .m_ev_adwrite     (ev_adwrite[w]),
+          .m_ev_adretry     (ev_adretry[w]),
           .flush_fence_valid(flush_fence_valid),
           .flush_fence      (flush_fence)
       );
@@ -248,7 +296,7 @@ module gcr_walkers #(
       .flush_domains     (flush_domains)
   );
 
-  // axi read master
+  // axi master
   gcr_axi #(
       .NWALKERS(NWALKERS)
   ) u_axi (
@@ -257,10 +305,18 @@ module gcr_walkers #(
       .s_ar_valid   (ar_valid),
       .s_ar_ready   (ar_ready),
       .s_ar_addr    (ar_addr),
+      .s_ar_lock    (ar_lock),
       .s_r_valid    (r_valid),
       .s_r_ready    (r_ready),
       .s_r_data     (r_data),
-      .s_r_error    (r_error),
+      .s_r_resp     (r_resp),
+      .s_aw_valid   (aw_valid),
+      .s_aw_ready   (aw_ready),
+      .s_aw_addr    (aw_addr),
+      .s_aw_data    (aw_data),
+      .s_b_valid    (b_valid),
+      .s_b_ready    (b_ready),
+      .s_b_resp     (b_resp),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid   (m_axi_arid),
@@ -269,12 +325,33 @@ module gcr_walkers #(
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
       .m_axi_arprot (m_axi_arprot),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arlock (m_axi_arlock),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast)
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp)
   );
 
   // A read's walker keeps its domain until the data returns, so the domain
@@ -305,12 +382,17 @@ module gcr_walkers #(
   endgenerate
 
   // events
-  assign walk_hold        = |hold;
+  assign walk_hold           = |hold;
+  assign walk_write_wait     = |fence_wait;
   // The register file registers every event on arrival, so the pulses leave in the
-  // cycle of the event to keep the walk and PTE counters at the stated delay.
-  assign stat_walk        = s_walk_valid & s_walk_ready;
-  assign stat_walk_domain = walk_domain;
-  assign stat_pte         = m_axi_arvalid & m_axi_arready;
-  assign stat_pte_domain  = ar_domain;
+  // cycle of the event to keep the counters at the stated delay.
+  assign stat_walk           = s_walk_valid & s_walk_ready;
+  assign stat_walk_domain    = walk_domain;
+  assign stat_pte            = m_axi_arvalid & m_axi_arready;
+  assign stat_pte_domain     = ar_domain;
+  assign stat_adwrite        = ev_adwrite;
+  assign stat_adwrite_domain = ctx_domain;
+  assign stat_adretry        = ev_adretry;
+  assign stat_adretry_domain = ctx_domain;
 
 endmodule

@@ -17,6 +17,10 @@ module gcr_csr_cnt_chk #(
     input wire [     NWALKERS*`GCR_DOM_W-1:0] stat_walk_domain,
     input wire                                stat_pte,
     input wire [              `GCR_DOM_W-1:0] stat_pte_domain,
+    input wire [                NWALKERS-1:0] stat_adwrite,
+    input wire [     NWALKERS*`GCR_DOM_W-1:0] stat_adwrite_domain,
+    input wire [                NWALKERS-1:0] stat_adretry,
+    input wire [     NWALKERS*`GCR_DOM_W-1:0] stat_adretry_domain,
     input wire [                2*NCORES-1:0] wfault_valid,
     input wire [     2*NCORES*`GCR_DOM_W-1:0] wfault_domain,
     input wire [                2*NCORES-1:0] overrun_valid,
@@ -53,6 +57,12 @@ module gcr_csr_cnt_chk #(
       for (int w = 0; w < NWALKERS; w++) begin
         if (int'(stat_walk_domain[w*DOM_W+:DOM_W]) == d) begin
           events[d][`GCR_CNT_WALK] += int'(stat_walk[w]);
+        end
+        if (int'(stat_adwrite_domain[w*DOM_W+:DOM_W]) == d) begin
+          events[d][`GCR_CNT_ADWRITE] += int'(stat_adwrite[w]);
+        end
+        if (int'(stat_adretry_domain[w*DOM_W+:DOM_W]) == d) begin
+          events[d][`GCR_CNT_ADRETRY] += int'(stat_adretry[w]);
         end
       end
       if (int'(stat_pte_domain) == d) events[d][`GCR_CNT_PTE] += int'(stat_pte);
@@ -112,23 +122,27 @@ bind gcr_csr_cnt gcr_csr_cnt_chk #(
     .NWALKERS(NWALKERS),
     .NDOMAINS(NDOMAINS)
 ) u_gcr_csr_cnt_chk (
-    .clk              (clk),
-    .rst              (rst),
-    .stat_lookup      (stat_lookup),
-    .stat_hit         (stat_hit),
-    .stat_retry       (stat_retry),
-    .stat_domain      (stat_domain),
-    .stat_drop        (stat_drop),
-    .stat_drop_domain (stat_drop_domain),
-    .stat_walk        (stat_walk),
-    .stat_walk_domain (stat_walk_domain),
-    .stat_pte         (stat_pte),
-    .stat_pte_domain  (stat_pte_domain),
-    .wfault_valid     (wfault_valid),
-    .wfault_domain    (wfault_domain),
-    .overrun_valid    (overrun_valid),
-    .overrun_domain   (overrun_domain),
-    .stat_fence       (stat_fence),
-    .stat_fence_domain(stat_fence_domain),
-    .count_reg        (count_reg)
+    .clk                (clk),
+    .rst                (rst),
+    .stat_lookup        (stat_lookup),
+    .stat_hit           (stat_hit),
+    .stat_retry         (stat_retry),
+    .stat_domain        (stat_domain),
+    .stat_drop          (stat_drop),
+    .stat_drop_domain   (stat_drop_domain),
+    .stat_walk          (stat_walk),
+    .stat_walk_domain   (stat_walk_domain),
+    .stat_pte           (stat_pte),
+    .stat_pte_domain    (stat_pte_domain),
+    .stat_adwrite       (stat_adwrite),
+    .stat_adwrite_domain(stat_adwrite_domain),
+    .stat_adretry       (stat_adretry),
+    .stat_adretry_domain(stat_adretry_domain),
+    .wfault_valid       (wfault_valid),
+    .wfault_domain      (wfault_domain),
+    .overrun_valid      (overrun_valid),
+    .overrun_domain     (overrun_domain),
+    .stat_fence         (stat_fence),
+    .stat_fence_domain  (stat_fence_domain),
+    .count_reg          (count_reg)
 );

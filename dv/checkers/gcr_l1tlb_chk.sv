@@ -473,7 +473,7 @@ module gcr_l1tlb_chk #(
     for (int m = 0; m < `GCR_MSHRS; m++) begin
       // an abandoned update of the request starts its count again
       if (mshr_allocate[m]) discards_next[m] = 2'd0;
-      else if (s_l2rsp_valid && s_l2rsp_mshr == m && !s_l2rsp[`GCR_L2RSP_RETRY] &&
+      else if (s_l2rsp_valid && int'(s_l2rsp_mshr) == m && !s_l2rsp[`GCR_L2RSP_RETRY] &&
                !mshr_discarded[m] && s_l2rsp[`GCR_XRES_URETRY]) discards_next[m] = 2'd0;
       else if (mshr_discarded[m] && discards[m] != 2'd2) discards_next[m] = discards[m] + 2'd1;
       else discards_next[m] = discards[m];

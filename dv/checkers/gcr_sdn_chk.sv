@@ -30,6 +30,7 @@ module gcr_sdn_chk #(
     input logic [`GCR_NBANKS-1:0] mop_valid,
     input logic [`GCR_NBANKS-1:0] mop_ready,
     input logic [2*NCORES-1:0] fence_drain,
+    input logic                walk_write_wait,
 
     // domain flushes
     input logic                  dflush_valid,
@@ -129,14 +130,22 @@ module gcr_sdn_chk #(
     else $error("sdn: core %0d done before the drain was low two cycles after the broadcast", c);
   end
 
+  // no done after a cycle in which a marked walk still had an a/d write outstanding
+  for (genvar c = 0; c < NCORES; c++) begin : g_write_wait
+    assert property (@(posedge clk) disable iff (rst)
+      s_fence_done_valid[c] && !$past(s_fence_done_valid[c]) |-> !$past(walk_write_wait))
+    else $error("sdn: core %0d done raised while an a/d write of a marked walk was outstanding", c);
+  end
+
   // progress holds
   assert property (@(posedge clk) disable iff (rst)
     ((fence_hold != '0) || walk_hold || (mop_starve != '0)) |-> s_fence_ready == '0)
   else $error("sdn: fence port ready during a progress hold");
 
   // Done within the bound of acceptance, for a fence during which every bank took each op
-  // at once and no L1 held a response. The bound places every probe of every core's fence
-  // twice over and adds a scan pass and the pipeline.
+  // at once, no L1 held a response and no marked walk had a write outstanding. The bound
+  // places every probe of every core's fence twice over and adds a scan pass and the
+  // pipeline.
   localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
 
   int done_age[NCORES];
@@ -149,7 +158,9 @@ module gcr_sdn_chk #(
         stalled_reg[c] <= 1'b0;
       end else if (outstanding_reg[c] && !s_fence_done_valid[c]) begin
         done_age[c] <= done_age[c] + 1;
-        if ((mop_valid & ~mop_ready) != '0 || fence_drain != '0) stalled_reg[c] <= 1'b1;
+        if ((mop_valid & ~mop_ready) != '0 || fence_drain != '0 || walk_write_wait) begin
+          stalled_reg[c] <= 1'b1;
+        end
       end
     end
   end
@@ -215,6 +226,7 @@ bind gcr_sdn gcr_sdn_chk #(
     .mop_valid          (mop_valid),
     .mop_ready          (mop_ready),
     .fence_drain        (fence_drain),
+    .walk_write_wait    (walk_write_wait),
     .dflush_valid       (dflush_valid),
     .dflush_ready       (dflush_ready),
     .dflush_domains     (dflush_domains),

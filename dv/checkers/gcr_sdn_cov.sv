@@ -11,7 +11,12 @@ module gcr_sdn_cov #(
     input wire [`GCR_NBANKS*NCORES-1:0] mop_slots,
 
     input wire [NCORES-1:0] s_fence_valid,
-    input wire [NCORES-1:0] s_fence_ready
+    input wire [NCORES-1:0] s_fence_ready,
+
+    input wire [NCORES-1:0] fence_active,
+    input wire [NCORES-1:0] settled,
+    input wire [NCORES-1:0] slot_busy,
+    input wire              walk_write_wait
 );
 
   // slots of each bank's last maintenance op
@@ -43,16 +48,25 @@ module gcr_sdn_cov #(
   cover property (@(posedge clk) disable iff (rst)
     !$onehot0(s_fence_valid & s_fence_ready));
 
+  // a fence past its ops and its settling cycles waits for an a/d write of a marked walk
+  c_done_held_by_write :
+  cover property (@(posedge clk) disable iff (rst)
+    walk_write_wait && (fence_active & settled & ~slot_busy) != '0);
+
 endmodule
 
 bind gcr_sdn gcr_sdn_cov #(
     .NCORES(NCORES)
 ) u_sdn_cov (
-    .clk          (clk),
-    .rst          (rst),
-    .mop_valid    (mop_valid),
-    .mop_ready    (mop_ready),
-    .mop_slots    (mop_slots),
-    .s_fence_valid(s_fence_valid),
-    .s_fence_ready(s_fence_ready)
+    .clk            (clk),
+    .rst            (rst),
+    .mop_valid      (mop_valid),
+    .mop_ready      (mop_ready),
+    .mop_slots      (mop_slots),
+    .s_fence_valid  (s_fence_valid),
+    .s_fence_ready  (s_fence_ready),
+    .fence_active   (fence_active),
+    .settled        (settled),
+    .slot_busy      (slot_busy),
+    .walk_write_wait(walk_write_wait)
 );

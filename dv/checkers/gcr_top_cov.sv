@@ -22,6 +22,8 @@ module gcr_top_cov #(
     input wire [             NCORES-1:0] s_xlat_rsp_valid,
     input wire [             NCORES-1:0] s_xlat_rsp_ready,
     input wire [  NCORES*`GCR_TAG_W-1:0] s_xlat_rsp_tag,
+    input wire [             NCORES-1:0] s_xlat_rsp_fault,
+    input wire [             NCORES-1:0] s_xlat_rsp_implicit_write,
 
     input wire [    NCORES-1:0] s_fence_valid,
     input wire [    NCORES-1:0] s_fence_ready,
@@ -34,7 +36,13 @@ module gcr_top_cov #(
     input wire [    NCORES-1:0] s_fence_done_ready,
 
     input wire s_apb_psel,
-    input wire s_apb_penable
+    input wire s_apb_penable,
+
+    input wire       m_axi_awvalid,
+    input wire       m_axi_awready,
+    input wire       m_axi_bvalid,
+    input wire       m_axi_bready,
+    input wire [1:0] m_axi_bresp
 );
 
   // a request of the pair answered this many cycles after acceptance went past its L1
@@ -274,38 +282,76 @@ module gcr_top_cov #(
   c_same_page_same_cycle_miss :
   cover property (@(posedge clk) disable iff (rst) pair_missed);
 
+  // a/d writes: landed, monitor lost, met by a fence, and the implicit-write fault
+  wire write_taken = m_axi_awvalid && m_axi_awready;
+  wire write_answered = m_axi_bvalid && m_axi_bready;
+  logic [3:0] writes_open_reg;
+
+  initial writes_open_reg = '0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      writes_open_reg <= '0;
+    end else begin
+      writes_open_reg <= writes_open_reg + 4'(write_taken) - 4'(write_answered);
+    end
+  end
+
+  c_ad_write_landed :
+  cover property (@(posedge clk) disable iff (rst)
+    write_answered && m_axi_bresp == `GCR_RESP_EXOKAY);
+
+  c_ad_write_monitor_lost :
+  cover property (@(posedge clk) disable iff (rst)
+    write_answered && m_axi_bresp == `GCR_RESP_OKAY);
+
+  c_fence_meets_ad_write :
+  cover property (@(posedge clk) disable iff (rst)
+    fence_accept != '0 && writes_open_reg != 4'd0);
+
+  c_implicit_write_fault :
+  cover property (@(posedge clk) disable iff (rst)
+    (answer & s_xlat_rsp_fault & s_xlat_rsp_implicit_write) != '0);
+
 endmodule
 
 bind gcr_top gcr_top_cov #(
     .NCORES(NCORES)
 ) u_top_cov (
-    .clk                (clk),
-    .rst                (rst),
-    .s_xlat_valid       (s_xlat_valid),
-    .s_xlat_ready       (s_xlat_ready),
-    .s_xlat_tag         (s_xlat_tag),
-    .s_xlat_va          (s_xlat_va),
-    .s_xlat_priv        (s_xlat_priv),
-    .s_xlat_virt        (s_xlat_virt),
-    .s_xlat_asid        (s_xlat_asid),
-    .s_xlat_vmid        (s_xlat_vmid),
-    .s_xlat_domain      (s_xlat_domain),
-    .s_xlat_satp_mode   (s_xlat_satp_mode),
-    .s_xlat_satp_ppn    (s_xlat_satp_ppn),
-    .s_xlat_hgatp_mode  (s_xlat_hgatp_mode),
-    .s_xlat_hgatp_ppn   (s_xlat_hgatp_ppn),
-    .s_xlat_rsp_valid   (s_xlat_rsp_valid),
-    .s_xlat_rsp_ready   (s_xlat_rsp_ready),
-    .s_xlat_rsp_tag     (s_xlat_rsp_tag),
-    .s_fence_valid      (s_fence_valid),
-    .s_fence_ready      (s_fence_ready),
-    .s_fence_type       (s_fence_type),
-    .s_fence_addr_valid (s_fence_addr_valid),
-    .s_fence_asid_valid (s_fence_asid_valid),
-    .s_fence_vmid_valid (s_fence_vmid_valid),
-    .s_fence_domain_only(s_fence_domain_only),
-    .s_fence_done_valid (s_fence_done_valid),
-    .s_fence_done_ready (s_fence_done_ready),
-    .s_apb_psel         (s_apb_psel),
-    .s_apb_penable      (s_apb_penable)
+    .clk                      (clk),
+    .rst                      (rst),
+    .s_xlat_valid             (s_xlat_valid),
+    .s_xlat_ready             (s_xlat_ready),
+    .s_xlat_tag               (s_xlat_tag),
+    .s_xlat_va                (s_xlat_va),
+    .s_xlat_priv              (s_xlat_priv),
+    .s_xlat_virt              (s_xlat_virt),
+    .s_xlat_asid              (s_xlat_asid),
+    .s_xlat_vmid              (s_xlat_vmid),
+    .s_xlat_domain            (s_xlat_domain),
+    .s_xlat_satp_mode         (s_xlat_satp_mode),
+    .s_xlat_satp_ppn          (s_xlat_satp_ppn),
+    .s_xlat_hgatp_mode        (s_xlat_hgatp_mode),
+    .s_xlat_hgatp_ppn         (s_xlat_hgatp_ppn),
+    .s_xlat_rsp_valid         (s_xlat_rsp_valid),
+    .s_xlat_rsp_ready         (s_xlat_rsp_ready),
+    .s_xlat_rsp_tag           (s_xlat_rsp_tag),
+    .s_xlat_rsp_fault         (s_xlat_rsp_fault),
+    .s_xlat_rsp_implicit_write(s_xlat_rsp_implicit_write),
+    .s_fence_valid            (s_fence_valid),
+    .s_fence_ready            (s_fence_ready),
+    .s_fence_type             (s_fence_type),
+    .s_fence_addr_valid       (s_fence_addr_valid),
+    .s_fence_asid_valid       (s_fence_asid_valid),
+    .s_fence_vmid_valid       (s_fence_vmid_valid),
+    .s_fence_domain_only      (s_fence_domain_only),
+    .s_fence_done_valid       (s_fence_done_valid),
+    .s_fence_done_ready       (s_fence_done_ready),
+    .s_apb_psel               (s_apb_psel),
+    .s_apb_penable            (s_apb_penable),
+    .m_axi_awvalid            (m_axi_awvalid),
+    .m_axi_awready            (m_axi_awready),
+    .m_axi_bvalid             (m_axi_bvalid),
+    .m_axi_bready             (m_axi_bready),
+    .m_axi_bresp              (m_axi_bresp)
 );

@@ -22,6 +22,7 @@ module gcr_sdn_prop #(
     input logic [NCORES*`GCR_VMID_W-1:0] s_fence_vmid,
     input logic [   2*NCORES-1:0] fence_hold,
     input logic                   walk_hold,
+    input logic                   walk_write_wait,
     input logic [   2*NCORES-1:0] fence_drain,
     input logic [`GCR_NBANKS-1:0] mop_valid,
     input logic [`GCR_NBANKS-1:0] mop_ready,
@@ -67,6 +68,9 @@ module gcr_sdn_prop #(
     assume (s_fence_asid == '0);
     assume (s_fence_vmid == '0);
   end
+
+  // no a/d write is on the bus, so done waits for no b response (the bound counts bank work)
+  always_comb assume (!walk_write_wait);
 
   always_comb begin
     if (!rst) begin
@@ -150,6 +154,7 @@ bind gcr_sdn gcr_sdn_prop #(
     .s_fence_vmid      (s_fence_vmid),
     .fence_hold        (fence_hold),
     .walk_hold         (walk_hold),
+    .walk_write_wait   (walk_write_wait),
     .fence_drain       (fence_drain),
     .mop_valid         (mop_valid),
     .mop_ready         (mop_ready),

@@ -24,7 +24,9 @@ module csr_env #(
   localparam int REC_W = `GCR_FREC_W;
   localparam int QUOTA_W = `GCR_QUOTA_W;
   localparam int DL_W = `GCR_CT_DL_W;
-  localparam int NCNT = `GCR_NCOUNTERS;
+  localparam int NCNT = 11;
+  localparam int K_ADWRITE = 9;
+  localparam int K_ADRETRY = 10;
   localparam int FQ_DEPTH = 16;
   localparam int COUNT_DELAY = 3;
   localparam int MAX_REPORTS = 20;
@@ -101,6 +103,10 @@ module csr_env #(
   logic [    NWALKERS*DOM_W-1:0] stat_walk_domain;
   logic                          stat_pte;
   logic [             DOM_W-1:0] stat_pte_domain;
+  logic [          NWALKERS-1:0] stat_adwrite;
+  logic [    NWALKERS*DOM_W-1:0] stat_adwrite_domain;
+  logic [          NWALKERS-1:0] stat_adretry;
+  logic [    NWALKERS*DOM_W-1:0] stat_adretry_domain;
   logic [               NL1-1:0] fault_valid;
   logic [         NL1*REC_W-1:0] fault_rec;
   logic [               NL1-1:0] overrun_valid;
@@ -155,6 +161,10 @@ module csr_env #(
       .stat_walk_domain (stat_walk_domain),
       .stat_pte         (stat_pte),
       .stat_pte_domain  (stat_pte_domain),
+      .stat_adwrite     (stat_adwrite),
+      .stat_adwrite_domain(stat_adwrite_domain),
+      .stat_adretry     (stat_adretry),
+      .stat_adretry_domain(stat_adretry_domain),
       .fault_valid      (fault_valid),
       .fault_rec        (fault_rec),
       .overrun_valid    (overrun_valid),
@@ -224,6 +234,8 @@ module csr_env #(
   int                    cov_multi_events;
   int                    cov_release_reads;
   int                    cov_release_writes;
+  int                    cov_ad_same_domain;
+  int                    cov_ad_other_domains;
 
   task automatic model_reset();
     m_irq_en = 1'b0;
@@ -363,8 +375,8 @@ module csr_env #(
     value = '0;
     case (r)
       R_ID: value = 32'h47435442;
-      R_VERSION: value = 32'h00000101;
-      R_FEATURES: value = 32'h00000001;
+      R_VERSION: value = 32'h00000102;
+      R_FEATURES: value = 32'h00000003;
       R_PARAM0: begin
         value[4:0] = 5'(NCORES);
         value[12:8] = 5'(NDOMAINS);
@@ -605,6 +617,18 @@ module csr_env #(
         end
         for (int w = 0; w < NWALKERS; w++) begin
           events[stat_walk_domain[w*DOM_W+:DOM_W]][`GCR_CNT_WALK] += int'(stat_walk[w]);
+          events[stat_adwrite_domain[w*DOM_W+:DOM_W]][K_ADWRITE] += int'(stat_adwrite[w]);
+          events[stat_adretry_domain[w*DOM_W+:DOM_W]][K_ADRETRY] += int'(stat_adretry[w]);
+        end
+        // several walkers' a/d events in one cycle, in one domain and across domains
+        for (int k = K_ADWRITE; k <= K_ADRETRY; k++) begin
+          int domains;
+          domains = 0;
+          for (int d = 0; d < NDOMAINS; d++) begin
+            if (events[d][k] > 1) cov_ad_same_domain++;
+            if (events[d][k] > 0) domains++;
+          end
+          if (domains > 1) cov_ad_other_domains++;
         end
         events[stat_pte_domain][`GCR_CNT_PTE] += int'(stat_pte);
         for (int l = 0; l < NL1; l++) begin
@@ -634,6 +658,9 @@ module csr_env #(
   // neighbours: event sources, flush sink, key unit
 
   int event_rate;
+  logic ad_burst;
+  logic [NWALKERS*DOM_W-1:0] ad_burst_write_domain;
+  logic [NWALKERS*DOM_W-1:0] ad_burst_retry_domain;
   int fault_rate;
   int flush_ready_rate;
 
@@ -665,6 +692,18 @@ module csr_env #(
     for (int w = 0; w < NWALKERS; w++) begin
       stat_walk[w] = chance(event_rate / 2);
       stat_walk_domain[w*DOM_W+:DOM_W] = rand_domain();
+      stat_adwrite[w] = chance(event_rate / 2);
+      stat_adwrite_domain[w*DOM_W+:DOM_W] = chance(50) ? DOM_W'(1) : rand_domain();
+      stat_adretry[w] = chance(event_rate / 3);
+      stat_adretry_domain[w*DOM_W+:DOM_W] = chance(50) ? DOM_W'(0) : rand_domain();
+    end
+    // one cycle of a/d events from every walker, in the domains the test chose
+    if (ad_burst) begin
+      stat_adwrite = '1;
+      stat_adwrite_domain = ad_burst_write_domain;
+      stat_adretry = '1;
+      stat_adretry_domain = ad_burst_retry_domain;
+      ad_burst = 1'b0;
     end
     stat_pte = chance(event_rate);
     stat_pte_domain = rand_domain();
@@ -734,6 +773,9 @@ module csr_env #(
 
   // the driver returns at a falling edge with the bus idle; the next transfer starts there
   // (back to back) or after further idle cycles
+  logic [31:0] apb_rdata;
+  logic        apb_error;
+
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, input bit skip_setup);
     int waits;
@@ -758,6 +800,8 @@ module csr_env #(
         break;
       end
     end
+    apb_rdata = prdata;
+    apb_error = pslverr;
     if (waits != (skip_setup ? 1 : 0)) begin
       fail($sformatf("access %03x took %0d wait states", addr, waits));
     end
@@ -870,6 +914,9 @@ module csr_env #(
     cov_multi_events = 0;
     cov_release_reads = 0;
     cov_release_writes = 0;
+    cov_ad_same_domain = 0;
+    cov_ad_other_domains = 0;
+    ad_burst = 1'b0;
     repeat (3) @(negedge clk);
     rst = 1'b0;
     @(negedge clk);
@@ -880,9 +927,12 @@ module csr_env #(
     transfer(1'b0, A_PARAM1, 0);
     transfer(1'b0, A_PARAM2, 0);
 
-    // release registers are read-only, writes change nothing
+    // release registers are read-only, writes change nothing; release 1.2 with Svnapot
+    // and Svadu built
     transfer(1'b0, A_VERSION, 0);
+    if (apb_rdata != 32'h00000102 || apb_error) fail($sformatf("VERSION %08x", apb_rdata));
     transfer(1'b0, A_FEATURES, 0);
+    if (apb_rdata != 32'h00000003 || apb_error) fail($sformatf("FEATURES %08x", apb_rdata));
     transfer(1'b1, A_VERSION, 32'h00000100);
     transfer(1'b1, A_FEATURES, '1);
     apb(1'b1, A_FEATURES, 32'd0, 4'h1, 1'b0);
@@ -948,6 +998,51 @@ module csr_env #(
     end
     repeat (40) @(negedge clk);
 
+    // every walker's a/d events in one cycle: all writes in the last domain, and the
+    // retries of walker 0 in domain 0 and of the others in domain 1
+    begin
+      logic [31:0] count_before[2][2];
+      logic [31:0] count_after[2][2];
+      int          hi;
+      hi = NDOMAINS - 1;
+      for (int w = 0; w < NWALKERS; w++) begin
+        ad_burst_write_domain[w*DOM_W+:DOM_W] = DOM_W'(hi);
+        ad_burst_retry_domain[w*DOM_W+:DOM_W] = (w == 0) ? DOM_W'(0) : DOM_W'(1);
+      end
+      for (int k = 0; k < 2; k++) begin
+        transfer(1'b0, a_count(k == 0 ? 0 : 1, K_ADRETRY), 0);
+        count_before[k][1] = apb_rdata;
+        transfer(1'b0, a_count(k == 0 ? 0 : hi, K_ADWRITE), 0);
+        count_before[k][0] = apb_rdata;
+      end
+      ad_burst = 1'b1;
+      repeat (5) @(negedge clk);
+      for (int k = 0; k < 2; k++) begin
+        transfer(1'b0, a_count(k == 0 ? 0 : 1, K_ADRETRY), 0);
+        count_after[k][1] = apb_rdata;
+        transfer(1'b0, a_count(k == 0 ? 0 : hi, K_ADWRITE), 0);
+        count_after[k][0] = apb_rdata;
+      end
+      if (count_after[1][0] - count_before[1][0] != 32'(NWALKERS)) begin
+        fail($sformatf("ADWRITE of domain %0d moved by %0d, expected %0d", hi,
+                       count_after[1][0] - count_before[1][0], NWALKERS));
+      end
+      if (hi != 0 && count_after[0][0] != count_before[0][0]) fail("ADWRITE of domain 0 moved");
+      if (count_after[0][1] - count_before[0][1] != 32'd1) begin
+        fail($sformatf("ADRETRY of domain 0 moved by %0d, expected 1", count_after[0][1] - count_before[0][1]));
+      end
+      if (count_after[1][1] - count_before[1][1] != 32'(NWALKERS - 1)) begin
+        fail($sformatf("ADRETRY of domain 1 moved by %0d, expected %0d",
+                       count_after[1][1] - count_before[1][1], NWALKERS - 1));
+      end
+    end
+
+    // counters 11 to 15 are unmapped
+    for (int k = NCNT; k < 16; k++) begin
+      transfer(1'b0, a_count(0, k), 0);
+      if (!apb_error) fail($sformatf("counter %0d mapped", k));
+    end
+
     // end state: every flush and rekey served, the queue's books balance
     if (m_uncovered != '0) fail($sformatf("flushes never presented: %b", m_uncovered));
     if (m_pending != '0) fail($sformatf("rekeys never finished: %b", m_pending));
@@ -958,10 +1053,14 @@ module csr_env #(
     if (cov_flushes == 0 || cov_flush_covered == 0) fail("flush merging not covered");
     if (cov_rekeys == 0 || cov_rekey_again == 0) fail("rekeys not covered");
     if (cov_counter_reads == 0 || cov_multi_events == 0) fail("counters not covered");
-    $display("csr env %0d: %0d reads, %0d writes, %0d errors, %0d wait states, %0d slot drops, %0d queue drops, %0d flushes (%0d covered), %0d rekeys (%0d repeated), %0d counter reads",
+    if (cov_ad_same_domain == 0 || cov_ad_other_domains == 0) begin
+      fail($sformatf("a/d events of several walkers not covered: %0d in one domain, %0d across",
+                     cov_ad_same_domain, cov_ad_other_domains));
+    end
+    $display("csr env %0d: %0d reads, %0d writes, %0d errors, %0d wait states, %0d slot drops, %0d queue drops, %0d flushes (%0d covered), %0d rekeys (%0d repeated), %0d counter reads, a/d events of several walkers %0d in one domain and %0d across",
              ENV_ID, cov_reads, cov_writes, cov_errors, cov_wait_states, cov_slot_drops,
              cov_queue_drops, cov_flushes, cov_flush_covered, cov_rekeys, cov_rekey_again,
-             cov_counter_reads);
+             cov_counter_reads, cov_ad_same_domain, cov_ad_other_domains);
     done = 1'b1;
   end
 

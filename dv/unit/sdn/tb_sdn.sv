@@ -59,6 +59,7 @@ module sdn_env #(
   logic                         walk_hold;
   logic [`GCR_NBANKS-1:0]       mop_starve;
   logic [         2*NCORES-1:0] fence_drain;
+  logic                         walk_write_wait;
   logic                         dflush_valid;
   logic                         dflush_ready;
   logic [         NDOMAINS-1:0] dflush_domains;
@@ -110,6 +111,7 @@ module sdn_env #(
       .walk_hold          (walk_hold),
       .mop_starve         (mop_starve),
       .fence_drain        (fence_drain),
+      .walk_write_wait    (walk_write_wait),
       .dflush_valid       (dflush_valid),
       .dflush_ready       (dflush_ready),
       .dflush_domains     (dflush_domains),
@@ -171,6 +173,30 @@ module sdn_env #(
 
   assign mop_busy = s1_slots_reg | s2_slots_reg;
 
+  // walker stub: a walk marked by a broadcast with an a/d write outstanding raises its wait
+  // in the broadcast cycle and holds it until the write's response, some cycles later; a
+  // wait may also be left over from an earlier fence
+  logic write_mark;
+  int   write_left;
+
+  assign walk_write_wait = (write_left != 0) || (flush_fence_valid && write_mark);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_mark <= 1'b0;
+      write_left <= 0;
+    end else begin
+      write_mark <= $urandom_range(0, 3) == 0;
+      if (flush_fence_valid && write_mark) begin
+        write_left <= $urandom_range(1, 24);
+      end else if (write_left != 0) begin
+        write_left <= write_left - 1;
+      end else if ($urandom_range(0, 149) == 0) begin
+        write_left <= $urandom_range(1, 10);
+      end
+    end
+  end
+
   // model of the fence ports
   int          st          [NCORES];
   logic [ 1:0] f_type      [NCORES];
@@ -187,6 +213,9 @@ module sdn_env #(
   int          f_left      [NCORES];
   int          f_last      [NCORES];
   int          f_drained   [NCORES];
+  int          f_ready     [NCORES];
+  logic        f_held      [NCORES];
+  logic        f_marked    [NCORES];
   int          f_expect    [NCORES];
   int          need        [NCORES][NBANKS][SETS];
   int          bank_order  [NBANKS];
@@ -202,6 +231,8 @@ module sdn_env #(
   int          fences_done;
   int          probes_seen;
   int          scans_seen;
+  int          write_holds;
+  int          write_marked_holds;
   int          reports;
   logic        quiesce;
   logic        idle_all;
@@ -268,6 +299,8 @@ module sdn_env #(
     f_last[c] = -1000;
     f_drained[c] = -1;
     f_expect[c] = -1;
+    f_held[c] = 1'b0;
+    f_marked[c] = walk_write_wait;
     for (int b = 0; b < NBANKS; b++) for (int s = 0; s < SETS; s++) need[c][b][s] = 0;
     if (f_kind[c] == K_PROBE) begin
       for (int d = 0; d < NDOMAINS; d++) begin
@@ -367,14 +400,24 @@ module sdn_env #(
         end
       end
 
-      // completion: the cycle after the last op clears in s3, the broadcast's A+3 and a drain-low cycle
+      // completion: the cycle after the last op clears in s3, the broadcast's A+3 and a
+      // drain-low cycle, and after that the first cycle without a write wait
       probes_open = 1'b0;
       for (int c = 0; c < NCORES; c++) begin
         if (st[c] == ST_RUN) begin
           if (f_drained[c] < 0 && cycle >= f_bcast[c] + 2 && fence_drain == '0) f_drained[c] = cycle;
           if (f_expect[c] < 0 && f_left[c] == 0 && f_drained[c] >= 0) begin
-            f_expect[c] = 1 + (f_last[c] + 3 > f_bcast[c] + 2 ? f_last[c] + 3 : f_bcast[c] + 2);
-            if (f_drained[c] + 1 > f_expect[c]) f_expect[c] = f_drained[c] + 1;
+            f_ready[c] = f_last[c] + 3 > f_bcast[c] + 2 ? f_last[c] + 3 : f_bcast[c] + 2;
+            if (f_drained[c] > f_ready[c]) f_ready[c] = f_drained[c];
+            if (cycle >= f_ready[c]) begin
+              if (walk_write_wait) begin
+                f_held[c] = 1'b1;
+              end else begin
+                f_expect[c] = cycle + 1;
+                if (f_held[c]) write_holds++;
+                if (f_held[c] && f_marked[c]) write_marked_holds++;
+              end
+            end
           end
           if (f_kind[c] == K_PROBE && (f_left[c] > 0 || cycle <= f_bcast[c] + 1)) probes_open = 1'b1;
         end
@@ -543,6 +586,8 @@ module sdn_env #(
     fences_done = 0;
     probes_seen = 0;
     scans_seen = 0;
+    write_holds = 0;
+    write_marked_holds = 0;
     done = 1'b0;
     quiesce = 1'b0;
     s_fence_type = '0;
@@ -595,8 +640,12 @@ module sdn_env #(
       fail($sformatf("too little traffic: %0d fences done, %0d probes, %0d scan reads",
                      fences_done, probes_seen, scans_seen));
     end
-    $display("sdn env %0d: %0d fences done, %0d probes, %0d scan reads, %0d errors", ENV_ID,
-             fences_done, probes_seen, scans_seen, errors);
+    if (write_holds < 20 || write_marked_holds < 10) begin
+      fail($sformatf("too few dones held by a write wait: %0d, %0d of them marked at the broadcast",
+                     write_holds, write_marked_holds));
+    end
+    $display("sdn env %0d: %0d fences done, %0d probes, %0d scan reads, %0d held by a write wait (%0d marked at the broadcast), %0d errors",
+             ENV_ID, fences_done, probes_seen, scans_seen, write_holds, write_marked_holds, errors);
     done = 1'b1;
   end
 
