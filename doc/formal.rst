@@ -16,16 +16,15 @@ interface specification or the architecture document requires of that
 neighbour, and a comment beside each assumption names the rule. Parts of a
 unit that a property does not depend on may be left free (their outputs take
 any value in every cycle), which only adds behaviour. Run times are wall-clock
-seconds per job as ``make formal`` reported them, one job at a time on a shared
-machine.
+seconds per job as ``make -j2 formal`` reported them, two jobs at a time on a
+shared machine. The last run of all twelve jobs took 297 seconds.
 
-Note that a job whose ``abc pdr`` engine finds a counterexample ends in an
-error without a trace with the Yosys of this project, because the witness
-conversion fails. The trace of such a job is taken by running it again with
-``mode bmc`` and the ``smtbmc`` engine.
+With the Yosys of this release, a job whose ``abc pdr`` engine finds a
+counterexample ends with ``DONE (FAIL, rc=2)`` and writes its trace to
+``engine_0/trace.vcd`` in the job's folder.
 
-Arbitration, partitioning, pacing and the read master
------------------------------------------------------
+Arbitration, partitioning, pacing and the AXI master
+----------------------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +39,13 @@ Arbitration, partitioning, pacing and the read master
      - ``gcr_arb``
      - ``NCORES`` 1 (4 MSHRs), ``NDOMAINS`` 4, four banks
      - induction (abc pdr)
-     - 29
+     - 58
+     - pass
+   * - A granted request reaches its bank's input register whole in the next cycle, access fields included
+     - ``gcr_arb``
+     - as above
+     - induction (abc pdr)
+     - (same job)
      - pass
    * - A constant-time release offered by an L1 and not blocked is the response at the core port, and is taken when the core takes it
      - ``gcr_arb``
@@ -52,15 +57,21 @@ Arbitration, partitioning, pacing and the read master
      - ``gcr_repl``
      - ``L2_WAYS`` 4, 8 and 16
      - complete (combinational, one step)
-     - 25
+     - 29
      - pass
    * - A fill never writes over a valid entry of another domain, writes only a way of its domain's mask as sampled at the victim choice, and an empty mask writes neither the set array nor the superpage array
      - ``gcr_l2bank_fill``
      - ``NCORES`` 1, ``L2_ENTRIES`` 32, ``L2_WAYS`` 4 (two sets per bank), ``NDOMAINS`` 4; miss table, output queue and set RAM free
      - k-induction, depth 6 (smtbmc)
-     - 6
+     - 11
      - pass
    * - The set array takes only 4 KiB and 64 KiB fills and the superpage array only 2 MiB and larger; a written set-array entry is marked NAPOT exactly when it is a 64 KiB translation, and the NAPOT flag is set only on valid entries
+     - ``gcr_l2bank_fill``
+     - as above
+     - k-induction, depth 6 (smtbmc)
+     - (same job)
+     - pass
+   * - The newest fill wins in the set array: a fill whose tag compare matched a way of its domain's mask writes over a matched way rather than a victim, and after the write no other matched way of that set is valid
      - ``gcr_l2bank_fill``
      - as above
      - k-induction, depth 6 (smtbmc)
@@ -70,13 +81,19 @@ Arbitration, partitioning, pacing and the read master
      - ``gcr_ctpace``
      - ``gcr_l1tlb`` with ``L1_ENTRIES`` 8 (CAM free), ``NDOMAINS`` 2, full 16-bit deadlines of 2 or more
      - k-induction, depth 8 (smtbmc), with helper invariants
-     - 24
+     - 35
      - pass
-   * - At most one read in flight per AXI ID, each issued for the walker of its ID with that walker's address; every R beat reaches the walker of its ID in the next cycle with its data and error; no walker sees data without a read of its own open
+   * - At most one transaction, read or write, in flight per AXI ID, each issued for the walker of its ID with that walker's address and lock; every R and B beat reaches the walker of its ID in the next cycle with its data and response; no walker sees a response without a transaction of its own open, and no beat lands on a response the walker has not taken
      - ``gcr_axi``
      - ``NWALKERS`` 3, ID width 3
      - induction (abc pdr)
-     - 3
+     - 200
+     - pass
+   * - An exclusive write goes out only to its ID's last exclusive read answered EXOKAY, with ``AWLOCK`` set, ``AWLEN`` 0 and cache ``0011``; each write has one W beat, with its walker's data, all strobes and ``WLAST``; AR, AW and W are held until taken, and ``RREADY`` and ``BREADY`` are always high
+     - ``gcr_axi``
+     - as above
+     - induction (abc pdr)
+     - (same job)
      - pass
 
 The bank grant is checked over every bank at once. With two cores (eight
@@ -97,10 +114,12 @@ At the core port the release then depends on the per-core merge, which is the
 second property of ``gcr_arb``. The two results are joined by argument, and no
 single proof covers both L1s of a core with the merge.
 
-The read master proof assumes that a walker has at most one read open, from
-its address handshake until it takes the data (architecture document, Walkers),
-and that the slave answers only reads it has accepted and is reset with the
-block.
+The AXI master proof assumes that a walker has at most one transaction open,
+read or write, from its request handshake until it takes the response, and
+writes only to the address of its last exclusive read answered EXOKAY
+(architecture document, Walkers). The slave answers only transactions it has
+accepted, answers a write only once its address and its data are both taken,
+takes W beats in the order of the AW handshakes, and is reset with the block.
 
 Shootdown, miss coalescing and the return paths
 -----------------------------------------------
@@ -109,11 +128,8 @@ Reset is asserted in the first cycle and may be asserted again in any later
 cycle. Inputs are free except where a comment in the property module names
 the rule of a neighbour that limits them. A property module is bound into the
 unit and reads some of its registers, so that helper invariants can close the
-induction. The helpers are asserted and proved with the rest. Times are
-wall-clock seconds of one ``make formal`` run (189 seconds for these six jobs)
-on a machine shared with other work. A
-job with the ``smtbmc`` engine runs its base case and its induction step as
-two processes.
+induction. The helpers are asserted and proved with the rest. A job with the
+``smtbmc`` engine runs its base case and its induction step as two processes.
 
 .. list-table::
    :header-rows: 1
@@ -128,19 +144,25 @@ two processes.
      - ``sdn``
      - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; every input free
      - k-induction, depth 2 (smtbmc)
-     - 3
+     - 4
      - pass
    * - ``done`` follows acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
-     - as ``sdn``; address, ASID and VMID held at zero
+     - as ``sdn``; address, ASID and VMID held at zero, no A/D write out (``walk_write_wait`` low)
      - bounded, depth 28 (abc bmc3)
-     - 11
+     - 12
      - pass
-   * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page, kind, ASID, VMID, domain, G-stage MXR); a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
+   * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page, kind, ASID, VMID, domain, G-stage MXR) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
      - banks 0 and 1 of ``gcr_l2mt`` with traffic, banks 2 and 3 empty, ``gcr_walloc`` with ``NWALKERS`` 2; ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2
      - k-induction, depth 2 (smtbmc)
-     - 108
+     - 112
+     - pass
+   * - A private miss joins no walk, and a live private entry has exactly one waiter; a walk request carries the access fields of the miss that allocated its entry
+     - ``miss``
+     - as above, misses private or not, with any access type
+     - k-induction, depth 2 (smtbmc)
+     - (same job)
      - pass
    * - Every waiting source is in exactly one live entry, the one whose walk it missed on, and the fill that frees that entry answers it; no source is answered that was not waiting
      - ``miss``
@@ -152,19 +174,25 @@ two processes.
      - ``l2oq``
      - ``NCORES`` 2 (8 waiters), depth 4
      - k-induction, depth 2 (smtbmc)
-     - 49
+     - 28
      - pass
    * - No two valid entries of an L1 CAM match one lookup, whatever the lookups, fills of every page size (64 KiB included), fences and domain flushes
      - ``l1cam``
      - ``gcr_l1cam`` with ``L1_ENTRIES`` 4, ``NDOMAINS`` 2; every input free, fill sizes limited to the five codes of the size encoding
      - k-induction, depth 5 (smtbmc)
-     - 5
+     - 8
+     - pass
+   * - The newest fill wins: a fill that overlaps a valid entry of its domain is never dropped, is written over one of the overlapped entries, and in the next cycle no other valid entry of its domain overlaps it
+     - ``l1cam``
+     - as above
+     - k-induction, depth 5 (smtbmc)
+     - (same job)
      - pass
    * - The L1 return path offers a due release first (one on time ahead of a late one), then the return buffer in push order, then the hit slot; an offer not taken stays with its word; each response leaves its source exactly once, when taken
      - ``l1ret``
      - the unit as built (two MSHRs, three places)
      - k-induction, depth 2 (smtbmc)
-     - 13
+     - 15
      - pass
 
 Order and loss are proved by following one push, chosen freely by the solver,
@@ -179,7 +207,9 @@ cycle. An MSHR has one miss outstanding, a miss and a fill never meet in S3 of
 one bank, and the bank of a miss is a function of its context under one key,
 so a rekey, whose old and new index may place one page in two banks, is not
 covered. Contexts vary in two page bits, one ASID bit and one domain bit, the
-other context bits being zero.
+other context bits being zero. A miss may be private, and its access type
+stands for the other access fields, which the entry keeps and the walk request
+carries.
 
 The completion bound is a bounded proof. Depth 28 covers every fence accepted
 in the first six cycles after reset, with both cores fencing and every type
@@ -191,3 +221,84 @@ and the return path can hold a bank's ops and the drain, so the bound holds
 only under the conditions stated, and the concurrent form in the shootdown
 checker applies it only to fences during which no op waited at a bank and no
 L1 held a response.
+
+The completion bound holds only while no A/D write is out, because a fence's
+``done`` also waits for the B response of every write that a walk it marks
+has on the bus, and that wait depends on the memory.
+
+Hardware A/D update
+-------------------
+
+The ``walk_ad`` job proves the update sequencer ``gcr_walk_ad`` inside the
+walker that drives it, so its start, stale mark and PTE checks come from
+``gcr_walk`` itself and are not assumed. Every input of the walker is free:
+requests, fences, walk-cache answers, read data and response codes. The only
+assumption is that memory answers only a read or write it has accepted and is
+reset with the walker (AXI4, interface specification). One property module is
+bound into the sequencer and follows one update from its start; a second one is
+bound into the walker and states the same rules at the walker's ports, in the
+form the walker checker uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Size
+     - Proof
+     - Time (s)
+     - Result
+   * - No exclusive read or write is offered in or after the cycle in which the walk is stale, until the next update starts
+     - ``walk_ad``
+     - ``gcr_walk`` with ``gcr_walk_ad``, ``NDOMAINS`` 2, full address and PTE widths
+     - induction (abc pdr)
+     - 52
+     - not proved (job failed)
+   * - At most one transaction out, read or write: a read or a write is offered only with nothing out, and memory is never offered both
+     - ``walk_ad``
+     - as above
+     - induction (abc pdr)
+     - (same job)
+     - not proved (job failed)
+   * - An exclusive read goes to the PTE address of its update; a write goes only to the address of the last exclusive read answered EXOKAY, once per such read, with the value read, A set and nothing but A and D added
+     - ``walk_ad``
+     - as above
+     - induction (abc pdr)
+     - (same job)
+     - fail
+   * - At most two exclusive pairs per update, the second read only after a lost monitor; a second change, a second lost monitor or a changed PTE that fails its checks ends the update with the retry outcome, and the walk with an OK result flagged ``XRES_URETRY``; the abort outcome comes only to a stale walk
+     - ``walk_ad``
+     - as above
+     - induction (abc pdr)
+     - (same job)
+     - not proved (job failed)
+   * - An issued write is always followed by waiting for its B: ``m_b_ready`` stays high, and the update does not end, the walk neither restarts nor answers nor takes a new request while the write is out; the fence wait is high exactly while a write is out (its AW cycle included) and the walk is stale or being marked
+     - ``walk_ad``
+     - as above
+     - induction (abc pdr)
+     - (same job)
+     - not proved (job failed)
+   * - Any RRESP other than EXOKAY to an exclusive read, and BRESP SLVERR or DECERR, end the update with a fault and the walk with an access fault; BRESP OKAY is a lost monitor, which repeats the read once and ends the update with the retry outcome the second time; only BRESP EXOKAY ends an update well, with the value written
+     - ``walk_ad``
+     - as above
+     - induction (abc pdr)
+     - (same job)
+     - not proved (job failed)
+
+The job fails with a counterexample of 17 cycles. The D update of the G-stage
+leaf of a VS PTE's page sets only D (``s_set`` is ``set_d`` while
+``gwrite_reg`` is set). When the exclusive read of that leaf returns a changed
+value with A clear that still grants U and W, the recheck passes and the leaf
+is written with D set and A clear, where the update rule requires A set. With
+``s_set`` given ``set_a | set_d`` for that update, the same job passes in 113
+seconds, run alone on a corrected copy of the RTL; that correction is not in
+the tree yet. Because ``abc pdr`` proves all assertions of a job together, the
+other rows are not proved in the tree until then.
+
+Each property was also shown to fail on a mutated copy of the RTL, nine
+mutants in all, each with that correction: an AW offered while stale, an AW
+offered with a read out, the old value written after a change, a repeat read
+after every lost monitor, a second change accepted, a stale walk leaving
+without its B response, a fence wait without the AW cycle, RRESP OKAY taken as
+a good exclusive read, and DECERR taken as EXOKAY on B. Every mutant made the
+job fail within 100 seconds.

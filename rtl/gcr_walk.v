@@ -449,7 +449,7 @@ module gcr_walk #(
       .s_start     (update_start),
       .s_addr      (gwrite_reg ? gleaf_addr_reg : rd_addr_reg),
       .s_value     (gwrite_reg ? gleaf_pte_reg : leaf_pte_reg),
-      .s_set       (gwrite_reg ? set_d : leaf_set_reg),
+      .s_set       (gwrite_reg ? (set_a | set_d) : leaf_set_reg),
       .stale       (stale_reg),
       .recheck_ok  (recheck_ok),
       .m_busy      (update_busy),

@@ -21,9 +21,17 @@ module gcr_walk_chk #(
   input wire                    m_aw_valid,
   input wire                    m_aw_ready,
   input wire [`GCR_PA_W-1:0]    m_aw_addr,
+  input wire [`GCR_PTE_WIDTH-1:0] m_aw_data,
   input wire                    m_b_valid,
   input wire                    m_b_ready,
+  input wire [1:0]              m_b_resp,
   input wire                    m_fence_wait,
+  input wire                    update_start,
+  input wire [`GCR_PTE_WIDTH-1:0] update_value,
+  input wire                    recheck_ok,
+  input wire                    finish,
+  input wire [`GCR_STATUS_W-1:0] res_status,
+  input wire                    res_uretry,
   input wire                    private_walk,
   input wire                    updating,
   // only the flags, n and ppn[3:0] are checked
@@ -174,6 +182,74 @@ module gcr_walk_chk #(
 
   a_write_after_exclusive_read :
   assert property (@(posedge clk) disable iff (rst) m_aw_valid |-> armed && m_aw_addr == exclusive_addr);
+
+  // and writes the value read with A set, adding nothing but A and D
+  localparam logic [`GCR_PTE_WIDTH-1:0] AD_BITS = (64'd1 << `GCR_PTE_A) | (64'd1 << `GCR_PTE_D);
+  logic [`GCR_PTE_WIDTH-1:0] exclusive_data;
+
+  always_ff @(posedge clk) begin
+    if (m_r_valid && m_r_ready) exclusive_data <= m_r_data;
+  end
+
+  a_write_value :
+  assert property (@(posedge clk) disable iff (rst)
+    m_aw_valid |-> (m_aw_data & ~AD_BITS) == (exclusive_data & ~AD_BITS) &&
+      (m_aw_data & exclusive_data) == exclusive_data && m_aw_data[`GCR_PTE_A]);
+
+  // Exclusive reads, lost monitors and changed values of the current update. A second
+  // read follows only a lost monitor; a second change or lost monitor, or a changed value
+  // that fails the checks, ends the walk with a retry.
+  logic [`GCR_PTE_WIDTH-1:0] update_used;
+  logic [1:0]                update_reads;
+  logic [1:0]                update_lost;
+  logic [1:0]                update_changes;
+  logic                      update_rejected;
+
+  wire exclusive_r = m_r_valid && m_r_ready && m_ar_lock;
+  wire update_changed = exclusive_r && m_r_resp == `GCR_RESP_EXOKAY && m_r_data != update_used;
+  wire update_lost_now = m_b_valid && m_b_ready && m_b_resp == `GCR_RESP_OKAY;
+
+  always_ff @(posedge clk) begin
+    if (update_start) update_used <= update_value;
+    else if (update_changed) update_used <= m_r_data;
+    if (rst || update_start) begin
+      update_reads    <= '0;
+      update_lost     <= '0;
+      update_changes  <= '0;
+      update_rejected <= 1'b0;
+    end else begin
+      if (m_ar_valid && m_ar_ready && m_ar_lock) update_reads <= update_reads + 1'b1;
+      if (update_lost_now) update_lost <= update_lost + 1'b1;
+      if (update_changed) update_changes <= update_changes + 1'b1;
+      if (update_changed && !recheck_ok) update_rejected <= 1'b1;
+    end
+  end
+
+  a_update_pairs :
+  assert property (@(posedge clk) disable iff (rst)
+    m_ar_valid && m_ar_lock |-> update_reads < 2 && update_reads == update_lost);
+
+  a_update_write_checked :
+  assert property (@(posedge clk) disable iff (rst)
+    m_aw_valid |-> update_changes < 2 && !update_rejected);
+
+  a_update_retry :
+  assert property (@(posedge clk) disable iff (rst)
+    !stale && (update_changed && (update_changes != 0 || !recheck_ok) || update_lost_now && update_lost != 0) |->
+      ##2 restart || finish && res_uretry && res_status == `GCR_ST_OK);
+
+  a_update_repeat :
+  assert property (@(posedge clk) disable iff (rst)
+    !stale && update_lost_now && update_lost == 0 |=> m_ar_valid && m_ar_lock || stale);
+
+  // RRESP other than EXOKAY to an exclusive read, and BRESP SLVERR or DECERR, are access faults
+  a_update_fault :
+  assert property (@(posedge clk) disable iff (rst)
+    !stale && (exclusive_r && m_r_resp != `GCR_RESP_EXOKAY || m_b_valid && m_b_ready && m_b_resp[1]) |->
+      ##2 restart || finish && !res_uretry && res_status == `GCR_ST_AF);
+
+  a_write_waits_b :
+  assert property (@(posedge clk) disable iff (rst) write_out |-> m_b_ready);
 
   // the lock marks the reads of an update only, and stays through its response
   a_lock_stable :
@@ -461,9 +537,17 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .m_aw_valid       (m_aw_valid),
   .m_aw_ready       (m_aw_ready),
   .m_aw_addr        (m_aw_addr),
+  .m_aw_data        (m_aw_data),
   .m_b_valid        (m_b_valid),
   .m_b_ready        (m_b_ready),
+  .m_b_resp         (m_b_resp),
   .m_fence_wait     (m_fence_wait),
+  .update_start     (update_start),
+  .update_value     (gwrite_reg ? gleaf_pte_reg : leaf_pte_reg),
+  .recheck_ok       (recheck_ok),
+  .finish           (state_reg == ST_FINISH),
+  .res_status       (res_status_reg),
+  .res_uretry       (res_uretry_reg),
   .private_walk     (private_reg),
   .updating         (state_reg == ST_UPDATE || state_reg == ST_UPDATE_WAIT),
   .m_r_data         (m_r_data),
