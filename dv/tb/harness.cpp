@@ -22,6 +22,8 @@ constexpr unsigned kPpnW = 44;
 constexpr unsigned kPaW = 56;
 constexpr unsigned kCauseW = 5;
 constexpr unsigned kGpaW = 50;
+constexpr int kExokay = 1;
+constexpr uint64_t kAdBits = kPteA | kPteD;
 
 class AdmissibleView : public MemoryView {
  public:
@@ -77,6 +79,7 @@ Harness::Harness(VerilatedContext* context_in, uint64_t seed)
   for (int c = 0; c < Point::ncores; c++) cores[c].core = c;
   fence_ports.resize(Point::ncores);
   axi.busy.assign(8, false);
+  axi.exclusive.assign(8, ExclusiveRead());
   xlat_fire_.assign(Point::ncores, false);
   rsp_fire_.assign(Point::ncores, false);
   top->clk = 0;
@@ -219,6 +222,19 @@ void Harness::step() {
     axi.ar_waiting = false;
     axi.ar_wait = 0;
     axi.busy.assign(8, false);
+    axi.exclusive.assign(8, ExclusiveRead());
+    axi.aw_taken.clear();
+    axi.w_taken.clear();
+    axi.b_current = -1;
+    axi.aw_waiting = false;
+    axi.w_waiting = false;
+    axi.aw_wait = 0;
+    axi.w_wait = 0;
+    for (AxiWrite& write : axi.writes) {
+      if (write.returned == ~0ull) write.returned = now;
+    }
+    b_pending_.clear();
+    writes_of_.clear();
     entropy.words.clear();
     entropy.word_cycle.clear();
     for (FencePort& port : fence_ports) {
@@ -351,6 +367,8 @@ void Harness::drive_core(CorePort& port) {
     r.priv = random() & 1;
     r.asid = random();
     r.domain = random();
+    r.adue = (r.va >> 62) & 1;
+    r.gadue = (r.va >> 63) & 1;
   }
   put_bits(top->s_xlat_valid, c, 1, valid ? 1 : 0);
   put_bits(top->s_xlat_tag, c * kTagW, kTagW, port.current_tag);
@@ -368,6 +386,8 @@ void Harness::drive_core(CorePort& port) {
   put_bits(top->s_xlat_satp_ppn, c * kPpnW, kPpnW, r.s1ppn);
   put_bits(top->s_xlat_hgatp_mode, c * kModeW, kModeW, r.gmode);
   put_bits(top->s_xlat_hgatp_ppn, c * kPpnW, kPpnW, r.gppn);
+  put_bits(top->s_xlat_adue, c, 1, r.adue);
+  put_bits(top->s_xlat_gadue, c, 1, r.gadue);
 
   switch (port.readiness) {
     case Readiness::Always: port.rsp_ready = true; break;
@@ -386,6 +406,11 @@ void Harness::drive_axi() {
     top->m_axi_rdata = 0;
     top->m_axi_rresp = 0;
     top->m_axi_rlast = 0;
+    top->m_axi_awready = 0;
+    top->m_axi_wready = 0;
+    top->m_axi_bvalid = 0;
+    top->m_axi_bid = 0;
+    top->m_axi_bresp = 0;
     return;
   }
   axi.arready = uniform(random) < axi.arready_probability || axi.ar_wait >= axi.arready_max_wait;
@@ -402,15 +427,78 @@ void Harness::drive_axi() {
       axi.current = axi.pending[pick];
       axi.pending.erase(axi.pending.begin() + pick);
       axi.presenting = true;
-      if (axi.value_at_return) axi.current.value = memory.current(axi.current.address);
+      if (axi.value_at_return) take_value(axi.current);
     }
   }
   top->m_axi_arready = axi.arready;
   top->m_axi_rvalid = axi.presenting;
   top->m_axi_rid = axi.presenting ? axi.current.id : (random() & 7);
   top->m_axi_rdata = axi.presenting ? axi.current.value.data : random();
-  top->m_axi_rresp = axi.presenting ? axi.current.value.resp : (random() & 3);
+  top->m_axi_rresp = axi.presenting ? axi.current.resp : (random() & 3);
   top->m_axi_rlast = axi.presenting ? 1 : (random() & 1);
+
+  // write channels
+  axi.awready = uniform(random) < axi.awready_probability || axi.aw_wait >= axi.arready_max_wait;
+  axi.wready = uniform(random) < axi.wready_probability || axi.w_wait >= axi.arready_max_wait;
+  if (axi.b_current < 0 && uniform(random) >= axi.bvalid_stall) {
+    int pick = -1;
+    for (size_t n = 0; n < b_pending_.size(); n++) {
+      const AxiWrite& write = axi.writes[b_pending_[n]];
+      if (write.due > now) continue;
+      if (pick < 0 || write.due < axi.writes[b_pending_[pick]].due) pick = (int)n;
+    }
+    if (pick >= 0) {
+      axi.b_current = b_pending_[pick];
+      b_pending_.erase(b_pending_.begin() + pick);
+    }
+  }
+  const AxiWrite* b = axi.b_current >= 0 ? &axi.writes[axi.b_current] : nullptr;
+  top->m_axi_awready = axi.awready;
+  top->m_axi_wready = axi.wready;
+  top->m_axi_bvalid = b != nullptr;
+  top->m_axi_bid = b ? b->id : (random() & 7);
+  top->m_axi_bresp = b ? b->resp : (random() & 3);
+}
+
+void Harness::take_value(AxiRead& read) {
+  read.value = memory.current(read.address);
+  read.resp = read.value.resp;
+  if (!read.lock) return;
+  if (read.value.bus_error()) {
+    read.resp = read.value.resp;
+  } else if (axi.exclusive_read_error.count(read.address)) {
+    read.resp = axi.exclusive_read_error.at(read.address);
+  } else {
+    read.resp = axi.exclusive_supported(read.address) ? kExokay : kRespOkay;
+  }
+  ExclusiveRead& exclusive = axi.exclusive[read.id & 7];
+  exclusive = ExclusiveRead();
+  exclusive.id = read.id;
+  exclusive.address = read.address;
+  exclusive.value = read.value.data;
+  exclusive.resp = read.resp;
+  exclusive.cache = read.cache;
+  exclusive.prot = read.prot;
+  exclusive.accept = read.accept;
+  exclusive.returned = ~0ull;
+  exclusive.monitor = read.resp == kExokay;
+  const std::vector<WordVersion>* versions = memory.history(read.address);
+  exclusive.versions = versions ? versions->size() : 0;
+}
+
+bool Harness::monitor_held(uint32_t id) const {
+  const ExclusiveRead& exclusive = axi.exclusive[id & 7];
+  if (!exclusive.monitor) return false;
+  const std::vector<WordVersion>* versions = memory.history(exclusive.address);
+  return (versions ? versions->size() : 0) == exclusive.versions;
+}
+
+void Harness::drop_monitor(uint32_t id) { axi.exclusive[id & 7].monitor = false; }
+
+void Harness::drop_monitors(uint64_t address) {
+  for (ExclusiveRead& exclusive : axi.exclusive) {
+    if (exclusive.address == (address & ~7ull)) exclusive.monitor = false;
+  }
 }
 
 void Harness::drive_entropy() {
@@ -440,8 +528,9 @@ void Harness::drive_entropy() {
 void Harness::sample() {
   if (in_reset) check_reset_outputs();
 
-  for (CorePort& port : cores) sample_core(port);
   sample_axi();
+  sample_axi_write();
+  for (CorePort& port : cores) sample_core(port);
 
   if (!in_reset && apb.psel && apb.penable && top->s_apb_pready) {
     apb.done = true;
@@ -514,12 +603,13 @@ void Harness::sample_core(CorePort& port) {
 
   bool rsp_valid = get_bits(top->s_xlat_rsp_valid, c, 1);
   if (in_reset) return;
-  uint64_t fields[6] = {get_bits(top->s_xlat_rsp_tag, c * kTagW, kTagW),
+  uint64_t fields[7] = {get_bits(top->s_xlat_rsp_tag, c * kTagW, kTagW),
                         get_bits(top->s_xlat_rsp_pa, c * kPaW, kPaW),
                         get_bits(top->s_xlat_rsp_fault, c, 1),
                         get_bits(top->s_xlat_rsp_cause, c * kCauseW, kCauseW),
                         get_bits(top->s_xlat_rsp_gpa, c * kGpaW, kGpaW),
-                        get_bits(top->s_xlat_rsp_implicit, c, 1)};
+                        get_bits(top->s_xlat_rsp_implicit, c, 1),
+                        get_bits(top->s_xlat_rsp_implicit_write, c, 1)};
   if (c == trace_core) {
     note("trace core %d: req valid %d ready %d | rsp valid %d ready %d tag %02llx pa %014llx "
          "fault %llu cause %llu",
@@ -529,7 +619,7 @@ void Harness::sample_core(CorePort& port) {
   }
   if (port.rsp_pending && check_rsp_stable) {
     bool same = rsp_valid;
-    for (int n = 0; n < 6 && same; n++) same = fields[n] == port.rsp_last[n];
+    for (int n = 0; n < 7 && same; n++) same = fields[n] == port.rsp_last[n];
     if (!same) {
       fail("core %d: response changed or dropped while not accepted (tag %02llx)", c,
            (unsigned long long)port.rsp_last[0]);
@@ -539,7 +629,7 @@ void Harness::sample_core(CorePort& port) {
   if (!rsp_valid) return;
   if (!port.rsp_ready) {
     port.rsp_pending = true;
-    for (int n = 0; n < 6; n++) port.rsp_last[n] = fields[n];
+    for (int n = 0; n < 7; n++) port.rsp_last[n] = fields[n];
     return;
   }
   Outcome seen;
@@ -548,6 +638,7 @@ void Harness::sample_core(CorePort& port) {
   seen.cause = (uint32_t)fields[3];
   seen.gpa = fields[4];
   seen.implicit = fields[5];
+  seen.implicit_write = fields[6];
   respond(port, (uint32_t)fields[0], seen);
 }
 
@@ -565,6 +656,7 @@ void Harness::respond(CorePort& port, uint32_t tag, const Outcome& seen) {
   completion.seen = seen;
   AdmissibleView view(*this, completion.accept, now, completion.request);
   completion.expected = translate_all(completion.request, view, model);
+  adjust_for_slave(completion);
   completion.matched = false;
   for (const Outcome& expected : completion.expected) {
     completion.matched = completion.matched || same_response(expected, seen);
@@ -585,6 +677,19 @@ void Harness::respond(CorePort& port, uint32_t tag, const Outcome& seen) {
          (unsigned long long)completion.latency(), completion.request.describe().c_str(),
          seen.describe().c_str());
   }
+  auto attributed = writes_of_.find(completion.id);
+  if (attributed != writes_of_.end()) {
+    for (int index : attributed->second) {
+      const AxiWrite& write = axi.writes[index];
+      if (write.returned > now) {
+        fail("core %d tag %02x: response before the B response of its A/D write to %llx "
+             "(ID %u, accepted %llu)",
+             port.core, tag, (unsigned long long)write.address, write.id,
+             (unsigned long long)write.accept);
+      }
+    }
+    writes_of_.erase(attributed);
+  }
   if (on_response) on_response(completion);
 }
 
@@ -595,7 +700,8 @@ void Harness::sample_axi() {
   uint64_t payload[4] = {top->m_axi_arid, top->m_axi_araddr,
                          ((uint64_t)top->m_axi_arlen << 16) | ((uint64_t)top->m_axi_arsize << 8) |
                              ((uint64_t)top->m_axi_arburst << 4),
-                         top->m_axi_arprot};
+                         ((uint64_t)top->m_axi_arlock << 8) | ((uint64_t)top->m_axi_arcache << 4) |
+                             top->m_axi_arprot};
   if (axi.ar_waiting) {
     bool same = arvalid;
     for (int n = 0; n < 4 && same; n++) same = payload[n] == axi.ar_last[n];
@@ -610,9 +716,10 @@ void Harness::sample_axi() {
     if (top->m_axi_arsize != 3) fail("ARSIZE %u, expected 3", top->m_axi_arsize);
     if (top->m_axi_arburst != 1) fail("ARBURST %u, expected 1 (INCR)", top->m_axi_arburst);
     if (top->m_axi_arprot != 1) fail("ARPROT %u, expected 1", top->m_axi_arprot);
+    if (top->m_axi_arcache != 3) fail("ARCACHE %u, expected 3", top->m_axi_arcache);
     if (id >= (uint32_t)Point::nwalkers) fail("ARID %u not below NWALKERS", id);
     if (address & 7) fail("ARADDR %llx not 8-byte aligned", (unsigned long long)address);
-    if (axi.busy[id & 7]) fail("second read outstanding on ARID %u", id);
+    if (axi.busy[id & 7]) fail("second transaction outstanding on ARID %u", id);
     AxiRead read;
     read.id = id;
     read.address = address;
@@ -621,7 +728,17 @@ void Harness::sample_axi() {
                (axi.latency_max > axi.latency_min
                     ? random() % (uint64_t)(axi.latency_max - axi.latency_min + 1)
                     : 0);
-    read.value = memory.current(address);
+    read.lock = top->m_axi_arlock;
+    read.cache = top->m_axi_arcache;
+    read.prot = top->m_axi_arprot;
+    if (read.lock) {
+      axi.exclusive_reads++;
+      // the ID's monitor goes with a new exclusive read, and its value is taken below
+      axi.exclusive[id & 7] = ExclusiveRead();
+      axi.exclusive[id & 7].id = id;
+      axi.exclusive[id & 7].address = address;
+    }
+    take_value(read);
     axi.pending.push_back(read);
     axi.busy[id & 7] = true;
     axi.reads_at[address]++;
@@ -640,6 +757,167 @@ void Harness::sample_axi() {
     }
     axi.busy[axi.current.id & 7] = false;
     axi.presenting = false;
+    if (axi.current.lock) {
+      ExclusiveRead& exclusive = axi.exclusive[axi.current.id & 7];
+      exclusive.returned = now;
+      if (on_exclusive_read) on_exclusive_read(exclusive);
+    }
+  }
+}
+
+void Harness::sample_axi_write() {
+  if (in_reset) return;
+  if (!top->m_axi_bready) fail("m_axi_bready low outside reset");
+
+  // write address
+  bool awvalid = top->m_axi_awvalid;
+  uint64_t aw[4] = {top->m_axi_awid, top->m_axi_awaddr,
+                    ((uint64_t)top->m_axi_awlen << 16) | ((uint64_t)top->m_axi_awsize << 8) |
+                        ((uint64_t)top->m_axi_awburst << 4),
+                    ((uint64_t)top->m_axi_awlock << 8) | ((uint64_t)top->m_axi_awcache << 4) |
+                        top->m_axi_awprot};
+  if (axi.aw_waiting) {
+    bool same = awvalid;
+    for (int n = 0; n < 4 && same; n++) same = aw[n] == axi.aw_last[n];
+    if (!same) fail("AW changed or dropped before awready");
+  }
+  axi.aw_waiting = awvalid && !axi.awready;
+  axi.aw_wait = axi.aw_waiting ? axi.aw_wait + 1 : 0;
+  if (axi.aw_waiting) {
+    for (int n = 0; n < 4; n++) axi.aw_last[n] = aw[n];
+  }
+  if (awvalid && axi.awready) {
+    uint32_t id = top->m_axi_awid;
+    uint64_t address = top->m_axi_awaddr;
+    if (top->m_axi_awlen != 0) fail("AWLEN %u, expected 0", top->m_axi_awlen);
+    if (top->m_axi_awsize != 3) fail("AWSIZE %u, expected 3", top->m_axi_awsize);
+    if (top->m_axi_awburst != 1) fail("AWBURST %u, expected 1 (INCR)", top->m_axi_awburst);
+    if (top->m_axi_awprot != 1) fail("AWPROT %u, expected 1", top->m_axi_awprot);
+    if (top->m_axi_awcache != 3) fail("AWCACHE %u, expected 3", top->m_axi_awcache);
+    if (top->m_axi_awlock != 1) fail("AWLOCK %u, expected 1 (exclusive)", top->m_axi_awlock);
+    if (id >= (uint32_t)Point::nwalkers) fail("AWID %u not below NWALKERS", id);
+    if (address & 7) fail("AWADDR %llx not 8-byte aligned", (unsigned long long)address);
+    if (axi.busy[id & 7]) fail("write address on AWID %u with a transaction outstanding", id);
+    axi.busy[id & 7] = true;
+    int index;
+    if (!axi.w_taken.empty()) {
+      index = axi.w_taken.front();
+      axi.w_taken.pop_front();
+    } else {
+      index = (int)axi.writes.size();
+      axi.writes.push_back(AxiWrite());
+      axi.aw_taken.push_back(index);
+    }
+    AxiWrite& write = axi.writes[index];
+    write.id = id;
+    write.address = address;
+    write.cache = top->m_axi_awcache;
+    write.prot = top->m_axi_awprot;
+    write.lock = top->m_axi_awlock;
+    write.aw_accept = now;
+    if (write.w_accept != ~0ull) accept_write(index);
+  }
+
+  // write data
+  bool wvalid = top->m_axi_wvalid;
+  uint64_t w[3] = {top->m_axi_wdata, top->m_axi_wstrb, top->m_axi_wlast};
+  if (axi.w_waiting) {
+    bool same = wvalid;
+    for (int n = 0; n < 3 && same; n++) same = w[n] == axi.w_last[n];
+    if (!same) fail("W changed or dropped before wready");
+  }
+  axi.w_waiting = wvalid && !axi.wready;
+  axi.w_wait = axi.w_waiting ? axi.w_wait + 1 : 0;
+  if (axi.w_waiting) {
+    for (int n = 0; n < 3; n++) axi.w_last[n] = w[n];
+  }
+  if (wvalid && axi.wready) {
+    if (top->m_axi_wstrb != 0xff) fail("WSTRB %02x, expected ff", top->m_axi_wstrb);
+    if (top->m_axi_wlast != 1) fail("WLAST %u, expected 1", top->m_axi_wlast);
+    int index;
+    if (!axi.aw_taken.empty()) {
+      index = axi.aw_taken.front();
+      axi.aw_taken.pop_front();
+    } else {
+      index = (int)axi.writes.size();
+      axi.writes.push_back(AxiWrite());
+      axi.w_taken.push_back(index);
+    }
+    AxiWrite& write = axi.writes[index];
+    write.data = top->m_axi_wdata;
+    write.strobe = top->m_axi_wstrb;
+    write.w_accept = now;
+    if (write.aw_accept != ~0ull) accept_write(index);
+  }
+
+  // write response
+  if (axi.b_current >= 0) {
+    AxiWrite& write = axi.writes[axi.b_current];
+    write.returned = now;
+    axi.busy[write.id & 7] = false;
+    if (write.resp == kExokay) axi.writes_landed++;
+    axi.b_current = -1;
+  }
+}
+
+void Harness::accept_write(int index) {
+  AxiWrite& write = axi.writes[index];
+  write.accept = now;
+  write.due = now + axi.latency_min +
+              (axi.latency_max > axi.latency_min
+                   ? random() % (uint64_t)(axi.latency_max - axi.latency_min + 1)
+                   : 0);
+  axi.writes_accepted++;
+  b_pending_.push_back(index);
+  if (on_exclusive_write) on_exclusive_write(write);
+
+  // the write pairs with this ID's last exclusive read
+  ExclusiveRead& exclusive = axi.exclusive[write.id & 7];
+  bool paired = exclusive.returned != ~0ull && exclusive.resp == kExokay &&
+                exclusive.address == write.address;
+  if (!paired) {
+    fail("write on ID %u to %llx (data %016llx) without an EXOKAY exclusive read of that address "
+         "on its ID (last exclusive read %llx, RRESP %d)",
+         write.id, (unsigned long long)write.address, (unsigned long long)write.data,
+         (unsigned long long)exclusive.address, exclusive.resp);
+    axi.write_failures++;
+  } else if (write.cache != exclusive.cache || write.prot != exclusive.prot) {
+    fail("write on ID %u to %llx: AWCACHE %u AWPROT %u, its exclusive read had ARCACHE %u "
+         "ARPROT %u",
+         write.id, (unsigned long long)write.address, write.cache, write.prot, exclusive.cache,
+         exclusive.prot);
+    axi.write_failures++;
+  }
+  bool held = paired && monitor_held(write.id);
+  write.before = memory.current(write.address).data;
+
+  // only A, and D, may be added to the value of the exclusive read
+  if (paired && ((write.data & ~kAdBits) != (exclusive.value & ~kAdBits) ||
+                 (exclusive.value & ~write.data & kAdBits) || !(write.data & kPteA))) {
+    fail("write on ID %u to %llx: data %016llx is not the value of its exclusive read %016llx "
+         "with A (and D) set; memory %016llx",
+         write.id, (unsigned long long)write.address, (unsigned long long)write.data,
+         (unsigned long long)exclusive.value, (unsigned long long)write.before);
+    axi.write_failures++;
+  }
+  if (held && check_writes) check_write(write);
+
+  // slave response
+  auto error = axi.write_error.find(write.address);
+  if (error != axi.write_error.end()) {
+    write.resp = error->second;
+    axi.write_errors++;
+  } else if (!axi.exclusive_supported(write.address) || !held) {
+    write.resp = kRespOkay;
+    axi.writes_lost++;
+  } else {
+    write.resp = kExokay;
+    write.applied = true;
+  }
+  exclusive.monitor = false;
+  if (write.applied) {
+    int scope = write.candidate >= 0 ? scope_of_write(completions_[write.candidate], write) : -1;
+    memory.write(write.address, write.data, now, scope);
   }
 }
 
@@ -654,6 +932,9 @@ void Harness::check_reset_outputs() {
   if (top->s_entropy_ready) fail("s_entropy_ready high in reset");
   if (top->m_axi_arvalid) fail("m_axi_arvalid high in reset");
   if (top->m_axi_rready) fail("m_axi_rready high in reset");
+  if (top->m_axi_awvalid) fail("m_axi_awvalid high in reset");
+  if (top->m_axi_wvalid) fail("m_axi_wvalid high in reset");
+  if (top->m_axi_bready) fail("m_axi_bready high in reset");
   if (top->s_apb_pready) fail("s_apb_pready high in reset");
 }
 
@@ -676,6 +957,187 @@ void Harness::check_watchdog() {
       }
     }
   }
+}
+
+// a write is allowed for a request when it is the model's next write from memory as it
+// is now, or a write of one of the request's admissible translations whose earlier writes
+// have all landed. The second form covers a walk over a table value since replaced, and a
+// write that changes nothing: the exclusive read found a value that already had the bits,
+// from another walk or a table rewrite, and the update still writes it back.
+bool Harness::allowed_for(const Completion& completion, uint64_t address, uint64_t value,
+                          int& stage) const {
+  const Request& request = completion.request;
+  auto enabled = [&](int write_stage) {
+    return write_stage == kStageG ? request.gadue : request.adue;
+  };
+  std::vector<PteWrite> next = gcr::next_writes(request, memory, model);
+  if (!next.empty() && next[0].address == address && next[0].new_value == value &&
+      enabled(next[0].stage)) {
+    stage = next[0].stage;
+    return true;
+  }
+  AdmissibleView view(*this, completion.accept, now, request);
+  std::vector<Outcome> outcomes = translate_all(request, view, model);
+  for (const Outcome& outcome : outcomes) {
+    for (size_t k = 0; k < outcome.writes.size(); k++) {
+      const PteWrite& write = outcome.writes[k];
+      bool same = write.new_value == value || value == memory.read(address);
+      if (write.address == address && same && enabled(write.stage)) {
+        stage = write.stage;
+        return true;
+      }
+      uint64_t bits = write.new_value & kAdBits;
+      if ((memory.read(write.address) & bits) != bits) break;
+    }
+  }
+  return false;
+}
+
+void Harness::check_write(AxiWrite& write) {
+  std::vector<int> allowing;
+  int stage = kStageFirst;
+  for (const CorePort& port : cores) {
+    for (const auto& entry : port.outstanding) {
+      const Completion& completion = completions_[entry.second];
+      if (!completion.request.adue && !completion.request.gadue) continue;
+      int one = kStageFirst;
+      if (allowed_for(completion, write.address, write.data, one)) {
+        if (allowing.empty()) stage = one;
+        allowing.push_back(completion.id);
+      }
+    }
+  }
+  if (allowing.empty()) {
+    axi.write_failures++;
+    int enabled = 0;
+    for (const CorePort& port : cores) {
+      for (const auto& entry : port.outstanding) {
+        const Request& request = completions_[entry.second].request;
+        enabled += request.adue || request.gadue;
+      }
+    }
+    fail("A/D write that no outstanding request allows: ID %u address %llx data %016llx, "
+         "memory %016llx (%d outstanding requests with an enable set)",
+         write.id, (unsigned long long)write.address, (unsigned long long)write.data,
+         (unsigned long long)write.before, enabled);
+    int shown = 0;
+    for (const CorePort& port : cores) {
+      for (const auto& entry : port.outstanding) {
+        const Completion& completion = completions_[entry.second];
+        if ((!completion.request.adue && !completion.request.gadue) || shown >= 4) continue;
+        shown++;
+        std::vector<PteWrite> next = gcr::next_writes(completion.request, memory, model);
+        note("    core %d tag %02x: %s next write %s", completion.core, completion.tag,
+             completion.request.describe().c_str(),
+             next.empty() ? "none" : next[0].describe().c_str());
+      }
+    }
+    return;
+  }
+  write.checked = true;
+  write.candidate = allowing[0];
+  write.stage = stage;
+  if (allowing.size() == 1) {
+    write.request = allowing[0];
+    writes_of_[allowing[0]].push_back((int)(&write - &axi.writes[0]));
+  }
+  if (verbose) {
+    note("A/D write ID %u %llx: %016llx -> %016llx for %zu request(s)", write.id,
+         (unsigned long long)write.address, (unsigned long long)write.before,
+         (unsigned long long)write.data, allowing.size());
+  }
+}
+
+// the translations that an A/D write changes, so that the value before it stays
+// admissible until a fence retires it, as a table write by software would
+int Harness::scope_of_write(const Completion& completion, const AxiWrite& write) {
+  const Request& request = completion.request;
+  WriteScope scope;
+  scope.domain = request.domain;
+  scope.asid = request.asid;
+  scope.vmid = request.virt ? request.vmid : 0;
+  scope.global = (write.data & kPteG) != 0;
+  scope.leaf = true;
+  if (write.stage == kStageFirst) {
+    scope.kind = kind_of(request) == kKindVS ? kKindVS : kKindS;
+    Outcome outcome = translate(request, memory, model);
+    int level = outcome.s1size;
+    uint64_t span = 1ull << (12 + 9 * level);
+    scope.first = request.va & ~(span - 1);
+    scope.last = scope.first + span - 1;
+    return new_scope(scope);
+  }
+  scope.kind = kKindG;
+  scope.global = false;
+  scope.first = 0;
+  scope.last = ~0ull;
+  Space space;
+  space.mode = request.gmode;
+  space.g_stage = true;
+  space.root = request.gppn & ~3ull;
+  for (const Mapping& mapping : tables.mappings(space)) {
+    if (tables.pte_address(space, mapping.va, mapping.level, false) == write.address) {
+      uint64_t span = 1ull << (12 + 9 * mapping.level);
+      scope.first = mapping.va & ~(span - 1);
+      scope.last = scope.first + span - 1;
+      break;
+    }
+  }
+  return new_scope(scope);
+}
+
+int Harness::faulting_write(const Outcome& outcome) const {
+  for (size_t k = 0; k < outcome.writes.size(); k++) {
+    uint64_t address = outcome.writes[k].address;
+    if (memory.current(address).bus_error() || axi.exclusive_read_error.count(address) ||
+        !axi.exclusive_supported(address) || axi.write_error.count(address)) {
+      return (int)k;
+    }
+  }
+  return -1;
+}
+
+// an update that meets a slave without exclusive support, a bus error or an injected
+// error ends in an access fault with the cause of the request's access type
+void Harness::adjust_for_slave(Completion& completion) const {
+  std::vector<Outcome> added;
+  for (Outcome& outcome : completion.expected) {
+    int k = faulting_write(outcome);
+    if (k < 0) continue;
+    Outcome fault;
+    fault.fault = true;
+    fault.status = kAccessFault;
+    fault.cause = cause_for(completion.request.access, kAccessFault);
+    fault.kind = outcome.kind;
+    // a bus error written into the table while the request was in flight may have come
+    // after its update, so the update's own outcome stays admissible
+    const std::vector<WordVersion>* versions = memory.history(outcome.writes[k].address);
+    if (versions && versions->back().time > completion.accept) {
+      added.push_back(fault);
+    } else {
+      outcome = fault;
+    }
+  }
+  completion.expected.insert(completion.expected.end(), added.begin(), added.end());
+}
+
+std::vector<PteWrite> Harness::next_writes(const Request& request) const {
+  return gcr::next_writes(request, memory, model);
+}
+
+void Harness::clear_ad_share(unsigned a_clear, unsigned d_clear) {
+  AdClearing clearing;
+  clearing.first.a_clear = a_clear;
+  clearing.first.d_clear = d_clear;
+  clearing.g_leaf = clearing.first;
+  clearing.g_tables = clearing.first;
+  clearing.seed = random();
+  tables.set_ad_clearing(clearing);
+}
+
+void Harness::random_enables(Request& request) {
+  request.adue = uniform(random) < adue_probability;
+  request.gadue = uniform(random) < gadue_probability;
 }
 
 int Harness::fence_covers(const FenceRecord& fence, const WriteScope& scope, bool napot,

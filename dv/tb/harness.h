@@ -66,7 +66,7 @@ struct CorePort {
   bool valid_in_reset = false;
   // response stability check state
   bool rsp_pending = false;
-  uint64_t rsp_last[6] = {0, 0, 0, 0, 0, 0};
+  uint64_t rsp_last[7] = {0, 0, 0, 0, 0, 0, 0};
   uint64_t present_since = 0;
   uint64_t accepted_count = 0;
   uint64_t completed_count = 0;
@@ -79,6 +79,47 @@ struct AxiRead {
   uint64_t due = 0;
   uint64_t returned = 0;
   ReadValue value;
+  bool lock = false;
+  unsigned cache = 0;
+  unsigned prot = 0;
+  int resp = kRespOkay;  // RRESP given: EXOKAY (1) for a good exclusive read
+};
+
+// an exclusive read and the monitor it set on its ID
+struct ExclusiveRead {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint64_t value = 0;  // data returned
+  int resp = kRespOkay;
+  unsigned cache = 0;
+  unsigned prot = 0;
+  uint64_t accept = 0;
+  uint64_t returned = ~0ull;
+  bool monitor = false;
+  size_t versions = 0;  // history length of the word when the value was taken
+};
+
+// one write from its first handshake to its B response
+struct AxiWrite {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint64_t data = 0;
+  unsigned strobe = 0;
+  unsigned cache = 0;
+  unsigned prot = 0;
+  bool lock = false;
+  uint64_t aw_accept = ~0ull;
+  uint64_t w_accept = ~0ull;
+  uint64_t accept = ~0ull;  // the later of the two
+  uint64_t due = 0;
+  uint64_t returned = ~0ull;
+  int resp = kRespOkay;  // BRESP given
+  bool applied = false;
+  bool checked = false;  // passed the write check
+  uint64_t before = 0;   // memory value at acceptance
+  int request = -1;      // completion id, when exactly one outstanding request allows it
+  int candidate = -1;    // completion id of the first request that allows it
+  int stage = kStageFirst;
 };
 
 struct AxiSlave {
@@ -86,9 +127,42 @@ struct AxiSlave {
   int latency_max = 200;
   double arready_probability = 0.8;
   double rvalid_stall = 0.2;
-  // arready is forced high once a valid address has waited this many cycles
+  double awready_probability = 0.8;
+  double wready_probability = 0.8;
+  double bvalid_stall = 0.2;
+  // exclusive support and injected errors, by 8-byte word address
+  std::vector<std::pair<uint64_t, uint64_t>> no_exclusive;  // ranges, first and last byte
+  std::map<uint64_t, int> exclusive_read_error;  // RRESP of exclusive reads only
+  std::map<uint64_t, int> write_error;           // BRESP
+  std::vector<ExclusiveRead> exclusive;          // last exclusive read of each ID
+  std::vector<AxiWrite> writes;                  // every write, in order of acceptance
+  std::deque<int> aw_taken;                      // writes whose W is still to come
+  std::deque<int> w_taken;                       // writes whose AW is still to come
+  int b_current = -1;
+  bool awready = false;
+  bool wready = false;
+  bool aw_waiting = false;
+  bool w_waiting = false;
+  uint64_t aw_last[4] = {0, 0, 0, 0};
+  uint64_t w_last[3] = {0, 0, 0};
+  uint64_t exclusive_reads = 0;
+  uint64_t writes_accepted = 0;
+  uint64_t writes_landed = 0;  // written, answered EXOKAY
+  uint64_t writes_lost = 0;    // monitor lost or no exclusive support, answered OKAY
+  uint64_t write_errors = 0;   // answered SLVERR or DECERR
+  uint64_t write_failures = 0; // writes that the model does not allow
+  bool exclusive_supported(uint64_t address) const {
+    for (const auto& range : no_exclusive) {
+      if (address >= range.first && address <= range.second) return false;
+    }
+    return true;
+  }
+  // arready (awready, wready) is forced high once a valid address (data) has waited
+  // this many cycles
   int arready_max_wait = 1 << 30;
   int ar_wait = 0;
+  int aw_wait = 0;
+  int w_wait = 0;
   bool arready = false;
   std::vector<bool> busy;
   std::vector<AxiRead> pending;
@@ -266,6 +340,36 @@ class Harness {
   std::vector<FencePort> fence_ports;
   std::vector<FenceRecord> fence_log;
 
+  // hardware A/D update. The hooks run before the slave acts, so a test may
+  // rewrite the PTE or drop the monitor there: on_exclusive_read at the R handshake
+  // of an exclusive read, on_exclusive_write once AW and W of a write are both taken.
+  // A write to `memory` by a test clears every monitor on that word.
+  std::function<void(const ExclusiveRead&)> on_exclusive_read;
+  std::function<void(const AxiWrite&)> on_exclusive_write;
+  bool monitor_held(uint32_t id) const;
+  void drop_monitor(uint32_t id);
+  void drop_monitors(uint64_t address);
+  // no exclusive support in [first, last]: exclusive reads there answer OKAY
+  void no_exclusive_support(uint64_t first, uint64_t last) {
+    axi.no_exclusive.push_back({first, last});
+  }
+  // the first of a translation's A/D writes that would get an access fault from
+  // the slave as now configured (exclusive read OKAY or error, or a write error), or -1
+  int faulting_write(const Outcome& outcome) const;
+  // the model's next A/D write for a request, from memory as it is now
+  std::vector<PteWrite> next_writes(const Request& request) const;
+  uint64_t writes_landed() const { return axi.writes_landed; }
+  uint64_t write_failures() const { return axi.write_failures; }
+  // check every accepted write against the model (off only for tests of the slave itself)
+  bool check_writes = true;
+
+  // share of leaves built with A or D clear at each stage, in percent
+  void clear_ad_share(unsigned a_clear, unsigned d_clear);
+  // adue and gadue drawn at random per request by random_enables
+  double adue_probability = 0.5;
+  double gadue_probability = 0.5;
+  void random_enables(Request& request);
+
   // per-cycle hook run after sampling, before the clock edge
   std::function<void()> on_cycle;
   // per-response hook
@@ -279,6 +383,14 @@ class Harness {
   void sample_core(CorePort& port);
   void drive_axi();
   void sample_axi();
+  void sample_axi_write();
+  void take_value(AxiRead& read);
+  void accept_write(int index);
+  void check_write(AxiWrite& write);
+  bool allowed_for(const Completion& completion, uint64_t address, uint64_t value,
+                   int& stage) const;
+  int scope_of_write(const Completion& completion, const AxiWrite& write);
+  void adjust_for_slave(Completion& completion) const;
   void drive_entropy();
   void check_reset_outputs();
   void check_watchdog();
@@ -301,6 +413,8 @@ class Harness {
   std::vector<bool> rsp_fire_;
   bool ar_fire_ = false;
   bool r_fire_ = false;
+  std::map<int, std::vector<int>> writes_of_;  // completion id -> attributed writes
+  std::vector<int> b_pending_;
   bool entropy_fire_ = false;
 };
 

@@ -73,6 +73,14 @@ int main(int argc, char** argv) {
               Point::l2_entries, Point::l2_ways, Point::nwalkers, Point::ndomains,
               Point::sp_entries, Point::pwc_entries);
   test->function(*harness);
+  const AxiSlave& axi = harness->axi;
+  if (axi.writes_accepted) {
+    std::printf("A/D writes: %llu accepted, %llu landed, %llu lost, %llu answered with an error, "
+                "%llu not allowed\n",
+                (unsigned long long)axi.writes_accepted, (unsigned long long)axi.writes_landed,
+                (unsigned long long)axi.writes_lost, (unsigned long long)axi.write_errors,
+                (unsigned long long)axi.write_failures);
+  }
   bool failed = harness->failed();
   uint64_t cycles = harness->now;
   std::printf("%s %s seed %llu (%llu cycles, %d errors, %llu assertion failures)\n",

@@ -12,6 +12,8 @@ Request make_request(const Context& context, uint64_t va, const RequestBits& bit
   request.sum = bits.sum;
   request.mxr = bits.mxr;
   request.gmxr = bits.gmxr;
+  request.adue = bits.adue;
+  request.gadue = bits.gadue;
   request.virt = context.virt;
   request.asid = context.asid;
   request.vmid = context.vmid;

@@ -29,6 +29,8 @@ struct RequestBits {
   bool sum = false;
   bool mxr = false;
   bool gmxr = false;
+  bool adue = false;
+  bool gadue = false;
 };
 
 Request make_request(const Context& context, uint64_t va, const RequestBits& bits);

@@ -91,7 +91,9 @@ struct FenceWorld {
         g_only.context = world.guest(domain, kModeBare, kModeSv39);
         spaces.push_back(g_only);
       }
-      // global pages shared by the domain's first-stage spaces
+      // global pages shared by the domain's first-stage spaces, with A and D as given
+      AdClearing clearing = h.tables.ad_clearing();
+      h.tables.set_ad_clearing(AdClearing());
       for (int n = 0; n < 3; n++) {
         uint64_t va = (h.random() & ((1ull << 37) - 1)) & ~0xfffull;
         uint64_t target = two_stage ? world.fresh_gppn(spaces[first].context, 0) : world.fresh_ppn(0);
@@ -106,6 +108,8 @@ struct FenceWorld {
           spaces[s].pages.push_back(Page{va, 0, true, target});
         }
       }
+      if (clearing.enabled()) clearing.seed = h.random();
+      h.tables.set_ad_clearing(clearing);
       for (size_t s = first; s < spaces.size(); s++) {
         for (int n = 0; n < pages; n++) add_page(spaces[s]);
       }
@@ -154,11 +158,19 @@ struct FenceWorld {
     bits.mxr = h.random() & 1;
     uint64_t span = page.napot ? kNapotBytes : 1ull << (12 + 9 * page.level);
     napot_requests += page.napot || page.g_napot;
-    return make_request(space.context, page.va + (h.random() % span & ~7ull), bits);
+    Request request = make_request(space.context, page.va + (h.random() % span & ~7ull), bits);
+    h.random_enables(request);
+    return request;
   }
 
   // rewrite one leaf (first stage, or G stage of a VS page or kind G space)
   // global pages stay the same in every space, so only their G leaf changes
+  // a rewritten leaf gets A or D clear as often as a built one
+  uint64_t thinned(uint64_t flags, bool g_stage) {
+    const AdClearing& clearing = h.tables.ad_clearing();
+    return h.tables.thin_ad(flags, g_stage ? clearing.g_leaf : clearing.first);
+  }
+
   WriteScope rewrite() {
     Space* chosen = nullptr;
     Page* chosen_page = nullptr;
@@ -176,13 +188,13 @@ struct FenceWorld {
     // a 64 KiB range is rewritten whole, its sixteen PTEs alike
     bool range = g_write ? page.g_napot : page.napot;
     if (g_write && range) {
-      uint64_t value = make_napot_pte(world.fresh_napot_ppn(), kGuestData);
+      uint64_t value = make_napot_pte(world.fresh_napot_ppn(), thinned(kGuestData, true));
       for (uint64_t k = 0; k < 16; k++) {
         scoped_write_g(h, world, context, ((page.gppn & ~kNapotPpnMask) + k) << 12, 0, value);
       }
     } else if (g_write) {
       scoped_write_g(h, world, context, page.gppn << 12, page.level,
-                     make_pte(world.fresh_ppn(page.level), kGuestData));
+                     make_pte(world.fresh_ppn(page.level), thinned(kGuestData, true)));
     } else if (context.virt && context.s1mode != kModeBare && range) {
       uint64_t gppn = world.fresh_napot_gppn(context);
       if (page.g_napot) {
@@ -192,20 +204,22 @@ struct FenceWorld {
           world.map_g(context, (gppn + k) << 12, 0, world.fresh_ppn(0), kGuestData);
         }
       }
-      scoped_write_range(h, world, context, page.va, make_napot_pte(gppn, random_flags(h)));
+      scoped_write_range(h, world, context, page.va,
+                         make_napot_pte(gppn, thinned(random_flags(h), false)));
       page.gppn = gppn;
     } else if (context.virt && context.s1mode != kModeBare) {
       uint64_t gppn = world.fresh_gppn(context, page.level);
       world.map_g(context, gppn << 12, page.level, world.fresh_ppn(page.level), kGuestData);
-      scoped_write(h, world, context, page.va, page.level, make_pte(gppn, random_flags(h)), true);
+      scoped_write(h, world, context, page.va, page.level,
+                   make_pte(gppn, thinned(random_flags(h), false)), true);
       page.gppn = gppn;
       page.g_napot = false;
     } else if (range) {
-      uint64_t flags = context.virt ? kGuestData : random_flags(h);
+      uint64_t flags = thinned(context.virt ? kGuestData : random_flags(h), context.virt);
       uint64_t value = make_napot_pte(world.fresh_napot_ppn(), flags);
       scoped_write_range(h, world, context, page.va, value);
     } else {
-      uint64_t flags = context.virt ? kGuestData : random_flags(h);
+      uint64_t flags = thinned(context.virt ? kGuestData : random_flags(h), context.virt);
       scoped_write(h, world, context, page.va, page.level,
                    make_pte(world.fresh_ppn(page.level), flags), true);
     }
@@ -310,6 +324,28 @@ uint64_t attempt_reads(const Request& request) {
   return first * (g + 1) + g;
 }
 
+// exclusive pairs that the updates of one walk can take, as for constant-time walks
+uint64_t update_pairs(const Request& request) {
+  if (!request.adue && !request.gadue) return 0;
+  if (!request.virt || request.s1mode == kModeBare) return 1;
+  return (request.s1mode == kModeSv48 ? 4 : 3) + 3;
+}
+
+// reads and writes of one attempt; the slave answers a write as late as a read
+uint64_t attempt_accesses(const Request& request) {
+  return attempt_reads(request) + 2 * update_pairs(request);
+}
+
+// a write of the slave answered OKAY (lost monitor) while the request was in flight: the
+// pair is repeated, which the bound does not cover
+bool saw_lost_write(const Harness& h, const Completion& c) {
+  for (const AxiWrite& write : h.axi.writes) {
+    bool during = write.accept >= c.accept && write.accept <= c.respond;
+    if (during && write.resp == kRespOkay) return true;
+  }
+  return false;
+}
+
 // response-time bound under fences (Fences, Latency and progress) for a request
 // whose core takes every response in the cycle it is offered and that is never
 // answered with a retry
@@ -334,8 +370,9 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
   h.axi.value_at_return = true;
   // memory with a worst case of 200 cycles from address to data beat: no data stall,
   // and reads due together return one a cycle, so the latest is NWALKERS - 1 behind;
-  // a read address waits at most four cycles for arready
+  // a read or write address, and write data, waits at most four cycles for its ready
   h.axi.rvalid_stall = 0.0;
+  h.axi.bvalid_stall = 0.0;
   h.axi.latency_max = 200 - (Point::nwalkers - 1);
   h.axi.arready_max_wait = 4;
   ResponseBound bound;
@@ -343,7 +380,9 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
   bound.lar = 4;
   for (const FenceWorld::Space& space : fw.spaces) {
     Request probe = make_request(space.context, 0, kLoad);
-    bound.nmax = std::max(bound.nmax, attempt_reads(probe));
+    probe.adue = true;
+    probe.gadue = true;
+    bound.nmax = std::max(bound.nmax, attempt_accesses(probe));
   }
   h.watchdog = bound.t(bound.nmax);
   h.note("response-time bound: Tr %llu, Tw(Nmax) %llu, Tb %llu, Tq %llu, T(Nmax %llu) %llu; "
@@ -424,13 +463,20 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
   uint64_t checked = 0, over = 0, uncovered = 0, worst_ratio_num = 0, worst_ratio_den = 1;
   for (const Completion& c : h.completions()) {
     if (!c.done || c.core % 2) continue;
-    uint64_t limit = bound.t(attempt_reads(c.request));
+    uint64_t limit = bound.t(attempt_accesses(c.request));
     checked++;
     if (c.latency() * worst_ratio_den > worst_ratio_num * limit) {
       worst_ratio_num = c.latency();
       worst_ratio_den = limit;
     }
     if (c.latency() <= limit) continue;
+    if (saw_lost_write(h, c)) {
+      uncovered++;
+      h.note("NOT CHECKED: core %d tag %02x answered after %llu cycles, over T %llu, and an A/D "
+             "write lost its monitor while it was in flight", c.core, c.tag,
+             (unsigned long long)c.latency(), (unsigned long long)limit);
+      continue;
+    }
     if (retries[c.request.domain]) {
       uncovered++;
       h.note("NOT CHECKED: core %d tag %02x answered after %llu cycles, over T %llu, and its "
@@ -455,6 +501,11 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
          (unsigned long long)retired, h.fence_log.size(), (unsigned long long)fences,
          (unsigned long long)bursts, (unsigned long long)worst);
   if (retired == 0) h.fail("no rewrite was retired by a fence, so the old-or-new rule never narrowed");
+  h.note("random fences: %llu exclusive reads, %llu A/D writes accepted, %llu landed, %llu lost, "
+         "%llu not allowed by the model", (unsigned long long)h.axi.exclusive_reads,
+         (unsigned long long)h.axi.writes_accepted, (unsigned long long)h.writes_landed(),
+         (unsigned long long)h.axi.writes_lost, (unsigned long long)h.write_failures());
+  if (h.writes_landed() == 0) h.fail("no A/D write landed");
   h.note("random fences: %llu requests to 64 KiB ranges", (unsigned long long)fw.napot_requests);
   if (fw.napot_requests == 0) h.fail("no request went to a 64 KiB range");
   for (int c = 0; c < Point::ncores; c++) {
@@ -770,14 +821,16 @@ GCR_TEST(fence_global, "global entries: ASID fences keep them, fences without AS
   }
 }
 
-GCR_TEST(fence_random, "random single-stage traffic from every core with page-table rewrites and fences of every type and filter from several cores at once") {
+GCR_TEST(fence_random, "random single-stage traffic from every core with page-table rewrites, hardware A/D updates and fences of every type and filter from several cores at once") {
   start(h);
+  h.clear_ad_share(30, 40);
   FenceWorld fw(h, false, 24);
   random_fences(h, fw, plusarg_number("count", 150));
 }
 
-GCR_TEST(fence_random_guest, "random two-stage and G-stage traffic with VS and G rewrites and fences of every type and filter from several cores at once") {
+GCR_TEST(fence_random_guest, "random two-stage and G-stage traffic with VS and G rewrites, hardware A/D updates and fences of every type and filter from several cores at once") {
   start(h);
+  h.clear_ad_share(30, 40);
   FenceWorld fw(h, true, 16);
   random_fences(h, fw, plusarg_number("count", 100));
 }

@@ -27,6 +27,7 @@ struct RandomWorld {
   World world;
   std::vector<Address> spaces;
   bool two_stage = false;
+  bool updates = false;  // adue and gadue drawn per request
   uint64_t napot_ranges = 0;
   uint64_t napot_requests = 0;
 
@@ -53,7 +54,10 @@ struct RandomWorld {
         }
         spaces.push_back(space);
       }
-      // global pages: the same leaf in every space of the domain
+      // global pages: the same leaf in every space of the domain, so A and D are never
+      // thinned there
+      AdClearing clearing = h.tables.ad_clearing();
+      h.tables.set_ad_clearing(AdClearing());
       if (!virt) {
         for (int n = 0; n < 4; n++) {
           uint64_t va = (h.random() & ((1ull << 37) - 1)) & ~0xfffull;
@@ -66,6 +70,8 @@ struct RandomWorld {
           }
         }
       }
+      if (clearing.enabled()) clearing.seed = h.random();
+      h.tables.set_ad_clearing(clearing);
       for (size_t s = first; s < spaces.size(); s++) fill(spaces[s], pages);
     }
   }
@@ -185,6 +191,7 @@ struct RandomWorld {
       va = h.random();  // most likely non-canonical
     }
     Request request = make_request(space.context, va, bits);
+    if (updates) h.random_enables(request);
     if (Point::ndomains < 16 && h.random() % 200 == 0) request.domain = 15;
     return request;
   }
@@ -267,6 +274,21 @@ void report_napot(Harness& h, const RandomWorld& rw, const char* what) {
   if (rw.napot_requests == 0) h.fail("%s: no request went to a 64 KiB range", what);
 }
 
+// A/D writes of a run with updates, which must have landed some
+void report_updates(Harness& h, const char* what) {
+  uint64_t enabled = 0;
+  for (const Completion& c : h.completions()) {
+    enabled += c.done && (c.request.adue || (c.request.virt && c.request.gadue));
+  }
+  h.note("%s: %llu responses with an enable set, %llu exclusive reads, %llu writes accepted, "
+         "%llu landed, %llu lost, %llu answered with an error, %llu not allowed by the model",
+         what, (unsigned long long)enabled, (unsigned long long)h.axi.exclusive_reads,
+         (unsigned long long)h.axi.writes_accepted, (unsigned long long)h.writes_landed(),
+         (unsigned long long)h.axi.writes_lost, (unsigned long long)h.axi.write_errors,
+         (unsigned long long)h.write_failures());
+  if (h.writes_landed() == 0) h.fail("%s: no A/D write landed", what);
+}
+
 void report_traffic(Harness& h, const char* what) {
   uint64_t done = 0, faults = 0, walks = 0, worst = 0;
   for (const Completion& c : h.completions()) {
@@ -285,14 +307,17 @@ void report_traffic(Harness& h, const char* what) {
 
 }  // namespace
 
-GCR_TEST(random_traffic, "random single-stage traffic: backpressure, random memory latency, bus errors, table changes without a fence") {
+GCR_TEST(random_traffic, "random single-stage traffic: backpressure, random memory latency, bus errors, table changes without a fence, hardware A/D updates") {
   h.entropy.supply = Supply::Random;
   h.entropy.probability = 0.3;
   h.reset();
+  h.clear_ad_share(25, 35);
   RandomWorld rw(h, 4, 2, 40);
+  rw.updates = true;
   random_run(h, rw, plusarg_number("count", 250), true);
   report_traffic(h, "random_traffic");
   report_napot(h, rw, "random_traffic");
+  report_updates(h, "random_traffic");
 }
 
 GCR_TEST(random_init, "random traffic from a random initial state (all state randomized before reset)") {

@@ -235,11 +235,12 @@ GCR_TEST(vs_faults, "two-stage faults: G-stage permissions with GPA, implicit fa
   for (int id : ids) expect_done(h, id, "two-stage fault case");
 }
 
-GCR_TEST(vs_random, "random two-stage traffic with backpressure and random memory latency") {
+GCR_TEST(vs_random, "random two-stage traffic with backpressure and random memory latency, hardware A/D updates") {
   // up to 24 reads a walk and 32 misses queued on six walkers
   h.watchdog = 200000;
   h.entropy.supply = Supply::Random;
   h.reset();
+  h.clear_ad_share(25, 35);
   World world(h);
   std::vector<Context> contexts;
   std::vector<std::vector<uint64_t>> pages;
@@ -287,6 +288,7 @@ GCR_TEST(vs_random, "random two-stage traffic with backpressure and random memor
       size_t page = h.random() % pages[which].size();
       request = make_request(contexts[which],
                              pages[which][page] + h.random() % spans[which][page], bits);
+      h.random_enables(request);
       issued[core]++;
       return true;
     };
