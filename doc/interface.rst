@@ -1028,6 +1028,18 @@ replaced by their number. A paced request of a constant-time domain is
 answered in its release cycle when its walk finishes in time, and by
 ``TR + 1`` otherwise.
 
+With an enable set, a request can take two walks for its A/D updates (an
+ordinary walk and then a private one) and each update up to two exclusive
+pairs. Its bound is then ``2 * TR`` with ``N`` in ``Tr`` and ``Tw(N)`` (and
+``Nmax`` in ``Tq`` and ``Te``) raised by four for each update of its mode
+(one single-stage, six or seven two-stage, see Constant-time mode), and
+``Lmem`` covering write responses as well as reads. This holds as long as no
+other master writes the request's PTEs. A request whose PTE another master
+changes between each exclusive read and write is walked again after every
+abandoned update and has no bound, but it holds no walker while it waits, so
+the bounds of other requests (with ``Nmax`` counting the exclusive pairs of the
+updates in flight) and of fences still hold.
+
 A fence that is outstanding when ``rst`` is asserted is abandoned, and no
 ``done`` is raised for it. A fence presented in the first cycle after reset is
 accepted in that cycle. Reset clears every valid flop and key, so it has
