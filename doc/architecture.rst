@@ -155,11 +155,10 @@ entry.
 
 A fill is compared with the valid entries of its domain under the larger of
 the two page sizes, with the kind, VMID and ASID rules of a lookup and the
-G-stage MXR mark left out. An entry at least as large that answers the fill's
-page keeps its place, and the fill is dropped. Otherwise the fill is written
-over the first smaller entry that it overlaps and clears the others in the
-same cycle, so a 64 KiB translation that arrives after a 4 KiB entry of its
-range serves all sixteen pages at once. No lookup therefore matches two
+G-stage MXR mark left out. The newest fill wins: it is written over an entry
+that it overlaps and clears the others in the same cycle, so a 64 KiB
+translation that arrives after a 4 KiB entry of its range serves all sixteen
+pages at once, and a translation with D set replaces the one with D clear. No lookup therefore matches two
 entries. A NAPOT first-stage leaf over a 4 KiB G-stage page arrives with
 first-stage size 4 KiB and is stored that way, so an address fence removes it
 for its own page only.
@@ -253,8 +252,9 @@ and domain flushes clear entries in one cycle and never write the RAM. PLRU stat
 flops too. Only fills write the RAM.
 
 Ops enter one in-order pipeline: maintenance, then fills, then lookups. A fill
-reads its set in S1, drops itself in S2 if a matching entry exists and picks
-its victim through ``gcr_repl``, and in S3 writes the whole set word, frees its
+reads its set in S1, in S2 takes the way of a matching entry of its domain (and
+clears any other matching way) or picks its victim through ``gcr_repl``, and in
+S3 writes the whole set word, frees its
 miss-table entry and puts one output entry with its waiter vector. Because the
 RAM has one port and is written in S3, a fill keeps the bank to itself from S1
 to its write. A lookup issued behind it reads the written set and sees either
@@ -313,8 +313,9 @@ entry under 64 KiB.
 
 The superpage array holds 2 MiB, 1 GiB and 512 GiB effective pages in flops
 with a compare port per bank. Its single write port compares the new entry
-with every valid entry and drops a duplicate, so the array never holds two
-entries that match one lookup. At most one fill enters S1 per cycle over the
+with every valid entry and clears every entry of its own domain that overlaps
+it under the larger of the two sizes in the cycle that it writes, so the array
+never holds two entries that match one lookup and keeps the newest translation. At most one fill enters S1 per cycle over the
 four banks, so superpage writes never collide.
 
 The merged write is registered in ``gcr_l2tlb``, and the array writes a fill in
@@ -354,7 +355,7 @@ Walkers
 
 A walker runs one walk at a time with at most one read outstanding. It faults
 the whole walk only for causes that hold for every access (invalid or reserved
-PTE, a pointer with A, D or U or at level 0, misaligned superpage, A=0, G-stage
+PTE, a pointer with A, D or U or at level 0, misaligned superpage, G-stage
 U=0, a G-stage fault on an implicit PTE read, bus error), and otherwise returns both stages' leaf bits, the sizes
 and the GPA, so the result does not depend on which waiter started the walk.
 The walk cache holds non-leaf PTEs tagged with level, address prefix, kind,
@@ -390,7 +391,88 @@ address handshake, with the walk's domain, in the cycle of the event.
 
 L2 set-array and superpage entries record the G-stage MXR bit of the walk
 that filled them (always 0 for kind S). Such an entry hits only lookups with
-gmxr set, while a fill still treats it as a duplicate of its own page.
+gmxr set, while a fill still treats it as an entry of its own page and replaces it.
+
+Hardware A/D update
+-------------------
+
+Release 1.2 sets A and D bits in hardware (Svadu) where a request's ``adue``
+or ``gadue`` allows it. Only a private walk writes. A private walk serves one
+request: its miss neither joins a pending walk nor is joined, so every update
+and every fault that it meets belongs to that request. A forced walk is
+private, and so is the L2 miss of a constant-time domain's request with an
+enable set. Every other walk is ordinary. It never writes, and it no longer
+faults the whole walk on A=0 at a final leaf: it stops there and returns the
+leaf bits as read, and a result with A=0 at either stage is filled nowhere. An
+ordinary walk that meets a G-stage leaf with A=0 on an implicit PTE read stops
+with the guest-page fault and marks it as an A-bit fault.
+
+The L1 applies its decision after the permission check of each stage in
+order, on hits and on L2 responses alike:
+
+.. list-table:: L1 decision
+   :header-rows: 1
+
+   * - L1 sees
+     - Stage enable 0
+     - Stage enable 1
+   * - A=0, or a store with D=0, where the stage's check otherwise passes
+     - page fault, or guest-page fault with the GPA
+     - re-send as a forced walk
+   * - guest-page fault marked as an implicit-read A bit
+     - guest-page fault
+     - re-send as a forced walk
+   * - retry result of a private walk
+     - re-send as a forced walk
+     - re-send as a forced walk
+   * - any other result of a private walk
+     - final
+     - final
+
+``gcr_l1perm`` gives, beside the fault of each stage, whether that stage fails
+only on A or on D. The MSHR records whether its request went out private, and
+a walk result to a private request is final, so a request is walked privately
+at most once for A and D (and again only after a retry result). Outside
+constant-time mode the first access to a page with A clear therefore costs two
+walks, the second mostly served by the walk caches.
+
+L2 requests, miss-table entries and walk requests carry the request's access
+type, privilege, SUM, MXR, both enables and the private flag, which the walker
+needs to check the leaves of a private walk for that one request. A private
+walk updates a leaf when it passes every check of its stage and A is clear,
+or the access writes and D is clear. It reads the PTE again with an exclusive
+read, checks a changed value as the PTE of its level, and writes the value with
+A (and D) set with an exclusive write. One lost monitor repeats the pair. A
+second change or lost monitor ends the walk with a retry result, which frees
+the walker and the miss-table entry, fills nothing and answers the one waiter,
+whose L1 re-sends the request as a forced walk. ``RRESP`` OKAY to an exclusive
+read, and SLVERR or DECERR on either half, end the walk with an access fault.
+The result leaves the walker only after the last write's EXOKAY.
+
+A walker has at most one AXI transaction outstanding, read or write.
+``gcr_axi`` issues AW and W for one walker at a time by round robin, with AWID
+equal to the walker index, and routes B by BID into a buffer per walker, so
+BREADY is never low out of reset. A marked walker issues no further exclusive
+access and waits for the B response of a write already issued before it
+restarts. While it waits it raises its fence wait, and ``gcr_sdn`` raises no
+``done`` while any fence wait is high, so a write issued before a fence never
+lands after that fence's ``done``.
+
+A walk may now return a leaf with more bits set than a cached entry of the
+same page, so every structure keeps the newest fill. The L1 and the superpage
+array clear every entry of the fill's domain that overlaps it under the larger
+of the two sizes, in the cycle that the fill writes. The set array's fill,
+which reads its set, overwrites a matching way in place instead of dropping
+itself.
+
+In constant-time mode a private walk still issues the full read count of its
+mode, and its exclusive pairs come on top. The deadline budget in the
+interface specification counts them, so the spread across A/D states is zero
+as it is across walk-cache hit patterns.
+
+``gcr_csr`` counts, per domain, A/D writes answered EXOKAY and update retries
+(lost monitors and changed PTEs). ``FEATURES`` has bit 1 set and ``VERSION``
+reads release 1.2.
 
 RAMs
 ----

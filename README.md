@@ -4,13 +4,14 @@ Goldcrest-TLB is an address translation subsystem for RV64 cores in which every
 structure that one domain could probe is keyed, partitioned or paced per domain.
 Each core has an L1 instruction TLB and an L1 data TLB. Their misses go to a
 shared four-bank L2 TLB with keyed set indexing and per-domain way masks, and
-L2 misses go to a pool of page-table walkers with walk caches that read memory
-over one AXI4 read master. The RTL is Verilog-2005 with bound SystemVerilog
+L2 misses go to a pool of page-table walkers with walk caches that read memory,
+and set A and D bits in it, over one AXI4 master. The RTL is Verilog-2005 with bound SystemVerilog
 checkers.
 
-This is release 1.1, which adds Svnapot (64 KiB pages) to release 1.0. The
-`VERSION` register (offset 0x030) reads 0x00000101, the `FEATURES` register
-(offset 0x034) has bit 0 set for Svnapot, and `sw/gcr_regs.h` gives both values.
+This is release 1.2, which adds hardware A/D update (Svadu) to release 1.1
+(Svnapot, 64 KiB pages) and release 1.0. The `VERSION` register (offset 0x030)
+reads 0x00000102, the `FEATURES` register (offset 0x034) has bit 0 set for
+Svnapot and bit 1 for Svadu, and `sw/gcr_regs.h` gives both values.
 Every feature of the specification is built. The figures that miss a target and the weaknesses that
 remain are listed in `dv/known_issues.txt`. None of them is a known data
 corruption or hang.
@@ -26,14 +27,15 @@ corruption or hang.
    |
  gcr_l2tlb: 4 banks (set RAM, entry flops, miss table), superpage array,
    |        gcr_repl (way masks, per-domain tree PLRU), walker allocator
- gcr_walkers: walkers, S/VS and G walk caches, gcr_axi
+ gcr_walkers: walkers (with their A/D update steps), S/VS and G walk caches, gcr_axi
    |
- AXI4 read master
+ AXI4 master (reads, and exclusive pairs for A/D updates)
 ```
 ## Features
 
 - Per-core translate port with tags and out-of-order responses, fence port, AXI4
-  read master (one ID per walker), APB4 slave and 64-bit entropy input.
+  master (one ID per walker, reads and exclusive read-write pairs), APB4 slave and
+  64-bit entropy input.
 - Fully associative L1 TLBs with a one-cycle hit, two misses outstanding, per-domain
   quotas and permission checks on every response.
 - Shared L2 of four banks with an in-order pipeline, an L2 hit six cycles after the
@@ -48,6 +50,15 @@ corruption or hang.
   of the N bit faulting. A 64 KiB page takes one L1 entry for all sixteen pages
   and is kept in the L2 set array as its walked page, marked so that an L2 hit
   returns the whole 64 KiB page and every address fence of its kind removes it.
+- Hardware A/D update (Svadu) at the first stage and the G stage, enabled per
+  request (`s_xlat_adue`, `s_xlat_gadue`). A translation that needs an update is
+  walked privately for its one request, which updates each leaf in the order of the
+  translation algorithm with an exclusive read and write, checks a PTE that another
+  master changed in between, and answers only after the write is done. A walk is
+  bounded by its reads and two exclusive pairs per update, the newest fill of a page
+  replaces the cached one in every TLB structure, a fence waits for the A/D writes of
+  the walks that it restarts, and the constant-time deadline covers the exclusive
+  pairs, so the response time does not depend on the A/D state.
 
 - Shootdown of SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA across every L1, the L2
   banks, the superpage array, the walk caches and the walkers: address probes
@@ -58,7 +69,7 @@ corruption or hang.
   deadline, with overruns counted.
 - APB register file with the per-domain way masks, L1 quotas, constant-time
   controls, rekey command, a 16-record walk-fault queue with an interrupt, and
-  nine per-domain counters. The C header `sw/gcr_regs.h` gives its offsets and
+  eleven per-domain counters. The C header `sw/gcr_regs.h` gives its offsets and
   fields to software, and the testbench builds against it.
 
 | Parameter | Default | Range |
@@ -101,8 +112,8 @@ The coverage figures below are from that run's data with `napot_g_tables` added.
 | `make timing` | worst slack of each unit and of the index lane after synthesis, at the default size and at the layout point |
 | `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
 | `make gate` | the layout point's synthesized netlist with the ASAP7 cell models: the top-level test `gate_smoke` (an APB access, a two-stage walk, an L2 hit and a fence) and a run from unknown state through reset that must leave every control output known; `make pnr` runs it last (outside CI) |
-| `make model` | Murphi models of the fence and walk race (needs the `rumur` package) |
-| `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike |
+| `make model` | Murphi models of the fence and walk race and of A/D writes against fences and other masters (needs the `rumur` package) |
+| `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike, NAPOT pages and hardware A/D update included |
 
 The build points are set in the `Makefile` (`VALUES_<point>`, in the order of
 the parameter table). The mixed point uses values that are not powers of two
