@@ -102,6 +102,88 @@ place, m58::
    python3 dv/mutants/draw.py --seed goldcrest-6 --count 1 --control 1 \
      --group gcr_l1cam.v --changed-since 8824c98
 
+Release 1.2 adds hardware A/D update, and its changes removed the lines of four
+rows, which left the table. A fifth row, drawn in release 1.2, did not build.
+
+.. list-table:: Rows removed in release 1.2 (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Reason
+   * - m23
+     - ``gcr_l2bank``
+     - Line gone. A fill now takes the way chosen for the newest fill,
+       ``s2_fill_way``, instead of a choice between the victim and the hit way.
+   * - m47
+     - ``gcr_axi``
+     - Line gone. The read master's grant line now gives its widths by local
+       parameters, so its old text is no longer found.
+   * - m52
+     - ``gcr_l1cam``
+     - Line gone. The term that kept a fill out while an entry covered it was
+       removed when the newest fill began to clear every overlapping entry.
+   * - m54
+     - ``gcr_walk``
+     - Line gone. The pointer check moved to ``gcr_walk_pte``.
+   * - m70
+     - ``gcr_walk``
+     - Does not build. At two domains the walker's domain tag is one bit wide,
+       and the faulted part-select runs below bit zero. The draw's linter
+       check elaborates the default parameters only, where the tag is wider.
+
+Each removed row has one replacement of its own class, drawn alone from the
+lines of its own file that changed since the last commit of release 1.1, each
+with a seed of its own: m59 for m23, m60 for m47, m61 for m52, m62 for m54 and
+m79 for m70. A first draw with the seed ``goldcrest-7`` over the four files at
+once, one group each, ended without rows, because every changed line of
+``gcr_l1cam`` that takes a fault is control and the control rows ran out before
+them. The commands were::
+
+   python3 dv/mutants/draw.py --seed goldcrest-7 --count 1 --control 1 \
+     --group gcr_l2bank.v --changed-since 171f6fd
+   python3 dv/mutants/draw.py --seed goldcrest-8 --count 1 --control 0 \
+     --group gcr_axi.v --changed-since 171f6fd
+   python3 dv/mutants/draw.py --seed goldcrest-9 --count 1 --control 1 \
+     --group gcr_l1cam.v --changed-since 171f6fd
+   python3 dv/mutants/draw.py --seed goldcrest-10 --count 1 --control 0 \
+     --group gcr_walk.v --changed-since 171f6fd
+   python3 dv/mutants/draw.py --seed goldcrest-13 --count 1 --control 0 \
+     --group gcr_walk.v --changed-since 171f6fd
+
+The draw of release 1.2, with the seed ``goldcrest-11``, takes 10 rows, 5
+control and 5 datapath, from the lines added or changed since the last commit
+of release 1.1 (m63 to m72). It reached the walker, the L1 response unit, the
+AXI master and the shootdown unit, but no line of the L2, of the register file
+or of ``gcr_walk_ad``, which makes the exclusive pairs of an update. A draw with
+the seed ``goldcrest-12`` therefore takes two rows from each of those three
+groups, 3 control and 3 datapath (m73 to m78). Of the changed lines of
+``gcr_csr`` only the feature word takes a fault, the others being instance
+connections, so its group also holds ``gcr_csr_cnt``, which counts the A/D
+writes and update retries. Draws with the seed ``goldcrest-11`` that gave each
+unit a group of its own ended without rows: the changed lines of ``gcr_sdn``
+are two, both control, and the control rows ran out before them. The commands
+were::
+
+   python3 dv/mutants/draw.py --seed goldcrest-11 --count 10 --control 5 \
+     --changed-since 171f6fd
+   python3 dv/mutants/draw.py --seed goldcrest-12 --count 6 --control 3 \
+     --group gcr_walk_ad.v \
+     --group gcr_l2bank.v,gcr_l2mt.v,gcr_l2sp.v \
+     --group gcr_csr.v,gcr_csr_cnt.v --changed-since 171f6fd
+
+.. list-table:: Groups of the draw with the seed goldcrest-12
+   :header-rows: 1
+
+   * - Group
+     - Files
+   * - A/D update
+     - ``gcr_walk_ad``
+   * - L2
+     - ``gcr_l2bank``, ``gcr_l2mt``, ``gcr_l2sp``
+   * - register file
+     - ``gcr_csr``, ``gcr_csr_cnt``
+
 .. list-table:: Operators
    :header-rows: 1
 
@@ -163,8 +245,8 @@ copy is run on each seed in turn until one fails.
      - ``dv/unit/l2sp``
    * - ``gcr_ram``, ``gcr_ram_macro``
      - ``dv/unit/ram``
-   * - ``gcr_walkers``, ``gcr_walk``, ``gcr_walk_rr``, ``gcr_walk_fctx``,
-       ``gcr_pwc``, ``gcr_axi``
+   * - ``gcr_walkers``, ``gcr_walk``, ``gcr_walk_ad``, ``gcr_walk_pte``,
+       ``gcr_walk_rr``, ``gcr_walk_fctx``, ``gcr_pwc``, ``gcr_axi``
      - ``dv/unit/walk``
    * - ``gcr_sdn``, ``gcr_sdn_ops``
      - ``dv/unit/sdn``
@@ -439,6 +521,111 @@ the 64 KiB entry, used last, must not be the next victim while the domain's
 other entries are all marked. That case kills m50 on seed 1. The retiming of
 the CAM's fill path removed m50's line afterwards, and m58 took its place.
 
+The rows of release 1.2 were written to the table before any of them was run.
+The full ``make mutants`` run, two mutants at a time with the unit seeds 1 and
+2, ran 70 rows. Every unit testbench passed on the unchanged copy, and every
+row found its line. 62 rows were killed, each by seed 1, m27 was proved again
+and m41 stays waived. Every row of the earlier releases kept its result except
+m03, whose proof job failed (see below). m70 did not build and left the table,
+and its replacement m79, run alone afterwards, survived. m60, m65, m66 and m74
+survived as well. The walker's A/D set bits for a G-stage leaf, and its
+checker, changed while that run was under way, so every walker row was run
+again on the changed design, m79 among them, with the same results.
+
+.. list-table:: Rows of release 1.2 by unit (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Not killed
+   * - ``walk``
+     - 12
+     - 8
+     - m60, m65, m66, m79
+   * - ``l1tlb``
+     - 2
+     - 2
+     - none
+   * - ``l2tlb``
+     - 2
+     - 2
+     - none
+   * - ``l2sp``
+     - 1
+     - 0
+     - m74
+   * - ``sdn``
+     - 1
+     - 1
+     - none
+   * - ``csr``
+     - 2
+     - 2
+     - none
+
+The old text of m51 now also stands on a release 1.2 line of ``gcr_walk``, the
+one that ends a two-stage walk at a VS leaf with A clear. The run applies a row
+to the occurrence nearest its recorded line, which is now the new one, and
+that fault was killed.
+
+.. list-table:: Rows of release 1.2 that were not killed (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Finding
+     - Disposition
+   * - m60
+     - ``gcr_axi`` starts the merge of the granted write data from all ones,
+       so every A/D write puts all ones on the W channel.
+     - A real fault. The random walk cases run ``gcr_walkers`` with
+       ``gcr_axi`` on ordinary walks only, which never write, and the update
+       case drives one ``gcr_walk`` without the AXI master, so no walk test
+       reaches the write channels.
+     - Needs a walk case of private walks through ``gcr_walkers`` and
+       ``gcr_axi`` that checks the address and data of every write.
+   * - m65
+     - ``gcr_axi`` keeps AWVALID only while AWREADY is high.
+     - A real fault. A stalled write address is withdrawn before its
+       handshake, and one already taken is offered again while W waits. Not
+       reached for the reason given for m60.
+     - Needs the same case, with AWREADY and WREADY stalled apart, checking
+       that each valid holds until its handshake and that every write makes
+       one AW and one W transfer.
+   * - m66
+     - ``gcr_walk_pte`` accepts a changed G-stage leaf of a VS PTE's page at
+       the exclusive read when it grants U or W, instead of both.
+     - A real fault. A leaf that lost U or W in the race gets D set, and the
+       VS leaf is then written through a page that does not allow it. The
+       random changes of the update case never cleared just one of the two
+       on such a leaf.
+     - Needs directed update cases: a store with both enables set, a VS leaf
+       with D clear and a G-stage leaf of its page with D clear, changed
+       before the exclusive read to clear only U, then only W. The walk must
+       end with an update retry and issue no write.
+   * - m74
+     - ``gcr_l2sp`` raises ``wr_full`` only for a write that a flush or fence
+       kills.
+     - A real fault. The L2 counts a domain's superpage drops from
+       ``wr_full``. The superpage testbench models a drop for want of room
+       but does not compare ``wr_full``.
+     - Needs the superpage testbench to compare ``wr_full`` with its model
+       on every write: set exactly when the write is dropped for want of a
+       free or own entry, and never for a flushed or fenced one.
+   * - m79
+     - ``gcr_walk`` reads one bit more of the GPA for the page of an
+       implicit-write guest-page fault.
+     - Equivalent. ``res_gpage_next`` is 38 bits wide, so the assignment
+       drops the extra top bit, which lies outside ``gpa_reg``, and stores
+       ``gpa_reg[49:12]`` as before. A Yosys equivalence check of the
+       flattened walker at its default parameters (``equiv_make``,
+       ``equiv_simple`` and ``equiv_induct``, with the registers of both
+       copies matched by name) proved all 3,950 compare points.
+     - Needs a stored proof job of ``prove.py``. Its miter starts the two
+       copies apart, and the walker holds many registers that are not reset,
+       so a job needs masks and invariants for each of them.
+
 Equivalence proofs
 ------------------
 
@@ -513,3 +700,10 @@ depth was undecided in the same way (base case passed, induction failed on
 the holder and the reserved-entry compare), and so it failed. A run to depth
 12 was stopped before it ended, so no base-case failure was seen for the
 holder fault.
+
+Release 1.2 gave the miss table the access fields of each entry's request, an
+output of registers that are not reset. The m03 job compared them everywhere,
+so it failed in its base case at step 1 on ``entry_pacc``, whatever the row.
+The job now compares them only for queued and walking entries, as it does the
+contexts, and proved m03 again in 136 s. ``make mutant-proofs`` proved both
+jobs after that change.

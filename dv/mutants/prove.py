@@ -109,6 +109,7 @@ def l2mt_job():
            "--mask", "entry_ctx=" + each(entries, busy % "`GCR_CTX_W"),
            "--mask", "entry_keygen=" + each(entries, busy % "`GCR_KEYGEN_W"),
            "--mask", "entry_set=" + each(entries, busy % set_width),
+           "--mask", "entry_pacc=" + each(entries, busy % "`GCR_PACC_W"),
            "--probe", "probe_state:ENTRIES*STATE_W=state_reg",
            "--probe", "probe_owner:ENTRIES*DOM_W=owner_reg",
            "--probe", "probe_pass:ENTRIES=pass_reg",
