@@ -103,6 +103,8 @@ module tb_l2sp_case #(
   int             replaced_smaller;
   int             dropped_full;
   int             dropped_flush;
+  // writes dropped by a flush or fence that would have found no room either
+  int             killed_without_room;
   int             flushed_entries;
   int             resets;
   int             fenced_entries;
@@ -184,6 +186,8 @@ module tb_l2sp_case #(
   always @(posedge clk) begin
     if (start && !done) begin
       bit exp_written;
+      bit exp_full;
+      bit room;
       int victim;
       bit overlaps[SP_ENTRIES];
 
@@ -236,6 +240,7 @@ module tb_l2sp_case #(
       // the two sizes, and takes the lowest free or replaced entry of its groups, else its own
       // next entry from the pointer.
       exp_written = 1'b0;
+      exp_full = 1'b0;
       victim = -1;
       for (int e = 0; e < SP_ENTRIES; e++) overlaps[e] = 1'b0;
       if (!rst && wr_valid) begin
@@ -260,11 +265,22 @@ module tb_l2sp_case #(
             overlaps[e] = 1'b1;
           end
         end
+
+        // room in the writer's groups, a free entry or one of its own domain
+        room = 1'b0;
+        for (int e = 0; e < SP_ENTRIES; e++) begin
+          if (wr_mask[e/GROUP_SIZE] && (!model[e].valid || model[e].domain == wr_domain)) begin
+            room = 1'b1;
+          end
+        end
+
         if (int'(wr_domain) >= NDOMAINS || flushing(wr_domain)) begin
           dropped_flush++;
+          if (!room) killed_without_room++;
         end else if (fencing(incoming)) begin
           // the fence of this cycle matches the write, which the bank could not see
           dropped_fence++;
+          if (!room) killed_without_room++;
         end else begin
           for (int e = SP_ENTRIES - 1; e >= 0; e--) begin
             if ((!model[e].valid || overlaps[e]) && wr_mask[e/GROUP_SIZE]) victim = e;
@@ -284,6 +300,7 @@ module tb_l2sp_case #(
               pointer[wr_domain] = (victim + 1) % SP_ENTRIES;
             end else begin
               dropped_full++;
+              exp_full = 1'b1;
             end
           end
         end
@@ -321,6 +338,11 @@ module tb_l2sp_case #(
              wr_dropped,
              exp_written
              ));
+      end
+
+      // only a write without room is a drop of its domain, not one a flush or fence took
+      if (!rst && wr_full !== exp_full) begin
+        fail($sformatf("write full %b, expected %b", wr_full, exp_full));
       end
 
       // flush and fence
@@ -522,10 +544,10 @@ module tb_l2sp_case #(
     @(negedge clk);
     @(negedge clk);
     $display(
-        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d replaced larger %0d equal %0d smaller %0d dropped full %0d flush %0d fence %0d flushed %0d fenced %0d resets %0d",
+        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d replaced larger %0d equal %0d smaller %0d dropped full %0d flush %0d fence %0d killed without room %0d flushed %0d fenced %0d resets %0d",
         CASE_ID, hits, misses, written_free, written_own, replaced_larger, replaced_equal,
-        replaced_smaller, dropped_full, dropped_flush, dropped_fence, flushed_entries,
-        fenced_entries, resets);
+        replaced_smaller, dropped_full, dropped_flush, dropped_fence, killed_without_room,
+        flushed_entries, fenced_entries, resets);
     if (hits == 0 || misses == 0 || written_free == 0 || written_own == 0 ||
         replaced_larger == 0 || replaced_equal == 0 || replaced_smaller == 0 ||
         dropped_full == 0 || flushed_entries == 0 || fenced_entries == 0 ||
