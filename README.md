@@ -156,16 +156,16 @@ and `make mutants` report those tests as known rather than failed.
 | Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, `l1cam` no two L1 entries match one lookup, 64 KiB pages included | every job passes | 11 of 11 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 54 rows: 51 killed by their tests, m03 and m27 proved equivalent, m41 waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
-| Cells at the default size | none | 1,209,444 cells, 182,312 registers | `make timing` |
-| Worst slack at the default size, 320 MHz | 0 ps | +177 ps before buffering (L1 TLB; the reset input, -302 ps, is left to the reset tree and listed in `dv/known_issues.txt`), 0 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 193,235 cells (laid out unit by unit) | `make timing` |
-| Worst slack at the layout point | 0 ps | +431 ps before buffering (index lane into an L1 MSHR), +114 ps by the layout estimate | `make timing` |
-| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +295.1 ps, hold at least +17.4 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,174.8 ps (a bank's fill ready through the L2's fill arbiter, another bank and the arbiter into an L1) | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +296 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +268 ps before buffering; every unit meets, the tightest the L1 TLB (+92 ps), and the whole design meets by 6 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
-| Index lanes alone, 8 and 16 cores | 0 ps | +534 ps and +459 ps before buffering, +451 ps and +487 ps by the layout estimate | `make timing-lane` |
-| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,414 ps and 1,413 ps | `make timing-lane` |
+| Cells at the default size | none | 1,218,816 cells, 186,269 registers | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | +12 ps before buffering (L1 TLB; the reset input, -164 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +10 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 206,226 cells (laid out unit by unit) | `make timing` |
+| Worst slack at the layout point | 0 ps | +441 ps before buffering (reset input into a set-array macro; every unit +444 ps or more), +8 ps by the layout estimate | `make timing` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +295.1 ps, hold at least +15.7 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,289.1 ps (a bank's fill ready through the L2's fill arbiter, another bank and the arbiter into an L1) | `make pnr` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +187 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +197 ps before buffering; every unit meets, the tightest the L1 TLB (+157 ps), and the whole design meets by 6 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lanes alone, 8 and 16 cores | 0 ps | +534 ps and +459 ps before buffering, +451 ps and +487 ps by the layout estimate (release 1.1 run; the lanes' RTL is unchanged since) | `make timing-lane` |
+| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,414 ps and 1,413 ps (release 1.1 run; the lanes' RTL is unchanged since) | `make timing-lane` |
 
 The throughput and latency figures come from the top-level harness
 (`make test`, logs in `build/test/top/`), and the coverage figures from the same
@@ -187,42 +187,50 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Sixteen cores | Worst path at the default size (start to end, depth) |
 |---|---|---|---|---|
-| reset input | -302 | +560 | -217 | `rst` to `g_l1.u_l1tlb.hold_reg`, 45 |
-| `gcr_top` (output ports) | +756 | +1,035 | +797 | `s_xlat_domain` to `s_xlat_ready`, 16 |
-| `gcr_idx` | +1,416 | +1,828 | +1,870 | `s_entropy_valid` to `u_idx.key_reg`, 9 |
-| `gcr_arb` | +269 | +1,178 | +282 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 41 |
-| `gcr_l1tlb` | +177 | +431 | +92 | `g_l1.u_l1tlb.mshr_domain_reg` to `g_l1.u_l1tlb.hold_reg`, 43 |
-| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,341 | +1,609 | +1,176 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_l2tlb.sp_wr_domain_reg`, 26 |
-| `gcr_l2bank` | +655 | +681 | +342 | `u_l2tlb.g_bank.u_bank.u_mt.last_src_reg` to itself, 41 |
-| `gcr_l2sp` | +809 | +1,334 | +562 | `u_sdn.bc_domains_reg` to `u_l2tlb.u_sp.cmp_entry_reg`, 35 |
-| `gcr_walloc` | +1,203 | +936 | +603 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 24 |
+| reset input | -164 | +441 | -206 | `rst` to `g_l1.u_l1tlb.hold_reg`, 44 |
+| `gcr_top` (output ports) | +783 | +972 | +824 | `s_xlat_domain` to `s_xlat_ready`, 18 |
+| `gcr_idx` | +1,864 | +1,626 | +1,763 | `s_entropy_valid` to `u_idx.shadow_reg`, 4 |
+| `gcr_arb` | +356 | +1,281 | +248 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 41 |
+| `gcr_l1tlb` | +12 | +444 | +157 | `u_arb.g_return.mshr_reg` to `g_l1.u_l1tlb.u_cam.referenced_reg`, 43 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,462 | +1,695 | +1,549 | `u_sdn.bc_domain_valid_reg` to `u_l2tlb.sp_wr_mask_reg`, 22 |
+| `gcr_l2bank` | +214 | +539 | +196 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
+| `gcr_l2sp` | +560 | +1,182 | +739 | `u_l2tlb.sp_wr_size_reg` to `u_l2tlb.u_sp.entry_reg`, 32 |
+| `gcr_walloc` | +350 | +979 | +704 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 26 |
 | `gcr_walkers` | none | none | none | no end point of its own |
-| `gcr_walk` | +1,254 | +1,354 | +1,098 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.s1_base_reg`, 16 |
-| `gcr_pwc` | +384 | +1,437 | +151 | `u_walkers.u_gpwc.wr_own` to `u_walkers.u_gpwc.wr_hot_reg`, 36 |
-| `gcr_axi` | +1,330 | +1,566 | +1,277 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.u_axi.u_ar_rr.above_reg`, 21 |
-| `gcr_sdn` | +681 | +916 | +639 | `u_sdn.u_ops.gen_domain_reg` to `u_sdn.u_ops.stage_set_reg`, 33 |
-| `gcr_csr` | +1,367 | +1,476 | +1,039 | `u_csr.u_cnt.count_reg` to `u_csr.u_cnt.count_reg`, 41 |
-| `gcr_ctpace` | +194 | +679 | +108 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 28 |
-| index lane | +296 | +431 | +268 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 35 |
+| `gcr_walk` | +216 | +708 | +170 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.gleaf_pte_reg`, 24 |
+| `gcr_pwc` | +285 | +1,328 | +336 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_spwc.ins_ptr_reg`, 24 |
+| `gcr_axi` | +1,156 | +1,366 | +1,003 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.u_aw_rr.above_reg`, 17 |
+| `gcr_sdn` | +690 | +911 | +648 | `u_sdn.u_ops.gen_domain_reg` to `u_sdn.u_ops.stage_set_reg`, 32 |
+| `gcr_csr` | +1,163 | +1,110 | +1,022 | `s_apb_paddr` to `u_csr.rdata_reg`, 22 |
+| `gcr_ctpace` | +341 | +576 | +546 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 33 |
+| index lane | +187 | +444 | +197 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 41 |
 
-The table is from `make timing TIMING_POINTS="default layout cores16"` runs of the
-release 1.1 RTL (the layout point in one run, the default size and sixteen cores in
-another, on the same RTL). Every unit meets 320 MHz before buffering at all three
-points. The reset input misses by 302 ps at the default size and 217 ps at sixteen
-cores (release 1.0: 80 ps and 136 ps), which is left to the reset tree that layout
-builds and listed in `dv/known_issues.txt`. The layout estimate meets the clock with
-0 ps to spare at the default size, 114 ps at the layout point and 6 ps at sixteen
-cores. The default size is 1,209,444 cells with 182,312 registers (release 1.0:
-1,156,475), because of the three-bit page sizes, the NAPOT flags of the set array and
-the L1's fill rule for overlapping sizes.
+The table is from one `make timing TIMING_POINTS="default layout cores16"` run of the
+release 1.2 RTL. Every unit meets 320 MHz before buffering at all three points. The
+reset input misses by 164 ps at the default size and 206 ps at sixteen cores (release
+1.1: 302 ps and 217 ps, release 1.0: 80 ps and 136 ps), which is left to the reset
+tree that layout builds and listed in `dv/known_issues.txt`. The layout estimate meets
+the clock with 10 ps to spare at the default size, 8 ps at the layout point and 6 ps
+at sixteen cores. The default size is 1,218,816 cells with 186,269 registers (release
+1.1: 1,209,444), because of the walkers' A/D update steps, the write channels and the
+private-walk fields that the L2 requests, miss tables and walk requests carry.
+
+Several unit figures are smaller than in release 1.1, which `dv/known_issues.txt`
+lists: the L1 TLB at the default size (+12 ps, was +177 ps), whose worst path now runs
+from the arbiter's return register through the response check, which gained the A/D
+decision of each stage, into the CAM's replacement marks; the walker (+216 ps, was
++1,254 ps), whose worst path runs from its state into the register that keeps the
+G-stage leaf of the page of the current first-stage PTE; and the bank, the walker
+allocator and the superpage array, which changed little. The synthesis tool trades
+slack for area once a path meets, so these figures are not the limits of the paths.
 
 The index lane runs from the core request fields through the key table choice, the
 two keyed rounds and the fold into the bank, set and key generation registers of the
 L1 MSHRs. In the first release 1.1 build it missed by 93 ps at the default size,
 because synthesis had joined the kept per-group domain decodes into one net that
 drove the whole key. Every key group, and the second round's permute key, now has a
-domain decode of its own that synthesis keeps apart, and the lane meets by 296 ps,
-431 ps and 268 ps. Its slack has moved by up to 220 ps between builds with its RTL
+domain decode of its own that synthesis keeps apart, and the lane meets by 187 ps,
+444 ps and 197 ps in the release 1.2 run (296 ps, 431 ps and 268 ps in release 1.1). Its slack has moved by up to 220 ps between builds with its RTL
 unchanged (`dv/known_issues.txt`). Built alone, the lanes meet 320 MHz before
 buffering by 534 ps at eight cores and 459 ps at sixteen, and with the period left
 free the synthesis tool builds them for 1,414 ps and 1,413 ps (`make timing-lane`,
@@ -248,7 +256,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-193,235 cells as one block (release 1.0: 184,711), far above the 40,000 of a whole-block layout, so it is
+206,226 cells as one block (release 1.1: 193,235), far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
@@ -302,15 +310,15 @@ of two or more pins that have wires.
 | Unit | Copies | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `idx` | 1 | 8,355 | 0 | 937.0 | +295.1 | +34.4 | +1,114.9 | +32.9 | 0 | 8,161 of 8,161 | proved |
-| `arb` | 1 | 17,667 | 0 | 1,821.0 | +752.3 | +19.9 | +1,336.3 | +21.2 | 0 | 18,621 of 18,621 | proved |
-| `sdn` | 1 | 3,207 | 0 | 378.0 | +1,514.5 | +17.4 | +1,707.4 | +30.1 | 0 | 3,161 of 3,161 | proved |
-| `l1tlb` | 4 | 15,196 | 0 | 1,870.9 | +1,109.1 | +34.4 | +1,510.2 | +31.4 | 0 | 15,032 of 15,032 | proved |
-| `l2tlb` (own logic) | 1 | 3,713 | 0 | 264.5 | +1,431.4 | +32.6 | +1,655.1 | +31.6 | 0 | 2,925 of 2,925 | proved |
-| `l2bank` | 4 | 25,269 | 12 | 3,766.0 | +1,275.0 | +32.0 | +1,588.8 | +29.2 | 0 | 24,740 of 24,740 | proved |
-| `l2sp` | 1 | 26,404 | 0 | 3,207.3 | +997.7 | +42.7 | +1,457.3 | +35.6 | 0 | 25,818 of 25,818 | proved |
-| `walloc` | 1 | 20,434 | 0 | 1,638.3 | +575.3 | +74.4 | +1,244.3 | +35.1 | 0 | 22,908 of 22,908 | proved |
-| `walkers` | 1 | 19,999 | 0 | 2,599.8 | +1,624.3 | +36.7 | +1,759.3 | +33.8 | 0 | 19,492 of 19,492 | proved |
-| `csr` | 1 | 17,778 | 0 | 2,251.5 | +1,759.1 | +40.3 | +1,818.8 | +34.3 | 0 | 17,714 of 17,714 | proved |
+| `arb` | 1 | 17,934 | 0 | 1,860.3 | +786.4 | +33.9 | +1,348.6 | +25.5 | 0 | 18,944 of 18,944 | proved |
+| `sdn` | 1 | 3,195 | 0 | 377.8 | +1,558.6 | +17.3 | +1,730.8 | +30.3 | 0 | 3,150 of 3,150 | proved |
+| `l1tlb` | 4 | 15,257 | 0 | 1,871.6 | +1,078.1 | +30.6 | +1,491.1 | +25.3 | 0 | 15,095 of 15,095 | proved |
+| `l2tlb` (own logic) | 1 | 3,562 | 0 | 250.1 | +1,392.8 | +15.7 | +1,638.4 | +28.8 | 0 | 2,784 of 2,784 | proved |
+| `l2bank` | 4 | 26,505 | 12 | 3,871.9 | +1,236.3 | +40.7 | +1,567.4 | +33.9 | 0 | 25,759 of 25,759 | proved |
+| `l2sp` | 1 | 26,754 | 0 | 3,232.7 | +940.5 | +36.8 | +1,433.3 | +33.1 | 0 | 26,164 of 26,164 | proved |
+| `walloc` | 1 | 20,935 | 0 | 1,682.7 | +529.8 | +60.6 | +1,223.3 | +35.4 | 0 | 23,667 of 23,667 | proved |
+| `walkers` | 1 | 23,968 | 0 | 3,134.4 | +1,269.0 | +36.8 | +1,586.8 | +25.8 | 0 | 23,388 of 23,388 | proved |
+| `csr` | 1 | 18,488 | 0 | 2,339.8 | +1,755.9 | +40.1 | +1,818.4 | +29.6 | 0 | 18,433 of 18,433 | proved |
 
 The worst port path times of each unit at the slow corner, in ps, from the same run
 (the input time runs from the input port to the capturing register and includes its
@@ -319,51 +327,51 @@ setup time, the output time from the clock to the output port):
 | Unit | Input to register | Register to output | Input to output |
 |---|---|---|---|
 | `idx` | 700.8 | 1,839.6 | 1,579.9 |
-| `arb` | 1,650.5 | 1,091.3 | 1,122.7 |
-| `sdn` | 764.8 | 756.4 | 360.5 |
-| `l1tlb` | 1,258.9 | 1,224.8 | 765.9 |
-| `l2tlb` (own logic) | 620.0 | 550.8 | 443.6 |
-| `l2bank` | 1,055.4 | 1,093.6 | 600.0 |
-| `l2sp` | 1,343.7 | 1,106.9 | 877.3 |
-| `walloc` | 1,287.0 | 1,619.9 | 1,299.7 |
-| `walkers` | 875.7 | 699.8 | 231.2 |
-| `csr` | 730.8 | 433.7 | 114.0 |
+| `arb` | 1,644.6 | 1,092.2 | 1,088.6 |
+| `sdn` | 875.8 | 684.5 | 316.4 |
+| `l1tlb` | 1,359.9 | 1,226.5 | 796.9 |
+| `l2tlb` (own logic) | 700.4 | 547.5 | 482.2 |
+| `l2bank` | 1,156.1 | 1,111.7 | 638.7 |
+| `l2sp` | 1,409.7 | 1,211.9 | 934.5 |
+| `walloc` | 1,396.8 | 1,647.8 | 1,345.2 |
+| `walkers` | 1,051.2 | 880.5 | 606.0 |
+| `csr` | 707.2 | 458.0 | 113.9 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
-7,769 unit inputs, and the longest takes 2,174.8 ps, which leaves 950.2 ps for the
+7,940 unit inputs, and the longest takes 2,289.1 ps, which leaves 835.9 ps for the
 wires and the clock skew between the units that it does not count. The table gives the
 longest chain from a register of each unit, with its port path times in ps.
 
 | From (register to output) | Through (input to output) | To (input to register) | Chain |
 |---|---|---|---|
-| `l2bank` `fill_ready` 649.0 | `l2tlb` to `fill_valid` 440.1, `l2bank` to `s_req_ready` 127.6, `arb` to `s_l2req_ready` 744.3 | `l1tlb` `m_l2req_ready` 213.8 | 2,174.8 |
-| `sdn` `mop_valid` 459.2 | `l2bank` to `fill_ready` 121.2, `l2tlb` to `fill_valid` 438.6, `l2bank` to `s_req_ready` 127.6, `arb` to `s_l2req_ready` 744.3 | `l1tlb` `m_l2req_ready` 213.8 | 2,104.7 |
-| `l1tlb` `m_l2req` 383.3 | none | `arb` `s_l2req` 1,649.3 | 2,032.6 |
-| `walkers` `m_wres_valid` 584.8 | `l2tlb` to `fill_valid` 324.3, `l2bank` to `s_req_ready` 127.6, `arb` to `s_l2req_ready` 744.3 | `l1tlb` `m_l2req_ready` 213.8 | 1,994.8 |
-| `idx` `lane_set` 1,839.6 | none | `l1tlb` `s_req_set` 37.5 | 1,877.1 |
-| `walloc` `grant_entry` 1,619.9 | none | `l2bank` `walk_grant_entry` 206.8 | 1,826.7 |
-| `arb` `m_bank_req` 345.1 | `l2bank` to `sp_cmp_asid` 96.4 | `l2sp` `cmp_asid` 1,189.3 | 1,630.8 |
-| `l2tlb` `wr_domain` 331.0 | none | `l2sp` `wr_domain` 1,237.6 | 1,568.6 |
-| `l2sp` `wr_full` 1,090.3 | `l2tlb` to `stat_drop_domain` 206.8 | `csr` `stat_drop_domain` 35.2 | 1,332.3 |
-| `csr` `ct_deadline` 313.6 | none | `l1tlb` `ct_deadline` 924.9 | 1,238.5 |
+| `l2bank` `fill_ready` 733.8 | `l2tlb` to `fill_valid` 459.3, `l2bank` to `s_req_ready` 147.0, `arb` to `s_l2req_ready` 754.1 | `l1tlb` `m_l2req_ready` 194.9 | 2,289.1 |
+| `sdn` `mop_valid` 451.0 | `l2bank` to `fill_ready` 147.1, `l2tlb` to `fill_valid` 458.7, `l2bank` to `s_req_ready` 147.0, `arb` to `s_l2req_ready` 754.1 | `l1tlb` `m_l2req_ready` 194.9 | 2,152.8 |
+| `walkers` `m_wres_valid` 607.8 | `l2tlb` to `fill_valid` 343.9, `l2bank` to `s_req_ready` 147.0, `arb` to `s_l2req_ready` 754.1 | `l1tlb` `m_l2req_ready` 194.9 | 2,047.7 |
+| `l1tlb` `m_l2req` 361.7 | none | `arb` `s_l2req` 1,637.5 | 1,999.2 |
+| `idx` `lane_set` 1,839.6 | none | `l1tlb` `s_req_set` 67.4 | 1,907.0 |
+| `walloc` `grant_entry` 1,647.8 | none | `l2bank` `walk_grant_entry` 175.2 | 1,823.0 |
+| `arb` `m_bank_req` 279.3 | `l2bank` to `sp_cmp_vmid` 96.1 | `l2sp` `cmp_vmid` 1,337.0 | 1,712.4 |
+| `l2tlb` `wr_domain` 359.0 | none | `l2sp` `wr_domain` 1,343.6 | 1,702.6 |
+| `l2sp` `wr_full` 1,177.7 | `l2tlb` to `stat_drop_domain` 203.8 | `csr` `stat_drop_domain` 31.7 | 1,413.2 |
+| `csr` `quota` 299.9 | none | `l1tlb` `quota` 916.8 | 1,216.7 |
 
 The granted entry of the walker allocator is among the latest outputs of any unit,
 but it drives only the walk grant inputs of the banks, which reach a register in
-206.8 ps. Each L2 bank holds its 32 x 508-bit set array in twelve 32 x 46 macros, as
-in release 1.0, because the NAPOT flag is a flop beside the array.
+175.2 ps. Each L2 bank holds its 32 x 508-bit set array in twelve 32 x 46 macros, as
+in release 1.0, because the NAPOT flag is a flop beside the array and hardware A/D
+update changes no stored field.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
 index unit at the slow corner (+295.1 ps) and the smallest hold slack that of the
-shootdown unit at the slow corner (+17.4 ps). The equivalence checker proved every
+L2's own logic at the slow corner (+15.7 ps). The equivalence checker proved every
 routed netlist in mode replace with registers free (not paired one to one), the RTL's
 unknown values not taken as don't-cares, and the L2's banks, superpage array and
 walker allocator compared at their pins. `make pnr` then runs `make gate` on the whole
-layout point's synthesized netlist, and both of its checks passed. With 4 units at
-once on 1 core each, `make pnr` took 11 minutes on this 8-core machine, which other
-jobs shared. The index unit and the L1 TLB were laid out again (`make pnr-idx` and
-`make pnr-l1tlb`, then the report) after their last timing changes, so every row and
-chain above is from the release 1.1 RTL, and `make gate` ran on the netlist of that
-RTL.
+layout point's synthesized netlist, and both of its checks passed. With 3 units at
+once on 1 core each, `make pnr` took 32 minutes on this 8-core machine, which test,
+mutation and proof runs shared. Every row and chain above is from one `make pnr` run
+of the release 1.2 RTL, which laid out all ten units, and `make gate` ran on the
+netlist of that RTL.
 
 ## Layout of the repository
 
