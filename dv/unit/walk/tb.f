@@ -39,4 +39,5 @@ tb_walk_case.sv
 tb_walk_dir.sv
 tb_walk_l2mxr.sv
 tb_walk_ad.sv
+tb_walk_adbus.sv
 tb_walk.sv

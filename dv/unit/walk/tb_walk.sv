@@ -1,7 +1,7 @@
 module tb_walk;
 
   localparam int CASES = 9;
-  localparam int DIRECTED = 6;
+  localparam int DIRECTED = 7;
   localparam int WATCHDOG_CYCLES = 4000000;
 
   logic clk = 1'b0;
@@ -38,6 +38,8 @@ module tb_walk;
   tb_walk_l2mxr u_l2mxr (.clk(clk), .only_case(only_case), .start(start), .done(dir_done[4]), .errors(dir_errors[4]));
   // hardware a/d updates of one walker against an exclusive-access memory
   tb_walk_ad #(.CASE_ID(30)) u_ad (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(dir_done[5]), .errors(dir_errors[5]));
+  // the same through the walker pool and its axi master, several walkers at once
+  tb_walk_adbus #(.NWALKERS(4), .CASE_ID(31)) u_adbus (.clk(clk), .seed(seed), .scale(scale), .only_case(only_case), .start(start), .done(dir_done[6]), .errors(dir_errors[6]));
 
   initial begin
     int total_errors;

@@ -1200,6 +1200,41 @@ module tb_walk_ad #(
     end
   endtask
 
+  // The g leaf of the vs leaf's page loses U, or W, to another master between the walk's
+  // read and its exclusive read: the implicit write needs both, so the walk ends with a retry.
+  task automatic t_gleaf_recheck();
+    ctx_t c;
+    req_t q;
+    logic [37:0] vpn;
+    logic [55:0] leaf;
+    logic [55:0] gdata;
+    logic [55:0] gtable;
+    logic [63:0] leaf_before;
+    logic [63:0] gleaf_after;
+    for (int gmode = 1; gmode <= 2; gmode++) begin
+      for (int abit = 0; abit < 2; abit++) begin
+        for (int how = 0; how < 2; how++) begin
+          new_test($sformatf("leaf page g leaf loses %s, vs leaf a %0d, gmode %0d", how ? "w" : "u", abit, gmode));
+          c = make_ctx(KIND_VS, 1, gmode);
+          vpn = vpn_of(c, 0, 6, 7, 8);
+          leaf = map_leaf(c, vpn, abit ? 8'h5f : 8'h1f, 8'hdf, gdata);
+          gtable = table_gleaf(c, vpn, 0);
+          mem[gtable>>3] = rd(gtable) & ~bit_of(D);
+          q = make_req(c, vpn, ACC_STORE, 1, 1);
+          q.priv = PRIV_U;
+          xr_change[0] = how ? CHG_WRITE : CHG_USER;
+          leaf_before = rd(leaf);
+          gleaf_after = rd(gtable) & ~bit_of(how ? W : U);
+          check(q, "changed leaf page g leaf", r);
+          if (r !== retry_result()) fail($sformatf("changed leaf page g leaf: %s", res_text(r)));
+          expect_ops(1, 0, "changed leaf page g leaf");
+          if (rd(leaf) !== leaf_before) fail($sformatf("vs leaf %016h after a retry", rd(leaf)));
+          if (rd(gtable) !== gleaf_after) fail($sformatf("leaf page g leaf %016h after a retry", rd(gtable)));
+        end
+      end
+    end
+  endtask
+
   // exclusive responses, lost monitors and changed ptes at the kind S leaf
   task automatic t_responses();
     ctx_t c;
@@ -1497,6 +1532,7 @@ module tb_walk_ad #(
     end else begin
       t_first_stage();
       t_two_stage();
+      t_gleaf_recheck();
       t_responses();
       t_stale();
       t_stale_pending();
