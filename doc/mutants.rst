@@ -532,6 +532,16 @@ survived as well. The walker's A/D set bits for a G-stage leaf, and its
 checker, changed while that run was under way, so every walker row was run
 again on the changed design, m79 among them, with the same results.
 
+The walk testbench then gained a case of private walks through ``gcr_walkers``
+and ``gcr_axi`` with AWREADY and WREADY stalled apart (checking the address and
+data of every write, that each valid holds until its handshake, one AW and one W
+transfer per write and the fixed fields), and directed update cases in which the
+G-stage leaf of a VS leaf's page loses U or W before the exclusive read. The
+superpage testbench gained a comparison of ``wr_full`` with its model on every
+cycle. Run alone with ``run.py`` and the seeds 1 and 2, m60, m65, m66 and m74
+were then killed, each on seed 1. m79 takes the second waiver, for the reason in
+the table below.
+
 .. list-table:: Rows of release 1.2 by unit (deliberate test bugs, never part of the product)
    :header-rows: 1
 
@@ -583,16 +593,16 @@ that fault was killed.
        ``gcr_axi`` on ordinary walks only, which never write, and the update
        case drives one ``gcr_walk`` without the AXI master, so no walk test
        reaches the write channels.
-     - Needs a walk case of private walks through ``gcr_walkers`` and
-       ``gcr_axi`` that checks the address and data of every write.
+     - Killed by the walk testbench's case of private walks through
+       ``gcr_walkers`` and ``gcr_axi``, which checks the address and data of
+       every write.
    * - m65
      - ``gcr_axi`` keeps AWVALID only while AWREADY is high.
      - A real fault. A stalled write address is withdrawn before its
        handshake, and one already taken is offered again while W waits. Not
        reached for the reason given for m60.
-     - Needs the same case, with AWREADY and WREADY stalled apart, checking
-       that each valid holds until its handshake and that every write makes
-       one AW and one W transfer.
+     - Killed by the same case, in which AWREADY and WREADY are stalled apart
+       and each valid must hold until its handshake.
    * - m66
      - ``gcr_walk_pte`` accepts a changed G-stage leaf of a VS PTE's page at
        the exclusive read when it grants U or W, instead of both.
@@ -600,8 +610,8 @@ that fault was killed.
        VS leaf is then written through a page that does not allow it. The
        random changes of the update case never cleared just one of the two
        on such a leaf.
-     - Needs directed update cases: a store with both enables set, a VS leaf
-       with D clear and a G-stage leaf of its page with D clear, changed
+     - Killed by directed update cases: a store with both enables set, a VS
+       leaf with D clear and a G-stage leaf of its page with D clear, changed
        before the exclusive read to clear only U, then only W. The walk must
        end with an update retry and issue no write.
    * - m74
@@ -610,8 +620,8 @@ that fault was killed.
      - A real fault. The L2 counts a domain's superpage drops from
        ``wr_full``. The superpage testbench models a drop for want of room
        but does not compare ``wr_full``.
-     - Needs the superpage testbench to compare ``wr_full`` with its model
-       on every write: set exactly when the write is dropped for want of a
+     - Killed by the superpage testbench's comparison of ``wr_full`` with its
+       model on every cycle: set exactly when a write is dropped for want of a
        free or own entry, and never for a flushed or fenced one.
    * - m79
      - ``gcr_walk`` reads one bit more of the GPA for the page of an
@@ -622,9 +632,9 @@ that fault was killed.
        flattened walker at its default parameters (``equiv_make``,
        ``equiv_simple`` and ``equiv_induct``, with the registers of both
        copies matched by name) proved all 3,950 compare points.
-     - Needs a stored proof job of ``prove.py``. Its miter starts the two
-       copies apart, and the walker holds many registers that are not reset,
-       so a job needs masks and invariants for each of them.
+     - Waived, the second of the two waivers. A stored proof job of
+       ``prove.py`` would need masks and invariants for each of the walker's
+       registers without reset, because its miter starts the two copies apart.
 
 Equivalence proofs
 ------------------
