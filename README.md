@@ -144,12 +144,14 @@ and `make mutants` report those tests as known rather than failed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included | `make test` (top/default/perf_l2_latency, napot_perf) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.412 (default), 3.458 with NAPOT pages in the mix | `make test` (top/default/perf_l2_throughput, napot_perf) |
-| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached | `make test` (top/default/fence_latency, napot_perf) |
-| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached | `make test` (top/default/fence_latency, napot_perf) |
+| L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included, and with the A/D enables set in the mix | `make test` (top/default/perf_l2_latency, napot_perf, svadu_perf) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397 (default), 3.458 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf) |
+| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached and with the A/D enables set in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write) |
+| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached and with the A/D enables set in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write) |
+| Fence that meets an A/D write on the bus, default size (design review A4) | none: done waits for the write's B response, so the 32- and 80-cycle targets apply to fences that meet reading walks only | 503 cycles with B held up to 500 cycles after acceptance, done always after B (listed in `dv/known_issues.txt`) | `make test` (top/default/svadu_fence_write) |
 | Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
+| Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
 | Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 92.8% lines (516 of 556), 97.7% branches (600 of 614), no exclusions | `make coverage` |
 | Test-plan cover points hit | every one | 122 of 122 | `make coverage` |
