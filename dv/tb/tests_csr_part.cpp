@@ -281,7 +281,9 @@ GCR_TEST(part_rekey, "rekey with the domain's lookups in flight: correct transla
     if (old_at.bank != new_at.bank || old_at.set != new_at.set || taken.count(va >> 12)) continue;
     taken.insert(va >> 12);
     world.reserve(ca, va, 0);
-    world.map(ca, va, 0, world.fresh_ppn(0), kGood | kRwx);
+    // the first page has D clear: its store sets D by a forced walk, re-sent with the old index
+    uint64_t flags = same_set.empty() ? ((kGood & ~kPteD) | kRwx) : (kGood | kRwx);
+    world.map(ca, va, 0, world.fresh_ppn(0), flags);
     same_set.push_back(va);
   }
   if (same_set.size() < 3) {
@@ -299,7 +301,9 @@ GCR_TEST(part_rekey, "rekey with the domain's lookups in flight: correct transla
   h.axi.latency_min = h.axi.latency_max = 200;
   // one per L1 TLB, so that none waits for a free miss register
   std::vector<int> old_walks;
-  old_walks.push_back(h.submit(core_a, make_request(ca, same_set[0], kStore)));
+  Request clean_store = make_request(ca, same_set[0], kStore);
+  clean_store.adue = true;
+  old_walks.push_back(h.submit(core_a, clean_store));
   old_walks.push_back(h.submit(core_a, make_request(ca, same_set[1], kFetch)));
   old_walks.push_back(h.submit(core_b, make_request(ca, same_set[2], kFetch)));
   h.run_until(
