@@ -88,15 +88,16 @@ corruption or hang.
 `bash .ci/run` installs what the build needs and runs lint, the structural
 check, the mutation run, the tests, the coverage gate and the proofs in one
 `make -k` call, so that they share the cores. The test command is `make test`.
-The last full run of `bash .ci/run`, on a release 1.1 commit before its last test,
-proof and CAM timing changes, took 2,580 s on this 8-core machine while layout and
-synthesis runs shared it, as measured by `.ci/run`: 334 tests passed, 1 known and 5
-failed (the new test `napot_g_tables`, not yet in that commit, at three points, and
-`random_traffic` at the mixed and maximum points, whose tables had put a bus error
-above one space's global pages and which now passes at the mixed and maximum
-points), 11 proofs passed, and every mutation row but m27 passed,
-whose proof has since been repaired.
-The coverage figures below are from that run's data with `napot_g_tables` added.
+The last full run of the `.ci/run` targets (`make -k test coverage formal mutants lint
+elab` from a fresh clone, as `.ci/run` calls it) was on a release 1.2 commit before
+its last test and mutant changes, and took 3,955 s on this 8-core machine while layout,
+synthesis and other test runs shared it: 375 tests passed with 1 known and none failed,
+12 proofs passed, and lint and the structural check passed. Coverage failed on three
+cover points and the mutation run on six rows, all settled after it: m70 did not build
+and left the table, m03's proof needed a mask for a new miss-table output, the walk and
+superpage testbenches gained the cases that kill m60, m65, m66 and m74 (run alone
+afterwards), and the cover points are the three named in the results below. The
+coverage figures below are from that run's data.
 
 | Target | What it does |
 |---|---|
@@ -153,10 +154,10 @@ and `make mutants` report those tests as known rather than failed.
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 92.8% lines (516 of 556), 97.7% branches (600 of 614), no exclusions | `make coverage` |
-| Test-plan cover points hit | every one | 122 of 122 | `make coverage` |
-| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, `l1cam` no two L1 entries match one lookup, 64 KiB pages included | every job passes | 11 of 11 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
-| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 54 rows: 51 killed by their tests, m03 and m27 proved equivalent, m41 waived | `make mutants` |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.2% lines (565 of 606), 97.6% branches (656 of 672), no exclusions | `make coverage` |
+| Test-plan cover points hit | every one | 167 of 170; `c_l1_hit_gstage_update` and `c_fence_write_issue` (A/D update) are listed in `dv/known_issues.txt`, and `c_rekey_lookup_in_flight` was missed by that run and has a new stimulus in `part_rekey` | `make coverage` |
+| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 12 of 12 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
+| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 70 rows: 66 killed by their tests, m03 and m27 proved equivalent, m41 and m79 waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,218,816 cells, 186,269 registers | `make timing` |
 | Worst slack at the default size, 320 MHz | 0 ps | +12 ps before buffering (L1 TLB; the reset input, -164 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +10 ps by the layout estimate | `make timing` |
