@@ -760,9 +760,13 @@ built only into the coverage build. A point counts over all instances of its
 checker. The walk fault causes are read off the last PTE that the walker read
 before a faulting result, in this order: bus error, V clear or W without R,
 reserved bits (60:54, PBMT, or N where Svnapot does not allow it), a pointer
-with A, D or U, a pointer at level 0, a leaf with A clear, a G-stage leaf with U clear, a G-stage leaf that denies
-an implicit read, and any other faulting leaf (a misaligned superpage, or for
-the G stage also a GPA beyond the G-stage mode). The stage is that of the
+with A, D or U, a pointer at level 0, a leaf with A clear, a G-stage leaf with
+U clear, a G-stage leaf that denies an implicit read, and any other faulting
+leaf (a misaligned superpage, or for the G stage also a GPA beyond the G-stage
+mode). A leaf with A clear is a cause only of a guest-page fault on an
+implicit access, because no walk faults on a clear A bit otherwise. The
+exclusive read of an A/D update does not count as a PTE read, and an access
+fault that ends an update is taken as a bus error. The stage is that of the
 status (page fault for the first stage, guest-page fault for the G stage), and
 a bus error is taken as first stage in a walk of kind S and as G stage in a
 walk of kind G.
@@ -780,15 +784,15 @@ that hit it in the last ``make coverage`` run.
    * - fence between a walk's last PTE read and its fill
      - ``c_fill_at_fence_broadcast`` (gcr_l2bank)
      - a walk result is offered to a bank in the broadcast cycle of a fence
-     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_r6_progress`` ``fence_random``
+     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_handshake`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random``
    * - fence between a walk's last PTE read and its fill
      - ``c_fence_before_fill`` (gcr_walk)
      - a fence of the walk's context is broadcast while the walk result waits for the bank
-     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest``
+     - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_handshake`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest``
    * - rekey with the domain's own lookups in flight
      - ``c_rekey_lookup_in_flight`` (gcr_l2bank)
      - a lookup reaches a bank with a key generation that a rekey has replaced
-     - ``part_rekey``
+     - none in this run
    * - global entries under a VMID-wide invalidation
      - ``c_global_under_vmid_fence`` (gcr_l2bank)
      - a VMID-wide HFENCE is broadcast after a global VS entry of that VMID was filled into the bank
@@ -804,11 +808,11 @@ that hit it in the last ``make coverage`` run.
    * - 64 KiB pages in the set array
      - ``c_napot_fill`` (gcr_l2bank)
      - a 64 KiB translation is written to the set array as a marked entry
-     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``sv39_sizes`` ``sv48_sizes`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_fence_page`` ``napot_g_tables`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``sv39_sizes`` ``sv48_sizes`` ``svadu_napot`` ``vs_random`` ``vs_sizes``
    * - 64 KiB pages in the set array
      - ``c_napot_hit`` (gcr_l2bank)
      - a lookup hits a marked set-array entry
-     - ``ct_spread_napot`` ``fence_last_read`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``sv39_sizes`` ``sv48_sizes`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page`` ``napot_g_tables`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``sv39_sizes`` ``sv48_sizes`` ``vs_random`` ``vs_sizes``
    * - 64 KiB pages in the set array
      - ``c_napot_cleared_sfence`` (gcr_l2bank)
      - an SFENCE.VMA with an address is broadcast while a marked kind S entry of its reach is valid
@@ -821,18 +825,34 @@ that hit it in the last ``make coverage`` run.
      - ``c_napot_cleared_hfence_gvma`` (gcr_l2bank)
      - an HFENCE.GVMA with an address is broadcast while a marked kind G entry of its reach is valid
      - ``fence_random_guest`` ``napot_fence_page``
+   * - leaf with A clear
+     - ``c_fill_a_clear`` (gcr_l2bank)
+     - a walk result with a leaf with A clear at one of its stages reaches S3 of a bank and is answered without being cached
+     - ``fence_random`` ``fence_random_guest`` ``fq_guest`` ``malformed_ptes`` ``napot_fence_page`` ``napot_g_tables`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_retry`` ``svadu_zero`` ``vs_fault_causes`` ``vs_faults`` ``vs_random``
+   * - A/D update retry
+     - ``c_fill_update_retry`` (gcr_l2bank)
+     - a retry result of a private walk reaches S3 of a bank and is answered without being cached
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - newest fill
+     - ``c_fill_in_place`` (gcr_l2bank)
+     - a fill overwrites in place a set-array way that one of its lookups would hit
+     - ``fence_random`` ``fence_random_guest`` ``napot_g_tables`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``random_traffic`` ``svadu_coalesce`` ``svadu_modes`` ``svadu_napot`` ``svadu_newest_fill`` ``vs_faults`` ``vs_random``
+   * - newest fill
+     - ``c_fill_in_place_napot`` (gcr_l2bank)
+     - a fill overwrites in place a marked set-array way that one of its lookups would hit
+     - ``fence_random`` ``napot_g_tables`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_traffic`` ``svadu_napot`` ``vs_random``
    * - two cores missing on the same page in one cycle
      - ``c_same_page_same_cycle_miss`` (gcr_top)
      - two cores' requests for one page under one context are accepted in one cycle and both are answered 7 or more cycles later
-     - ``bus_errors`` ``count_four_lookups`` ``fence_global`` ``fence_r10_all_cores`` ``fence_random_guest`` ``fill_race`` ``fq_records`` ``malformed_ptes`` ``many_waiters`` ``napot_fence_page`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``perf_l2_throughput`` ``permissions`` ``reset_midtraffic`` ``same_page_mixed`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``bus_errors`` ``count_four_lookups`` ``fence_global`` ``fence_r10_all_cores`` ``fill_race`` ``fq_records`` ``malformed_ptes`` ``many_waiters`` ``napot_fence_page`` ``napot_g_tables`` ``napot_mixed`` ``napot_perf`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``perf_l2_throughput`` ``permissions`` ``same_page_mixed`` ``sv39_sizes`` ``sv48_sizes`` ``svadu_coalesce`` ``svadu_perf`` ``vs_fault_causes`` ``vs_faults`` ``vs_sizes``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with no filters
-     - ``count_fence`` ``dom_alias`` ``dom_fence`` ``fence_c3_insert`` ``fence_c5_walk_cache`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_global`` ``fence_handshake`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke``
+     - ``count_fence`` ``dom_alias`` ``dom_fence`` ``fence_c3_insert`` ``fence_c5_walk_cache`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_global`` ``fence_handshake`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_random`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with no filters and ``domain_only``
-     - ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_r6_progress`` ``fence_random``
+     - ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_r6_progress`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with VMID filter
@@ -840,15 +860,15 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_sfence_noaddr_noasid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with VMID filter and ``domain_only``
-     - ``fence_random``
+     - ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with ASID filter
-     - ``ct_fence`` ``dom_fence`` ``fence_c5_walk_cache`` ``fence_fresh_fill`` ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_random`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke`` ``napot_perf``
+     - ``ct_fence`` ``dom_fence`` ``fence_c5_walk_cache`` ``fence_fresh_fill`` ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r3_insert_a1`` ``fence_r6_progress`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf`` ``svadu_retry``
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with ASID filter and ``domain_only``
-     - ``count_fence`` ``ct_fence`` ``dom_fence`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random``
+     - ``count_fence`` ``ct_fence`` ``dom_fence`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_sfence_noaddr_asid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with ASID, VMID filters
@@ -860,7 +880,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_sfence_addr_noasid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address filter
-     - ``ct_fence`` ``fence_c1_held`` ``fence_c2_hit_a1`` ``fence_c4_valid_s3`` ``fence_handshake`` ``fence_last_read`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``napot_fence_page`` ``napot_perf``
+     - ``ct_fence`` ``fence_c1_held`` ``fence_c2_hit_a1`` ``fence_c4_valid_s3`` ``fence_handshake`` ``fence_last_read`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_random`` ``fence_reset`` ``fence_restart_bound`` ``napot_fence_page`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_sfence_addr_noasid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address filter and ``domain_only``
@@ -868,23 +888,23 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_sfence_addr_noasid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address, VMID filters
-     - ``count_fence`` ``fence_random`` ``fence_smoke``
+     - ``count_fence`` ``fence_random`` ``fence_random_guest`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_addr_noasid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address, VMID filters and ``domain_only``
-     - ``fence_random``
+     - ``fence_random`` ``fence_random_guest``
    * - fence types with every filter
      - ``c_sfence_addr_asid_novmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID filters
-     - ``ct_fence`` ``dom_fence`` ``fence_c1_held`` ``fence_c4_valid_s3`` ``fence_fresh_fill`` ``fence_handshake`` ``fence_last_read`` ``fence_latency`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke`` ``gate_smoke`` ``napot_perf``
+     - ``ct_fence`` ``dom_fence`` ``fence_c1_held`` ``fence_c4_valid_s3`` ``fence_fresh_fill`` ``fence_handshake`` ``fence_last_read`` ``fence_latency`` ``fence_r2_superpage_fill`` ``fence_r4_response_a1`` ``fence_random`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke`` ``gate_smoke`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_sfence_addr_asid_novmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID filters and ``domain_only``
-     - ``dom_fence`` ``fence_handshake`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
+     - ``dom_fence`` ``fence_handshake`` ``fence_random`` ``napot_fence_page``
    * - fence types with every filter
      - ``c_sfence_addr_asid_vmid_all`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID, VMID filters
-     - ``count_fence`` ``fence_random`` ``fence_random_guest`` ``fence_smoke``
+     - ``count_fence`` ``fence_random`` ``fence_smoke``
    * - fence types with every filter
      - ``c_sfence_addr_asid_vmid_own`` (gcr_top)
      - SFENCE.VMA accepted with address, ASID, VMID filters and ``domain_only``
@@ -892,7 +912,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_noasid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with no filters
-     - ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_perf``
+     - ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_noasid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with no filters and ``domain_only``
@@ -908,7 +928,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_asid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with ASID filter
-     - ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_perf``
+     - ``fence_global`` ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_noaddr_asid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with ASID filter and ``domain_only``
@@ -924,7 +944,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_addr_noasid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with address filter
-     - ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page`` ``napot_n2`` ``napot_perf``
+     - ``fence_handshake`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page`` ``napot_n2`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_noasid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with address filter and ``domain_only``
@@ -940,7 +960,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_vvma_addr_asid_novmid_all`` (gcr_top)
      - HFENCE.VVMA accepted with address, ASID filters
-     - ``count_fence`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_n2`` ``napot_perf``
+     - ``count_fence`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``napot_n2`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_vvma_addr_asid_novmid_own`` (gcr_top)
      - HFENCE.VVMA accepted with address, ASID filters and ``domain_only``
@@ -964,7 +984,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_noasid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with VMID filter
-     - ``dom_fence`` ``fence_global`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_smoke`` ``napot_perf``
+     - ``dom_fence`` ``fence_global`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_smoke`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_gvma_noaddr_noasid_vmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with VMID filter and ``domain_only``
@@ -996,7 +1016,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_gvma_addr_noasid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with address, VMID filters
-     - ``dom_fence`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_smoke`` ``napot_fence_page`` ``napot_perf``
+     - ``dom_fence`` ``fence_latency`` ``fence_r10_all_cores`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``fence_smoke`` ``napot_fence_page`` ``napot_perf`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_noasid_vmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with address, VMID filters and ``domain_only``
@@ -1012,7 +1032,7 @@ that hit it in the last ``make coverage`` run.
    * - fence types with every filter
      - ``c_hfence_gvma_addr_asid_vmid_all`` (gcr_top)
      - HFENCE.GVMA accepted with address, ASID, VMID filters
-     - ``count_fence`` ``fence_latency`` ``fence_random`` ``fence_random_guest`` ``napot_perf``
+     - ``count_fence`` ``fence_latency`` ``fence_random`` ``fence_random_guest`` ``svadu_fence_write`` ``svadu_perf``
    * - fence types with every filter
      - ``c_hfence_gvma_addr_asid_vmid_own`` (gcr_top)
      - HFENCE.GVMA accepted with address, ASID, VMID filters and ``domain_only``
@@ -1029,22 +1049,38 @@ that hit it in the last ``make coverage`` run.
      - ``c_fences_same_cycle`` (gcr_sdn)
      - two or more fence ports accept in one cycle
      - ``count_timing`` ``count_timing_seven`` ``fence_c6_starve`` ``fence_handshake`` ``fence_r10_all_cores`` ``fence_random`` ``fence_random_guest`` ``fence_reset`` ``fence_restart_bound`` ``fence_smoke``
+   * - fence and A/D write
+     - ``c_done_held_by_write`` (gcr_sdn)
+     - a fence has finished its ops and its settling cycles while a walker marked by a fence still has an A/D write outstanding, which holds back ``done``
+     - ``fence_random`` ``fence_random_guest`` ``svadu_fence_write``
    * - miss table full
      - ``c_miss_table_full_retry`` (gcr_l2mt)
      - a miss finds the bank's miss table full and is answered with a retry
-     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation`` ``napot_g_tables``
+     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_g_tables`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``svadu_fence_write`` ``svadu_perf`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation``
    * - miss table full
      - ``c_reservation_wake`` (gcr_l2mt)
      - a freed entry is reserved and its domain woken
-     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation`` ``napot_g_tables``
+     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_g_tables`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``svadu_fence_write`` ``svadu_perf`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation``
    * - miss table full
      - ``c_reserved_entry_taken`` (gcr_l2mt)
      - the holder of a reserved entry takes it
-     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_handshake`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation`` ``napot_g_tables``
+     - ``count_retry`` ``count_timing`` ``count_timing_seven`` ``fence_latency`` ``fence_r9_fractured`` ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_g_tables`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``part_disjoint`` ``perf_l2_throughput`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``retry_lapse`` ``retry_race`` ``retry_storm`` ``rsp_hold`` ``sv39_sizes`` ``sv48_sizes`` ``svadu_fence_write`` ``svadu_perf`` ``vs_fault_causes`` ``vs_random`` ``vs_sizes`` ``walker_saturation``
    * - miss table full
      - ``c_reservation_lapse`` (gcr_l2mt)
      - a reservation passes on because its holder was answered by a hit or a join
-     - ``fence_latency`` ``fence_random`` ``fence_random_guest`` ``napot_random`` ``napot_sizes`` ``napot_two_stage`` ``sv39_sizes`` ``napot_g_tables``
+     - ``fence_random`` ``fence_random_guest`` ``malformed_ptes`` ``napot_g_tables`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_init`` ``vs_random`` ``vs_sizes``
+   * - private walks
+     - ``c_private_miss`` (gcr_l2mt)
+     - a private request misses at a bank and reaches its miss table
+     - ``fence_random`` ``fence_random_guest`` ``napot_mixed`` ``napot_random`` ``napot_sizes`` ``random_traffic`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_ct`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_newest_fill`` ``svadu_retry`` ``vs_faults`` ``vs_random``
+   * - private walks
+     - ``c_private_miss_beside_walk`` (gcr_l2mt)
+     - a private miss allocates a miss-table entry while an ordinary walk of its page and context is queued or walking
+     - ``fence_random`` ``fence_random_guest`` ``napot_mixed`` ``napot_random`` ``napot_sizes``
+   * - private walks
+     - ``c_miss_beside_private_walk`` (gcr_l2mt)
+     - an ordinary miss allocates a miss-table entry while a private walk of its page and context is queued or walking
+     - ``fence_random`` ``fence_random_guest`` ``napot_mixed`` ``napot_sizes`` ``random_traffic`` ``vs_random``
    * - constant-time release collision
      - ``c_ct_release_collision`` (gcr_l1tlb)
      - a paced request waits at the port because a pending release of its core falls in its own release cycle
@@ -1060,7 +1096,7 @@ that hit it in the last ``make coverage`` run.
    * - 64 KiB pages in the L1
      - ``c_l1_hit_64k`` (gcr_l1tlb)
      - a lookup hits a 64 KiB entry
-     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_traffic`` ``sv39_sizes`` ``vs_random``
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``random_traffic`` ``sv39_sizes`` ``svadu_napot`` ``vs_random``
    * - 64 KiB pages in the L1
      - ``c_l1_64k_replaces_4k`` (gcr_l1tlb)
      - a 64 KiB fill replaces a 4 KiB entry of its range
@@ -1068,7 +1104,51 @@ that hit it in the last ``make coverage`` run.
    * - 64 KiB pages in the L1
      - ``c_l1_fence_64k_other_page`` (gcr_l1tlb)
      - an address fence removes a 64 KiB entry by a page other than the walked one
-     - ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest`` ``napot_fence_page``
+     - ``fence_last_read`` ``fence_r2_superpage_fill`` ``napot_fence_page``
+   * - L1 re-send for A/D
+     - ``c_l1_hit_first_update`` (gcr_l1tlb)
+     - a hit at an L1 fails the first stage only on A or D with ``adue`` set and is re-sent as a forced walk
+     - ``random_traffic`` ``svadu_newest_fill``
+   * - L1 re-send for A/D
+     - ``c_l1_hit_gstage_update`` (gcr_l1tlb)
+     - a hit at an L1 passes the first stage and fails the G stage only on A or D with ``gadue`` set, and is re-sent as a forced walk
+     - none in this run
+   * - L1 re-send for A/D
+     - ``c_l1_hit_gstage_gpa`` (gcr_l1tlb)
+     - a hit at an L1 passes the first stage and fails the G stage in a way that ``gadue`` does not let the block update, and is re-sent as a forced walk for its GPA
+     - ``napot_mixed`` ``napot_random`` ``napot_sizes`` ``vs_faults`` ``vs_random``
+   * - L1 re-send for A/D
+     - ``c_l1_rsp_first_update`` (gcr_l1tlb)
+     - an L2 response that is not the result of a private walk fails the first stage at an L1 only on A or D with ``adue`` set, also when the walk faulted after its first-stage leaf, and is re-sent as a forced walk
+     - ``fence_random`` ``fence_random_guest`` ``random_traffic`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_newest_fill`` ``svadu_retry`` ``vs_random``
+   * - L1 re-send for A/D
+     - ``c_l1_rsp_gstage_update`` (gcr_l1tlb)
+     - an L2 response that is not the result of a private walk passes the first stage at an L1 and fails the G stage only on A or D with ``gadue`` set, and is re-sent as a forced walk
+     - ``fence_random_guest`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_napot`` ``vs_random``
+   * - L1 re-send for A/D
+     - ``c_l1_rsp_gstage_gpa`` (gcr_l1tlb)
+     - an L2 hit response passes the first stage at an L1 and fails the G stage, and is re-sent as a forced walk for its GPA
+     - ``fence_random_guest`` ``napot_mixed`` ``napot_random`` ``napot_sizes`` ``vs_faults`` ``vs_random``
+   * - L1 re-send for A/D
+     - ``c_l1_rsp_abit`` (gcr_l1tlb)
+     - a guest-page fault marked as an implicit-read A bit, not the result of a private walk, reaches an L1 with ``gadue`` set and is re-sent as a forced walk
+     - ``fence_random_guest`` ``svadu_bus_errors`` ``svadu_modes`` ``vs_random``
+   * - L1 re-send for A/D
+     - ``c_l1_rsp_final_fault`` (gcr_l1tlb)
+     - the result of a private walk fails a stage at an L1 only on A or D and is answered as a fault
+     - ``fence_random_guest`` ``napot_random`` ``napot_sizes`` ``svadu_modes`` ``vs_random``
+   * - A/D update retry
+     - ``c_l1_rsp_update_retry`` (gcr_l1tlb)
+     - a retry result of a private walk reaches an L1 and is re-sent as a forced walk
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - private walks
+     - ``c_l1_private_on_miss`` (gcr_l1tlb)
+     - an L1 sends a private L2 request that is not a forced walk (the miss of a constant-time domain with an enable set)
+     - ``svadu_ct``
+   * - newest fill
+     - ``c_l1_fill_over_larger`` (gcr_l1tlb)
+     - an L1 fill replaces an overlapping entry of its domain that has a larger page size
+     - ``napot_mixed``
    * - walk fault causes
      - ``c_g_reserved`` (gcr_walk)
      - reserved bits, G stage
@@ -1083,24 +1163,24 @@ that hit it in the last ``make coverage`` run.
      - ``vs_fault_causes``
    * - walk fault causes
      - ``c_g_a_clear`` (gcr_walk)
-     - leaf with A clear, G stage
-     - ``napot_sizes`` ``vs_fault_causes`` ``vs_faults`` ``napot_g_tables``
+     - leaf with A clear, G stage, implicit access
+     - ``fence_random_guest`` ``napot_g_tables`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_zero`` ``vs_faults`` ``vs_random``
    * - walk fault causes
      - ``c_g_user_clear`` (gcr_walk)
      - G-stage leaf with U clear, G stage
-     - ``napot_sizes`` ``vs_fault_causes`` ``vs_faults`` ``napot_g_tables``
+     - ``napot_g_tables`` ``napot_sizes`` ``vs_fault_causes`` ``vs_faults``
    * - walk fault causes
      - ``c_g_implicit_denied`` (gcr_walk)
      - G-stage leaf denying an implicit read, G stage
-     - ``vs_faults`` ``napot_g_tables``
+     - ``napot_g_tables`` ``vs_faults``
    * - walk fault causes
      - ``c_g_misaligned_or_range`` (gcr_walk)
      - misaligned superpage or GPA beyond the mode, G stage
-     - ``vs_fault_causes`` ``vs_faults``
+     - ``vs_fault_causes`` ``vs_faults`` ``vs_random``
    * - walk fault causes
      - ``c_g_implicit_fault`` (gcr_walk)
      - guest-page fault on an implicit access
-     - ``fq_guest`` ``napot_reserved`` ``vs_faults`` ``napot_g_tables``
+     - ``fence_random_guest`` ``fq_guest`` ``napot_g_tables`` ``napot_reserved`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_zero`` ``vs_faults`` ``vs_random``
    * - walk fault causes
      - ``c_g_final_fault`` (gcr_walk)
      - guest-page fault on the final translation
@@ -1108,11 +1188,11 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_s_bus_error`` (gcr_walk)
      - bus error, first stage, kind S
-     - ``bus_errors`` ``ct_fault`` ``fq_records`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed``
+     - ``bus_errors`` ``ct_fault`` ``fq_records`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``svadu_bus_errors``
    * - walk fault causes
      - ``c_s_invalid`` (gcr_walk)
      - V clear or W without R, first stage, kind S
-     - ``count_kinds`` ``count_timing`` ``ct_fault`` ``fq_overflow`` ``fq_records`` ``malformed_ptes`` ``napot_mixed`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic``
+     - ``count_kinds`` ``count_timing`` ``ct_fault`` ``fq_overflow`` ``fq_records`` ``malformed_ptes`` ``napot_mixed`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``svadu_retry``
    * - walk fault causes
      - ``c_s_reserved`` (gcr_walk)
      - reserved bits, first stage, kind S
@@ -1125,10 +1205,6 @@ that hit it in the last ``make coverage`` run.
      - ``c_s_no_leaf`` (gcr_walk)
      - pointer at level 0, first stage, kind S
      - ``malformed_ptes``
-   * - walk fault causes
-     - ``c_s_a_clear`` (gcr_walk)
-     - leaf with A clear, first stage, kind S
-     - ``malformed_ptes`` ``napot_random`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic``
    * - walk fault causes
      - ``c_s_misaligned`` (gcr_walk)
      - misaligned superpage, first stage, kind S
@@ -1150,21 +1226,17 @@ that hit it in the last ``make coverage`` run.
      - pointer at level 0, first stage, kind VS
      - ``vs_fault_causes``
    * - walk fault causes
-     - ``c_vs_a_clear`` (gcr_walk)
-     - leaf with A clear, first stage, kind VS
-     - ``napot_random`` ``napot_sizes`` ``vs_fault_causes``
-   * - walk fault causes
      - ``c_vs_misaligned`` (gcr_walk)
      - misaligned superpage, first stage, kind VS
      - ``vs_fault_causes``
    * - walk fault causes
      - ``c_g_bus_error_kind_g`` (gcr_walk)
      - bus error, G stage (walk of kind G)
-     - ``vs_fault_causes``
+     - ``svadu_bus_errors`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_bus_error_kind_vs`` (gcr_walk)
      - bus error in a walk of kind VS
-     - ``vs_faults``
+     - ``svadu_bus_errors`` ``vs_faults``
    * - walk fault causes
      - ``c_g_invalid`` (gcr_walk)
      - V clear or W without R, G stage
@@ -1172,7 +1244,7 @@ that hit it in the last ``make coverage`` run.
    * - walk fault causes
      - ``c_s1_napot_above`` (gcr_walk)
      - N on a leaf above level 0, first stage
-     - ``malformed_ptes`` ``napot_reserved`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``vs_fault_causes``
+     - ``malformed_ptes`` ``napot_reserved`` ``random_init`` ``random_traffic`` ``vs_fault_causes``
    * - walk fault causes
      - ``c_s1_napot_ppn`` (gcr_walk)
      - N on a level-0 leaf with ppn[3:0] other than 1000, first stage
@@ -1200,7 +1272,7 @@ that hit it in the last ``make coverage`` run.
    * - Svnapot sizes
      - ``c_napot_s_64k`` (gcr_walk)
      - a walk of kind S returns 64 KiB
-     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``malformed_ptes`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``sv39_sizes`` ``sv48_sizes``
+     - ``ct_spread_napot`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``malformed_ptes`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_l2_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``sv39_sizes`` ``sv48_sizes`` ``svadu_napot``
    * - Svnapot sizes
      - ``c_napot_vs_bare_64k`` (gcr_walk)
      - a walk of kind VS under a Bare G stage returns 64 KiB
@@ -1208,39 +1280,147 @@ that hit it in the last ``make coverage`` run.
    * - Svnapot sizes
      - ``c_napot_64k_2m`` (gcr_walk)
      - a NAPOT first-stage leaf over a 2 MiB G-stage leaf translates
-     - ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``vs_sizes`` ``napot_g_tables``
+     - ``napot_fence_page`` ``napot_g_tables`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_2m_64k`` (gcr_walk)
      - a 2 MiB first-stage leaf over a NAPOT G-stage leaf translates
-     - ``napot_random`` ``napot_two_stage`` ``vs_sizes`` ``napot_g_tables``
+     - ``napot_g_tables`` ``napot_random`` ``napot_two_stage`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_64k_64k`` (gcr_walk)
      - NAPOT leaves at both stages translate
-     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_fence_page`` ``napot_g_tables`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_two_stage`` ``svadu_napot`` ``vs_random`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_64k_4k`` (gcr_walk)
      - a NAPOT first-stage leaf over a 4 KiB G-stage leaf translates
-     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_mixed`` ``napot_n2`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_g_tables`` ``napot_mixed`` ``napot_n2`` ``napot_random`` ``napot_sizes`` ``napot_two_stage`` ``svadu_napot`` ``vs_random`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_4k_64k`` (gcr_walk)
      - a 4 KiB first-stage leaf over a NAPOT G-stage leaf translates
-     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_g_tables`` ``napot_random`` ``napot_two_stage`` ``vs_random`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_g_64k`` (gcr_walk)
      - a walk of kind G returns 64 KiB
-     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``vs_sizes``
+     - ``ct_spread_napot`` ``fence_random_guest`` ``napot_fence_page`` ``napot_l1_reach`` ``napot_mixed`` ``napot_perf`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``svadu_napot`` ``vs_sizes``
    * - Svnapot sizes
      - ``c_napot_g_implicit`` (gcr_walk)
      - a walk of kind VS translates after reading a first-stage PTE through a NAPOT G-stage leaf
      - ``napot_g_tables``
+   * - leaf with A clear
+     - ``c_s_a_clear_stop`` (gcr_walk)
+     - a walk of kind S ends without a fault at a leaf with A clear and returns its bits
+     - ``fence_random`` ``malformed_ptes`` ``napot_random`` ``napot_sizes`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_retry`` ``svadu_zero``
+   * - leaf with A clear
+     - ``c_vs_a_clear_stop`` (gcr_walk)
+     - a walk of kind VS under a G stage other than Bare ends without a fault at a first-stage leaf with A clear and returns its bits
+     - ``fence_random_guest`` ``napot_random`` ``napot_sizes`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_zero`` ``vs_fault_causes`` ``vs_random``
+   * - leaf with A clear
+     - ``c_g_a_clear_stop`` (gcr_walk)
+     - a walk of kind G, or of kind VS past a first-stage leaf with A set, ends without a fault at a final G-stage leaf with A clear and returns its bits
+     - ``fence_random_guest`` ``napot_sizes`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_napot`` ``svadu_zero`` ``vs_fault_causes`` ``vs_faults`` ``vs_random``
+   * - leaf with A clear
+     - ``c_implicit_a_bit`` (gcr_walk)
+     - a walk ends with a guest-page fault marked as an implicit-read A bit
+     - ``fence_random_guest`` ``napot_g_tables`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_zero`` ``vs_faults`` ``vs_random``
+   * - hardware A/D update
+     - ``c_update_s_leaf_a`` (gcr_walk)
+     - a private walk of kind S starts an update of its leaf for an access other than a store (A)
+     - ``fence_random`` ``random_traffic`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_ct`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_retry``
+   * - hardware A/D update
+     - ``c_update_s_leaf_d`` (gcr_walk)
+     - a private walk of kind S starts an update of its leaf for a store (A and D)
+     - ``fence_random`` ``random_traffic`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_ct`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_newest_fill`` ``svadu_retry``
+   * - hardware A/D update
+     - ``c_update_vs_leaf`` (gcr_walk)
+     - a private walk of kind VS under a G stage other than Bare starts an update of its first-stage leaf
+     - ``fence_random_guest`` ``svadu_bus_errors`` ``svadu_coalesce`` ``svadu_ct`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``vs_random``
+   * - hardware A/D update
+     - ``c_update_vs_bare_leaf`` (gcr_walk)
+     - a private walk of kind VS under a Bare G stage starts an update of its first-stage leaf
+     - ``svadu_ct`` ``svadu_modes``
+   * - hardware A/D update
+     - ``c_update_vs_table_gleaf`` (gcr_walk)
+     - a private walk starts an update of the G-stage leaf of a VS PTE address (A)
+     - ``fence_random_guest`` ``svadu_bus_errors`` ``svadu_ct`` ``svadu_modes`` ``vs_random``
+   * - hardware A/D update
+     - ``c_update_vs_leaf_page_d`` (gcr_walk)
+     - a private walk starts an update of the G-stage leaf of the page that holds its VS leaf, before that leaf is written (A and D)
+     - ``fence_random_guest`` ``svadu_ct`` ``svadu_modes`` ``vs_random``
+   * - hardware A/D update
+     - ``c_update_final_gleaf_a`` (gcr_walk)
+     - a private walk of kind VS starts an update of the G-stage leaf of its final GPA for an access other than a store (A)
+     - ``fence_random_guest`` ``svadu_coalesce`` ``svadu_modes`` ``vs_random``
+   * - hardware A/D update
+     - ``c_update_final_gleaf_d`` (gcr_walk)
+     - a private walk of kind VS starts an update of the G-stage leaf of its final GPA for a store (A and D)
+     - ``fence_random_guest`` ``svadu_coalesce`` ``svadu_ct`` ``svadu_modes`` ``vs_random``
+   * - hardware A/D update
+     - ``c_update_kind_g_a`` (gcr_walk)
+     - a private walk of kind G starts an update of its leaf for an access other than a store (A)
+     - ``fence_random_guest`` ``svadu_bus_errors`` ``svadu_ct`` ``svadu_modes`` ``svadu_napot``
+   * - hardware A/D update
+     - ``c_update_kind_g_d`` (gcr_walk)
+     - a private walk of kind G starts an update of its leaf for a store (A and D)
+     - ``fence_random_guest`` ``svadu_bus_errors`` ``svadu_ct`` ``svadu_modes`` ``svadu_napot``
+   * - A/D update access fault
+     - ``c_xread_okay`` (gcr_walk)
+     - the exclusive read of an A/D update is answered OKAY
+     - ``svadu_bus_errors``
+   * - A/D update access fault
+     - ``c_xread_slverr`` (gcr_walk)
+     - the exclusive read of an A/D update is answered SLVERR
+     - ``svadu_bus_errors``
+   * - A/D update access fault
+     - ``c_xread_decerr`` (gcr_walk)
+     - the exclusive read of an A/D update is answered DECERR
+     - ``svadu_bus_errors``
+   * - A/D update access fault
+     - ``c_write_error`` (gcr_walk)
+     - the exclusive write of an A/D update is answered SLVERR or DECERR
+     - ``svadu_bus_errors``
+   * - A/D update retry
+     - ``c_xread_changed`` (gcr_walk)
+     - the exclusive read of an A/D update returns EXOKAY with a PTE other than the one that the walk used
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - A/D update retry
+     - ``c_write_lost`` (gcr_walk)
+     - the exclusive write of an A/D update is answered OKAY (monitor lost)
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - A/D update retry
+     - ``c_write_lost_then_done`` (gcr_walk)
+     - the exclusive write of an A/D update is answered EXOKAY after the walk has lost the monitor once
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - A/D update retry
+     - ``c_retry_changed`` (gcr_walk)
+     - a walk ends with a retry result after a changed PTE
+     - ``svadu_retry``
+   * - A/D update retry
+     - ``c_retry_lost`` (gcr_walk)
+     - a walk ends with a retry result after a lost monitor
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - implicit write denied
+     - ``c_implicit_write_no_w`` (gcr_walk)
+     - a walk ends with a guest-page fault on the implicit write of its VS leaf because the G-stage leaf of that leaf's page denies W
+     - ``svadu_modes``
+   * - implicit write denied
+     - ``c_implicit_write_no_d`` (gcr_walk)
+     - a walk ends with a guest-page fault on the implicit write of its VS leaf because the G-stage leaf of that leaf's page has D clear while ``gadue`` is clear
+     - ``fence_random_guest`` ``svadu_modes`` ``vs_random``
+   * - fence and A/D write
+     - ``c_fence_write_out`` (gcr_walk)
+     - a walker that a fence marked in an earlier cycle has an A/D write outstanding and raises its fence wait
+     - ``fence_random`` ``fence_random_guest`` ``svadu_fence_write`` ``svadu_retry``
+   * - fence and A/D write
+     - ``c_fence_write_issue`` (gcr_walk)
+     - a fence marks a walker in the cycle that the address of its A/D write is taken
+     - none in this run
    * - fault-queue overflow
      - ``c_fault_queue_full`` (gcr_csr_fq)
      - the fault queue holds 16 records
-     - ``bus_errors`` ``count_kinds`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``malformed_ptes`` ``many_waiters`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``permissions`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``bus_errors`` ``count_kinds`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``malformed_ptes`` ``many_waiters`` ``napot_g_tables`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``permissions`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_zero`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes``
    * - fault-queue overflow
      - ``c_fault_queue_overflow`` (gcr_csr_fq)
      - OVERFLOW counts a dropped record
-     - ``bus_errors`` ``count_kinds`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``malformed_ptes`` ``many_waiters`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``permissions`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes`` ``napot_g_tables``
+     - ``bus_errors`` ``count_kinds`` ``fence_random`` ``fence_random_guest`` ``fq_overflow`` ``malformed_ptes`` ``many_waiters`` ``napot_g_tables`` ``napot_mixed`` ``napot_random`` ``napot_reserved`` ``napot_sizes`` ``napot_two_stage`` ``permissions`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``same_page_mixed`` ``svadu_bus_errors`` ``svadu_modes`` ``svadu_zero`` ``vs_fault_causes`` ``vs_faults`` ``vs_random`` ``vs_sizes``
    * - reset in mid-traffic
      - ``c_reset_requests_in_flight`` (gcr_top)
      - reset rises with translate requests unanswered
@@ -1265,4 +1445,20 @@ that hit it in the last ``make coverage`` run.
      - ``c_first_cycle_request`` (gcr_top)
      - a translate request is accepted in the first cycle after reset
      - ``key_late`` ``random_init`` ``random_traffic`` ``reset_midtraffic`` ``vs_random``
+   * - hardware A/D update
+     - ``c_ad_write_landed`` (gcr_top)
+     - an A/D write is answered EXOKAY on the AXI master
+     - ``fence_random`` ``fence_random_guest`` ``random_traffic`` ``svadu_coalesce`` ``svadu_ct`` ``svadu_fence_write`` ``svadu_modes`` ``svadu_napot`` ``svadu_newest_fill`` ``svadu_retry`` ``vs_random``
+   * - A/D update retry
+     - ``c_ad_write_monitor_lost`` (gcr_top)
+     - an A/D write is answered OKAY on the AXI master (monitor lost)
+     - ``svadu_coalesce`` ``svadu_retry``
+   * - implicit write denied
+     - ``c_implicit_write_fault`` (gcr_top)
+     - a core port answers a guest-page fault with ``s_xlat_rsp_implicit_write`` set
+     - ``fence_random_guest`` ``svadu_modes`` ``vs_random``
+   * - fence and A/D write
+     - ``c_fence_meets_ad_write`` (gcr_top)
+     - a fence is accepted while an A/D write is outstanding on the AXI master
+     - ``fence_random`` ``fence_random_guest`` ``svadu_fence_write`` ``svadu_retry``
 
