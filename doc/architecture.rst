@@ -792,7 +792,7 @@ that hit it in the last ``make coverage`` run.
    * - rekey with the domain's own lookups in flight
      - ``c_rekey_lookup_in_flight`` (gcr_l2bank)
      - a lookup reaches a bank with a key generation that a rekey has replaced
-     - none in this run
+     - ``part_rekey``
    * - global entries under a VMID-wide invalidation
      - ``c_global_under_vmid_fence`` (gcr_l2bank)
      - a VMID-wide HFENCE is broadcast after a global VS entry of that VMID was filled into the bank
