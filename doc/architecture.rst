@@ -1112,7 +1112,7 @@ that hit it in the last ``make coverage`` run.
    * - L1 re-send for A/D
      - ``c_l1_hit_gstage_update`` (gcr_l1tlb)
      - a hit at an L1 passes the first stage and fails the G stage only on A or D with ``gadue`` set, and is re-sent as a forced walk
-     - none in this run
+     - ``svadu_newest_fill``
    * - L1 re-send for A/D
      - ``c_l1_hit_gstage_gpa`` (gcr_l1tlb)
      - a hit at an L1 passes the first stage and fails the G stage in a way that ``gadue`` does not let the block update, and is re-sent as a forced walk for its GPA

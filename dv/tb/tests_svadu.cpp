@@ -394,6 +394,67 @@ GCR_TEST(svadu_newest_fill, "a D=0 entry in the L1, the set array and the superp
       core = (core + 1) % Point::ncores;
     }
   }
+
+  // a store hits an L1 entry whose G-stage leaf has D clear; GADUE lets the forced walk set it
+  const ModeCase guests[] = {kModes[2], kModes[3]};
+  for (const ModeCase& mode : guests) {
+    Context guest = world.guest(domain, mode.s1mode, mode.gmode);
+    uint64_t va = world.map_two_stage(guest, kHostLeaf, kGuestLeaf & ~kPteD);
+    uint64_t gpa = pte_ppn(h.memory.read(world.pte_address(guest, va, 0))) << 12;
+    uint64_t g_leaf = h.tables.pte_address(guest.g, gpa, 0, false);
+    bool adue = mode.s1mode == kModeSv39;
+    char what[128];
+    std::snprintf(what, sizeof(what), "%s, g leaf D=0 under an L1 entry", mode.name);
+
+    issue(h, core, enabled(make_request(guest, va + 0x20, kLoad), adue, true));
+    int again = issue(h, core, enabled(make_request(guest, va + 0x28, kLoad), adue, true));
+    expect_latency(h, again, 1, 1, "stimulus: the load's fill hits the L1");
+    uint64_t load_hit = h.completion(again).accept;
+
+    size_t writes_before = h.axi.writes.size();
+    uint32_t walks = read_counter(r, domain, kCountWalk);
+    uint32_t hits = read_counter(r, domain, kCountL2Hit);
+    Probe store = make_probe(h, what, enabled(make_request(guest, va + 0x40, kStore), adue, true));
+    if (store.plan.fault || store.plan.writes.size() != 1 || store.plan.writes[0].address != g_leaf ||
+        store.plan.writes[0].stage != kStageG || !(store.plan.writes[0].new_value & kPteD)) {
+      h.fail("%s: stimulus: the model plans%s, expected D set in the g leaf %s alone", what,
+             describe_writes(store.plan.writes).c_str(), hex(g_leaf).c_str());
+    }
+    store.id = issue(h, core, store.request);
+    expect_done(h, store.id, what);
+    expect_memory(h, store);
+    uint32_t store_walks = read_counter(r, domain, kCountWalk) - walks;
+    uint32_t store_hits = read_counter(r, domain, kCountL2Hit) - hits;
+    if (store_walks != 1 || store_hits != 0) {
+      h.fail("%s: the store took %u walks and %u L2 hits, expected the one forced walk", what, store_walks,
+             store_hits);
+    }
+    if (h.axi.writes.size() != writes_before + 1) {
+      h.fail("%s: %zu writes for the store, expected 1", what, h.axi.writes.size() - writes_before);
+    } else {
+      const AxiWrite& write = h.axi.writes[writes_before];
+      if (write.address == g_leaf && (write.data & kPteD) && write.resp == kRespExokay &&
+          store_walks == 1 && store_hits == 0) {
+        h.note("gstage D hit case, %s: load hit the L1 at cycle %llu, the store accepted at %llu hit the L1 and "
+               "was re-sent, g leaf D set at %llu (B at %llu), response at %llu",
+               mode.name, (unsigned long long)load_hit, (unsigned long long)h.completion(store.id).accept,
+               (unsigned long long)write.accept, (unsigned long long)write.returned,
+               (unsigned long long)h.completion(store.id).respond);
+      } else {
+        h.fail("%s: write of %s to %s answered %d, expected D set in the g leaf %s", what, hex(write.data).c_str(),
+               hex(write.address).c_str(), write.resp, hex(g_leaf).c_str());
+      }
+    }
+
+    walks = read_counter(r, domain, kCountWalk);
+    int next = issue(h, core, enabled(make_request(guest, va + 0x80, kStore), adue, true));
+    std::snprintf(what, sizeof(what), "%s: store after the D=1 fill hits", mode.name);
+    expect_latency(h, next, 1, 1, what);
+    uint32_t walks_after = read_counter(r, domain, kCountWalk);
+    if (walks_after != walks) h.fail("%s: %u walks, expected none", what, walks_after - walks);
+    if (h.axi.writes.size() != writes_before + 1) h.fail("%s: wrote again", what);
+    core = (core + 1) % Point::ncores;
+  }
 }
 
 GCR_TEST(svadu_napot, "64 KiB NAPOT ranges with A or D clear at S, G and VS over G: only the walked PTE is written and the 64 KiB entry then serves the other fifteen pages without a walk") {

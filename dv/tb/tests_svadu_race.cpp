@@ -13,7 +13,7 @@ using namespace gcr;
 
 namespace {
 
-
+constexpr int kRespExokay = 1;
 constexpr uint64_t kHostLeaf = kGood | kRwx;
 constexpr uint64_t kAddressTarget = 32;
 constexpr uint64_t kWideTarget = 80;
@@ -178,6 +178,36 @@ FenceFigures fence_targets(Harness& h, World& world, int fences) {
            h.axi.writes.size() - writes_before);
   }
   return figures;
+}
+
+// a page with A and D clear in a fresh context, and a fence that marks its walk
+struct WriteCase {
+  Context context;
+  uint64_t va = 0;
+  FenceRequest fence;
+};
+
+WriteCase write_case(Harness& h, World& world, uint32_t domain, bool guest, bool address) {
+  WriteCase target;
+  Context& context = target.context;
+  context = guest ? world.guest(domain, kModeSv39, kModeSv39) : world.single(domain, kModeSv39);
+  if (guest) {
+    target.va = world.map_two_stage(context, kPteV | kRwx, kGuestLeaf);
+  } else {
+    target.va = world.fresh_va(context, 0);
+    world.map(context, target.va, 0, world.fresh_ppn(0), kPteV | kRwx);
+  }
+  FenceFilter filter;
+  filter.address = address;
+  if (guest) {
+    filter.vmid = true;
+    uint64_t gpa = pte_ppn(h.memory.read(world.pte_address(context, target.va, 0))) << 12;
+    target.fence = fence_of_type(kHfenceGvma, context, gpa, filter);
+  } else {
+    filter.asid = true;
+    target.fence = fence_for(context, target.va, filter);
+  }
+  return target;
 }
 
 void report_fences(Harness& h, const FenceFigures& figures, const char* name) {
@@ -487,27 +517,10 @@ GCR_TEST(svadu_fence_write, "HFENCE.GVMA and SFENCE.VMA accepted while an A/D wr
   int fence_core = Point::ncores - 1;
   uint64_t longest = 0;
   for (int round = 0; round < 8; round++) {
-    uint32_t domain = (uint32_t)(round % Point::ndomains);
-    bool guest = round & 1;
-    Context context = guest ? world.guest(domain, kModeSv39, kModeSv39) : world.single(domain, kModeSv39);
-    uint64_t va;
-    if (guest) {
-      va = world.map_two_stage(context, kPteV | kRwx, kGuestLeaf);
-    } else {
-      va = world.fresh_va(context, 0);
-      world.map(context, va, 0, world.fresh_ppn(0), kPteV | kRwx);
-    }
-    FenceFilter filter;
-    filter.address = round & 2;
-    FenceRequest fence;
-    if (guest) {
-      filter.vmid = true;
-      uint64_t gpa = pte_ppn(h.memory.read(world.pte_address(context, va, 0))) << 12;
-      fence = fence_of_type(kHfenceGvma, context, gpa, filter);
-    } else {
-      filter.asid = true;
-      fence = fence_for(context, va, filter);
-    }
+    WriteCase target = write_case(h, world, (uint32_t)(round % Point::ndomains), round & 1, round & 2);
+    const Context& context = target.context;
+    uint64_t va = target.va;
+    const FenceRequest& fence = target.fence;
     uint64_t hold = 300 + 100 * (round % 3);
     int fence_id = -1;
     int write_index = -1;
@@ -554,6 +567,95 @@ GCR_TEST(svadu_fence_write, "HFENCE.GVMA and SFENCE.VMA accepted while an A/D wr
   }
   std::printf("MEASURE svadu_fence_write_in_flight %llu cycles (B response held up to 500 cycles)\n",
               (unsigned long long)longest);
+
+  // AWREADY is held low until the AW handshake falls in A, A+1 or A+2 for the fence
+  // accepted in A; in A+1 the broadcast marks the walk in the very cycle its write is taken
+  for (int round = 0; round < 6; round++) {
+    int offset = round % 3;
+    WriteCase target = write_case(h, world, (uint32_t)((round + 1) % Point::ndomains), round >= 3, round & 1);
+    uint64_t leaf = world.pte_address(target.context, target.va, 0);
+    uint64_t planned = ~0ull;
+    int fence_id = -1;
+    int write_index = -1;
+    h.axi.bvalid_stall = 0.0;
+    h.axi.awready_probability = 0.0;
+    h.on_cycle = [&] {
+      if (fence_id < 0 && h.top->m_axi_awvalid) {
+        planned = h.now + 4;
+        fence_id = h.submit_fence(fence_core, target.fence, planned);
+      }
+      if (fence_id >= 0 && h.now + 1 == planned + offset) h.axi.awready_probability = 1.0;
+    };
+    h.on_exclusive_write = [&](const AxiWrite& write) {
+      if (write_index >= 0) return;
+      h.axi.bvalid_stall = 1.0;
+      write_index = (int)(&write - h.axi.writes.data());
+    };
+    size_t writes_before = h.axi.writes.size();
+    uint64_t locks_before = h.axi.exclusive_reads;
+    uint64_t failures_before = h.write_failures();
+    size_t log_before = h.axi.log.size();
+    int access = round & 2 ? kStore : kLoad;
+    int id = h.submit(0, enabled(make_request(target.context, target.va + 0x18, access), true, true));
+    h.run_until([&] { return write_index >= 0; }, 20000, "write under the held AW");
+    uint64_t taken = write_index >= 0 ? h.axi.writes[write_index].accept : h.now;
+    h.run_until([&] { return h.now >= taken + 200; }, 210, "B held");
+    h.axi.bvalid_stall = 0.0;
+    if (fence_id >= 0) wait_fence(h, fence_id);
+    h.run_until([&] { return h.completion(id).done; }, 20000, "response");
+    h.on_cycle = nullptr;
+    h.on_exclusive_write = nullptr;
+    h.axi.awready_probability = 1.0;
+    const FenceRecord* record = fence_id >= 0 ? h.fence_of(fence_id) : nullptr;
+    if (!record || write_index < 0) return;
+
+    const AxiWrite& write = h.axi.writes[write_index];
+    char what[128];
+    std::snprintf(what, sizeof(what), "AW at A+%d, %s %s", offset, access == kStore ? "store" : "load",
+                  describe(target.fence).c_str());
+    if (record->accept != planned || write.aw_accept != record->accept + offset) {
+      h.fail("%s: stimulus: fence planned for %llu, accepted in %llu, AW taken in %llu", what,
+             (unsigned long long)planned, (unsigned long long)record->accept, (unsigned long long)write.aw_accept);
+      continue;
+    }
+    if (record->raised == ~0ull || write.returned == ~0ull || record->raised <= write.returned) {
+      h.fail("%s: done raised in %llu, the write's B response came in %llu", what, (unsigned long long)record->raised,
+             (unsigned long long)write.returned);
+    }
+    if (write.address != leaf || write.resp != kRespExokay || !write.checked || h.write_failures() != failures_before) {
+      h.fail("%s: write of %s to %s answered %d, checked %d, %llu writes the model refused; expected the leaf %s",
+             what, hex(write.data).c_str(), hex(write.address).c_str(), write.resp, (int)write.checked,
+             (unsigned long long)(h.write_failures() - failures_before), hex(leaf).c_str());
+    }
+    uint64_t expected_bits = access == kStore ? kPteA | kPteD : kPteA;
+    if ((h.memory.read(leaf) & expected_bits) != expected_bits) {
+      h.fail("%s: leaf holds %s after the write landed", what, hex(h.memory.read(leaf)).c_str());
+    }
+    if (h.axi.writes.size() - writes_before != 1 || h.axi.exclusive_reads - locks_before != 1) {
+      h.fail("%s: %zu writes and %llu exclusive reads, expected one of each", what, h.axi.writes.size() - writes_before,
+             (unsigned long long)(h.axi.exclusive_reads - locks_before));
+    }
+
+    // the walk begins again after the B response and reads the leaf once more
+    const Completion& c = h.completion(id);
+    uint64_t restart_read = ~0ull;
+    int leaf_reads = 0;
+    for (size_t n = log_before; n < h.axi.log.size(); n++) {
+      const AxiRead& read = h.axi.log[n];
+      if (read.lock || read.accept <= write.returned || read.accept >= c.respond) continue;
+      restart_read = std::min(restart_read, read.accept);
+      leaf_reads += read.address == leaf;
+    }
+    if (restart_read == ~0ull || leaf_reads == 0) {
+      h.fail("%s: no walk read of the leaf between the B response in %llu and the response in %llu", what,
+             (unsigned long long)write.returned, (unsigned long long)c.respond);
+      continue;
+    }
+    h.note("fence at AW handshake, %s: fence accepted at A=%llu, AW taken at A+%d=%llu, B at %llu, done at %llu, "
+           "walk restarted with a read at %llu",
+           what, (unsigned long long)record->accept, offset, (unsigned long long)write.aw_accept,
+           (unsigned long long)write.returned, (unsigned long long)record->raised, (unsigned long long)restart_read);
+  }
 
   restart(h);
   report_fences(h, fence_targets(h, world, (int)plusarg_number("fences", 24)), "svadu");

@@ -155,7 +155,7 @@ and `make mutants` report those tests as known rather than failed.
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
 | Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.2% lines (565 of 606), 97.6% branches (656 of 672), no exclusions | `make coverage` |
-| Test-plan cover points hit | every one | 168 of 170 after `part_rekey` gained a store that is re-sent with its old index across the rekey (the full run had missed `c_rekey_lookup_in_flight`); `c_l1_hit_gstage_update` and `c_fence_write_issue` (A/D update) are not hit and are listed in `dv/known_issues.txt` | `make coverage` |
+| Test-plan cover points hit | every one | 169 of 170 after `part_rekey` gained a store that is re-sent with its old index across the rekey and `svadu_newest_fill` an L1 hit that fails the G stage only on D (the full run had missed `c_rekey_lookup_in_flight` and `c_l1_hit_gstage_update`); `c_fence_write_issue` (a fence in the cycle a walker hands over its A/D write) is not hit and is listed in `dv/known_issues.txt` | `make coverage` |
 | Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 12 of 12 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 70 rows: 66 killed by their tests, m03 and m27 proved equivalent, m41 and m79 waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
