@@ -17,7 +17,10 @@ neighbour, and a comment beside each assumption names the rule. Parts of a
 unit that a property does not depend on may be left free (their outputs take
 any value in every cycle), which only adds behaviour. Run times are wall-clock
 seconds per job as ``make -j2 formal`` reported them, two jobs at a time on a
-shared machine. The last run of all twelve jobs took 297 seconds.
+shared machine, in a run of all twelve jobs that took 297 seconds. In that run
+``walk_ad`` failed on the fault described under Hardware A/D update, and its time
+is from the later run of every job inside the full CI targets, where all twelve
+passed.
 
 With the Yosys of this release, a job whose ``abc pdr`` engine finds a
 counterexample ends with ``DONE (FAIL, rc=2)`` and writes its trace to
@@ -252,48 +255,46 @@ form the walker checker uses.
      - ``walk_ad``
      - ``gcr_walk`` with ``gcr_walk_ad``, ``NDOMAINS`` 2, full address and PTE widths
      - induction (abc pdr)
-     - 52
-     - not proved (job failed)
+     - 574
+     - pass
    * - At most one transaction out, read or write: a read or a write is offered only with nothing out, and memory is never offered both
      - ``walk_ad``
      - as above
      - induction (abc pdr)
      - (same job)
-     - not proved (job failed)
+     - pass
    * - An exclusive read goes to the PTE address of its update; a write goes only to the address of the last exclusive read answered EXOKAY, once per such read, with the value read, A set and nothing but A and D added
      - ``walk_ad``
      - as above
      - induction (abc pdr)
      - (same job)
-     - fail
+     - pass
    * - At most two exclusive pairs per update, the second read only after a lost monitor; a second change, a second lost monitor or a changed PTE that fails its checks ends the update with the retry outcome, and the walk with an OK result flagged ``XRES_URETRY``; the abort outcome comes only to a stale walk
      - ``walk_ad``
      - as above
      - induction (abc pdr)
      - (same job)
-     - not proved (job failed)
+     - pass
    * - An issued write is always followed by waiting for its B: ``m_b_ready`` stays high, and the update does not end, the walk neither restarts nor answers nor takes a new request while the write is out; the fence wait is high exactly while a write is out (its AW cycle included) and the walk is stale or being marked
      - ``walk_ad``
      - as above
      - induction (abc pdr)
      - (same job)
-     - not proved (job failed)
+     - pass
    * - Any RRESP other than EXOKAY to an exclusive read, and BRESP SLVERR or DECERR, end the update with a fault and the walk with an access fault; BRESP OKAY is a lost monitor, which repeats the read once and ends the update with the retry outcome the second time; only BRESP EXOKAY ends an update well, with the value written
      - ``walk_ad``
      - as above
      - induction (abc pdr)
      - (same job)
-     - not proved (job failed)
+     - pass
 
-The job fails with a counterexample of 17 cycles. The D update of the G-stage
-leaf of a VS PTE's page sets only D (``s_set`` is ``set_d`` while
-``gwrite_reg`` is set). When the exclusive read of that leaf returns a changed
-value with A clear that still grants U and W, the recheck passes and the leaf
-is written with D set and A clear, where the update rule requires A set. With
-``s_set`` given ``set_a | set_d`` for that update, the same job passes in 113
-seconds, run alone on a corrected copy of the RTL; that correction is not in
-the tree yet. Because ``abc pdr`` proves all assertions of a job together, the
-other rows are not proved in the tree until then.
+The first run of the job failed with a counterexample of 17 cycles. The D
+update of the G-stage leaf of a VS PTE's page set only D. When the exclusive
+read of that leaf returned a changed value with A clear that still granted U
+and W, the recheck passed and the leaf was written with D set and A clear,
+where the update rule requires A set. The walker now sets A with D for that
+update, and the job passes. Its time is that of the last full run, on a shared
+machine.
 
 Each property was also shown to fail on a mutated copy of the RTL, nine
 mutants in all, each with that correction: an AW offered while stale, an AW
