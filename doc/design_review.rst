@@ -180,7 +180,7 @@ and the release 1.1 interface specification.
      - Updates were retried without bound (a lost monitor back to the exclusive read, a changed PTE back to the root). A domain whose kernel keeps storing to six of its PTEs held all six walkers, so other domains' walks waited forever and their constant-time responses overran, and a fence of that context waited on a restarted walk that never ended, which hung every fence port.
      - high
      - A changed PTE is checked as the PTE of its level and the update goes on only if it is still a leaf that passes. A second change or lost monitor abandons the walk: nothing is filled, the walker and the miss-table entry are freed and the L1 re-sends the request as a forced walk. A walk is bounded by its reads plus two exclusive pairs per update, and no fence waits on an abandoned update.
-     - top-level test svadu_retry (PTE written between every exclusive read and write of one domain's walks, monitors dropped, another domain's walk latency bounded, a fence of the first domain completing); walker unit testbench and walker checker (pairs per update, retry on the second change)
+     - top-level test svadu_retry (PTE written between every exclusive read and write of one domain's walks, monitors dropped, another domain's walk latency bounded, a fence of the first domain completing); walker unit testbench and walker checker (pairs per update, retry on the second change); formal job walk_ad; Murphi model ad_write (make model: at most two pairs per update, no fence or other domain's walk held by a retried update)
    * - A2
      - A fill was dropped only under a strictly larger entry and replaced one of equal size. A 64 KiB fill over a cached 4 KiB entry of another PTE (a remapped range, or a range whose sixteen PTEs differ) was written beside it, and a lookup of that page matched both CAM entries and returned the OR of two PPNs, with both enables zero.
      - high
@@ -195,4 +195,4 @@ and the release 1.1 interface specification.
      - The exclusive monitor guards only the written PTE. After HFENCE.GVMA write-protects a guest page-table page, or after software unlinks and copies a page-table page behind SFENCE.VMA, an A/D write issued before the fence landed after ``done``.
      - high
      - A fence's ``done`` waits for every A/D write issued by a walker that it marks stale until its B response. The 32- and 80-cycle targets are measured with reading walks in flight as before, and a fence that meets a write in flight is measured and listed with its figure and this reason.
-     - top-level test svadu_fence_write (HFENCE.GVMA and SFENCE.VMA accepted while an A/D write is outstanding, ``done`` after its B response, latency reported); fence_latency with the enables set; shootdown unit testbench
+     - top-level test svadu_fence_write (HFENCE.GVMA and SFENCE.VMA accepted while an A/D write is outstanding, ``done`` after its B response, latency reported, fences placed around the write's AW handshake); fence_latency and svadu_perf; shootdown unit testbench; Murphi model ad_write (make model: no write of a marked walk lands after ``done``)
