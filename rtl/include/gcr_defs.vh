@@ -5,8 +5,9 @@
 `define GCR_VA_W        64
 `define GCR_PA_W        56
 `define GCR_PPN_W       44
-`define GCR_GPA_W       50
-`define GCR_VPN_W       38
+`define GCR_GPA_W       59
+`define GCR_RSP_GPA_W   64
+`define GCR_VPN_W       47
 `define GCR_ASID_W      16
 `define GCR_VMID_W      14
 `define GCR_DOM_W       4
@@ -15,7 +16,7 @@
 `define GCR_MODE_W      4
 `define GCR_KIND_W      2
 `define GCR_SIZE_W      3
-`define GCR_LEVEL_W     2
+`define GCR_LEVEL_W     3
 `define GCR_ACC_W       2
 `define GCR_PRIV_W      2
 `define GCR_STATUS_W    2
@@ -51,10 +52,11 @@
 `define GCR_PRIV_S      2'd1
 `define GCR_PRIV_M      2'd3
 
-// satp, vsatp and hgatp modes (hgatp uses the same codes for Sv39x4 and Sv48x4)
+// satp, vsatp and hgatp modes (hgatp uses the same codes for the x4 modes)
 `define GCR_MODE_BARE   4'd0
 `define GCR_MODE_SV39   4'd8
 `define GCR_MODE_SV48   4'd9
+`define GCR_MODE_SV57   4'd10
 
 // entry kind
 `define GCR_KIND_S      2'd0
@@ -67,14 +69,14 @@
 `define GCR_SIZE_2M     3'd2
 `define GCR_SIZE_1G     3'd3
 `define GCR_SIZE_512G   3'd4
+`define GCR_SIZE_256T   3'd5
 
 // first-stage size in a stored l2 entry: 0 is the entry's own size (4 KiB, or 64 KiB when
-// marked napot), 1 to 3 are 2 MiB to 512 GiB
-`define GCR_S1CODE_W    2
-`define GCR_S1CODE_OWN  2'd0
-`define GCR_S1CODE(size) \
-  {((size) == `GCR_SIZE_1G) || ((size) == `GCR_SIZE_512G), ((size) == `GCR_SIZE_2M) || ((size) == `GCR_SIZE_512G)}
-`define GCR_S1CODE_SIZE(code, own) (((code) == `GCR_S1CODE_OWN) ? (own) : ({1'b0, (code)} + 3'd1))
+// marked napot), 1 to 4 are 2 MiB to 256 TiB
+`define GCR_S1CODE_W    3
+`define GCR_S1CODE_OWN  3'd0
+`define GCR_S1CODE(size) (((size) < `GCR_SIZE_2M) ? `GCR_S1CODE_OWN : ((size) - 3'd1))
+`define GCR_S1CODE_SIZE(code, own) (((code) == `GCR_S1CODE_OWN) ? (own) : ((code) + 3'd1))
 
 // svnapot: a level-0 leaf with n set and this ppn[3:0] is a 64 KiB page
 `define GCR_NAPOT_BITS  4
@@ -158,34 +160,34 @@
 `define GCR_XRSP_PA      63:8
 `define GCR_XRSP_FAULT   64
 `define GCR_XRSP_CAUSE   69:65
-`define GCR_XRSP_GPA     119:70
-`define GCR_XRSP_IMPL    120
-`define GCR_XRSP_IMPLW   121
-`define GCR_XRSP_W       122
+`define GCR_XRSP_GPA     133:70
+`define GCR_XRSP_IMPL    134
+`define GCR_XRSP_IMPLW   135
+`define GCR_XRSP_W       136
 
 // walk context, the low bits of an l2 request and of a walk request
-`define GCR_CTX_VPN      37:0
-`define GCR_CTX_KIND     39:38
-`define GCR_CTX_ASID     55:40
-`define GCR_CTX_VMID     69:56
-`define GCR_CTX_DOM      73:70
-`define GCR_CTX_GMXR     74
-`define GCR_CTX_S1MODE   78:75
-`define GCR_CTX_S1PPN    122:79
-`define GCR_CTX_GMODE    126:123
-`define GCR_CTX_GPPN     170:127
-`define GCR_CTX_W        171
+`define GCR_CTX_VPN      46:0
+`define GCR_CTX_KIND     48:47
+`define GCR_CTX_ASID     64:49
+`define GCR_CTX_VMID     78:65
+`define GCR_CTX_DOM      82:79
+`define GCR_CTX_GMXR     83
+`define GCR_CTX_S1MODE   87:84
+`define GCR_CTX_S1PPN    131:88
+`define GCR_CTX_GMODE    135:132
+`define GCR_CTX_GPPN     179:136
+`define GCR_CTX_W        180
 
 // l2 request, mshr to bank
-`define GCR_L2REQ_CTX    170:0
-`define GCR_L2REQ_SET    179:171
-`define GCR_L2REQ_BANK   181:180
-`define GCR_L2REQ_KEYGEN 183:182
-`define GCR_L2REQ_FORCED 184
-`define GCR_L2REQ_CT     185
-`define GCR_L2REQ_SRC    191:186
-`define GCR_L2REQ_PACC   200:192
-`define GCR_L2REQ_W      201
+`define GCR_L2REQ_CTX    179:0
+`define GCR_L2REQ_SET    188:180
+`define GCR_L2REQ_BANK   190:189
+`define GCR_L2REQ_KEYGEN 192:191
+`define GCR_L2REQ_FORCED 193
+`define GCR_L2REQ_CT     194
+`define GCR_L2REQ_SRC    200:195
+`define GCR_L2REQ_PACC   210:201
+`define GCR_L2REQ_W      211
 
 // what a private walk checks and updates for its one request, in l2 requests, miss-table
 // entries and walk requests
@@ -196,7 +198,9 @@
 `define GCR_PACC_ADUE    6
 `define GCR_PACC_GADUE   7
 `define GCR_PACC_PRIVATE 8
-`define GCR_PACC_W       9
+// detached by a fence: walks alone, answers its own waiters and fills nothing
+`define GCR_PACC_DETACH  9
+`define GCR_PACC_W       10
 
 // source id inside GCR_L2REQ_SRC: {core, tlb, mshr}
 `define GCR_SRC_MSHR     0
@@ -210,26 +214,28 @@
 `define GCR_XRES_S1SIZE  51:49
 `define GCR_XRES_S1PERM  58:52
 `define GCR_XRES_GPERM   64:59
-`define GCR_XRES_GPAGE   102:65
-`define GCR_XRES_IMPL    103
-`define GCR_XRES_S1VALID 104
+`define GCR_XRES_GPAGE   111:65
+`define GCR_XRES_IMPL    112
+`define GCR_XRES_S1VALID 113
 // the guest-page fault came from the implicit write of a vs-stage update
-`define GCR_XRES_IMPLW   105
+`define GCR_XRES_IMPLW   114
 // the guest-page fault of an implicit read was an a bit, which an update can set
-`define GCR_XRES_ABIT    106
+`define GCR_XRES_ABIT    115
 // a private walk gave up its update; nothing is filled and the request walks again
-`define GCR_XRES_URETRY  107
-`define GCR_XRES_W       108
+`define GCR_XRES_URETRY  116
+`define GCR_XRES_W       117
 
 // on a guest-page fault from a walk the ppn field carries the gpa page offset
 `define GCR_XRES_GOFF    13:2
 
-// l2 response, bank to l1; a fill carries the fence epoch of its s1 cycle
-`define GCR_L2RSP_XRES   107:0
-`define GCR_L2RSP_RETRY  108
-`define GCR_L2RSP_WALK   109
-`define GCR_L2RSP_EPOCH  115:110
-`define GCR_L2RSP_W      116
+// l2 response, bank to l1; a fill carries the fence epoch of its s1 cycle. a detached
+// response answers its waiters and is never filled
+`define GCR_L2RSP_XRES   116:0
+`define GCR_L2RSP_RETRY  117
+`define GCR_L2RSP_WALK   118
+`define GCR_L2RSP_EPOCH  124:119
+`define GCR_L2RSP_DETACH 125
+`define GCR_L2RSP_W      126
 
 // axi response codes
 `define GCR_RESP_OKAY    2'd0
@@ -241,41 +247,42 @@
 `define GCR_EPOCH_W      6
 
 // walk request, allocator to walker
-`define GCR_WREQ_CTX     170:0
-`define GCR_WREQ_CT      171
-`define GCR_WREQ_BANK    173:172
-`define GCR_WREQ_ENTRY   176:174
-`define GCR_WREQ_PACC    185:177
-`define GCR_WREQ_W       186
+`define GCR_WREQ_CTX     179:0
+`define GCR_WREQ_CT      180
+`define GCR_WREQ_BANK    182:181
+`define GCR_WREQ_ENTRY   185:183
+`define GCR_WREQ_PACC    195:186
+`define GCR_WREQ_W       196
 
-// walk result, walker to bank
-`define GCR_WRES_XRES    107:0
-`define GCR_WRES_BANK    109:108
-`define GCR_WRES_ENTRY   112:110
-`define GCR_WRES_W       113
+// walk result, walker to bank; a detached walk fills nothing
+`define GCR_WRES_XRES    116:0
+`define GCR_WRES_BANK    118:117
+`define GCR_WRES_ENTRY   121:119
+`define GCR_WRES_DETACH  122
+`define GCR_WRES_W       123
 
 // fence and flush filter
 `define GCR_FENCE_TYPE   1:0
 `define GCR_FENCE_AV     2
-`define GCR_FENCE_VPN    40:3
-`define GCR_FENCE_ASV    41
-`define GCR_FENCE_ASID   57:42
-`define GCR_FENCE_VMV    58
-`define GCR_FENCE_VMID   72:59
-`define GCR_FENCE_DOM    76:73
-`define GCR_FENCE_DONLY  77
-`define GCR_FENCE_W      78
+`define GCR_FENCE_VPN    49:3
+`define GCR_FENCE_ASV    50
+`define GCR_FENCE_ASID   66:51
+`define GCR_FENCE_VMV    67
+`define GCR_FENCE_VMID   81:68
+`define GCR_FENCE_DOM    85:82
+`define GCR_FENCE_DONLY  86
+`define GCR_FENCE_W      87
 
 // l2 set array entry, one way of a set word
-`define GCR_L2E_VPN      37:0
-`define GCR_L2E_ASID     53:38
-`define GCR_L2E_VMID     67:54
-`define GCR_L2E_PPN      111:68
-`define GCR_L2E_S1SIZE   113:112
-`define GCR_L2E_S1PERM   120:114
-`define GCR_L2E_GPERM    126:121
-`define GCR_L2E_GMXR     127
-`define GCR_L2E_W        128
+`define GCR_L2E_VPN      46:0
+`define GCR_L2E_ASID     62:47
+`define GCR_L2E_VMID     76:63
+`define GCR_L2E_PPN      120:77
+`define GCR_L2E_S1SIZE   123:121
+`define GCR_L2E_S1PERM   130:124
+`define GCR_L2E_GPERM    136:131
+`define GCR_L2E_GMXR     137
+`define GCR_L2E_W        138
 
 // walk fault record, l1 to the fault queue
 `define GCR_FREC_CORE    3:0
@@ -283,8 +290,8 @@
 `define GCR_FREC_CAUSE   12:8
 `define GCR_FREC_IMPL    13
 `define GCR_FREC_VA      77:14
-`define GCR_FREC_GPA     127:78
-`define GCR_FREC_W       128
+`define GCR_FREC_GPA     141:78
+`define GCR_FREC_W       142
 
 // per-domain counters
 `define GCR_CNT_LOOKUP   4'd0
@@ -307,6 +314,7 @@
 // features, read from FEATURES
 `define GCR_FEATURE_SVNAPOT 0
 `define GCR_FEATURE_SVADU   1
-`define GCR_FEATURES_W      2
+`define GCR_FEATURE_SV57    2
+`define GCR_FEATURES_W      3
 
 `endif
