@@ -196,3 +196,29 @@ and the release 1.1 interface specification.
      - high
      - A fence's ``done`` waits for every A/D write issued by a walker that it marks stale until its B response. The 32- and 80-cycle targets are measured with reading walks in flight as before, and a fence that meets a write in flight is measured and listed with its figure and this reason.
      - top-level test svadu_fence_write (HFENCE.GVMA and SFENCE.VMA accepted while an A/D write is outstanding, ``done`` after its B response, latency reported, fences placed around the write's AW handshake); fence_latency and svadu_perf; shootdown unit testbench; Murphi model ad_write (make model: no write of a marked walk lands after ``done``)
+
+Sv57 and detached work
+----------------------
+
+The two faults below were found in release 1.2 while release 1.3 was being
+planned, and release 1.3 fixes both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A kind G store under Sv57x4 to GPA 0x0010_0000_0000_3000, whose G-stage leaf lacks W, takes a guest-page fault. The walk result kept a 38-bit GPA page, the response GPA port was 50 bits wide and the fault queue kept GPA bits 49:32, so the core and the queue both saw 0x3000. Release 1.2 already cut every VS-stage GPA at or above 2^50 in the same way.
+     - high
+     - The response GPA and the fault-queue GPA registers hold 64 bits, and the walk result carries a 47-bit GPA page. The out-of-range GPA of a kind G request is reported as the request carried it. The interface specification (Walk faults) gives the width of each reported GPA.
+     - top-level test gpa_wide
+   * - S2
+     - VMID 5 runs Sv48x4 at root R1 with a kind G walk in flight and a second miss of the VMID queued in the miss table. Software switches hgatp to Sv57x4 at root R2, keeping VMID 5, and issues HFENCE.GVMA for VMID 5. The marked walker restarts from R1, the queued entry later walks R1, and the marked MSHR re-sends its old request. After ``done`` their fills land under VMID 5, and a request of the new context hits them or joins the old walk, so it is translated through R1. The same happens when satp or vsatp changes mode or root and keeps its ASID.
+     - high
+     - The miss table compares the whole context (kind, page, ASID, VMID, domain, gmxr, both modes and both root PPNs), so no request joins a walk of another context. In A+1 the fence detaches every walker that it marks, every queued miss-table entry and every bank-pipeline lookup of a context that it matches, and every MSHR that it marks. Detached work answers its own waiters and fills nothing, a detached walk reads every level from its own root without the walk caches, and a re-send from a detached MSHR walks privately and never hits the L2. The interface specification (Fences, Latency and progress) gives the rule.
+     - top-level tests detach_satp, detach_vsatp, detach_hgatp and detach_random; Murphi model fence_msg with a context change at the fence (``make model``)

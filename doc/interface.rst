@@ -129,7 +129,7 @@ Translate request
    * - ``s_xlat_satp_mode``
      - 4
      - in
-     - first-stage mode: satp.MODE (V=0) or vsatp.MODE (V=1); 0 Bare, 8 Sv39, 9 Sv48
+     - first-stage mode: satp.MODE (V=0) or vsatp.MODE (V=1); 0 Bare, 8 Sv39, 9 Sv48, 10 Sv57
    * - ``s_xlat_satp_ppn``
      - 44
      - in
@@ -137,7 +137,7 @@ Translate request
    * - ``s_xlat_hgatp_mode``
      - 4
      - in
-     - G-stage mode: 0 Bare, 8 Sv39x4, 9 Sv48x4; ignored when V=0
+     - G-stage mode: 0 Bare, 8 Sv39x4, 9 Sv48x4, 10 Sv57x4; ignored when V=0
    * - ``s_xlat_hgatp_ppn``
      - 44
      - in
@@ -186,9 +186,9 @@ Translate response
      - out
      - RISC-V exception code when ``fault`` is set (1, 5, 7, 12, 13, 15, 20, 21, 23), zero otherwise
    * - ``s_xlat_rsp_gpa``
-     - 50
+     - 64
      - out
-     - guest physical address of the access for a guest-page fault (causes 20, 21, 23), zero otherwise
+     - guest physical address of the access for a guest-page fault (causes 20, 21, 23), zero otherwise (see Walk faults)
    * - ``s_xlat_rsp_implicit``
      - 1
      - out
@@ -219,7 +219,7 @@ Fence
    * - ``s_fence_addr``, ``s_fence_addr_valid``
      - 64, 1
      - in
-     - virtual address (SFENCE.VMA, HFENCE.VVMA) or guest physical address (HFENCE.GVMA, unshifted); only bits 49:12 are used
+     - virtual address (SFENCE.VMA, HFENCE.VVMA) or guest physical address (HFENCE.GVMA, unshifted); only bits 58:12 are used
    * - ``s_fence_asid``, ``s_fence_asid_valid``
      - 16, 1
      - in
@@ -380,29 +380,51 @@ The effective translation of a request is chosen as follows.
    * - V=0 and satp mode Bare
      - none
      - PA = VA[55:0], no lookup
-   * - V=0, satp mode Sv39 or Sv48
+   * - V=0, satp mode Sv39, Sv48 or Sv57
      - S
      - single-stage translation
    * - V=1, vsatp Bare, hgatp Bare
      - none
      - PA = VA[55:0], no lookup
-   * - V=1, vsatp Sv39 or Sv48, hgatp any
+   * - V=1, vsatp Sv39, Sv48 or Sv57, hgatp any
      - VS
      - two-stage translation (G stage Bare passes the GPA through)
-   * - V=1, vsatp Bare, hgatp Sv39x4 or Sv48x4
+   * - V=1, vsatp Bare, hgatp Sv39x4, Sv48x4 or Sv57x4
      - G
      - G-stage translation of the GPA in ``s_xlat_va``
 
 The following are request errors, answered with an access fault (cause 1, 5 or
 7 by access type) without any lookup: a domain tag at or above ``NDOMAINS``
 (in every privilege mode, M included), the reserved privilege encoding 2, and
-a mode encoding other than 0, 8 or 9 in a stage that the request uses.
+a mode encoding other than 0, 8, 9 or 10 in a stage that the request uses.
+The first-stage and G-stage modes combine freely, and a request whose modes
+are both from release 1.2 gets exactly the translation, fault and timing of
+release 1.2.
 
-Before any lookup, a VA of kind S or VS must be canonical (Sv39: bits 63:39
-equal bit 38; Sv48: bits 63:48 equal bit 47), or the request gets a page fault.
-The GPA of a kind G request must fit the G-stage mode (Sv39x4: bits 63:41 zero;
-Sv48x4: bits 63:50 zero), or the request gets a guest-page fault with ``gpa``
-set to bits 49:0 of the request's address and ``implicit`` clear.
+Before any lookup, a VA of kind S or VS must be canonical, or the request gets
+a page fault. The GPA of a kind G request must fit the G-stage mode, or the
+request gets a guest-page fault with ``gpa`` equal to the request's whole
+64-bit address and ``implicit`` clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - First-stage mode
+     - Canonical VA
+     - G-stage mode
+     - GPA range
+   * - Sv39
+     - bits 63:39 equal bit 38
+     - Sv39x4
+     - 41 bits, bits 63:41 zero
+   * - Sv48
+     - bits 63:48 equal bit 47
+     - Sv48x4
+     - 50 bits, bits 63:50 zero
+   * - Sv57
+     - bits 63:57 equal bit 56
+     - Sv57x4
+     - 59 bits, bits 63:59 zero
 
 Causes
 ~~~~~~
@@ -430,24 +452,47 @@ Causes
 Walk faults
 ~~~~~~~~~~~
 
-A walk follows the RISC-V privileged specification for Sv39, Sv48, Sv39x4 and
-Sv48x4, with hardware A/D update only where the request enables it (see
-Hardware A/D update). The whole translation faults, whatever the
+A walk follows the RISC-V privileged specification for Sv39, Sv48, Sv57,
+Sv39x4, Sv48x4 and Sv57x4, with hardware A/D update only where the request
+enables it (see Hardware A/D update). The whole translation faults, whatever the
 access, when the walk meets any of these: a PTE with V=0 or with W=1 and R=0;
 nonzero bits 60:54; nonzero PBMT (bits 62:61); a reserved use of N (bit 63,
 see Svnapot below); a non-leaf PTE with A, D or U set; a leaf at level 0 that is not
 found (a non-leaf at level 0); a misaligned superpage; a leaf with A=0 whose
 stage does not update it; a G-stage leaf with U=0; a G-stage leaf that denies the implicit read of a
-first-stage PTE (R=0, unless X=1 and ``gmxr``); and a bus error on any read.
+first-stage PTE (R=0, unless X=1 and ``gmxr``); a G-stage input (the address
+of a first-stage PTE, or the final GPA) outside the range of the G-stage mode,
+which faults without a G-stage read; and a bus error on any read.
 A fault in the first stage is a page fault. A fault in the G stage is a
 guest-page fault; its GPA is the guest physical address being translated (the
 final GPA of the access, or the address of the first-stage PTE for an implicit
 access, which also sets ``implicit``). A bus error is an access fault.
 
+The GPA of a guest-page fault is reported whole on ``s_xlat_rsp_gpa`` and in
+the fault queue. The address of a first-stage PTE or the GPA of a first-stage
+leaf has up to 56 bits, a GPA translated under Sv57x4 up to 59 bits, and the
+out-of-range GPA of a kind G request is reported as the request carried it,
+with all 64 bits. Release 1.2 reported only bits 49:0 of a first-stage GPA at
+or above 2^50. This is corrected in release 1.3 for every mode.
+
 When the final G-stage translation faults, the first-stage leaf has already
 been read. The block then checks the first-stage permissions and D bit of the
 request first, and reports a page fault if they fail. Only if they pass is the
 guest-page fault (or access fault, for a bus error) reported.
+
+Sv57 and Sv57x4
+~~~~~~~~~~~~~~~
+
+Sv57 and Sv57x4 walk five levels, 4 down to 0. The PTE format is that of Sv39
+and Sv48, and ``ppn[4]`` of a PTE (bits 53:46) is 8 bits wide. The Sv57x4
+root table is 16 KiB and aligned to 16 KiB, like the other G-stage roots, and
+is indexed by GPA bits 58:48. A leaf at level 4 maps 256 TiB and is
+misaligned unless its PPN bits 35:0 are zero. NAPOT leaves stay at level 0.
+
+A two-stage walk reads at most 35 PTEs (five first-stage PTEs, each behind a
+five-level G-stage walk, and the five G-stage PTEs of the final GPA), and a
+single-stage or kind G walk at most five. The read counts of every mode pair
+are given under Constant-time mode.
 
 Svnapot
 ~~~~~~~
@@ -480,8 +525,9 @@ A G-stage fault met while translating the address of a VS-stage PTE sets
 ``implicit``, as for any other G-stage fault on an implicit read. A NAPOT leaf
 sits at level 0, so it changes no read count, in constant-time mode included.
 
-The effective page sizes are 4 KiB, 64 KiB, 2 MiB, 1 GiB and 512 GiB, in that
-order, and a two-stage translation takes the smaller of its two leaf sizes.
+The effective page sizes are 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB and 256
+TiB, in that order, and a two-stage translation takes the smaller of its two
+leaf sizes.
 A NAPOT first-stage leaf over a 4 KiB G-stage page therefore gives a 4 KiB
 translation, and such a translation stands for its own page only (see
 Matching).
@@ -610,10 +656,11 @@ a guest-page fault with the GPA of the access.
 Physical address
 ~~~~~~~~~~~~~~~~
 
-For a page of size 4 KiB, 64 KiB, 2 MiB, 1 GiB or 512 GiB, PA is the leaf PPN
-with the low 0, 4, 9, 18 or 27 bits replaced by the VA's (or GPA's) page number
-bits, and the 12-bit offset appended. The effective page size of a two-stage translation
-is the smaller of the two leaf sizes. PA is 56 bits.
+For a page of size 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB or 256 TiB, PA is the
+leaf PPN with the low 0, 4, 9, 18, 27 or 36 bits replaced by the VA's (or
+GPA's) page number bits, and the 12-bit offset appended. The effective page
+size of a two-stage translation is the smaller of the two leaf sizes. PA is
+56 bits.
 
 Timing
 ------
@@ -647,12 +694,14 @@ The L2 set array is indexed by a keyed function of the page number and the
 VMID, with one 192-bit key per domain. The function is exact, so a testbench
 can compute which bank and set a page uses.
 
-Inputs are the page number ``vpn = addr[49:12]`` (38 bits, for every kind), the
-VMID used for indexing ``vmid_idx`` (the request's VMID when V=1, and 0 when
-V=0 or for an SFENCE.VMA probe) and the domain's key ``{P, W1, W0}``, three
-64-bit words where ``W0`` is the first entropy word drawn for the domain.
+Inputs are the page number ``vpn = addr[58:12]`` (47 bits, the GPA for kind G
+and the VA otherwise, for every mode), the VMID used for indexing
+``vmid_idx`` (the request's VMID when V=1, and 0 when V=0 or for an SFENCE.VMA
+probe) and the domain's key ``{P, W1, W0}``, three 64-bit words where ``W0``
+is the first entropy word drawn for the domain.
 
-1. ``x = {12'b0, vmid_idx[13:0], vpn[37:0]}`` (64 bits).
+1. ``x = {3'b0, vmid_idx[13:0], vpn[46:0]}`` (64 bits), so ``x[0]`` is
+   ``vpn[0]`` (address bit 12) and ``x[60:47]`` is the VMID.
 2. For round ``r`` = 0 then 1:
 
    a. ``x = x ^ Wr``.
@@ -671,6 +720,10 @@ V=0 or for an SFENCE.VMA probe) and the domain's key ``{P, W1, W0}``, three
 
 The ASID is not an index input, so that a global page is cached once and an
 address fence for all ASIDs probes one set. The ASID is part of the tag.
+
+The state packing changed in release 1.3, so every page has a different bank
+and set from release 1.2 under the same key. A test computes them from the
+function above and keeps no set numbers of an earlier release.
 
 After reset every key is invalid. The block draws three entropy words per
 domain, domain 0 first, and a domain's key becomes valid when its third word
@@ -723,7 +776,10 @@ increasing index order within one cycle). When ``done`` is raised, every
 translation that a core receives afterwards reflects the page tables as they
 were when the fence was accepted or later: no translation returned after
 ``done`` uses a PTE matching the fence that was read before the fence was
-accepted.
+accepted. Nor is anything filled into an L1, the set array, the superpage
+array or a walk cache after ``done`` that was walked for a request whose
+context the fence matches (see Latency and progress) and that was accepted
+in an earlier cycle than the fence.
 
 ``s_fence_ready`` of a core is high while that core has no fence outstanding,
 no progress hold is in effect (see Latency and progress), and no fence or
@@ -770,6 +826,13 @@ completes like any other, but with ``domain_only`` set it removes nothing, and
 it adds to no ``FENCE`` counter.
 Entries may be removed beyond these rules (walk caches, and VS entries under
 HFENCE.GVMA with an address), never fewer.
+
+An L2 miss joins a pending walk only when its whole context equals the
+walk's: kind, page, ASID, VMID, domain, ``gmxr``, both modes and both root
+PPNs. A request therefore never joins a walk of another context, even one of
+the same ASID and VMID that was started before satp, vsatp or hgatp was
+changed. Access type, privilege, SUM, MXR and the A/D enables are not
+compared, because each waiter checks its own request against the result.
 
 The L2 set array applies a fence as follows.
 
@@ -832,8 +895,8 @@ Latency and progress
 At the default size an address fence completes within 32 cycles and an ASID-
 or VMID-wide fence within 80 cycles of acceptance, with six walks in flight.
 Accepted fences start at once and walks in flight are not waited for. A walk
-whose context (kind, ASID, VMID, domain) matches a fence restarts, and nothing
-it read before the fence is filled or returned.
+whose context (kind, ASID, VMID, domain) matches a fence restarts detached,
+and nothing it read before the fence is filled or returned.
 
 For a fence accepted in cycle A, the following hold. They were settled by the
 model checks described in the model-checking document.
@@ -855,6 +918,21 @@ model checks described in the model-checking document.
   answers the request. A discarded response is re-sent, which is a further
   L2 lookup of the request (counted by ``LOOKUP``), and it counts towards the
   request hold below.
+* In A+1 the fence also detaches the work that it finds in flight for a
+  context that it matches (kind, ASID, VMID and domain, as for walks),
+  whatever the address. Detached are every walker that the fence marks,
+  every queued miss-table entry of that context, every lookup of that context
+  inside a bank pipeline, and every MSHR that the fence marks. Detached work
+  answers its own waiters with a correct translation of the context that each
+  request carried, under the accept and discard rules above. It fills nothing
+  (no L1, set array, superpage array or walk cache), joins no pending walk,
+  and no lookup joins it. A detached walk uses no walk-cache entry and reads
+  every level from its own root, so it reads only the tables of its own
+  context. A lookup that was detached in the bank pipeline and misses takes a
+  detached miss-table entry of its own. A re-send from a detached MSHR is
+  detached too: it never hits the L2, walks privately as a forced walk, and
+  its response is never filled. An MSHR stays detached until its request has
+  been answered.
 * A response held in an L1 (hit slot or return buffer) that matches the fence
   leaves the core port before ``done``, including a hit taken in A+1. A core
   that holds its response channel therefore delays ``done``.
@@ -965,7 +1043,7 @@ and 32 are the miss entries of a bank and of the four banks.
    * - ``Lar``
      - longest time a valid read address waits for ``m_axi_arready`` (0 when it is always high)
    * - ``N``
-     - PTE reads of one attempt in the request's modes: 3 or 4 for one stage, 15, 19 or 24 for two stages, as for constant-time walks
+     - PTE reads of one attempt in the request's modes: 3, 4 or 5 for one stage, 15 to 35 for two stages, as for constant-time walks
    * - ``Nmax``
      - largest ``N`` over the modes of every request in flight
    * - ``S``
@@ -1028,12 +1106,18 @@ replaced by their number. A paced request of a constant-time domain is
 answered in its release cycle when its walk finishes in time, and by
 ``TR + 1`` otherwise.
 
+A detached request takes no more L2 requests, walks or reads than these
+terms count: each of its re-sends is one of the ``NCORES + 3`` L2 requests of
+``T``, and its private walk is one walk of ``N`` reads.
+
 With an enable set, a request can take two walks for its A/D updates (an
 ordinary walk and then a private one) and each update up to two exclusive
 pairs. Its bound is then ``2 * TR`` with ``N`` in ``Tr`` and ``Tw(N)`` (and
 ``Nmax`` in ``Tq`` and ``Te``) raised by four for each update of its mode
-(one single-stage, six or seven two-stage, see Constant-time mode), and
-``Lmem`` covering write responses as well as reads. This holds as long as no
+(one single-stage, six to eight two-stage, see Constant-time mode), and
+``Lmem`` covering write responses as well as reads. The longest attempt is
+then an Sv57 walk over Sv57x4 with eight updates, 35 reads and 16 exclusive
+pairs, which is ``N`` = 67. This holds as long as no
 other master writes the request's PTEs. A request whose PTE another master
 changes between each exclusive read and write is walked again after every
 abandoned update and has no bound, but it holds no walker while it waits, so
@@ -1060,10 +1144,39 @@ of the request's domain when the request is accepted, so a later write
 changes only later requests.
 
 A walk of a constant-time domain issues the full number of reads for its
-mode (3 or 4 single-stage; 15, 19 or 24 two-stage), re-reading PTEs that hit
-in the walk cache and padding a walk that ends early with reads of its last
-PTE address. ``D`` must cover that many reads at the worst memory latency,
-plus queueing for the walker and the bank.
+modes, re-reading PTEs that hit in the walk cache and padding a walk that
+ends early with reads of its last PTE address. ``D`` must cover that many
+reads at the worst memory latency, plus queueing for the walker and the
+bank.
+
+.. list-table:: Full read count
+   :header-rows: 1
+
+   * - First stage
+     - Single stage, or G stage Bare
+     - Sv39x4
+     - Sv48x4
+     - Sv57x4
+   * - Bare (kind G)
+     - 
+     - 3
+     - 4
+     - 5
+   * - Sv39
+     - 3
+     - 15
+     - 19
+     - 23
+   * - Sv48
+     - 4
+     - 19
+     - 24
+     - 29
+   * - Sv57
+     - 5
+     - 23
+     - 29
+     - 35
 
 A request of a constant-time domain with ``adue`` or ``gadue`` set walks
 privately at its L2 miss and makes its A/D updates in that one walk. Its
@@ -1071,8 +1184,9 @@ exclusive pairs come on top of the full read count, and ``D`` must also
 cover the most that the mode can need: one pair for a single-stage walk, and
 for a two-stage walk one pair for the G-stage leaf of each VS-stage table page
 and of the VS leaf's page (A), one for that page's D, one for the VS leaf and
-one for the final G-stage leaf, which is six pairs for a three-level and seven
-for a four-level VS stage. With a worst read and write latency ``L``,
+one for the final G-stage leaf. That is six pairs for a three-level, seven
+for a four-level and eight for a five-level VS stage, whatever the G-stage
+mode. A kind G walk needs one pair. With a worst read and write latency ``L``,
 queueing ``Q`` and ``n`` reads and ``p`` pairs for the mode, a deadline of at
 least ``(n + 2p) L + Q`` gives a response time that varies by zero cycles
 across A/D states as across walk-cache hit patterns. A pair repeated because
@@ -1199,17 +1313,17 @@ Map
      - ``FQ_GPA_LO``, ``FQ_GPA_HI``
      - RO
      - 0
-     - head record GPA, bits 31:0 and (in [17:0]) 49:32
+     - head record GPA, bits 31:0 and 63:32
    * - 0x030
      - ``VERSION``
      - RO
-     - 0x00000102
-     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.2
+     - 0x00000103
+     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.3
    * - 0x034
      - ``FEATURES``
      - RO
-     - 0x00000003
-     - [0] ``SVNAPOT``: Svnapot built, [1] ``SVADU``: hardware A/D update built
+     - 0x00000007
+     - [0] ``SVNAPOT``: Svnapot built, [1] ``SVADU``: hardware A/D update built, [2] ``SV57``: Sv57 and Sv57x4 built
    * - 0x040
      - ``KEY_STATUS``
      - RO
@@ -1407,7 +1521,9 @@ Where requests meet
    * - Many cores and both L1s of a core waiting on one walk
      - Every waiter gets one response; delivery order across waiters is free.
    * - A lookup in the same cycles as the fill of the same page
-     - The lookup hits the new entry or joins the pending walk; it never starts a second walk for a page whose walk is filling. Which of the two happens is free.
+     - The lookup hits the new entry or joins the pending walk of its context; it never starts a second walk for a page whose walk is filling, unless that walk is detached or of another context. Which of the two happens is free.
+   * - Misses of one page and one ASID or VMID under different modes or root PPNs
+     - Each context is walked on its own; no miss joins a walk of another context.
    * - A lookup and a fill of another page in the same set
      - Free order; the lookup's result is unaffected.
    * - Two fills of one page
@@ -1430,6 +1546,8 @@ Where requests meet
      - A translation returned before ``done`` may use the old or the new page tables. After ``done``, only the new.
    * - A fence accepted between a walk's last PTE read and its fill
      - The walk restarts; its old result is neither filled nor returned.
+   * - satp, vsatp or hgatp changed in mode or root PPN with the same ASID or VMID, then a fence that matches it, with walks, queued misses and MSHRs of the old context in flight, and no request of the old context accepted from the fence's cycle on
+     - Every request accepted before the fence gets a translation of the context that it carried, or the fault of that context, and nothing walked for it is filled. After ``done`` every request gets the new context's translation only: it hits no entry of the old context and joins no walk of it.
    * - Fences from several cores in one cycle
      - Applied in core index order; wide fences may share one scan. Each gets its own ``done``.
    * - A rekey with the domain's own lookups in flight
