@@ -82,12 +82,14 @@ module gcr_csr #(
   localparam MAX_DOMAINS = 16;
   localparam [3:0] NCNT_CODES = NCNT[3:0];
   localparam [QUOTA_W-1:0] QUOTA_RESET = L1_ENTRIES[QUOTA_W-1:0];
+  localparam GPA_W = `GCR_RSP_GPA_W;
+  localparam WORD_W = 32;
 
   // register words
   localparam [31:0] ID_VALUE = 32'h47435442;
   localparam [31:0] VERSION_VALUE = {16'd0, `GCR_VERSION_MAJOR, `GCR_VERSION_MINOR};
   localparam [31:0] FEATURES_VALUE = (32'd1 << `GCR_FEATURE_SVNAPOT) |
-      (32'd1 << `GCR_FEATURE_SVADU);
+      (32'd1 << `GCR_FEATURE_SVADU) | (32'd1 << `GCR_FEATURE_SV57);
   localparam [5:0] W_ID = 6'd0;
   localparam [5:0] W_PARAM0 = 6'd1;
   localparam [5:0] W_PARAM1 = 6'd2;
@@ -209,17 +211,17 @@ module gcr_csr #(
   endgenerate
 
   // effective quota: values above the l1 size act as the l1 size
-  wire [   QUOTA_W-1:0] new_quota = s_apb_pwdata[QUOTA_W-1:0];
-  wire [   QUOTA_W-1:0] new_quota_eff = (new_quota > QUOTA_RESET) ? QUOTA_RESET : new_quota;
-  wire [   QUOTA_W-1:0] old_quota_eff = (sel_quota > QUOTA_RESET) ? QUOTA_RESET : sel_quota;
+  wire [  QUOTA_W-1:0] new_quota = s_apb_pwdata[QUOTA_W-1:0];
+  wire [  QUOTA_W-1:0] new_quota_eff = (new_quota > QUOTA_RESET) ? QUOTA_RESET : new_quota;
+  wire [  QUOTA_W-1:0] old_quota_eff = (sel_quota > QUOTA_RESET) ? QUOTA_RESET : sel_quota;
 
-  wire [ `GCR_VA_W-1:0] head_va = fq_head[`GCR_FREC_VA];
-  wire [`GCR_GPA_W-1:0] head_gpa = fq_head[`GCR_FREC_GPA];
+  wire [`GCR_VA_W-1:0] head_va = fq_head[`GCR_FREC_VA];
+  wire [    GPA_W-1:0] head_gpa = fq_head[`GCR_FREC_GPA];
 
-  reg                   dec_mapped;
-  reg                   dec_readonly;
-  reg  [           2:0] dec_target;
-  reg  [          31:0] dec_rdata;
+  reg                  dec_mapped;
+  reg                  dec_readonly;
+  reg  [          2:0] dec_target;
+  reg  [         31:0] dec_rdata;
   always @* begin
     dec_mapped = 1'b0;
     dec_readonly = 1'b1;
@@ -253,10 +255,10 @@ module gcr_csr #(
             fq_head[`GCR_FREC_CORE]
           };
         end
-        W_FQ_VA_LO: dec_rdata = head_va[31:0];
-        W_FQ_VA_HI: dec_rdata = head_va[63:32];
-        W_FQ_GPA_LO: dec_rdata = head_gpa[31:0];
-        W_FQ_GPA_HI: dec_rdata = {14'd0, head_gpa[49:32]};
+        W_FQ_VA_LO: dec_rdata = head_va[WORD_W-1:0];
+        W_FQ_VA_HI: dec_rdata = head_va[`GCR_VA_W-1:WORD_W];
+        W_FQ_GPA_LO: dec_rdata = head_gpa[WORD_W-1:0];
+        W_FQ_GPA_HI: dec_rdata = head_gpa[GPA_W-1:WORD_W];
         W_KEY_STATUS: dec_rdata = {rekey_pending_wide, key_valid_wide};
         W_REKEY: begin
           dec_readonly = 1'b0;

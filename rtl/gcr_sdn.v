@@ -12,7 +12,7 @@ module gcr_sdn #(
     input  wire [             NCORES-1:0] s_fence_valid,
     output wire [             NCORES-1:0] s_fence_ready,
     input  wire [           NCORES*2-1:0] s_fence_type,
-    // only the page number bits 49:12 of the address are used
+    // only the page number bits 58:12 of the address are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  NCORES*`GCR_VA_W-1:0] s_fence_addr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -72,6 +72,7 @@ module gcr_sdn #(
 
   localparam FENCE_W = `GCR_FENCE_W;
   localparam DOM_W = `GCR_DOM_W;
+  localparam PAGE_SHIFT = 12;
 
   // slot states, one slot per core
   localparam [1:0] ST_IDLE = 2'd0;
@@ -115,7 +116,7 @@ module gcr_sdn #(
       assign filter[`GCR_FENCE_TYPE] = fence_type;
       assign filter[`GCR_FENCE_AV] = s_fence_addr_valid[c];
       assign filter[`GCR_FENCE_VPN] = s_fence_addr_valid[c] ?
-          s_fence_addr[c*`GCR_VA_W+12+:`GCR_VPN_W] : {`GCR_VPN_W{1'b0}};
+          s_fence_addr[c*`GCR_VA_W+PAGE_SHIFT+:`GCR_VPN_W] : {`GCR_VPN_W{1'b0}};
       assign filter[`GCR_FENCE_ASV] = asid_used;
       assign filter[`GCR_FENCE_ASID] = asid_used ?
           s_fence_asid[c*`GCR_ASID_W+:`GCR_ASID_W] : {`GCR_ASID_W{1'b0}};

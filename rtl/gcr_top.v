@@ -41,7 +41,7 @@ module gcr_top #(
   output wire [NCORES*`GCR_PA_W-1:0]    s_xlat_rsp_pa,
   output wire [NCORES-1:0]              s_xlat_rsp_fault,
   output wire [NCORES*`GCR_CAUSE_W-1:0] s_xlat_rsp_cause,
-  output wire [NCORES*`GCR_GPA_W-1:0]   s_xlat_rsp_gpa,
+  output wire [NCORES*`GCR_RSP_GPA_W-1:0] s_xlat_rsp_gpa,
   output wire [NCORES-1:0]              s_xlat_rsp_implicit,
   output wire [NCORES-1:0]              s_xlat_rsp_implicit_write,
 
@@ -185,7 +185,7 @@ module gcr_top #(
       assign s_xlat_rsp_pa[c*`GCR_PA_W+:`GCR_PA_W] = rsp[`GCR_XRSP_PA];
       assign s_xlat_rsp_fault[c] = rsp[`GCR_XRSP_FAULT];
       assign s_xlat_rsp_cause[c*`GCR_CAUSE_W+:`GCR_CAUSE_W] = rsp[`GCR_XRSP_CAUSE];
-      assign s_xlat_rsp_gpa[c*`GCR_GPA_W+:`GCR_GPA_W] = rsp[`GCR_XRSP_GPA];
+      assign s_xlat_rsp_gpa[c*`GCR_RSP_GPA_W+:`GCR_RSP_GPA_W] = rsp[`GCR_XRSP_GPA];
       assign s_xlat_rsp_implicit[c] = rsp[`GCR_XRSP_IMPL];
       assign s_xlat_rsp_implicit_write[c] = rsp[`GCR_XRSP_IMPLW];
     end

@@ -108,8 +108,10 @@ module gcr_fv_arb #(
   genvar r;
   generate
     for (r = 0; r < NREQ; r = r + 1) begin : g_req
-      assign req_bank[r*BANK_W+:BANK_W] = s_l2req[r*REQ_W+180+:BANK_W];
-      assign req_domain[r*DOM_W+:DOM_W] = s_l2req[r*REQ_W+70+:DOM_W];
+      wire [REQ_W-1:0] req_word = s_l2req[r*REQ_W+:REQ_W];
+
+      assign req_bank[r*BANK_W+:BANK_W] = req_word[`GCR_L2REQ_BANK];
+      assign req_domain[r*DOM_W+:DOM_W] = req_word[`GCR_CTX_DOM];
 
       always @(posedge clk) begin
         held_valid[r] <= !rst && s_l2req_valid[r] && !s_l2req_ready[r];

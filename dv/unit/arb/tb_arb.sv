@@ -166,6 +166,8 @@ module arb_env #(
   int                       stat_contended;
   int                       stat_private;
   int                       stat_retried;
+  int                       stat_detached;
+  int                       stat_detached_rsp;
   logic                     rst_last;
   int                       reports;
 
@@ -199,6 +201,16 @@ module arb_env #(
     logic [`GCR_PACC_W-1:0] pacc;
     pacc = req[`GCR_L2REQ_PACC];
     return pacc[`GCR_PACC_PRIVATE];
+  endfunction
+
+  function automatic bit req_detached(logic [REQ_W-1:0] req);
+    logic [`GCR_PACC_W-1:0] pacc;
+    pacc = req[`GCR_L2REQ_PACC];
+    return pacc[`GCR_PACC_DETACH];
+  endfunction
+
+  function automatic bit rsp_detached(logic [RSP_W-1:0] rsp);
+    return rsp[`GCR_L2RSP_DETACH];
   endfunction
 
   function automatic bit rsp_retried(logic [RSP_W-1:0] rsp);
@@ -469,6 +481,7 @@ module arb_env #(
         bank_held[b] = req_data[winner];
         stat_grants++;
         if (req_private(req_data[winner])) stat_private++;
+        if (req_detached(req_data[winner])) stat_detached++;
 
         // fairness across domains, then across mshrs of one domain
         for (int d = 0; d < NDOMAINS; d++) begin
@@ -536,6 +549,7 @@ module arb_env #(
         expect_mshr[l] = took_bit % 2;
         expect_rsp[l]  = bank_q[took_bank][0].rsp;
         if (rsp_retried(expect_rsp[l])) stat_retried++;
+        if (rsp_detached(expect_rsp[l])) stat_detached_rsp++;
         if (bank_q[took_bank][0].waiters[took_bit^1]) begin
           follow_bank[l] = took_bank;
           stat_both_bits++;
@@ -653,7 +667,7 @@ module arb_env #(
     wake_last_valid = '0;
     {stat_grants, stat_taken, stat_xrsp, stat_max_domain_wait, stat_max_mshr_wait} = '0;
     {stat_both_bits, stat_resets, stat_first_after_reset, stat_contended} = '0;
-    {stat_private, stat_retried} = '0;
+    {stat_private, stat_retried, stat_detached, stat_detached_rsp} = '0;
     {stat_release_won, stat_release_blocked} = '0;
     release_rate = 0;
     quiet = 1'b0;
@@ -717,12 +731,13 @@ module arb_env #(
     if (l1_q_total() > 0) fail($sformatf("%0d core responses never delivered", l1_q_total()));
     if (stat_contended == 0 || stat_both_bits == 0 || stat_first_after_reset < 3 || stat_max_domain_wait == 0 ||
         stat_max_mshr_wait == 0 || stat_release_won == 0 || stat_release_blocked == 0 ||
-        stat_private == 0 || stat_retried == 0)
+        stat_private == 0 || stat_retried == 0 || stat_detached == 0 || stat_detached_rsp == 0)
       fail("a case was not reached");
     $display(
-        "arb env %0d NCORES %0d NDOMAINS %0d: %0d grants (%0d private), %0d waiter bits, %0d core responses, longest domain wait %0d grants, longest mshr wait %0d, %0d double deliveries, %0d update retries, %0d errors",
-        ENV_ID, NCORES, NDOMAINS, stat_grants, stat_private, stat_taken, stat_xrsp,
-        stat_max_domain_wait, stat_max_mshr_wait, stat_both_bits, stat_retried, errors);
+        "arb env %0d NCORES %0d NDOMAINS %0d: %0d grants (%0d private, %0d detached), %0d waiter bits, %0d core responses, longest domain wait %0d grants, longest mshr wait %0d, %0d double deliveries, %0d update retries, %0d detached responses, %0d errors",
+        ENV_ID, NCORES, NDOMAINS, stat_grants, stat_private, stat_detached, stat_taken, stat_xrsp,
+        stat_max_domain_wait, stat_max_mshr_wait, stat_both_bits, stat_retried, stat_detached_rsp,
+        errors);
     done = 1'b1;
   end
 

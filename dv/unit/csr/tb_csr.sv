@@ -236,6 +236,7 @@ module csr_env #(
   int                    cov_release_writes;
   int                    cov_ad_same_domain;
   int                    cov_ad_other_domains;
+  int                    cov_gpa_high;
 
   task automatic model_reset();
     m_irq_en = 1'b0;
@@ -376,7 +377,7 @@ module csr_env #(
     case (r)
       R_ID: value = 32'h47435442;
       R_VERSION: value = 32'h00000102;
-      R_FEATURES: value = 32'h00000003;
+      R_FEATURES: value = 32'h00000007;
       R_PARAM0: begin
         value[4:0] = 5'(NCORES);
         value[12:8] = 5'(NDOMAINS);
@@ -405,7 +406,7 @@ module csr_env #(
       R_FQ_VA_LO: value = head[14+:32];
       R_FQ_VA_HI: value = head[46+:32];
       R_FQ_GPA_LO: value = head[78+:32];
-      R_FQ_GPA_HI: value[17:0] = head[110+:18];
+      R_FQ_GPA_HI: value = head[110+:32];
       R_KEY_STATUS: begin
         for (int d = 0; d < NDOMAINS; d++) begin
           value[d] = key_valid[d];
@@ -663,6 +664,8 @@ module csr_env #(
   logic [NWALKERS*DOM_W-1:0] ad_burst_retry_domain;
   int fault_rate;
   int flush_ready_rate;
+  logic fault_inject;
+  logic [REC_W-1:0] fault_inject_rec;
 
   function automatic logic [DOM_W-1:0] rand_domain();
     return DOM_W'($urandom % NDOMAINS);
@@ -670,7 +673,7 @@ module csr_env #(
 
   function automatic logic [REC_W-1:0] rand_record(int l);
     logic [REC_W-1:0] rec;
-    rec = {$urandom, $urandom, $urandom, $urandom};
+    rec = REC_W'({$urandom, $urandom, $urandom, $urandom, $urandom});
     rec[3:0] = 4'(l / 2);
     rec[7:4] = rand_domain();
     return rec;
@@ -716,6 +719,13 @@ module csr_env #(
     for (int c = 0; c < NCORES; c++) begin
       stat_fence[c] = chance(event_rate / 2);
       stat_fence_domain[c*DOM_W+:DOM_W] = rand_domain();
+    end
+    // one chosen record from l1 0 in place of the random ones
+    if (fault_inject) begin
+      fault_valid = '0;
+      fault_valid[0] = 1'b1;
+      fault_rec[0+:REC_W] = fault_inject_rec;
+      fault_inject = 1'b0;
     end
     dflush_ready = chance(flush_ready_rate);
   end
@@ -916,7 +926,10 @@ module csr_env #(
     cov_release_writes = 0;
     cov_ad_same_domain = 0;
     cov_ad_other_domains = 0;
+    cov_gpa_high = 0;
     ad_burst = 1'b0;
+    fault_inject = 1'b0;
+    fault_inject_rec = '0;
     repeat (3) @(negedge clk);
     rst = 1'b0;
     @(negedge clk);
@@ -927,12 +940,13 @@ module csr_env #(
     transfer(1'b0, A_PARAM1, 0);
     transfer(1'b0, A_PARAM2, 0);
 
-    // release registers are read-only, writes change nothing; release 1.2 with Svnapot
-    // and Svadu built
+    // release registers are read-only, writes change nothing; version 1.2 with Svnapot,
+    // Svadu and Sv57 built
     transfer(1'b0, A_VERSION, 0);
     if (apb_rdata != 32'h00000102 || apb_error) fail($sformatf("VERSION %08x", apb_rdata));
     transfer(1'b0, A_FEATURES, 0);
-    if (apb_rdata != 32'h00000003 || apb_error) fail($sformatf("FEATURES %08x", apb_rdata));
+    if (apb_rdata != 32'h00000007 || apb_error) fail($sformatf("FEATURES %08x", apb_rdata));
+    if (!apb_rdata[2]) fail("FEATURES.SV57 reads zero");
     transfer(1'b1, A_VERSION, 32'h00000100);
     transfer(1'b1, A_FEATURES, '1);
     apb(1'b1, A_FEATURES, 32'd0, 4'h1, 1'b0);
@@ -988,8 +1002,48 @@ module csr_env #(
     for (int n = 0; n < FQ_DEPTH + 2; n++) begin
       transfer(1'b0, A_FQ_INFO, 0);
       transfer(1'b0, A_FQ_VA_LO, 0);
+      transfer(1'b0, A_FQ_GPA_LO, 0);
       transfer(1'b0, A_FQ_GPA_HI, 0);
       transfer(1'b1, A_FQ_POP, 1);
+    end
+
+    // whole 64-bit GPAs through an empty queue: a kind-G GPA out of range, the top of the
+    // Sv57x4 range, a VS-stage GPA above 2^50, and one in the low word only
+    begin
+      logic [63:0] gpa_case[4];
+      logic [63:0] va_case;
+      gpa_case[0] = 64'hC123_4567_89AB_CDEF;
+      gpa_case[1] = 64'h07FF_FFFF_FFFF_F000;
+      gpa_case[2] = 64'h0004_0000_0000_1234;
+      gpa_case[3] = 64'h0000_0000_8765_4321;
+      for (int n = 0; n < 4; n++) begin
+        va_case = {$urandom, $urandom};
+        fault_inject_rec = '0;
+        fault_inject_rec[`GCR_FREC_CORE] = 4'd0;
+        fault_inject_rec[`GCR_FREC_DOM] = DOM_W'(n % NDOMAINS);
+        fault_inject_rec[`GCR_FREC_CAUSE] = `GCR_CAUSE_LOAD_GPF;
+        fault_inject_rec[`GCR_FREC_VA] = va_case;
+        fault_inject_rec[`GCR_FREC_GPA] = gpa_case[n];
+        fault_inject = 1'b1;
+        repeat (4) @(negedge clk);
+        transfer(1'b0, A_FQ_STATUS, 0);
+        if (apb_rdata[4:0] != 5'd1) fail($sformatf("GPA case %0d: %0d records queued", n, apb_rdata[4:0]));
+        transfer(1'b0, A_FQ_GPA_LO, 0);
+        if (apb_rdata != gpa_case[n][31:0]) begin
+          fail($sformatf("GPA case %0d: FQ_GPA_LO %08x, expected %08x", n, apb_rdata, gpa_case[n][31:0]));
+        end
+        transfer(1'b0, A_FQ_GPA_HI, 0);
+        if (apb_rdata != gpa_case[n][63:32]) begin
+          fail($sformatf("GPA case %0d: FQ_GPA_HI %08x, expected %08x", n, apb_rdata, gpa_case[n][63:32]));
+        end
+        if (apb_rdata[31:18] != 14'd0) cov_gpa_high++;
+        transfer(1'b0, A_FQ_VA_HI, 0);
+        if (apb_rdata != va_case[63:32]) fail($sformatf("GPA case %0d: FQ_VA_HI %08x", n, apb_rdata));
+        transfer(1'b1, A_FQ_POP, 1);
+        transfer(1'b0, A_FQ_GPA_HI, 0);
+        if (apb_rdata != 32'd0) fail($sformatf("GPA case %0d: FQ_GPA_HI %08x after the pop", n, apb_rdata));
+      end
+      if (cov_gpa_high != 3) fail($sformatf("%0d GPAs read above bit 49, expected 3", cov_gpa_high));
     end
     transfer(1'b0, A_FQ_STATUS, 0);
     transfer(1'b0, A_KEY_STATUS, 0);

@@ -105,7 +105,7 @@ module idx_env #(
   end
 
   // reference index: the specification's steps, one loop each
-  function automatic logic [10:0] ref_fold(logic [37:0] vpn, logic [13:0] vmid, logic [191:0] key);
+  function automatic logic [10:0] ref_fold(logic [46:0] vpn, logic [13:0] vmid, logic [191:0] key);
     logic [63:0] state;
     logic [63:0] whitening[2];
     logic [63:0] control;
@@ -115,7 +115,7 @@ module idx_env #(
     whitening[0] = key[63:0];
     whitening[1] = key[127:64];
     control = key[191:128];
-    state = {12'b0, vmid, vpn};
+    state = {3'b0, vmid, vpn};
     for (int round = 0; round < 2; round++) begin
       state = state ^ whitening[round];
       for (int nib = 0; nib < 16; nib++) state[4*nib+:4] = SBOX[state[4*nib+:4]];
@@ -164,6 +164,7 @@ module idx_env #(
   int                  cov_switches;
   int                  cov_entropy_stall;
   int                  cov_first_after_reset;
+  int                  cov_sv57_vpn;
   logic                rst_last;
 
   int                  reports;
@@ -206,7 +207,7 @@ module idx_env #(
   endfunction
 
   // expected index of one lane
-  task automatic check_lane(string name, int lane, logic [37:0] vpn, logic virt, logic [13:0] vmid,
+  task automatic check_lane(string name, int lane, logic [46:0] vpn, logic virt, logic [13:0] vmid,
                             logic [DOM_W-1:0] domain, logic [1:0] bank_seen[NDUTS],
                             logic [8:0] set_seen[NDUTS]);
     logic [191:0] key;
@@ -216,6 +217,7 @@ module idx_env #(
     if (domain < NDOMAINS && m_valid[domain]) key = m_key[domain];
     if (domain < NDOMAINS && m_valid[domain]) cov_keyed_lane++;
     else cov_unkeyed_lane++;
+    if (vpn[46:38] != 9'd0) cov_sv57_vpn++;
     fold = ref_fold(vpn, virt ? vmid : 14'd0, key);
     for (int unit = 0; unit < NDUTS; unit++) begin
       set_expect = '0;
@@ -266,7 +268,7 @@ module idx_env #(
         bank_seen[unit] = lane_bank[unit][lane*2+:2];
         set_seen[unit]  = lane_set[unit][lane*9+:9];
       end
-      check_lane("core", lane, lane_va[lane*64+12+:38], lane_virt[lane], lane_vmid[lane*14+:14],
+      check_lane("core", lane, lane_va[lane*64+12+:47], lane_virt[lane], lane_vmid[lane*14+:14],
                  domain, bank_seen, set_seen);
       gen_expect = (domain < NDOMAINS) ? m_gen[domain] : '0;
       for (int unit = 0; unit < NDUTS; unit++) begin
@@ -312,7 +314,7 @@ module idx_env #(
       lane_vmid[lane*14+:14] = 14'($urandom);
       lane_domain[lane*DOM_W+:DOM_W] = rand_domain();
     end
-    fence_vpn = 38'(rand64());
+    fence_vpn = 47'(rand64());
     fence_virt = $urandom % 2;
     fence_vmid = 14'($urandom);
     fence_domain = rand_domain();
@@ -388,6 +390,7 @@ module idx_env #(
     words_total = 0;
     {cov_unkeyed_lane, cov_keyed_lane, cov_reset_mid_init, cov_reset_mid_rekey} = '0;
     {cov_reset_in_switch, cov_switches, cov_entropy_stall, cov_first_after_reset} = '0;
+    cov_sv57_vpn = 0;
     rst = 1'b1;
     entropy_valid = 1'b0;
     rekey_valid = 1'b0;
@@ -423,9 +426,10 @@ module idx_env #(
     for (int i = 0; i < 300; i++) step(1'b0);
 
     if (cov_unkeyed_lane == 0 || cov_keyed_lane == 0 || cov_reset_mid_init < 2 || cov_reset_mid_rekey == 0 ||
-        cov_reset_in_switch == 0 || cov_switches < 10 || cov_entropy_stall == 0 || cov_first_after_reset < 4)
+        cov_reset_in_switch == 0 || cov_switches < 10 || cov_entropy_stall == 0 || cov_first_after_reset < 4 ||
+        cov_sv57_vpn == 0)
       fail($sformatf(
-           "case not reached: unkeyed %0d keyed %0d mid-init resets %0d mid-rekey %0d in-switch %0d switches %0d stalls %0d after-reset %0d",
+           "case not reached: unkeyed %0d keyed %0d mid-init resets %0d mid-rekey %0d in-switch %0d switches %0d stalls %0d after-reset %0d page numbers above bit 37 %0d",
            cov_unkeyed_lane,
            cov_keyed_lane,
            cov_reset_mid_init,
@@ -433,7 +437,8 @@ module idx_env #(
            cov_reset_in_switch,
            cov_switches,
            cov_entropy_stall,
-           cov_first_after_reset
+           cov_first_after_reset,
+           cov_sv57_vpn
            ));
     $display(
         "idx env %0d NCORES %0d NDOMAINS %0d: %0d switches, %0d unkeyed and %0d keyed lane checks, %0d errors",

@@ -233,6 +233,7 @@ module sdn_env #(
   int          scans_seen;
   int          write_holds;
   int          write_marked_holds;
+  int          wide_pages;
   int          reports;
   logic        quiesce;
   logic        idle_all;
@@ -263,7 +264,7 @@ module sdn_env #(
     raw = s_fence_type[c*2+:2];
     f_type[c] = raw[1] ? `GCR_FENCE_GVMA : raw;
     f_av[c] = s_fence_addr_valid[c];
-    f_vpn[c] = s_fence_addr[c*VA_W+12+:VPN_W];
+    f_vpn[c] = s_fence_addr[c*VA_W+12+:47];
     f_asv[c] = s_fence_asid_valid[c] && f_type[c] != `GCR_FENCE_GVMA;
     f_asid[c] = s_fence_asid[c*ASID_W+:ASID_W];
     f_vmv[c] = f_type[c] == `GCR_FENCE_VVMA ||
@@ -351,6 +352,7 @@ module sdn_env #(
       end else if (bc_item == I_FENCE) begin
         diff = filter_diff(bc_core, flush_fence);
         if (diff != "") fail($sformatf("broadcast filter of core %0d differs in%s", bc_core, diff));
+        else if (f_av[bc_core] && f_vpn[bc_core][46:38] != 9'd0) wide_pages++;
       end
       if (flush_domain_valid != (bc_item == I_FLUSH || bc_item == I_SWITCH)) begin
         fail($sformatf("domain flush broadcast %0d, expected %0d", flush_domain_valid,
@@ -512,8 +514,13 @@ module sdn_env #(
   function automatic logic [VA_W-1:0] random_addr();
     logic [VA_W-1:0] addr;
     addr = {$urandom, $urandom};
-    // few pages, so that fences of different cores share sets
-    if ($urandom_range(0, 1)) addr[49:12] = 38'($urandom_range(0, 15));
+    // few pages, so that fences of different cores share sets, some of them above the
+    // Sv48 range
+    case ($urandom_range(0, 3))
+      0: addr[58:12] = 47'($urandom_range(0, 15));
+      1: addr[58:12] = {9'($urandom_range(1, 3)), 34'd0, 4'($urandom_range(0, 15))};
+      default: ;
+    endcase
     return addr;
   endfunction
 
@@ -588,6 +595,7 @@ module sdn_env #(
     scans_seen = 0;
     write_holds = 0;
     write_marked_holds = 0;
+    wide_pages = 0;
     done = 1'b0;
     quiesce = 1'b0;
     s_fence_type = '0;
@@ -640,12 +648,13 @@ module sdn_env #(
       fail($sformatf("too little traffic: %0d fences done, %0d probes, %0d scan reads",
                      fences_done, probes_seen, scans_seen));
     end
+    if (wide_pages < 20) fail($sformatf("only %0d fences broadcast a page number above bit 37", wide_pages));
     if (write_holds < 20 || write_marked_holds < 10) begin
       fail($sformatf("too few dones held by a write wait: %0d, %0d of them marked at the broadcast",
                      write_holds, write_marked_holds));
     end
-    $display("sdn env %0d: %0d fences done, %0d probes, %0d scan reads, %0d held by a write wait (%0d marked at the broadcast), %0d errors",
-             ENV_ID, fences_done, probes_seen, scans_seen, write_holds, write_marked_holds, errors);
+    $display("sdn env %0d: %0d fences done, %0d probes, %0d scan reads, %0d held by a write wait (%0d marked at the broadcast), %0d wide page numbers, %0d errors",
+             ENV_ID, fences_done, probes_seen, scans_seen, write_holds, write_marked_holds, wide_pages, errors);
     done = 1'b1;
   end
 
@@ -696,7 +705,8 @@ module sdn_match_env (
       `GCR_SIZE_64K: return 4;
       `GCR_SIZE_2M: return 9;
       `GCR_SIZE_1G: return 18;
-      default: return 27;
+      `GCR_SIZE_512G: return 27;
+      default: return 36;
     endcase
   endfunction
 
@@ -732,6 +742,8 @@ module sdn_match_env (
   int napot_outside;
   int small_beside;
   int vs_first_stage;
+  int huge_in_range;
+  int huge_outside;
 
   initial begin
     int unsigned state;
@@ -742,16 +754,19 @@ module sdn_match_env (
     napot_outside = 0;
     small_beside = 0;
     vs_first_stage = 0;
+    huge_in_range = 0;
+    huge_outside = 0;
     @(posedge clk);
     state = $urandom(seed * 4099 + 17);
     for (int i = 0; i < VECTORS; i++) begin
       bit want, address_only;
+      logic [VPN_W-1:0] address;
       base = VPN_W'({$urandom(), $urandom()});
       kind = 2'($urandom_range(0, 2));
-      size = SIZE_W'($urandom_range(0, 4));
+      size = SIZE_W'($urandom_range(0, 5));
       if ($urandom_range(0, 1) == 0) size = `GCR_SIZE_64K;
       s1size = (kind == `GCR_KIND_VS && $urandom_range(0, 1) == 0) ?
-          SIZE_W'($urandom_range(int'(size), 4)) : size;
+          SIZE_W'($urandom_range(int'(size), 5)) : size;
       vpn = base;
       asid = 16'($urandom_range(1, 3));
       vmid = 14'($urandom_range(1, 3));
@@ -764,7 +779,7 @@ module sdn_match_env (
       case ($urandom_range(0, 3))
         0: fence[`GCR_FENCE_VPN] = base ^ VPN_W'($urandom_range(1, 15));
         1: fence[`GCR_FENCE_VPN] = base ^ (VPN_W'($urandom_range(1, 31)) << 4);
-        2: fence[`GCR_FENCE_VPN] = base ^ (VPN_W'(1) << $urandom_range(9, 30));
+        2: fence[`GCR_FENCE_VPN] = base ^ (VPN_W'(1) << $urandom_range(9, 46));
         default: fence[`GCR_FENCE_VPN] = VPN_W'({$urandom(), $urandom()});
       endcase
       fence[`GCR_FENCE_ASV] = ($urandom_range(0, 1) == 0);
@@ -773,6 +788,7 @@ module sdn_match_env (
       fence[`GCR_FENCE_VMID] = 14'($urandom_range(1, 3));
       fence[`GCR_FENCE_DOM] = 4'($urandom_range(0, 3));
       fence[`GCR_FENCE_DONLY] = ($urandom_range(0, 2) == 0);
+      address = fence[`GCR_FENCE_VPN];
       #1;
       want = expected();
       if (match !== want) begin
@@ -793,14 +809,23 @@ module sdn_match_env (
       if (address_only && size == `GCR_SIZE_4K && vpn[VPN_W-1:4] == fence[`GCR_FENCE_VPN] >> 4 &&
           vpn != fence[`GCR_FENCE_VPN] && !match)
         small_beside++;
+      // a 256 TiB page against an address in it below bit 36, and against one above it
+      if (address_only && size == `GCR_SIZE_256T && vpn != fence[`GCR_FENCE_VPN]) begin
+        if (vpn[VPN_W-1:36] == address[VPN_W-1:36]) begin
+          if (match && vpn[35:27] != address[35:27]) huge_in_range++;
+        end else if (!match) begin
+          huge_outside++;
+        end
+      end
       if (fence[`GCR_FENCE_AV] && fence[`GCR_FENCE_TYPE] == `GCR_FENCE_VVMA &&
           kind == `GCR_KIND_VS && s1size > size && match && !covers(vpn, fence[`GCR_FENCE_VPN], size))
         vs_first_stage++;
       @(posedge clk);
     end
-    $display("sdn match: 64 KiB matched in its range %0d, missed outside %0d, 4 KiB missed beside %0d, vs matched under its first-stage size %0d",
-             napot_in_range, napot_outside, small_beside, vs_first_stage);
-    if (napot_in_range == 0 || napot_outside == 0 || small_beside == 0 || vs_first_stage == 0) begin
+    $display("sdn match: 64 KiB matched in its range %0d, missed outside %0d, 4 KiB missed beside %0d, vs matched under its first-stage size %0d, 256 TiB matched in its range %0d, missed outside %0d",
+             napot_in_range, napot_outside, small_beside, vs_first_stage, huge_in_range, huge_outside);
+    if (napot_in_range == 0 || napot_outside == 0 || small_beside == 0 || vs_first_stage == 0 ||
+        huge_in_range == 0 || huge_outside == 0) begin
       errors++;
       $error("sdn match: some outcome was never seen");
     end
