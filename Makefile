@@ -324,7 +324,7 @@ SPIKE_MEMORY  := -m0x80000000:0x80000000,0xf0000000000000:0x10000000000
 .PHONY: spike
 spike: $(SPIKE_DIR)/spike_check $(SPIKE_DIR)/probe.elf | $(SPIKE_VENV)/bin/spike
 	rm -f $(SPIKE_DIR)/commit.log
-	$(SPIKE) --isa=rv64gc_svnapot_svadu $(SPIKE_MEMORY) --instructions=20000000 -l --log-commits \
+	$(SPIKE) --isa=rv64gc_svnapot_svadu $(SPIKE_MEMORY) --instructions=40000000 -l --log-commits \
 	  --log=$(SPIKE_DIR)/commit.log $(SPIKE_DIR)/probe.elf || echo "spike: simulator exited with $$?"
 	$(SPIKE_DIR)/spike_check compare $(SPIKE_DIR)/expected.txt $(SPIKE_DIR)/probe.sym \
 	  $(SPIKE_DIR)/commit.log

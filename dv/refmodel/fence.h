@@ -50,7 +50,10 @@ int fence_effect(const Fence& fence, const PteScope& scope, uint64_t address);
 // not be returned once the fence is done (at 64 KiB for a NAPOT scope)
 bool fence_retires(const Fence& fence, const PteScope& scope);
 
-// page number that a fence address or a scope bound stands for (bits 49:12)
-inline uint64_t fence_page(uint64_t address) { return (address >> 12) & ((1ull << 38) - 1); }
+// page number that a fence address or a scope bound stands for (bits 58:12)
+constexpr int kFencePageBits = 47;
+inline uint64_t fence_page(uint64_t address) {
+  return (address >> 12) & ((1ull << kFencePageBits) - 1);
+}
 
 }  // namespace gcr

@@ -36,7 +36,8 @@ uint64_t permute(uint64_t value, uint64_t p, int round) {
 }  // namespace
 
 uint64_t keyed_state(const DomainKey& key, uint64_t vpn, uint32_t vmid) {
-  uint64_t x = ((uint64_t)(vmid & 0x3fff) << 38) | (vpn & ((1ull << 38) - 1));
+  uint64_t page = vpn & ((1ull << kKeyedPageBits) - 1);
+  uint64_t x = ((uint64_t)(vmid & 0x3fff) << kKeyedPageBits) | page;
   for (int round = 0; round < 2; round++) {
     x ^= round == 0 ? key.w0 : key.w1;
     x = substitute(x);

@@ -11,6 +11,9 @@ struct DomainKey {
   uint64_t p = 0;
 };
 
+// page number bits of the state, address bits 58:12; the VMID sits above them
+constexpr int kKeyedPageBits = 47;
+
 struct BankSet {
   uint32_t bank = 0;
   uint32_t set = 0;

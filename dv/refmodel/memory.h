@@ -9,7 +9,8 @@ namespace gcr {
 
 constexpr uint64_t kPageBytes = 4096;
 constexpr uint64_t kPaMask = (1ull << 56) - 1;
-constexpr uint64_t kGpaMask = (1ull << 50) - 1;
+// the response port and the fault queue carry the whole 64-bit GPA
+constexpr uint64_t kGpaMask = ~0ull;
 
 // axi response codes
 constexpr int kRespOkay = 0;

@@ -9,13 +9,13 @@
 
 namespace gcr {
 
-// one translation table tree; a G-stage tree (Sv39x4, Sv48x4) has a 16 KiB
-// root and 11 index bits at its top level
+// one translation table tree; a G-stage tree (Sv39x4, Sv48x4, Sv57x4) has a
+// 16 KiB root and 11 index bits at its top level
 struct Space {
   int mode = kModeSv39;
   bool g_stage = false;
   uint64_t root = 0;  // root ppn (a guest ppn for a VS-stage space)
-  int levels() const { return mode == kModeSv39 ? 3 : 4; }
+  int levels() const { return mode_levels(mode); }
 };
 
 // what a builder was asked to map, for checking a walk independently

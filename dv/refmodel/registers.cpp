@@ -14,7 +14,7 @@ const char* counter_name(int kind) {
 
 std::string FaultRecord::describe() const {
   char text[160];
-  std::snprintf(text, sizeof(text), "core %u domain %u cause %u implicit %d va %016llx gpa %013llx",
+  std::snprintf(text, sizeof(text), "core %u domain %u cause %u implicit %d va %016llx gpa %016llx",
                 core, domain, cause, implicit ? 1 : 0, (unsigned long long)va,
                 (unsigned long long)gpa);
   return text;

@@ -97,7 +97,8 @@ static_assert(field(~0u, GCR_FQ_INFO_CORE_SHIFT, GCR_FQ_INFO_CORE_MASK) == 0xfu 
                   field(~0u, GCR_FQ_INFO_CAUSE_SHIFT, GCR_FQ_INFO_CAUSE_MASK) == 0x1fu << 8 &&
                   field(~0u, GCR_FQ_INFO_IMPLICIT_SHIFT, GCR_FQ_INFO_IMPLICIT_MASK) == 1u << 13,
               "FQ_INFO fields");
-static_assert(GCR_FQ_GPA_HI_GPA_MASK == 0x3ffffu && GCR_FQ_VA_HI_VA_MASK == ~0u, "record address fields");
+static_assert(GCR_FQ_GPA_HI_GPA_MASK == ~0u && GCR_FQ_VA_HI_VA_MASK == ~0u,
+              "record address fields: GPA and VA bits 63:32 in the HI registers");
 static_assert(field(~0u, GCR_KEY_STATUS_VALID_SHIFT, GCR_KEY_STATUS_VALID_MASK) == 0xffffu &&
                   field(~0u, GCR_KEY_STATUS_PENDING_SHIFT, GCR_KEY_STATUS_PENDING_MASK) == 0xffffu << 16 &&
                   GCR_REKEY_DOMAIN_MASK == 0xfu,
@@ -107,16 +108,18 @@ static_assert(GCR_L1_QUOTA_QUOTA_MASK == 0x7fu &&
                   field(~0u, GCR_CT_CTRL_DEADLINE_SHIFT, GCR_CT_CTRL_DEADLINE_MASK) == 0xffffu << 16,
               "policy fields");
 
-// release 1.2, built with Svnapot and Svadu
+// VERSION stays at 1.2 until release 1.3 is complete; FEATURES has Svnapot, Svadu and Sv57
 constexpr uint32_t kVersionMajor = 1;
 constexpr uint32_t kVersionMinor = 2;
 constexpr uint32_t kVersionValue = field(kVersionMajor, GCR_VERSION_MAJOR_SHIFT, GCR_VERSION_MAJOR_MASK) |
                                    field(kVersionMinor, GCR_VERSION_MINOR_SHIFT, GCR_VERSION_MINOR_MASK);
 constexpr uint32_t kFeaturesValue = field(1, GCR_FEATURES_SVNAPOT_SHIFT, GCR_FEATURES_SVNAPOT_MASK) |
-                                    field(1, GCR_FEATURES_SVADU_SHIFT, GCR_FEATURES_SVADU_MASK);
+                                    field(1, GCR_FEATURES_SVADU_SHIFT, GCR_FEATURES_SVADU_MASK) |
+                                    field(1, GCR_FEATURES_SV57_SHIFT, GCR_FEATURES_SV57_MASK);
 static_assert(kVersionValue == 0x00000102 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.2");
-static_assert(kFeaturesValue == 0x00000003 && GCR_FEATURES_SVNAPOT == 1u && GCR_FEATURES_SVADU == 2u,
-              "FEATURES: Svnapot in bit 0, Svadu in bit 1");
+static_assert(kFeaturesValue == 0x00000007 && GCR_FEATURES_SVNAPOT == 1u && GCR_FEATURES_SVADU == 2u &&
+                  GCR_FEATURES_SV57 == 4u,
+              "FEATURES: Svnapot in bit 0, Svadu in bit 1, Sv57 in bit 2");
 
 const char* counter_name(int kind);
 

@@ -30,8 +30,8 @@ void expect(bool condition, const char* what) {
 uint32_t plain_fold(const DomainKey& key, uint64_t vpn, uint32_t vmid) {
   static const int sbox[16] = {12, 5, 6, 11, 9, 0, 10, 13, 3, 14, 15, 8, 4, 7, 1, 2};
   std::array<int, 64> state{};
-  for (int j = 0; j < 38; j++) state[j] = (vpn >> j) & 1;
-  for (int j = 0; j < 14; j++) state[38 + j] = (vmid >> j) & 1;
+  for (int j = 0; j < 47; j++) state[j] = (vpn >> j) & 1;
+  for (int j = 0; j < 14; j++) state[47 + j] = (vmid >> j) & 1;
   for (int round = 0; round < 2; round++) {
     uint64_t whitening = round ? key.w1 : key.w0;
     for (int j = 0; j < 64; j++) state[j] ^= (whitening >> j) & 1;
@@ -83,12 +83,20 @@ void test_keyed_index() {
   expect(keyed_state(one_swap, 0, 0) == 0x4440'4444'444C'444Eull, "index: key bit 11 state");
   expect(keyed_fold(one_swap, 0, 0) == 0x279, "index: key bit 11 fold");
 
-  expect(keyed_fold(zero, 0, 1) == 0x363, "index: vmid bit 0 fold");
+  // vmid bit 0 is state bit 47, nibble 11 goes 8 -> 3 -> B instead of 0 -> C -> 4,
+  // so fold bits 0 to 3 flip
+  expect(keyed_fold(zero, 0, 1) == 0x33c, "index: vmid bit 0 fold");
+  // page bit 38 (address bit 50) is state bit 38: nibble 9 goes 4 -> 9 -> E, bits 37
+  // and 39 flip, fold bits 4 and 6
+  expect(keyed_fold(zero, 1ull << 38, 0) == 0x363, "index: page bit 38 fold");
+  // page bit 46 (address bit 58): nibble 11 goes 4 -> 9 -> E, fold bits 1 and 3
+  expect(keyed_fold(zero, 1ull << 46, 0) == 0x339, "index: page bit 46 fold");
+  expect(keyed_fold(zero, 1ull << 47, 0) == 0x333, "index: page bits above 46 ignored");
 
   std::mt19937_64 random(12345);
   for (int trial = 0; trial < 20000; trial++) {
     DomainKey key{random(), random(), random()};
-    uint64_t vpn = random() & ((1ull << 38) - 1);
+    uint64_t vpn = random() & ((1ull << 47) - 1);
     uint32_t vmid = random() & 0x3fff;
     if (keyed_fold(key, vpn, vmid) != plain_fold(key, vpn, vmid)) {
       expect(false, "index: two implementations differ");
@@ -158,7 +166,7 @@ void test_single_stage(int mode, uint64_t seed) {
   TableBuilder builder(memory, 0x100000, 0x100000);
   Space space = builder.new_space(mode, false);
   int levels = space.levels();
-  int va_bits = mode == kModeSv39 ? 39 : 48;
+  int va_bits = mode_va_bits(mode);
 
   // non-overlapping regions of each size
   std::vector<Mapping> wanted;
@@ -181,6 +189,7 @@ void test_single_stage(int mode, uint64_t seed) {
       if (existing & kPteV) continue;
     }
     uint64_t ppn = ((random() & ((1ull << 32) - 1)) + 0x400000) & ~((1ull << (9 * level)) - 1);
+    if (level == 4) ppn |= (random() & 0xff) << 36;
     if (random() % 16 == 0 && level > 0) ppn |= 1;  // misaligned superpage
     uint64_t flags = random_leaf_flags(random);
     if (level > 0 && builder.pte_address(space, va, level, true) == 0) continue;
@@ -316,10 +325,12 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
   SparseMemory memory;
   TableBuilder host(memory, 0x100000, 0x100000);
   Space g_space = host.new_space(g_mode, true);
-  int g_bits = g_mode == kModeSv39 ? 41 : 50;
-  GuestBuilder guest(host, g_space, (1ull << (g_bits - 12)) - 0x1000);
+  // guest pages a VS PTE can name: 44-bit ppns, below the Sv57x4 range
+  int g_bits = mode_gpa_bits(g_mode);
+  int gppn_bits = g_bits - 12 < 44 ? g_bits - 12 : 44;
+  GuestBuilder guest(host, g_space, (1ull << gppn_bits) - 0x1000);
   Space vs_space = guest.new_vs_space(vs_mode);
-  int va_bits = vs_mode == kModeSv39 ? 39 : 48;
+  int va_bits = mode_va_bits(vs_mode);
 
   // guest data pages: each VS leaf maps to a guest page mapped by the G stage;
   // one pair in six is a 64 KiB range at the VS stage, the G stage or both
@@ -340,7 +351,7 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
     Pair pair;
     pair.va = (random() & ((1ull << (va_bits - 1)) - 1)) & ~0xfffull;
     pair.vs_level = 0;
-    pair.gppn = (random() % ((1ull << (g_bits - 12)) - 0x2000)) + 0x10;
+    pair.gppn = (random() % ((1ull << gppn_bits) - 0x2000)) + 0x10;
     pair.vs_flags = random_leaf_flags(random);
     pair.ppn = (random() & ((1ull << 32) - 1)) + 0x400000;
     pair.g_flags = random_leaf_flags(random) | (random() % 6 ? kPteU : 0);
@@ -491,6 +502,10 @@ void test_two_stage(int vs_mode, int g_mode, uint64_t seed) {
       if (enables == 3 && !updated.writes.empty()) some_written++;
       if (enables == 3 && !updated.fault && updated.writes.size() == 2) both_written++;
     }
+  }
+  if (wide_translations < 100 || some_written < 500 || both_written < 10) {
+    std::printf("  two stage mode %d over %d: %d wide, %d written, %d both\n", vs_mode, g_mode,
+                wide_translations, some_written, both_written);
   }
   expect(wide_translations >= 100, "two stage: translations through 64 KiB ranges");
   expect(some_written >= 500, "two stage: translations that write a leaf");
@@ -707,14 +722,20 @@ void test_fence_matching() {
   expect(fence_retires(f, s), "sfence address inside a superpage");
   f.address = 0x40400000;
   expect(!fence_retires(f, s), "sfence address past the page");
-  // only bits 49:12 of the address count
+  // only bits 58:12 of the address count
+  f.address = 0x40312345ull | (1ull << 59) | (1ull << 63);
+  expect(fence_retires(f, s), "sfence address bits above 58 ignored");
   f.address = 0x40312345ull | (1ull << 55);
-  expect(fence_retires(f, s), "sfence address bits above 49 ignored");
+  expect(!fence_retires(f, s), "sfence address bit 55 counts");
+  f.address = 0x40312345ull | (1ull << 50);
+  expect(!fence_retires(f, s), "sfence address bit 50 counts");
   PteScope upper = s;
   upper.first = 0xffffffffc0000000ull;
   upper.last = 0xffffffffc0000fffull;
+  f.address = 0x07ffffffc0000000ull;
+  expect(fence_retires(f, upper), "sfence upper-half page by bits 58:12");
   f.address = 0x0003ffffc0000000ull;
-  expect(fence_retires(f, upper), "sfence upper-half page by bits 49:12");
+  expect(!fence_retires(f, upper), "sfence upper-half page needs bits 58:50");
   s.leaf = false;
   f.address = 0x40312345;
   expect(!fence_retires(f, s), "address fence keeps a pointer write");
@@ -2166,6 +2187,408 @@ void test_ad_clearing() {
 
 }  // namespace
 
+// Sv57 by hand. Root 0x100 and tables 0x101 to 0x104 on the path of
+// va 0x30281c120b123 (vpn 3, 5, 7, 9, 11); level-4 leaves at root slots 0x1f to 0x22
+// and 0x11f (upper half), a 512G leaf at level-3 slot 6.
+void test_sv57_single() {
+  ModelConfig config;
+  SparseMemory memory;
+  for (uint64_t page = 0x100; page <= 0x104; page++) memory.claim_table_page(page);
+  memory.write(0x100018, 0x40401);
+  memory.write(0x101028, 0x40801);
+  memory.write(0x102038, 0x40c01);
+  memory.write(0x103048, 0x41001);
+  memory.write(0x104058, 0x155554c7);  // ppn 0x55555, V R W A D
+  const uint64_t rwx = kLeafFlags | kPteR | kPteW | kPteX;
+  memory.write(0x1000f8, make_pte(0x12ull << 36, rwx));
+  memory.write(0x100100, make_pte((0x12ull << 36) | (1ull << 35), rwx));
+  memory.write(0x100108, make_pte((0x13ull << 36) | 1, rwx));
+  memory.write(0x100110, make_pte((0x14ull << 36) | kNapotPpn, rwx | kPteN));
+  memory.write(0x1008f8, make_pte(0x15ull << 36, rwx));
+  memory.write(0x101030, make_pte(0x7ull << 27, kLeafFlags | kPteR));
+
+  Outcome o = translate(s_request(kModeSv57, 0x100, 0x30281c120b123ull), memory, config);
+  expect(translates_to(o, 0x55555123, 0, false, 0, false), "sv57: 4K leaf through five levels");
+  std::vector<uint64_t> reads = {0x100018, 0x101028, 0x102038, 0x103048, 0x104058};
+  expect(o.reads == reads, "sv57: 4K walk reads the five PTEs in order");
+  o = translate(s_request(kModeSv57, 0x100, 0x30281c120bff8ull, kStore), memory, config);
+  expect(translates_to(o, 0x55555ff8, 0, false, 0, false), "sv57: store to the 4K leaf");
+  o = translate(s_request(kModeSv57, 0x100, 0x30281c120b123ull, kFetch), memory, config);
+  expect(faults_with(o, 12), "sv57: fetch from a leaf without X");
+
+  o = translate(s_request(kModeSv57, 0x100, 0x001f123456789abcull), memory, config);
+  expect(translates_to(o, 0x12123456789abcull, 4, false, 4, false), "sv57: 256T leaf at level 4");
+  expect(o.size_code() == kSize256T && o.reads.size() == 1, "sv57: 256T leaf in one read");
+  expect(size_bytes(kSize256T) == (1ull << 48), "sv57: 256T size in bytes");
+  o = translate(s_request(kModeSv57, 0x100, 0x0020000000000000ull), memory, config);
+  expect(faults_with(o, 13) && o.reads.size() == 1,
+         "sv57: level-4 leaf with ppn bit 35 misaligned");
+  o = translate(s_request(kModeSv57, 0x100, 0x0021000000000000ull, kStore), memory, config);
+  expect(faults_with(o, 15), "sv57: level-4 leaf with ppn bit 0 misaligned");
+  o = translate(s_request(kModeSv57, 0x100, 0x0022000000000000ull), memory, config);
+  expect(faults_with(o, 13), "sv57: N on a level-4 leaf is reserved");
+  o = translate(s_request(kModeSv57, 0x100, 0x0303123456789aull), memory, config);
+  expect(translates_to(o, 0x3923456789aull, 3, false, 3, false) && o.reads.size() == 2,
+         "sv57: 512G leaf at level 3");
+  o = translate(s_request(kModeSv57, 0x100, 0x0303123456789aull, kStore), memory, config);
+  expect(faults_with(o, 15), "sv57: store to a read-only 512G leaf");
+
+  // canonical: bits 63:57 equal bit 56
+  o = translate(s_request(kModeSv57, 0x100, 0xff1f123456789abcull), memory, config);
+  expect(translates_to(o, 0x15123456789abcull, 4, false, 4, false), "sv57: upper-half 256T leaf");
+  o = translate(s_request(kModeSv57, 0x100, 0x0100000000000000ull), memory, config);
+  expect(faults_with(o, 13) && o.reads.empty(), "sv57: bit 56 set alone is not canonical");
+  o = translate(s_request(kModeSv57, 0x100, 0xfe00000000000000ull, kFetch), memory, config);
+  expect(faults_with(o, 12) && o.reads.empty(), "sv57: bits 63:57 set over bit 56 clear");
+  o = translate(s_request(kModeSv57, 0x100, 0x8000000000000000ull, kStore), memory, config);
+  expect(faults_with(o, 15) && o.reads.empty(), "sv57: bit 63 alone is not canonical");
+  o = translate(s_request(kModeSv48, 0x100, 0x001f123456789abcull), memory, config);
+  expect(faults_with(o, 13) && o.reads.empty(), "sv48: the same VA is not canonical");
+}
+
+// Sv57x4 kind G by hand: root 0x200 (16 KiB), a 512G path through table 0x210
+void test_sv57x4_kind_g() {
+  ModelConfig config;
+  SparseMemory memory;
+  for (uint64_t page = 0x200; page <= 0x203; page++) memory.claim_table_page(page);
+  memory.claim_table_page(0x210);
+  const uint64_t leaf = kLeafFlags | kPteR | kPteW | kPteU;
+  memory.write(0x203ff8, make_pte(0x5ull << 36, leaf));  // root index 0x7ff
+  memory.write(0x202000, make_pte((0x6ull << 36) | (1ull << 20), leaf));  // index 0x400
+  memory.write(0x202008, make_pte(0x6ull << 36, kLeafFlags | kPteR | kPteW));  // no U
+  memory.write(0x200008, make_pte(0x210, kPteV));
+  memory.write(0x210800, make_pte(0x9ull << 27, leaf | kPteX));
+
+  Request r;
+  r.virt = true;
+  r.gmode = kModeSv57;
+  r.gppn = 0x200;
+  r.va = 0x07ff000012345678ull;
+  Outcome o = translate(r, memory, config);
+  expect(translates_to(o, 0x0005000012345678ull, 4, false, 0, false),
+         "sv57x4: 256T leaf under root index 0x7ff");
+  expect(o.reads == std::vector<uint64_t>{0x203ff8}, "sv57x4: root indexed by GPA bits 58:48");
+  r.access = kStore;
+  o = translate(r, memory, config);
+  expect(!o.fault && o.pa == 0x0005000012345678ull, "sv57x4: store to the 256T leaf");
+  r.access = kFetch;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 20, 0x07ff000012345678ull), "sv57x4: fetch without X, whole GPA");
+
+  r.access = kLoad;
+  r.va = 0x0400000000000abcull;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 21, 0x0400000000000abcull) && o.reads.size() == 1,
+         "sv57x4: misaligned level-4 leaf");
+  r.va = 0x0402000000000000ull;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 21, 0x0402000000000000ull), "sv57x4: level-4 leaf without U");
+  r.va = 0x0001800000000abcull;
+  o = translate(r, memory, config);
+  expect(translates_to(o, 0x48000000abcull, 3, false, 0, false) && o.reads.size() == 2,
+         "sv57x4: 512G leaf at level 3");
+
+  // 59-bit range; a wider GPA faults as the request carried it, without a read
+  r.va = 1ull << 59;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 21, 1ull << 59) && o.reads.empty(), "sv57x4: GPA bit 59 out of range");
+  r.va = 0xffff000000001234ull;
+  r.access = kStore;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 23, 0xffff000000001234ull) && o.reads.empty(),
+         "sv57x4: kind G GPA reported with all 64 bits");
+  r.access = kLoad;
+  r.va = 0x07ff000012345678ull;
+  r.gmode = kModeSv48;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 21, 0x07ff000012345678ull) && o.reads.empty(),
+         "sv48x4: a 59-bit GPA is out of range and reported whole");
+  r.gmode = kModeSv39;
+  r.va = 1ull << 41;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 21, 1ull << 41) && o.reads.empty(), "sv39x4: GPA bit 41 out of range");
+}
+
+// Sv57 over Sv57x4, Sv48x4 and Sv39x4 by hand. The VS tables sit at guest pages 0x20
+// to 0x24 (host 0x2000 to 0x2004), the data at guest page 0x30 (host 0x3000). The
+// Sv57x4 root 0x1000 leads through 0x1010, 0x1011 and 0x1012 to the level-0 table
+// 0x1013; the Sv48x4 root 0x1100 joins at 0x1011 and the Sv39x4 root 0x1200 at 0x1012.
+struct Sv57Guest {
+  SparseMemory memory;
+  static constexpr uint64_t kVa = 0x30281c120b123ull;      // vpn 3, 5, 7, 9, 11
+  static constexpr uint64_t kWideVa = 0x30281c120c123ull;  // vpn[0] 12: leaf gpa 56 bits
+  static constexpr uint64_t kFarVa = 0x4010000000456ull;   // vpn 4, 2: level-3 pte gpa 56 bits
+
+  explicit Sv57Guest(uint64_t g_flags, uint64_t vs_flags) {
+    for (uint64_t root : {0x1000ull, 0x1100ull, 0x1200ull}) {
+      for (uint64_t page = 0; page < 4; page++) memory.claim_table_page(root + page);
+    }
+    for (uint64_t page = 0x1010; page <= 0x1013; page++) memory.claim_table_page(page);
+    for (uint64_t page = 0x2000; page <= 0x2004; page++) memory.claim_table_page(page);
+    memory.write(0x1000000, 0x404001);
+    memory.write(0x1010000, 0x404401);
+    memory.write(0x1011000, 0x404801);
+    memory.write(0x1012000, 0x404c01);
+    memory.write(0x1100000, 0x404401);
+    memory.write(0x1200000, 0x404801);
+    for (uint64_t page = 0; page < 5; page++) {
+      memory.write(0x1013100 + 8 * page, make_pte(0x2000 + page, g_flags));
+    }
+    memory.write(0x1013180, make_pte(0x3000, g_flags));
+    memory.write(0x2000018, 0x8401);
+    memory.write(0x2001028, 0x8801);
+    memory.write(0x2002038, 0x8c01);
+    memory.write(0x2003048, 0x9001);
+    memory.write(0x2004058, make_pte(0x30, vs_flags));
+    memory.write(0x2004060, make_pte(0xfabcdef0123ull, kLeafFlags | kPteR | kPteW));
+    memory.write(0x2000020, make_pte(0xfabcdef0123ull, kPteV));
+  }
+
+  Request request(int g_mode, uint64_t va, int access, bool adue = false,
+                  bool gadue = false) const {
+    Request r;
+    r.virt = true;
+    r.s1mode = kModeSv57;
+    r.s1ppn = 0x20;
+    r.gmode = g_mode;
+    r.gppn = g_mode == kModeSv57 ? 0x1000 : g_mode == kModeSv48 ? 0x1100 : 0x1200;
+    r.va = va;
+    r.access = access;
+    r.adue = adue;
+    r.gadue = gadue;
+    return r;
+  }
+};
+
+void test_sv57_two_stage() {
+  ModelConfig config;
+  const uint64_t g_full = kLeafFlags | kPteR | kPteW | kPteU;
+  const uint64_t vs_full = kLeafFlags | kPteR | kPteW;
+  Sv57Guest t(g_full, vs_full);
+
+  Outcome o = translate(t.request(kModeSv57, Sv57Guest::kVa, kLoad), t.memory, config);
+  std::vector<uint64_t> reads;
+  const uint64_t vs_slots[5] = {0x2000018, 0x2001028, 0x2002038, 0x2003048, 0x2004058};
+  for (uint64_t level = 0; level < 5; level++) {
+    for (uint64_t table : {0x1000000ull, 0x1010000ull, 0x1011000ull, 0x1012000ull}) {
+      reads.push_back(table);
+    }
+    reads.push_back(0x1013100 + 8 * level);
+    reads.push_back(vs_slots[level]);
+  }
+  for (uint64_t table : {0x1000000ull, 0x1010000ull, 0x1011000ull, 0x1012000ull, 0x1013180ull}) {
+    reads.push_back(table);
+  }
+  expect(translates_to(o, 0x3000123, 0, false, 0, false), "sv57 over sv57x4: 4K pair");
+  expect(reads.size() == 35 && o.reads == reads, "sv57 over sv57x4: the 35 reads in order");
+  o = translate(t.request(kModeSv48, Sv57Guest::kVa, kStore), t.memory, config);
+  expect(translates_to(o, 0x3000123, 0, false, 0, false) && o.reads.size() == 29,
+         "sv57 over sv48x4: 4K pair in 29 reads");
+  o = translate(t.request(kModeSv39, Sv57Guest::kVa, kLoad), t.memory, config);
+  expect(translates_to(o, 0x3000123, 0, false, 0, false) && o.reads.size() == 23,
+         "sv57 over sv39x4: 4K pair in 23 reads");
+
+  // a 56-bit VS leaf GPA: a G-stage walk under Sv57x4, out of range under Sv48x4
+  o = translate(t.request(kModeSv57, Sv57Guest::kWideVa, kLoad), t.memory, config);
+  expect(faults_with(o, 21, 0xfabcdef0123123ull) && o.reads.size() == 31 &&
+             o.reads.back() == 0x10007d0,
+         "sv57 over sv57x4: leaf GPA of 56 bits reported whole");
+  o = translate(t.request(kModeSv48, Sv57Guest::kWideVa, kStore), t.memory, config);
+  expect(faults_with(o, 23, 0xfabcdef0123123ull) && o.reads.size() == 25,
+         "sv57 over sv48x4: leaf GPA above 2^50 reported whole");
+  // a 56-bit VS PTE address
+  o = translate(t.request(kModeSv57, Sv57Guest::kFarVa, kLoad), t.memory, config);
+  expect(faults_with(o, 21, 0xfabcdef0123010ull, true) && o.reads.size() == 7,
+         "sv57 over sv57x4: implicit fault on a 56-bit PTE address");
+  o = translate(t.request(kModeSv48, Sv57Guest::kFarVa, kFetch), t.memory, config);
+  expect(faults_with(o, 20, 0xfabcdef0123010ull, true) && o.reads.size() == 5,
+         "sv57 over sv48x4: PTE address above 2^50 reported whole");
+  o = translate(t.request(kModeSv39, Sv57Guest::kFarVa, kLoad), t.memory, config);
+  expect(faults_with(o, 21, 0xfabcdef0123010ull, true) && o.reads.size() == 4,
+         "sv57 over sv39x4: PTE address above 2^41 reported whole");
+}
+
+// every leaf without A and D: one G-stage A per VS table page, D on the G leaf of the
+// VS leaf's page, the VS leaf, then the final G leaf
+void test_sv57_svadu_order() {
+  ModelConfig config;
+  const uint64_t g_bare = kPteV | kPteR | kPteW | kPteU;
+  const uint64_t vs_bare = kPteV | kPteR | kPteW;
+  Sv57Guest t(g_bare, vs_bare);
+  std::vector<PteWrite> table_writes = {
+      pte_write(0x1013100, 0x800017, 0x800057, kStageG, true),
+      pte_write(0x1013108, 0x800417, 0x800457, kStageG, true),
+      pte_write(0x1013110, 0x800817, 0x800857, kStageG, true),
+      pte_write(0x1013118, 0x800c17, 0x800c57, kStageG, true),
+      pte_write(0x1013120, 0x801017, 0x801057, kStageG, true)};
+
+  std::vector<PteWrite> store = table_writes;
+  store.push_back(pte_write(0x1013120, 0x801057, 0x8010d7, kStageG, true));
+  store.push_back(pte_write(0x2004058, 0xc007, 0xc0c7, kStageFirst));
+  store.push_back(pte_write(0x1013180, 0xc00017, 0xc000d7, kStageG));
+  Outcome o = translate(t.request(kModeSv57, Sv57Guest::kVa, kStore, true, true), t.memory, config);
+  expect_outcome(o, done(0x3000123, store), "sv57 svadu: eight writes of a store, in order");
+
+  std::vector<PteWrite> load = table_writes;
+  load.push_back(pte_write(0x1013120, 0x801057, 0x8010d7, kStageG, true));
+  load.push_back(pte_write(0x2004058, 0xc007, 0xc047, kStageFirst));
+  load.push_back(pte_write(0x1013180, 0xc00017, 0xc00057, kStageG));
+  o = translate(t.request(kModeSv57, Sv57Guest::kVa, kLoad, true, true), t.memory, config);
+  expect_outcome(o, done(0x3000123, load), "sv57 svadu: eight writes of a load, in order");
+
+  o = translate(t.request(kModeSv57, Sv57Guest::kVa, kLoad, true, false), t.memory, config);
+  expect_outcome(o, guest_fault(21, 0x20018, true, false),
+                 "sv57 svadu: G stage without gadue faults on the root PTE's page");
+  o = translate(t.request(kModeSv57, Sv57Guest::kVa, kStore, false, true), t.memory, config);
+  expect_outcome(o, page_fault(15, table_writes),
+                 "sv57 svadu: VS leaf without adue faults after the table-page writes");
+}
+
+// constant-time full read counts: every leaf 4 KiB, every table page its own
+void test_read_counts() {
+  ModelConfig config;
+  const int modes[3] = {kModeSv39, kModeSv48, kModeSv57};
+  const size_t single[3] = {3, 4, 5};
+  const size_t pair[3][3] = {{15, 19, 23}, {19, 24, 29}, {23, 29, 35}};  // [first][g]
+  const uint64_t va = 0x1a5a5a5000ull;
+  const uint64_t leaf = kLeafFlags | kPteR | kPteW | kPteU;
+  for (int m = 0; m < 3; m++) {
+    char what[120];
+    SparseMemory memory;
+    TableBuilder builder(memory, 0x100000, 0x1000);
+    Space space = builder.new_space(modes[m], false);
+    builder.map(space, va, 0, 0x777, kLeafFlags | kPteR);
+    Outcome o = translate(s_request(modes[m], space.root, va | 0x18), memory, config);
+    std::snprintf(what, sizeof(what), "read count: single stage mode %d", modes[m]);
+    expect(!o.fault && o.pa == 0x777018 && o.reads.size() == single[m], what);
+
+    Space g_space = builder.new_space(modes[m], true);
+    builder.map(g_space, va, 0, 0x778, leaf);
+    Request r;
+    r.virt = true;
+    r.gmode = modes[m];
+    r.gppn = g_space.root;
+    r.va = va | 0x20;
+    o = translate(r, memory, config);
+    std::snprintf(what, sizeof(what), "read count: G only mode %d", modes[m]);
+    expect(!o.fault && o.pa == 0x778020 && o.reads.size() == single[m], what);
+
+    for (int g = 0; g < 3; g++) {
+      SparseMemory two;
+      TableBuilder host(two, 0x100000, 0x1000);
+      Space gs = host.new_space(modes[g], true);
+      GuestBuilder guest(host, gs, 0x800);
+      Space vs = guest.new_vs_space(modes[m]);
+      guest.map(vs, va, 0, 0x9000, kLeafFlags | kPteR);
+      host.map(gs, 0x9000000, 0, 0x779, leaf);
+      Request p;
+      p.virt = true;
+      p.s1mode = modes[m];
+      p.s1ppn = vs.root;
+      p.gmode = modes[g];
+      p.gppn = gs.root;
+      p.va = va | 0x28;
+      o = translate(p, two, config);
+      std::snprintf(what, sizeof(what), "read count: mode %d over mode %d", modes[m], modes[g]);
+      expect(!o.fault && o.pa == 0x779028 && o.reads.size() == pair[m][g], what);
+    }
+  }
+}
+
+// effective size is the smaller leaf, 256 TiB included
+void test_sv57_sizes() {
+  ModelConfig config;
+  const uint64_t vs_leaf = kLeafFlags | kPteR | kPteW;
+  const uint64_t g_leaf = vs_leaf | kPteU;
+  struct Case {
+    int vs_level;
+    int g_level;
+    int size;
+  };
+  const Case cases[] = {{4, 4, 4}, {4, 1, 1}, {0, 4, 0}, {3, 4, 3}, {4, 3, 3}, {2, 4, 2}};
+  for (const Case& c : cases) {
+    SparseMemory memory;
+    TableBuilder host(memory, 0x100000, 0x1000);
+    Space gs = host.new_space(kModeSv57, true);
+    GuestBuilder guest(host, gs, 0x800);
+    Space vs = guest.new_vs_space(kModeSv57);
+    // va 0x5123456789abc maps to gpa 0x3123456789abc; the G leaf is at gpa's page
+    uint64_t va = 0x0005123456789abcull;
+    uint64_t gpa = 0x0003123456789abcull;
+    uint64_t vs_mask = (1ull << (12 + 9 * c.vs_level)) - 1;
+    uint64_t g_mask = (1ull << (12 + 9 * c.g_level)) - 1;
+    uint64_t gpa_page = (gpa & ~vs_mask) >> 12;
+    guest.map(vs, va & ~vs_mask, c.vs_level, gpa_page, vs_leaf);
+    uint64_t host_page = 0x7ull << 36;
+    host.map(gs, gpa & ~g_mask, c.g_level, host_page, g_leaf);
+    Request r;
+    r.virt = true;
+    r.s1mode = kModeSv57;
+    r.s1ppn = vs.root;
+    r.gmode = kModeSv57;
+    r.gppn = gs.root;
+    r.va = va;
+    Outcome o = translate(r, memory, config);
+    // 0x7 << 48 with the GPA's offset in the G leaf
+    uint64_t pa = (0x7ull << 48) | (gpa & g_mask);
+    char what[120];
+    std::snprintf(what, sizeof(what), "sv57 sizes: VS level %d over G level %d", c.vs_level,
+                  c.g_level);
+    expect(translates_to(o, pa, c.size, false, c.vs_level, false), what);
+  }
+
+  // G stage Bare passes the 256T size through
+  SparseMemory memory;
+  TableBuilder builder(memory, 0x100000, 0x1000);
+  Space space = builder.new_space(kModeSv57, false);
+  builder.map(space, 0x00aa000000000000ull, 4, 0x3ull << 36, vs_leaf);
+  Request r;
+  r.virt = true;
+  r.s1mode = kModeSv57;
+  r.s1ppn = space.root;
+  r.va = 0x00aa123456789abcull;
+  Outcome o = translate(r, memory, config);
+  expect(translates_to(o, 0x0003123456789abcull, 4, false, 4, false), "sv57 over Bare: 256T");
+
+  // reserved modes around the new code
+  r.s1mode = 11;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 5) && o.request_error, "satp mode 11 is a request error");
+  r.s1mode = kModeBare;
+  r.gmode = 11;
+  o = translate(r, memory, config);
+  expect(faults_with(o, 5) && o.request_error, "hgatp mode 11 is a request error");
+}
+
+// fences over 256 TiB leaves and 47-bit page numbers
+void test_sv57_fences() {
+  PteScope s;
+  s.kind = kKindS;
+  s.first = 0x00aa000000000000ull;
+  s.last = 0x00aaffffffffffffull;
+  Fence f;
+  f.address_valid = true;
+  f.address = 0x00aa123456789000ull;
+  expect(fence_retires(f, s), "sv57 fence: address inside a 256T leaf");
+  f.address = 0x00ab000000000000ull;
+  expect(!fence_retires(f, s), "sv57 fence: address past a 256T leaf");
+  f.address = 0x00aa123456789000ull | (0x1full << 59);
+  expect(fence_retires(f, s), "sv57 fence: bits 63:59 ignored");
+  PteScope g;
+  g.kind = kKindG;
+  g.vmid = 4;
+  g.first = 0x0700000000000000ull;
+  g.last = 0x0700000000000fffull;
+  Fence gv;
+  gv.type = kHfenceGvma;
+  gv.address_valid = true;
+  gv.address = 0x0700000000000000ull;
+  expect(fence_retires(gv, g), "sv57 fence: hfence.gvma of a 59-bit GPA");
+  gv.address = 0x0300000000000000ull;
+  expect(!fence_retires(gv, g), "sv57 fence: GPA bit 58 counts");
+  expect(fence_page(0x07fffffffffff000ull) == (1ull << 47) - 1, "sv57 fence: 47-bit page number");
+}
+
 int main() {
   test_keyed_index();
   test_single_stage(kModeSv39, 1);
@@ -2173,6 +2596,12 @@ int main() {
   test_two_stage(kModeSv39, kModeSv39, 3);
   test_two_stage(kModeSv48, kModeSv48, 4);
   test_two_stage(kModeSv39, kModeSv48, 5);
+  test_single_stage(kModeSv57, 6);
+  test_two_stage(kModeSv57, kModeSv57, 7);
+  test_two_stage(kModeSv39, kModeSv57, 12);
+  test_two_stage(kModeSv57, kModeSv39, 9);
+  test_two_stage(kModeSv48, kModeSv57, 10);
+  test_two_stage(kModeSv57, kModeSv48, 14);
   test_implicit_fault();
   test_malformed();
   test_old_or_new();
@@ -2192,6 +2621,13 @@ int main() {
   test_svadu_two_stage();
   test_svadu_kind_g();
   test_ad_clearing();
+  test_sv57_single();
+  test_sv57x4_kind_g();
+  test_sv57_two_stage();
+  test_sv57_svadu_order();
+  test_read_counts();
+  test_sv57_sizes();
+  test_sv57_fences();
   std::printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

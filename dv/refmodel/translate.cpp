@@ -170,8 +170,8 @@ struct StageResult {
 // implicit: a read of a VS-stage PTE.
 StageResult g_walk(const Request& request, Chooser& chooser, uint64_t gpa, bool implicit) {
   StageResult result;
-  int levels = request.gmode == kModeSv39 ? 3 : 4;
-  int width = request.gmode == kModeSv39 ? 41 : 50;
+  int levels = mode_levels(request.gmode);
+  int width = mode_gpa_bits(request.gmode);
   if (gpa >> width) {
     result.status = kGuestPageFault;
     return result;
@@ -313,7 +313,7 @@ class Walker {
     out_.status = status;
     out_.cause = cause_for(request_.access, status);
     if (status == kGuestPageFault) {
-      out_.gpa = gpa & kGpaMask;
+      out_.gpa = gpa;
       out_.implicit = implicit;
       out_.implicit_write = implicit_write;
     }
@@ -342,8 +342,8 @@ class Walker {
   // first stage (kind S, or kind VS with every table address a GPA)
   void first_stage(bool two_stage) {
     const Request& r = request_;
-    int levels = r.s1mode == kModeSv39 ? 3 : 4;
-    int va_bits = r.s1mode == kModeSv39 ? 39 : 48;
+    int levels = mode_levels(r.s1mode);
+    int va_bits = mode_va_bits(r.s1mode);
     int64_t extended = (int64_t)(r.va << (64 - va_bits)) >> (64 - va_bits);
     if ((uint64_t)extended != r.va) {
       fault(kPageFault);
@@ -451,9 +451,7 @@ class Walker {
   void run() {
     const Request& r = request_;
     out_.kind = kind_of(r);
-    auto reserved = [](int mode) {
-      return mode != kModeBare && mode != kModeSv39 && mode != kModeSv48;
-    };
+    auto reserved = [](int mode) { return !mode_known(mode); };
     if (r.priv == kPrivM || out_.kind == kKindNone) {
       out_.bare = true;
       out_.pa = r.va & kPaMask;
@@ -614,7 +612,7 @@ std::string Outcome::describe() const {
   if (!fault) {
     std::snprintf(text, sizeof(text), "pa=%014llx", (unsigned long long)pa);
   } else {
-    std::snprintf(text, sizeof(text), "fault cause=%u gpa=%013llx implicit=%d%s", cause,
+    std::snprintf(text, sizeof(text), "fault cause=%u gpa=%016llx implicit=%d%s", cause,
                   (unsigned long long)gpa, implicit, implicit_write ? " implicit_write=1" : "");
   }
   std::string result = text;

@@ -10,7 +10,17 @@ namespace gcr {
 
 enum Access { kFetch = 0, kLoad = 1, kStore = 2, kHlvx = 3 };
 enum Privilege { kPrivU = 0, kPrivS = 1, kPrivM = 3 };
-enum Mode { kModeBare = 0, kModeSv39 = 8, kModeSv48 = 9 };
+enum Mode { kModeBare = 0, kModeSv39 = 8, kModeSv48 = 9, kModeSv57 = 10 };
+
+// levels of a first-stage or G-stage tree, first-stage VA bits and G-stage GPA
+// bits of a mode (hgatp uses the satp codes for the x4 modes)
+inline int mode_levels(int mode) { return mode == kModeSv39 ? 3 : mode == kModeSv57 ? 5 : 4; }
+inline int mode_va_bits(int mode) { return 12 + 9 * mode_levels(mode); }
+inline int mode_gpa_bits(int mode) { return mode_va_bits(mode) + 2; }
+inline bool mode_known(int mode) {
+  return mode == kModeBare || mode == kModeSv39 || mode == kModeSv48 || mode == kModeSv57;
+}
+
 enum Kind { kKindS = 0, kKindVS = 1, kKindG = 2, kKindNone = 3 };
 enum Status { kOk = 0, kPageFault = 1, kGuestPageFault = 2, kAccessFault = 3 };
 
@@ -47,13 +57,14 @@ inline uint64_t make_napot_pte(uint64_t ppn, uint64_t flags) {
 bool napot_leaf(uint64_t pte);
 
 // page sizes in increasing order, as the RTL encodes them
-enum PageSize { kSize4K = 0, kSize64K = 1, kSize2M = 2, kSize1G = 3, kSize512G = 4 };
+enum PageSize { kSize4K = 0, kSize64K = 1, kSize2M = 2, kSize1G = 3, kSize512G = 4, kSize256T = 5 };
 inline int size_of_level(int level, bool napot) {
   return level == 0 ? (napot ? kSize64K : kSize4K) : level + 1;
 }
 inline uint64_t size_bytes(int size) {
-  static const uint64_t bytes[] = {1ull << 12, 1ull << 16, 1ull << 21, 1ull << 30, 1ull << 39};
-  return size >= 0 && size <= kSize512G ? bytes[size] : ~0ull;
+  static const uint64_t bytes[] = {1ull << 12, 1ull << 16, 1ull << 21,
+                                   1ull << 30, 1ull << 39, 1ull << 48};
+  return size >= 0 && size <= kSize256T ? bytes[size] : ~0ull;
 }
 
 struct Request {

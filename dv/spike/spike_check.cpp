@@ -23,6 +23,7 @@ constexpr uint64_t kTablePool = 0x81000;
 constexpr uint64_t kTablePages = 8192;
 constexpr uint64_t kLowFirst = 0x84000;
 constexpr uint64_t kLowEnd = 0x100000;
+constexpr uint64_t kLowMemory = 0x80000000;
 constexpr uint64_t kHighFirst = 0xf0000000000ull;
 constexpr uint64_t kHighPages = 1ull << 28;
 constexpr uint64_t kUnbackedPage = 0x200000;
@@ -35,6 +36,7 @@ constexpr uint64_t kEcall = 0x73;
 constexpr uint64_t kMenvcfgAdue = 1ull << 61;
 
 constexpr uint64_t kSeed = 0x5eed39480001ull;
+constexpr unsigned kSv57ProbePercent = 100;
 
 uint64_t page_bytes(int level) { return 1ull << (12 + 9 * level); }
 
@@ -60,10 +62,12 @@ class Generator {
  public:
   Generator() : random_(kSeed), builder_(memory_, kTablePool, kTablePages) {}
 
-  void build(int mode) {
+  // probe_percent: share of the mode's probes kept, drawn at random
+  void build(int mode, unsigned probe_percent = 100) {
+    probe_percent_ = probe_percent;
     Space space = builder_.new_space(mode, false);
     int levels = space.levels();
-    static const int per_level[4] = {160, 80, 40, 4};
+    static const int per_level[5] = {160, 80, 40, 4, 2};
     std::vector<Mapping> placed;
 
     for (int level = 0; level < levels; level++) {
@@ -162,20 +166,20 @@ class Generator {
 
     // half of the probes are aimed at an access that the leaf permits
     for (const Mapping& mapping : placed) {
-      int probes = mapping.level == 3 ? 16 : 5;
+      int probes = mapping.level >= 3 ? 16 : 5;
       for (int count = 0; count < probes; count++) {
-        uint64_t offset = pick(page_bytes(mapping.level) / 8) * 8;
+        uint64_t offset = random_offset(mapping.level);
         add_probe(space, mapping.va + offset, pick(2) ? &mapping : nullptr);
       }
     }
     for (const Mapping& mapping : unset) {
       uint64_t slot = builder_.pte_address(space, mapping.va, mapping.level, false);
       for (int count = 0; count < 4; count++) {
-        uint64_t offset = pick(page_bytes(mapping.level) / 8) * 8;
+        uint64_t offset = random_offset(mapping.level);
         add_probe(space, mapping.va + offset, &mapping, count != 3, slot);
       }
     }
-    int va_bits = mode == kModeSv39 ? 39 : 48;
+    int va_bits = mode_va_bits(mode);
     for (int count = 0; count < 60; count++) {
       add_probe(space, random_va(mode, 0) | pick(512) * 8, nullptr);
     }
@@ -258,7 +262,7 @@ class Generator {
   uint64_t pick(uint64_t count) { return random_() % count; }
 
   uint64_t random_va(int mode, int level) {
-    int bits = mode == kModeSv39 ? 39 : 48;
+    int bits = mode_va_bits(mode);
     uint64_t va = random_() & ((1ull << bits) - 1) & ~(page_bytes(level) - 1);
     return (uint64_t)((int64_t)(va << (64 - bits)) >> (64 - bits));
   }
@@ -285,7 +289,23 @@ class Generator {
     }
   }
 
+  // an 8-byte aligned offset in a page; the high region backs only the first 1 TiB
+  // of a 256 TiB page, so offsets there stay below it
+  uint64_t random_offset(int level) {
+    uint64_t bytes = page_bytes(level);
+    if (bytes > (kHighPages << 12)) bytes = kHighPages << 12;
+    return pick(bytes / 8) * 8;
+  }
+
+  static bool backed(uint64_t pa) {
+    uint64_t page = pa >> 12;
+    bool low = page >= (kLowMemory >> 12) && page < kLowEnd;
+    return low || (page >= kHighFirst && page < kHighFirst + kHighPages);
+  }
+
   uint64_t random_ppn(int level) {
+    // a 256 TiB page starts at the high region, which is aligned to it
+    if (level == 4) return kHighFirst;
     uint64_t align = 1ull << (9 * level);
     bool high = level >= 2 || pick(2);
     uint64_t first = high ? kHighFirst : kLowFirst;
@@ -323,6 +343,7 @@ class Generator {
   // adue: probe with menvcfg.ADUE set; pte_slot: read that PTE back after the access
   void add_probe(const Space& space, uint64_t va, const Mapping* aim, bool adue = false,
                  uint64_t pte_slot = 0) {
+    if (probe_percent_ < 100 && pick(100) >= probe_percent_) return;
     Probe probe;
     Request& r = probe.request;
     r.va = va;
@@ -342,6 +363,8 @@ class Generator {
     r.s1mode = space.mode;
     r.s1ppn = space.root;
     probe.expected = translate(r, memory_, config_);
+    // a random address inside a 256 TiB page may land past the backed first 1 TiB
+    if (!probe.expected.fault && !backed(probe.expected.pa)) return;
     if (pte_slot) {
       const std::vector<PteWrite>& writes = probe.expected.writes;
       probe.pte_address = pte_slot;
@@ -362,7 +385,7 @@ class Generator {
       if ((va & ~mask) != mapping.va) continue;
       if (mapping.level == 0 && (mapping.flags & kPteN)) mask = kNapotBytes - 1;
       uint64_t pa = (((mapping.ppn << 12) & ~mask) | (va & mask)) & ~7ull;
-      data_.emplace(pa, pa);
+      if (backed(pa)) data_.emplace(pa, pa);
     }
     if (!probe.expected.fault) {
       uint64_t pa = probe.expected.pa & ~7ull;
@@ -372,6 +395,7 @@ class Generator {
   }
 
   std::mt19937_64 random_;
+  unsigned probe_percent_ = 100;
   SparseMemory memory_;
   TableBuilder builder_;
   ModelConfig config_;
@@ -657,6 +681,9 @@ int main(int argc, char** argv) {
     Generator generator;
     generator.build(kModeSv39);
     generator.build(kModeSv48);
+    // Sv57 takes a sample of its probes, so that the run stays inside the simulator's
+    // instruction limit
+    generator.build(kModeSv57, kSv57ProbePercent);
     generator.write(argv[2], argv[3]);
     return 0;
   }

@@ -120,7 +120,7 @@ namespace gcr {
 uint64_t PagePicker::fresh_root(Context& context) { return fresh_root_in(context, -1, 1 << 30); }
 
 uint64_t PagePicker::fresh_root_in(Context& context, int bank, int per_set) {
-  int levels = context.s1mode == kModeSv48 ? 4 : 3;
+  int levels = context.s1mode == kModeBare ? 3 : mode_levels(context.s1mode);
   int top_shift = 12 + 9 * (levels - 1);
   auto& used = used_roots_[{context.s1.root, context.vmid}];
   for (int tries = 0; tries < 20000; tries++) {

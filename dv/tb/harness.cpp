@@ -21,7 +21,7 @@ constexpr unsigned kModeW = 4;
 constexpr unsigned kPpnW = 44;
 constexpr unsigned kPaW = 56;
 constexpr unsigned kCauseW = 5;
-constexpr unsigned kGpaW = 50;
+constexpr unsigned kGpaW = 64;
 constexpr int kExokay = 1;
 constexpr uint64_t kAdBits = kPteA | kPteD;
 
@@ -167,7 +167,7 @@ DomainKey Harness::key(uint32_t domain) const {
 }
 
 BankSet Harness::index_of(const Request& request) const {
-  uint64_t vpn = (request.va >> 12) & ((1ull << 38) - 1);
+  uint64_t vpn = (request.va >> 12) & ((1ull << kKeyedPageBits) - 1);
   uint32_t vmid = request.virt ? request.vmid : 0;
   return keyed_bank_set(key(request.domain), vpn, vmid, Point::set_bits());
 }

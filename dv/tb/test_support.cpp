@@ -96,9 +96,9 @@ uint64_t World::fresh_span(Context& context, uint64_t bytes, bool upper_half) {
   uint64_t root = space.root;
   int bits;
   if (g_tree) {
-    bits = space.mode == kModeSv39 ? 41 : 50;
+    bits = mode_gpa_bits(space.mode);
   } else {
-    bits = space.mode == kModeSv39 ? 39 : 48;
+    bits = mode_va_bits(space.mode);
   }
   auto& used = used_[{root, g_tree}];
   for (int tries = 0; tries < 100000; tries++) {
@@ -222,6 +222,64 @@ uint64_t World::map_two_stage_napot(Context& context, uint64_t vs_flags, uint64_
     }
   }
   return va;
+}
+
+uint64_t World::map_misaligned(Context& context, uint64_t va, int level, uint64_t flags) {
+  uint64_t ppn = fresh_ppn(level) | (1ull << (9 * level - 1));
+  return map(context, va, level, ppn, flags);
+}
+
+int random_mode(Harness& h, const ModeChoice& choice) {
+  int modes[3];
+  int count = 0;
+  if (choice.sv39) modes[count++] = kModeSv39;
+  if (choice.sv48) modes[count++] = kModeSv48;
+  if (choice.sv57) modes[count++] = kModeSv57;
+  if (!count) {
+    h.fail("random_mode: no mode allowed");
+    return kModeSv39;
+  }
+  return modes[h.random() % count];
+}
+
+int random_leaf_level(Harness& h, int mode, const ModeChoice& choice) {
+  int levels = mode_levels(mode);
+  if (h.random() % 100 >= choice.superpage_percent) return 0;
+  return 1 + (int)(h.random() % (levels - 1));
+}
+
+Context random_single(World& world, uint32_t domain, const ModeChoice& choice) {
+  return world.single(domain, random_mode(world.h, choice));
+}
+
+Context random_guest(World& world, uint32_t domain, const ModeChoice& choice, bool kind_g) {
+  int vs_mode = kind_g ? kModeBare : random_mode(world.h, choice);
+  return world.guest(domain, vs_mode, random_mode(world.h, choice));
+}
+
+uint64_t random_mapping(World& world, Context& context, const ModeChoice& choice, uint64_t flags,
+                        uint64_t g_flags) {
+  Harness& h = world.h;
+  bool two_stage = context.virt && context.s1mode != kModeBare && context.gmode != kModeBare;
+  uint64_t va;
+  int level;
+  if (!two_stage) {
+    int mode = context.s1mode == kModeBare ? context.gmode : context.s1mode;
+    level = random_leaf_level(h, mode, choice);
+    va = world.fresh_va(context, level);
+    uint64_t leaf_flags = context.s1mode == kModeBare ? g_flags : flags;
+    world.map(context, va, level, world.fresh_ppn(level), leaf_flags);
+  } else {
+    level = random_leaf_level(h, context.s1mode, choice);
+    int g_level = random_leaf_level(h, context.gmode, choice);
+    // guest pages are handed out upwards at the leaf's alignment; a level-3 VS leaf
+    // under Sv39x4 or a level-4 one under Sv48x4 would leave the G-stage range
+    int highest = mode_levels(context.gmode) - 1;
+    if (level > highest) level = highest;
+    va = world.map_two_stage(context, flags, g_flags, level, g_level);
+  }
+  uint64_t bytes = 1ull << (12 + 9 * level);
+  return va + ((h.random() % bytes) & ~7ull);
 }
 
 void start(Harness& h, Supply supply, int reset_cycles) {

@@ -94,6 +94,10 @@ class World {
   uint64_t map_two_stage_napot(Context& context, uint64_t vs_flags, uint64_t g_flags,
                                bool vs_napot, bool g_napot);
 
+  // a leaf whose ppn has the top bit of its must-be-zero range set (ppn bit 35 at
+  // level 4), so the walk meets a misaligned superpage; level above 0
+  uint64_t map_misaligned(Context& context, uint64_t va, int level, uint64_t flags);
+
   GuestBuilder& guest_builder(const Context& context) { return *guests_[context.guest]; }
 
   Harness& h;
@@ -113,6 +117,39 @@ class World {
   uint32_t next_vmid_ = 1;
   uint64_t next_ppn_ = 0x1000000;
 };
+
+// modes and leaf sizes of the random helpers below. The default is the choice of
+// release 1.2 (Sv39 and Sv48 at both stages); Sv57 comes in only when a test asks.
+struct ModeChoice {
+  bool sv39 = true;
+  bool sv48 = true;
+  bool sv57 = false;
+  // share of leaves above 4 KiB, in percent, spread evenly over the mode's levels
+  unsigned superpage_percent = 12;
+  static ModeChoice all() {
+    ModeChoice choice;
+    choice.sv57 = true;
+    return choice;
+  }
+  static ModeChoice only(int mode) {
+    ModeChoice choice;
+    choice.sv39 = mode == kModeSv39;
+    choice.sv48 = mode == kModeSv48;
+    choice.sv57 = mode == kModeSv57;
+    return choice;
+  }
+};
+
+int random_mode(Harness& h, const ModeChoice& choice);
+// a leaf level of the mode, 0 for 4 KiB, up to levels - 1 (a 256 TiB leaf under Sv57)
+int random_leaf_level(Harness& h, int mode, const ModeChoice& choice);
+// a kind S context, or a guest (kind VS, or kind G when `kind_g`) with both modes drawn
+Context random_single(World& world, uint32_t domain, const ModeChoice& choice);
+Context random_guest(World& world, uint32_t domain, const ModeChoice& choice, bool kind_g = false);
+// a page of random leaf sizes at each stage in the context; returns the VA of a
+// random byte of it. A VS leaf is kept to a level whose guest pages fit the G-stage range.
+uint64_t random_mapping(World& world, Context& context, const ModeChoice& choice,
+                        uint64_t flags, uint64_t g_flags);
 
 // reset, then let keys be drawn (all of them unless the supply is held)
 void start(Harness& h, Supply supply = Supply::Always, int reset_cycles = 4);
