@@ -139,6 +139,10 @@ MAX_TESTS     += svadu_modes svadu_zero svadu_coalesce svadu_retry svadu_fence_w
 HARNESS_ARGS_max_svadu_coalesce ?= +rounds=4
 HARNESS_ARGS_max_svadu_fence_write ?= +fences=8
 
+# old contexts after a fence, random traffic over every mode pair, and fences around A/D writes
+HARNESS_TESTS += detach_satp detach_vsatp detach_hgatp detach_random vs_random_modes svadu_fence_issue \
+  fence_last_read_ad
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \

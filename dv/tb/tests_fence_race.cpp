@@ -165,36 +165,44 @@ GCR_TEST(fence_r4_response_a1, "R4: an L2 hit response reaches core 1's L1 in ea
   tally.require(h, -2, 3, "R4 L1 arrival offset from A");
 }
 
-GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a walk's last PTE read and the response, for 4K, 2M and 64K pages; the old result is neither filled nor returned") {
-  start(h);
+namespace {
+
+// an address fence accepted `d` cycles after a walk's last PTE read, for d from 0 to
+// `last`; with `updates` the leaves have A and D clear and the requests set adue, so the
+// walk's exclusive read and write of the leaf lie in the swept window too
+void last_read_sweep(Harness& h, bool updates, int last, const char* name) {
   World world(h);
   fixed_memory(h, 20, false);
   Context context = world.single(0, kModeSv39);
+  uint64_t leaf_flags = updates ? kPteV | kRwx : kGood | kRwx;
   OffsetTally tally;
-  for (int d = 0; d <= 12; d++) {
+  for (int d = 0; d <= last; d++) {
     // kind 2 is a 64 KiB range, rewritten whole and fenced at another page of it
     for (int kind = 0; kind <= 2; kind++) {
       int level = kind == 2 ? 0 : kind;
       uint64_t va;
       if (kind == 2) {
         va = world.fresh_napot_va(context);
-        world.map_napot(context, va, world.fresh_napot_ppn(), kGood | kRwx);
+        world.map_napot(context, va, world.fresh_napot_ppn(), leaf_flags);
       } else {
-        va = mapped(world, context, level);
+        va = world.fresh_va(context, level);
+        world.map(context, va, level, world.fresh_ppn(level), leaf_flags);
       }
       uint64_t leaf = world.pte_address(context, va, level);
-      int walk = h.submit(0, make_request(context, va + 0x10, kLoad), h.now);
+      Request walking = make_request(context, va + 0x10, updates && (d & 1) ? kStore : kLoad);
+      walking.adue = updates;
+      int walk = h.submit(0, walking, h.now);
       uint64_t returned = wait_read_issued(h, leaf, h.now);
       if (returned == ~0ull) continue;
       uint64_t when = returned + d;
       h.run_until([&] { return h.now >= when; }, 1000, "fence cycle");
       uint64_t fenced_va = va;
       if (kind == 2) {
-        uint64_t value = make_napot_pte(world.fresh_napot_ppn(), kGood | kRwx);
+        uint64_t value = make_napot_pte(world.fresh_napot_ppn(), leaf_flags);
         scoped_write_range(h, world, context, va, value);
         fenced_va = va + ((1 + h.random() % 15) << 12);
       } else {
-        scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), kGood | kRwx),
+        scoped_write(h, world, context, va, level, make_pte(world.fresh_ppn(level), leaf_flags),
                      true);
       }
       int fence = h.submit_fence(1, fence_for(context, fenced_va, address_filter(d & 1)), when);
@@ -204,26 +212,51 @@ GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a wa
       const Completion& c = h.completion(walk);
       int offset = (int)((int64_t)record->accept - (int64_t)returned);
       tally.add(offset);
-      h.note("last read: fence in R%+d, walk response in R%+lld, done in R%+lld", offset,
+      h.note("%s: fence in R%+d, walk response in R%+lld, done in R%+lld", name, offset,
              (long long)c.respond - (long long)returned,
              (long long)record->raised - (long long)returned);
       // accepted in the cycle of the last read or the next, the walk has not filled yet
       if (offset <= 1 && !is_current(h, walk)) {
-        h.fail("last read offset %d kind %d: the walk returned its old result", offset, kind);
+        h.fail("%s offset %d kind %d: the walk returned its old result", name, offset, kind);
       }
-      expect_new_after_a1(h, walk, record->accept, "last read walking request");
-      int other = issue(h, 1, make_request(context, va + 0x18, kLoad));
-      int same = issue(h, 0, make_request(context, va + 0x20, kLoad));
+      expect_new_after_a1(h, walk, record->accept, name);
+      Request other_request = make_request(context, va + 0x18, kLoad);
+      Request same_request = make_request(context, va + 0x20, kLoad);
+      other_request.adue = updates;
+      same_request.adue = updates;
+      int other = issue(h, 1, other_request);
+      int same = issue(h, 0, same_request);
       if (!is_current(h, other) || !is_current(h, same)) {
-        h.fail("last read offset %d kind %d: the old result was cached", offset, kind);
+        h.fail("%s offset %d kind %d: the old result was cached", name, offset, kind);
       }
       if (kind == 2) {
-        int neighbour = issue(h, 0, make_request(context, va + 0xf028, kLoad));
+        Request neighbour_request = make_request(context, va + 0xf028, kLoad);
+        neighbour_request.adue = updates;
+        int neighbour = issue(h, 0, neighbour_request);
         if (!is_current(h, neighbour)) {
-          h.fail("last read offset %d: another page of the range kept the old result", offset);
+          h.fail("%s offset %d: another page of the range kept the old result", name, offset);
         }
       }
     }
   }
-  tally.require(h, 0, 12, "fence offset from the last PTE read");
+  tally.require(h, 0, last, name);
+  if (updates) {
+    h.note("%s: %llu exclusive reads, %llu A/D writes accepted, %llu landed, %llu lost, %llu not "
+           "allowed by the model", name, (unsigned long long)h.axi.exclusive_reads,
+           (unsigned long long)h.axi.writes_accepted, (unsigned long long)h.writes_landed(),
+           (unsigned long long)h.axi.writes_lost, (unsigned long long)h.write_failures());
+    if (h.writes_landed() == 0) h.fail("%s: no A/D write landed", name);
+  }
+}
+
+}  // namespace
+
+GCR_TEST(fence_last_read, "an address fence accepted in every cycle between a walk's last PTE read and the response, for 4K, 2M and 64K pages; the old result is neither filled nor returned") {
+  start(h);
+  last_read_sweep(h, false, 12, "fence offset from the last PTE read");
+}
+
+GCR_TEST(fence_last_read_ad, "fence_last_read with the leaves' A and D clear and adue set: an address fence accepted in every cycle from the walk's last ordinary PTE read through its exclusive read and A/D write to the response") {
+  start(h);
+  last_read_sweep(h, true, 56, "fence offset from the last PTE read, A/D update");
 }

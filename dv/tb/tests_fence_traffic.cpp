@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <string>
 
 #include "apb.h"
 #include "fence_support.h"
@@ -42,6 +43,8 @@ bool stop_fences(Harness& h) {
 
 bool wide(const FenceRequest& fence) { return !fence.address_valid; }
 
+const int kModes[3] = {kModeSv57, kModeSv48, kModeSv39};
+
 // translation spaces of several domains with pages that are rewritten and fenced
 struct FenceWorld {
   struct Page {
@@ -67,29 +70,35 @@ struct FenceWorld {
   std::vector<Space> spaces;
   std::vector<Rewrite> rewrites;
   uint64_t napot_requests = 0;
+  uint64_t requests_at[5] = {0, 0, 0, 0, 0};
 
   FenceWorld(Harness& harness, bool two_stage, int pages) : h(harness), world(harness), guests(two_stage) {
     std::vector<uint32_t> domains = {0, (uint32_t)Point::ndomains / 2, (uint32_t)Point::ndomains - 1};
     std::sort(domains.begin(), domains.end());
     domains.erase(std::unique(domains.begin(), domains.end()), domains.end());
+    // every mode at each stage, in turn over the domains and then at random
+    auto mode = [&](size_t turn) { return turn < 3 ? kModes[turn] : kModes[h.random() % 3]; };
+    size_t turn = 0;
     for (uint32_t domain : domains) {
       size_t first = spaces.size();
       if (!two_stage) {
         for (int s = 0; s < 2; s++) {
           Space space;
-          space.context = world.single(domain, (h.random() & 1) ? kModeSv48 : kModeSv39);
+          space.context = world.single(domain, mode(turn++));
           spaces.push_back(space);
         }
       } else {
+        // turns 0 and 1 hold Sv57 over Sv57x4, Sv57 over Sv39x4 and kind G under Sv57x4
         Space root;
-        root.context = world.guest(domain, kModeSv39, (h.random() & 1) ? kModeSv48 : kModeSv39);
+        root.context = world.guest(domain, mode(turn), mode(turn < 3 ? 2 * turn % 3 : 3));
         spaces.push_back(root);
         Space sibling;
-        sibling.context = world.guest_space(root.context, kModeSv48);
+        sibling.context = world.guest_space(root.context, mode(turn < 3 ? (turn + 2) % 3 : 3));
         spaces.push_back(sibling);
         Space g_only;
-        g_only.context = world.guest(domain, kModeBare, kModeSv39);
+        g_only.context = world.guest(domain, kModeBare, mode(turn < 3 ? (3 - turn) % 3 : 3));
         spaces.push_back(g_only);
+        turn++;
       }
       // global pages shared by the domain's first-stage spaces, with A and D as given
       AdClearing clearing = h.tables.ad_clearing();
@@ -123,9 +132,23 @@ struct FenceWorld {
     return flags;
   }
 
+  // largest leaf level that a page of the space may take, so that its guest page
+  // fits the G stage
+  static int top_level(const Context& context) {
+    bool vs = context.virt && context.s1mode != kModeBare;
+    int first = context.s1mode == kModeBare ? 9 : mode_levels(context.s1mode) - 1;
+    int g = context.virt ? mode_levels(context.gmode) - 1 : 9;
+    if (vs && context.gmode == kModeSv39) g = 2;
+    return std::min(first, g);
+  }
+
   void add_page(Space& space) {
     Context& context = space.context;
     int level = h.random() % 8 == 0 ? 1 : 0;
+    // now and then a 512 GiB or 256 TiB leaf where the modes allow it
+    int top = top_level(context);
+    if (top >= 3 && h.random() % 24 == 0) level = 3 + (int)(h.random() % (top - 2));
+    if (space.pages.size() == 3 && top >= 3) level = top;
     Page page{0, level, false, 0};
     // one in six 4 KiB mappings is a 64 KiB range, at each stage
     page.napot = level == 0 && h.random() % 6 == 0;
@@ -158,6 +181,7 @@ struct FenceWorld {
     bits.mxr = h.random() & 1;
     uint64_t span = page.napot ? kNapotBytes : 1ull << (12 + 9 * page.level);
     napot_requests += page.napot || page.g_napot;
+    requests_at[page.level]++;
     Request request = make_request(space.context, page.va + (h.random() % span & ~7ull), bits);
     h.random_enables(request);
     return request;
@@ -316,7 +340,7 @@ struct FenceWorld {
 
 // PTE reads of one attempt in the request's modes, as for constant-time walks
 uint64_t attempt_reads(const Request& request) {
-  auto levels = [](int mode) -> uint64_t { return mode == kModeSv48 ? 4 : mode == kModeSv39 ? 3 : 0; };
+  auto levels = [](int mode) -> uint64_t { return mode == kModeBare ? 0 : mode_levels(mode); };
   uint64_t first = levels(request.s1mode);
   uint64_t g = request.virt ? levels(request.gmode) : 0;
   if (!request.virt) return first;
@@ -328,7 +352,7 @@ uint64_t attempt_reads(const Request& request) {
 uint64_t update_pairs(const Request& request) {
   if (!request.adue && !request.gadue) return 0;
   if (!request.virt || request.s1mode == kModeBare) return 1;
-  return (request.s1mode == kModeSv48 ? 4 : 3) + 3;
+  return mode_levels(request.s1mode) + 3;
 }
 
 // reads and writes of one attempt; the slave answers a write as late as a read
@@ -508,6 +532,21 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
   if (h.writes_landed() == 0) h.fail("no A/D write landed");
   h.note("random fences: %llu requests to 64 KiB ranges", (unsigned long long)fw.napot_requests);
   if (fw.napot_requests == 0) h.fail("no request went to a 64 KiB range");
+  std::string modes;
+  bool sv57 = false, sv57x4 = false;
+  for (const FenceWorld::Space& space : fw.spaces) {
+    modes += " " + std::to_string(space.context.s1mode) + "/" + std::to_string(space.context.gmode);
+    sv57 = sv57 || space.context.s1mode == kModeSv57;
+    sv57x4 = sv57x4 || (space.context.virt && space.context.gmode == kModeSv57);
+  }
+  h.note("random fences: spaces by first-stage/G-stage mode%s; requests by leaf level %llu %llu "
+         "%llu %llu %llu", modes.c_str(), (unsigned long long)fw.requests_at[0],
+         (unsigned long long)fw.requests_at[1], (unsigned long long)fw.requests_at[2],
+         (unsigned long long)fw.requests_at[3], (unsigned long long)fw.requests_at[4]);
+  if (!sv57 || (fw.guests && !sv57x4)) h.fail("no space in Sv57 or no guest in Sv57x4");
+  if (fw.requests_at[3] == 0 || fw.requests_at[4] == 0) {
+    h.fail("no request went to a 512 GiB or to a 256 TiB leaf");
+  }
   for (int c = 0; c < Point::ncores; c++) {
     const FencePort& port = h.fence_ports[c];
     if (port.accepted_count != port.done_count) {

@@ -765,3 +765,122 @@ GCR_TEST(svadu_perf, "measured with the enables set in the traffic mix: L2 hit l
   restart(h);
   report_fences(h, fence_targets(h, world, (int)plusarg_number("fences", 24)), "svadu_perf");
 }
+
+GCR_TEST(svadu_fence_issue, "a fence of the walk's context broadcast in every cycle from before the exclusive read of an A/D update returns to after its write leaves on AW, so that one meets the walker handing the write to the AXI master; done waits for the B response of every write of the marked attempt") {
+  start(h);
+  World world(h);
+  const int latency = 20;
+  fixed_memory(h, latency, false);
+  h.axi.bvalid_stall = 0.0;
+  h.axi.awready_probability = 1.0;
+  h.axi.wready_probability = 1.0;
+  int fence_core = Point::ncores - 1;
+  auto locked_read = [&](size_t from, int which) -> uint64_t {
+    for (size_t n = from; n < h.axi.log.size(); n++) {
+      if (h.axi.log[n].lock && which-- == 0) return h.axi.log[n].accept;
+    }
+    return ~0ull;
+  };
+
+  // cycles from the exclusive read's AR handshake to its data beat and to AW valid,
+  // from one update of each kind without a fence
+  int to_data[2] = {0, 0};
+  int to_aw[2] = {0, 0};
+  for (int guest = 0; guest < 2; guest++) {
+    WriteCase target = write_case(h, world, 0, guest, false);
+    size_t log_before = h.axi.log.size();
+    uint64_t data = ~0ull, aw = ~0ull;
+    h.on_exclusive_read = [&](const ExclusiveRead&) {
+      if (data == ~0ull) data = h.now;
+    };
+    h.on_cycle = [&] {
+      if (aw == ~0ull && h.top->m_axi_awvalid) aw = h.now;
+    };
+    issue(h, 0, enabled(make_request(target.context, target.va, kLoad), true, true));
+    h.drain();
+    h.on_exclusive_read = nullptr;
+    h.on_cycle = nullptr;
+    uint64_t ar = locked_read(log_before, 0);
+    if (ar == ~0ull || data == ~0ull || aw == ~0ull || aw <= data) {
+      h.fail("stimulus: no exclusive read and write of an update (%s)", guest ? "VS" : "S");
+      return;
+    }
+    to_data[guest] = (int)(data - ar);
+    to_aw[guest] = (int)(aw - ar);
+    h.note("%s update without a fence: data beat %d and AW valid %d cycles after the exclusive AR",
+           guest ? "two-stage" : "single-stage", to_data[guest], to_aw[guest]);
+  }
+
+  // broadcast in R+k for the data beat in R, up to two cycles past AW valid
+  OffsetTally tally;
+  int last = std::max(to_aw[0] - to_data[0], to_aw[1] - to_data[1]) + 2;
+  int round = 0;
+  for (int k = -2; k <= last; k++) {
+    for (int variant = 0; variant < 4; variant++) {
+      int guest = variant & 1;
+      if (k > to_aw[guest] - to_data[guest] + 2) continue;
+      WriteCase target = write_case(h, world, (uint32_t)(round++ % Point::ndomains), guest, variant & 2);
+      size_t log_before = h.axi.log.size();
+      size_t writes_before = h.axi.writes.size();
+      uint64_t planned = ~0ull;
+      int fence_id = -1;
+      int write_index = -1;
+      h.on_cycle = [&] {
+        if (fence_id < 0) {
+          uint64_t ar = locked_read(log_before, 0);
+          if (ar != ~0ull) {
+            planned = ar + to_data[guest] + k - 1;
+            fence_id = h.submit_fence(fence_core, target.fence, planned);
+          }
+        }
+        if (write_index >= 0 && h.now >= h.axi.writes[write_index].accept + 60) h.axi.bvalid_stall = 0.0;
+      };
+      h.on_exclusive_write = [&](const AxiWrite& write) {
+        if (write_index >= 0) return;
+        write_index = (int)(&write - h.axi.writes.data());
+        h.axi.bvalid_stall = 1.0;
+      };
+      int access = variant & 2 ? kStore : kLoad;
+      int id = h.submit(0, enabled(make_request(target.context, target.va + 0x28, access), true, true));
+      h.run_until([&] { return fence_id >= 0; }, 20000, "exclusive read of the update");
+      if (fence_id >= 0) wait_fence(h, fence_id);
+      h.run_until([&] { return h.completion(id).done; }, 20000, "response");
+      h.drain();
+      h.on_cycle = nullptr;
+      h.on_exclusive_write = nullptr;
+      h.axi.bvalid_stall = 0.0;
+      const FenceRecord* record = fence_id >= 0 ? h.fence_of(fence_id) : nullptr;
+      expect_done(h, id, "request whose update met the fence");
+      if (!record) continue;
+
+      char what[160];
+      std::snprintf(what, sizeof(what), "broadcast at R%+d, %s %s", k, access == kStore ? "store" : "load",
+                    describe(target.fence).c_str());
+      if (record->accept != planned) {
+        h.fail("%s: stimulus: fence planned for %llu, accepted in %llu", what, (unsigned long long)planned,
+               (unsigned long long)record->accept);
+        continue;
+      }
+      tally.add(k);
+      // writes of the marked attempt come before the next exclusive read
+      uint64_t restart = locked_read(log_before, 1);
+      uint64_t first_aw = ~0ull;
+      for (size_t n = writes_before; n < h.axi.writes.size(); n++) {
+        const AxiWrite& write = h.axi.writes[n];
+        if (write.accept >= restart) continue;
+        first_aw = std::min(first_aw, write.aw_accept);
+        if (write.returned == ~0ull || record->raised == ~0ull || record->raised <= write.returned) {
+          h.fail("%s: done raised in %llu, the B response of a write of the marked attempt came in %llu", what,
+                 (unsigned long long)record->raised, (unsigned long long)write.returned);
+        }
+      }
+      if (h.verbose || k >= 0) {
+        h.note("%s: fence accepted %llu, data beat about %llu, first write of the attempt on AW %s, done %llu",
+               what, (unsigned long long)record->accept,
+               (unsigned long long)(locked_read(log_before, 0) + to_data[guest]),
+               first_aw == ~0ull ? "none" : std::to_string(first_aw).c_str(), (unsigned long long)record->raised);
+      }
+    }
+  }
+  tally.require(h, -2, last, "fence broadcast offset from the exclusive read's data beat");
+}

@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
+#include <string>
 
 #include "harness.h"
 #include "port_bits.h"
@@ -9,6 +11,11 @@
 using namespace gcr;
 
 namespace {
+
+// every first-stage mode, and every G-stage mode by the same codes
+const int random_modes[3] = {kModeSv57, kModeSv39, kModeSv48};
+
+int random_mode(Harness& h) { return random_modes[h.random() % 3]; }
 
 // address spaces with random pages, faults, bus errors and global pages
 struct RandomWorld {
@@ -30,6 +37,10 @@ struct RandomWorld {
   bool updates = false;  // adue and gadue drawn per request
   uint64_t napot_ranges = 0;
   uint64_t napot_requests = 0;
+  // leaves by level (level 3 is 512 GiB, level 4 is 256 TiB), and contexts by mode
+  uint64_t leaves_at[5] = {0, 0, 0, 0, 0};
+  uint64_t requests_at[5] = {0, 0, 0, 0, 0};
+  std::map<std::pair<int, int>, int> mode_pairs;
 
   RandomWorld(Harness& harness, int domains, int spaces_per_domain, int pages, bool virt = false)
       : h(harness), world(harness), two_stage(virt) {
@@ -37,21 +48,26 @@ struct RandomWorld {
     for (int d = 0; d < domains && d < Point::ndomains; d++) {
       domain_ids.push_back((uint32_t)(d * Point::ndomains / domains));
     }
+    int guests = 0;
     for (uint32_t domain : domain_ids) {
       size_t first = spaces.size();
       Context guest_root;
       for (int s = 0; s < spaces_per_domain; s++) {
-        int mode = (h.random() & 1) ? kModeSv48 : kModeSv39;
+        // the first spaces take every mode in turn, so that each one is drawn
+        int mode = spaces.size() < 3 ? random_modes[spaces.size()] : random_mode(h);
         Address space;
         if (!virt) {
           space.context = world.single(domain, mode);
         } else if (s == 0) {
-          int g_mode = (h.random() & 1) ? kModeSv48 : kModeSv39;
+          // the first guests take Sv57x4, Sv39x4 and Sv48x4, the first of them under Sv57
+          int g_mode = guests < 3 ? random_modes[guests] : random_mode(h);
+          guests++;
           guest_root = world.guest(domain, mode, g_mode);
           space.context = guest_root;
         } else {
           space.context = world.guest_space(guest_root, mode);
         }
+        mode_pairs[{space.context.s1mode, space.context.gmode}]++;
         spaces.push_back(space);
       }
       // global pages: the same leaf in every space of the domain, so A and D are never
@@ -88,13 +104,21 @@ struct RandomWorld {
 
   void fill(Address& space, int pages) {
     Context& context = space.context;
-    int levels = context.s1mode == kModeSv39 ? 3 : 4;
+    int levels = mode_levels(context.s1mode);
     for (int n = 0; n < pages; n++) {
       int level = 0;
       uint64_t roll = h.random() % 100;
       if (roll < 8) level = 1;
       if (roll == 8) level = 2;
-      if (roll == 9 && levels == 4 && !two_stage) level = 3;
+      // a guest page of 512 GiB or 256 TiB is placed only where the G stage reaches it
+      bool wide_guest = !two_stage || context.gmode != kModeSv39;
+      if (roll == 9 && levels >= 4 && wide_guest) level = 3;
+      bool widest_guest = !two_stage || context.gmode == kModeSv57;
+      if (roll == 10 && levels == 5 && widest_guest) level = 4;
+      // and one of each in every space that has them
+      if (n == 0 && levels >= 4 && wide_guest) level = 3;
+      if (n == 1 && levels == 5 && widest_guest) level = 4;
+      if (n == 2 && levels == 5 && widest_guest && two_stage) level = 4;
       // one in six 4 KiB mappings is a whole 64 KiB range
       bool napot = level == 0 && h.random() % 6 == 0;
       bool upper = h.random() % 4 == 0;
@@ -147,6 +171,7 @@ struct RandomWorld {
       }
       space.pages.push_back(Page{va, level, false, napot || g_napot});
       napot_ranges += napot || g_napot;
+      leaves_at[level]++;
       // bus errors on a few leaves and pointers
       if (h.random() % 50 == 0) {
         int at = (int)(h.random() % (levels - level)) + level;
@@ -180,13 +205,24 @@ struct RandomWorld {
     bits.gmxr = h.random() & 1;
     uint64_t va;
     uint64_t pick = h.random() % 100;
+    // one request in 32 goes to a page of 512 GiB or more, where the space has one
+    std::vector<const Page*> large;
+    if (h.random() % 32 == 0) {
+      for (const Page& page : space.pages) {
+        if (page.level >= 3) large.push_back(&page);
+      }
+    }
     if (pick < 88 && !space.pages.empty()) {
-      const Page& page = space.pages[h.random() % space.pages.size()];
+      const Page& page = large.empty() ? space.pages[h.random() % space.pages.size()]
+                                       : *large[h.random() % large.size()];
       uint64_t span = page.napot ? kNapotBytes : 1ull << (12 + 9 * page.level);
       va = page.va + (h.random() % std::min<uint64_t>(span, 1ull << 22));
+      // and now and then far into a large page
+      if (page.level >= 3 && h.random() % 4 == 0) va = page.va + ((h.random() % span) & ~7ull);
       napot_requests += page.napot;
+      requests_at[page.level]++;
     } else if (pick < 96) {
-      va = (h.random() & ((1ull << 38) - 1));  // most likely unmapped
+      va = h.random() & ((1ull << (mode_va_bits(space.context.s1mode) - 1)) - 1);  // most likely unmapped
     } else {
       va = h.random();  // most likely non-canonical
     }
@@ -274,6 +310,29 @@ void report_napot(Harness& h, const RandomWorld& rw, const char* what) {
   if (rw.napot_requests == 0) h.fail("%s: no request went to a 64 KiB range", what);
 }
 
+// modes and leaf sizes of a run: every mode, and 512 GiB and 256 TiB leaves with requests
+void report_modes(Harness& h, const RandomWorld& rw, const char* what) {
+  std::string pairs;
+  bool sv57 = false, sv57x4 = false;
+  for (const auto& entry : rw.mode_pairs) {
+    pairs += " " + std::to_string(entry.first.first) + "/" + std::to_string(entry.first.second) + ":" +
+             std::to_string(entry.second);
+    sv57 = sv57 || entry.first.first == kModeSv57;
+    sv57x4 = sv57x4 || entry.first.second == kModeSv57;
+  }
+  h.note("%s: spaces by first-stage/G-stage mode%s; leaves by level %llu %llu %llu %llu %llu, "
+         "requests by level %llu %llu %llu %llu %llu", what, pairs.c_str(),
+         (unsigned long long)rw.leaves_at[0], (unsigned long long)rw.leaves_at[1],
+         (unsigned long long)rw.leaves_at[2], (unsigned long long)rw.leaves_at[3],
+         (unsigned long long)rw.leaves_at[4], (unsigned long long)rw.requests_at[0],
+         (unsigned long long)rw.requests_at[1], (unsigned long long)rw.requests_at[2],
+         (unsigned long long)rw.requests_at[3], (unsigned long long)rw.requests_at[4]);
+  if (!sv57) h.fail("%s: no Sv57 first stage", what);
+  if (rw.two_stage && !sv57x4) h.fail("%s: no Sv57x4 G stage", what);
+  if (rw.requests_at[3] == 0) h.fail("%s: no request went to a 512 GiB leaf", what);
+  if (rw.requests_at[4] == 0) h.fail("%s: no request went to a 256 TiB leaf", what);
+}
+
 // A/D writes of a run with updates, which must have landed some
 void report_updates(Harness& h, const char* what) {
   uint64_t enabled = 0;
@@ -317,7 +376,23 @@ GCR_TEST(random_traffic, "random single-stage traffic: backpressure, random memo
   random_run(h, rw, plusarg_number("count", 250), true);
   report_traffic(h, "random_traffic");
   report_napot(h, rw, "random_traffic");
+  report_modes(h, rw, "random_traffic");
   report_updates(h, "random_traffic");
+}
+
+GCR_TEST(vs_random_modes, "random two-stage traffic over every pair of first-stage and G-stage modes, Sv57 and Sv57x4 included, with 512 GiB and 256 TiB leaves, table changes without a fence and hardware A/D updates") {
+  h.watchdog = 400000;
+  h.entropy.supply = Supply::Random;
+  h.entropy.probability = 0.3;
+  h.reset();
+  h.clear_ad_share(25, 35);
+  RandomWorld rw(h, 3, 2, 24, true);
+  rw.updates = true;
+  random_run(h, rw, plusarg_number("count", 150), true);
+  report_traffic(h, "vs_random_modes");
+  report_napot(h, rw, "vs_random_modes");
+  report_modes(h, rw, "vs_random_modes");
+  report_updates(h, "vs_random_modes");
 }
 
 GCR_TEST(random_init, "random traffic from a random initial state (all state randomized before reset)") {
@@ -327,6 +402,7 @@ GCR_TEST(random_init, "random traffic from a random initial state (all state ran
   random_run(h, rw, plusarg_number("count", 80), false);
   report_traffic(h, "random_init");
   report_napot(h, rw, "random_init");
+  report_modes(h, rw, "random_init");
 }
 
 GCR_TEST(reset_midtraffic, "reset in the middle of traffic, ports quiet in reset, and accesses in the first cycle after reset") {
