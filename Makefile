@@ -139,6 +139,12 @@ MAX_TESTS     += svadu_modes svadu_zero svadu_coalesce svadu_retry svadu_fence_w
 HARNESS_ARGS_max_svadu_coalesce ?= +rounds=4
 HARNESS_ARGS_max_svadu_fence_write ?= +fences=8
 
+# sv57 and sv57x4: every mode pair and leaf size, whole guest-page fault GPAs, constant time and targets
+HARNESS_TESTS += sv57_single sv57_two_stage sv57_svadu gpa_wide ct_spread_modes sv57_perf
+MAX_TESTS     += sv57_single sv57_two_stage sv57_svadu gpa_wide
+HARNESS_ARGS_max_sv57_two_stage ?= +requests=1
+HARNESS_ARGS_max_sv57_single ?= +requests=2
+
 # old contexts after a fence, random traffic over every mode pair, and fences around A/D writes
 HARNESS_TESTS += detach_satp detach_vsatp detach_hgatp detach_random vs_random_modes svadu_fence_issue \
   fence_last_read_ad

@@ -317,7 +317,7 @@ GCR_TEST(request_errors, "domain tags at or above NDOMAINS and reserved modes ar
     }
   }
   for (int mode = 1; mode < 16; mode++) {
-    if (mode == kModeSv39 || mode == kModeSv48) continue;
+    if (mode == kModeSv39 || mode == kModeSv48 || mode == kModeSv57) continue;
     for (int access = 0; access < 3; access++) {
       Request request = make_request(context, va, access);
       request.s1mode = mode;
