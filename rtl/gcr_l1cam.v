@@ -47,6 +47,14 @@ module gcr_l1cam #(
   localparam FENCE_TYPE_W = 2;
   localparam [`GCR_DOM_W-1:0] TAG_MASK = {`GCR_DOM_W{1'b1}} >> (`GCR_DOM_W - TAG_W);
 
+  // page number segments, each one don't-care from the next page size up
+  localparam SEGMENTS = 5;
+  localparam NAPOT_TOP = `GCR_NAPOT_BITS - 1;
+  localparam LEVEL0_TOP = 8;
+  localparam LEVEL1_TOP = 17;
+  localparam LEVEL2_TOP = 26;
+  localparam LEVEL3_TOP = 35;
+
   // entry state
   reg [   L1_ENTRIES-1:0] valid_reg;
   reg [   L1_ENTRIES-1:0] referenced_reg;
@@ -58,23 +66,39 @@ module gcr_l1cam #(
   reg [   L1_ENTRIES-1:0] global_reg;
   reg [   L1_ENTRIES-1:0] gmxr_reg;
   reg [  `GCR_SIZE_W-1:0] size_reg       [0:L1_ENTRIES-1];
+  reg [     SEGMENTS-1:0] skip_reg       [0:L1_ENTRIES-1];
   reg [  `GCR_SIZE_W-1:0] s1size_reg     [0:L1_ENTRIES-1];
   reg [   `GCR_PPN_W-1:0] ppn_reg        [0:L1_ENTRIES-1];
   reg [`GCR_S1PERM_W-1:0] s1perm_reg     [0:L1_ENTRIES-1];
   reg [ `GCR_GPERM_W-1:0] gperm_reg      [0:L1_ENTRIES-1];
 
-  // Vpn compare under a page size, the low segment split at 64 KiB. Both functions are
-  // automatic because the proof flow keeps one copy of a static function for every caller.
+  // Segments left out of the compare for a page size. The mask of every entry is kept from
+  // its fill, so the lookup compare does not decode the size. Both functions are automatic
+  // because the proof flow keeps one copy of a static function for every caller.
+  function automatic [SEGMENTS-1:0] size_skip;
+    input [`GCR_SIZE_W-1:0] size;
+    begin
+      size_skip = {
+        size >= `GCR_SIZE_256T,
+        size >= `GCR_SIZE_512G,
+        size >= `GCR_SIZE_1G,
+        size >= `GCR_SIZE_2M,
+        size >= `GCR_SIZE_64K
+      };
+    end
+  endfunction
+
   function automatic segments_equal;
     input [`GCR_VPN_W-1:0] a;
     input [`GCR_VPN_W-1:0] b;
-    input [`GCR_SIZE_W-1:0] size;
+    input [SEGMENTS-1:0] skip;
     begin
-      segments_equal = ((a[3:0] == b[3:0]) | (size >= `GCR_SIZE_64K))
-                     & ((a[8:4] == b[8:4]) | (size >= `GCR_SIZE_2M))
-                     & ((a[17:9] == b[17:9]) | (size >= `GCR_SIZE_1G))
-                     & ((a[26:18] == b[26:18]) | (size == `GCR_SIZE_512G))
-                     & (a[37:27] == b[37:27]);
+      segments_equal = ((a[NAPOT_TOP:0] == b[NAPOT_TOP:0]) | skip[0])
+                     & ((a[LEVEL0_TOP:NAPOT_TOP+1] == b[LEVEL0_TOP:NAPOT_TOP+1]) | skip[1])
+                     & ((a[LEVEL1_TOP:LEVEL0_TOP+1] == b[LEVEL1_TOP:LEVEL0_TOP+1]) | skip[2])
+                     & ((a[LEVEL2_TOP:LEVEL1_TOP+1] == b[LEVEL2_TOP:LEVEL1_TOP+1]) | skip[3])
+                     & ((a[LEVEL3_TOP:LEVEL2_TOP+1] == b[LEVEL3_TOP:LEVEL2_TOP+1]) | skip[4])
+                     & (a[`GCR_VPN_W-1:LEVEL3_TOP+1] == b[`GCR_VPN_W-1:LEVEL3_TOP+1]);
     end
   endfunction
 
@@ -92,21 +116,13 @@ module gcr_l1cam #(
     end
   endfunction
 
-  function automatic [`GCR_SIZE_W-1:0] larger_size;
-    input [`GCR_SIZE_W-1:0] a;
-    input [`GCR_SIZE_W-1:0] b;
-    begin
-      larger_size = (a > b) ? a : b;
-    end
-  endfunction
-
   // lookup compare
   reg [L1_ENTRIES-1:0] lookup_match;
   integer i;
 
   always @(*) begin
     for (i = 0; i < L1_ENTRIES; i = i + 1) begin
-      lookup_match[i] = valid_reg[i] & segments_equal(vpn_reg[i], lookup_vpn, size_reg[i]) &
+      lookup_match[i] = valid_reg[i] & segments_equal(vpn_reg[i], lookup_vpn, skip_reg[i]) &
           (kind_reg[i] == lookup_kind) & (domain_reg[i] == lookup_domain) &
           ((lookup_kind == `GCR_KIND_S) | (vmid_reg[i] == lookup_vmid)) &
           ((lookup_kind == `GCR_KIND_G) | global_reg[i] | (asid_reg[i] == lookup_asid)) &
@@ -175,20 +191,21 @@ module gcr_l1cam #(
         `GCR_FENCE_SFENCE: begin
           fence_match[i] = (kind_reg[i] == `GCR_KIND_S)
                          & (~flush_fence[`GCR_FENCE_AV]
-                            | segments_equal(vpn_reg[i], fence_vpn, size_reg[i])) & fence_asid_ok;
+                            | segments_equal(vpn_reg[i], fence_vpn, skip_reg[i])) & fence_asid_ok;
         end
         `GCR_FENCE_VVMA: begin
           fence_match[i] = (kind_reg[i] == `GCR_KIND_VS)
                          & fence_vmid_equal
                          & (~flush_fence[`GCR_FENCE_AV]
-                            | segments_equal(vpn_reg[i], fence_vpn, s1size_reg[i])) & fence_asid_ok;
+                            | segments_equal(vpn_reg[i], fence_vpn, size_skip(s1size_reg[i]))) &
+              fence_asid_ok;
         end
         default: begin
           // type 3 acts as hfence.gvma; address fences drop every vs entry, tagged by guest va
           fence_match[i] = ((kind_reg[i] == `GCR_KIND_VS) | (kind_reg[i] == `GCR_KIND_G))
                          & (~flush_fence[`GCR_FENCE_VMV] | fence_vmid_equal)
                          & (~flush_fence[`GCR_FENCE_AV] | (kind_reg[i] == `GCR_KIND_VS)
-                            | segments_equal(vpn_reg[i], fence_vpn, size_reg[i]));
+                            | segments_equal(vpn_reg[i], fence_vpn, skip_reg[i]));
         end
       endcase
       fence_match[i] = fence_match[i]
@@ -221,8 +238,12 @@ module gcr_l1cam #(
   // g-stage mxr mark is left out, so an entry of either mark keeps the page. The newest
   // fill wins: it replaces every duplicate, smaller or larger, so an entry with a or d set
   // by an update takes the place of the older copy.
-  reg [L1_ENTRIES-1:0] duplicate;
-  reg [L1_ENTRIES-1:0] own;
+  reg  [L1_ENTRIES-1:0] duplicate;
+  reg  [L1_ENTRIES-1:0] own;
+  wire [  SEGMENTS-1:0] fill_skip;
+
+  // a pair compares under the larger size, whose mask is the union of both
+  assign fill_skip = size_skip(fill_size);
 
   always @(*) begin
     for (i = 0; i < L1_ENTRIES; i = i + 1) begin
@@ -232,7 +253,7 @@ module gcr_l1cam #(
                    & ((fill_kind == `GCR_KIND_S) | (vmid_reg[i] == fill_vmid))
                    & ((fill_kind == `GCR_KIND_G) | global_reg[i]
                       | fill_s1perm[`GCR_S1_G] | (asid_reg[i] == fill_asid))
-                   & segments_equal(vpn_reg[i], fill_vpn, larger_size(size_reg[i], fill_size));
+                   & segments_equal(vpn_reg[i], fill_vpn, skip_reg[i] | fill_skip);
     end
   end
 
@@ -395,6 +416,7 @@ module gcr_l1cam #(
         global_reg[i] <= fill_s1perm[`GCR_S1_G];
         gmxr_reg[i]   <= fill_gmxr;
         size_reg[i]   <= fill_size;
+        skip_reg[i]   <= fill_skip;
         s1size_reg[i] <= fill_s1size;
         ppn_reg[i]    <= fill_ppn;
         s1perm_reg[i] <= fill_s1perm;

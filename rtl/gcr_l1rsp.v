@@ -1,6 +1,8 @@
 `include "gcr_defs.vh"
 
-module gcr_l1rsp (
+module gcr_l1rsp #(
+    parameter LEAF_VA_W = 48
+) (
     // translation result of an l2 response; the first-stage size only matters to fills
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`GCR_XRES_W-1:0] result,
@@ -9,7 +11,7 @@ module gcr_l1rsp (
 
     // request saved in the mshr
     input wire [ `GCR_TAG_W-1:0] tag,
-    input wire [           38:0] va,
+    input wire [  LEAF_VA_W-1:0] va,
     input wire [ `GCR_ACC_W-1:0] access,
     input wire [`GCR_PRIV_W-1:0] priv,
     input wire                   sum,
@@ -26,6 +28,9 @@ module gcr_l1rsp (
     output wire                   fill_ok,
     output reg  [`GCR_XRSP_W-1:0] rsp_word
 );
+
+  localparam OFFSET_W = 12;
+  localparam GPA_PAD_W = `GCR_RSP_GPA_W - `GCR_GPA_W;
 
   wire [`GCR_STATUS_W-1:0] status;
   wire                     ok;
@@ -92,15 +97,16 @@ module gcr_l1rsp (
   function [`GCR_PA_W-1:0] physical_address;
     input [`GCR_PPN_W-1:0] ppn;
     input [`GCR_SIZE_W-1:0] size;
-    input [38:0] page_va;
+    input [LEAF_VA_W-1:0] page_va;
     begin
       physical_address = {
-        ppn[43:27],
-        (size == `GCR_SIZE_512G) ? page_va[38:30] : ppn[26:18],
+        ppn[43:36],
+        (size >= `GCR_SIZE_256T) ? page_va[47:39] : ppn[35:27],
+        (size >= `GCR_SIZE_512G) ? page_va[38:30] : ppn[26:18],
         (size >= `GCR_SIZE_1G) ? page_va[29:21] : ppn[17:9],
         (size >= `GCR_SIZE_2M) ? page_va[20:16] : ppn[8:4],
         (size >= `GCR_SIZE_64K) ? page_va[15:12] : ppn[3:0],
-        page_va[11:0]
+        page_va[OFFSET_W-1:0]
       };
     end
   endfunction
@@ -116,7 +122,9 @@ module gcr_l1rsp (
         end else if (gstage_fault) begin
           rsp_word[`GCR_XRSP_FAULT] = 1'b1;
           rsp_word[`GCR_XRSP_CAUSE] = cause_guest;
-          rsp_word[`GCR_XRSP_GPA]   = {result[`GCR_XRES_GPAGE], va[11:0]};
+          rsp_word[`GCR_XRSP_GPA]   = {
+            {GPA_PAD_W{1'b0}}, result[`GCR_XRES_GPAGE], va[OFFSET_W-1:0]
+          };
         end else begin
           rsp_word[`GCR_XRSP_PA] =
               physical_address(result[`GCR_XRES_PPN], result[`GCR_XRES_SIZE], va);
@@ -134,7 +142,9 @@ module gcr_l1rsp (
           rsp_word[`GCR_XRSP_CAUSE] = cause_guest;
           // a shared walk knows only the page of a final gpa, so its offset is the request's
           rsp_word[`GCR_XRSP_GPA]   = {
-            result[`GCR_XRES_GPAGE], result[`GCR_XRES_IMPL] ? result[`GCR_XRES_GOFF] : va[11:0]
+            {GPA_PAD_W{1'b0}},
+            result[`GCR_XRES_GPAGE],
+            result[`GCR_XRES_IMPL] ? result[`GCR_XRES_GOFF] : va[OFFSET_W-1:0]
           };
           rsp_word[`GCR_XRSP_IMPL]  = result[`GCR_XRES_IMPL];
           rsp_word[`GCR_XRSP_IMPLW] = result[`GCR_XRES_IMPL] & result[`GCR_XRES_IMPLW];

@@ -74,6 +74,22 @@ module gcr_l1tlb #(
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
   localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
 
+  // a request address as an mshr keeps it: page number and page offset
+  localparam OFFSET_W = 12;
+  localparam ADDR_W = `GCR_VPN_W + OFFSET_W;
+  localparam VA_HIGH_W = `GCR_VA_W - ADDR_W;
+
+  // va bits that a leaf can map, the offset of a 256 TiB page
+  localparam LEAF_VA_W = 48;
+
+  // top bits of each mode's address range
+  localparam SV39_VA_TOP = 38;
+  localparam SV48_VA_TOP = 47;
+  localparam SV57_VA_TOP = 56;
+  localparam SV39X4_GPA_W = 41;
+  localparam SV48X4_GPA_W = 50;
+  localparam SV57X4_GPA_W = `GCR_GPA_W;
+
   // a stored domain tag at the width of the buses
   function automatic [`GCR_DOM_W-1:0] tag_domain;
     input [TAG_W-1:0] tag;
@@ -141,11 +157,13 @@ module gcr_l1tlb #(
   assign first_bare = req_first_mode == `GCR_MODE_BARE;
   assign first_known  = first_bare
                       | (req_first_mode == `GCR_MODE_SV39)
-                      | (req_first_mode == `GCR_MODE_SV48);
+                      | (req_first_mode == `GCR_MODE_SV48)
+                      | (req_first_mode == `GCR_MODE_SV57);
   assign gstage_bare = req_gstage_mode == `GCR_MODE_BARE;
   assign gstage_known = gstage_bare
                       | (req_gstage_mode == `GCR_MODE_SV39)
-                      | (req_gstage_mode == `GCR_MODE_SV48);
+                      | (req_gstage_mode == `GCR_MODE_SV48)
+                      | (req_gstage_mode == `GCR_MODE_SV57);
   assign req_machine = req_priv == `GCR_PRIV_M;
 
   assign req_kind = ~req_virt ? `GCR_KIND_S : (first_bare ? `GCR_KIND_G : `GCR_KIND_VS);
@@ -158,14 +176,30 @@ module gcr_l1tlb #(
                    | (~req_machine & (~first_known | (req_virt & ~gstage_known)));
 
   // canonical va, or gpa range for kind g
+  wire sv39_canonical;
+  wire sv48_canonical;
+  wire sv57_canonical;
+  wire sv39x4_in_range;
+  wire sv48x4_in_range;
+  wire sv57x4_in_range;
   wire first_canonical;
   wire gpa_in_range;
   wire address_fault;
 
-  assign first_canonical = (req_first_mode == `GCR_MODE_SV48)
-                         ? ((&req_va[63:47]) | ~(|req_va[63:47]))
-                         : ((&req_va[63:38]) | ~(|req_va[63:38]));
-  assign gpa_in_range = (req_gstage_mode == `GCR_MODE_SV48) ? ~(|req_va[63:50]) : ~(|req_va[63:41]);
+  assign sv39_canonical = (&req_va[`GCR_VA_W-1:SV39_VA_TOP]) | ~(|req_va[`GCR_VA_W-1:SV39_VA_TOP]);
+  assign sv48_canonical = (&req_va[`GCR_VA_W-1:SV48_VA_TOP]) | ~(|req_va[`GCR_VA_W-1:SV48_VA_TOP]);
+  assign sv57_canonical = (&req_va[`GCR_VA_W-1:SV57_VA_TOP]) | ~(|req_va[`GCR_VA_W-1:SV57_VA_TOP]);
+
+  assign first_canonical = (req_first_mode == `GCR_MODE_SV57) ? sv57_canonical
+                         : ((req_first_mode == `GCR_MODE_SV48) ? sv48_canonical : sv39_canonical);
+
+  assign sv39x4_in_range = ~(|req_va[`GCR_VA_W-1:SV39X4_GPA_W]);
+  assign sv48x4_in_range = ~(|req_va[`GCR_VA_W-1:SV48X4_GPA_W]);
+  assign sv57x4_in_range = ~(|req_va[`GCR_VA_W-1:SV57X4_GPA_W]);
+
+  assign gpa_in_range = (req_gstage_mode == `GCR_MODE_SV57) ? sv57x4_in_range
+                      : ((req_gstage_mode == `GCR_MODE_SV48) ? sv48x4_in_range : sv39x4_in_range);
+
   assign address_fault = (req_kind == `GCR_KIND_G) ? ~gpa_in_range : ~first_canonical;
 
   // cam lookup
@@ -199,7 +233,7 @@ module gcr_l1tlb #(
       .clk               (clk),
       .rst               (rst),
       .lookup_valid      (accept & lookup_needed),
-      .lookup_vpn        (req_va[49:12]),
+      .lookup_vpn        (req_va[ADDR_W-1:OFFSET_W]),
       .lookup_kind       (req_kind),
       .lookup_domain     (req_domain[TAG_W-1:0]),
       .lookup_asid       (req_asid),
@@ -264,15 +298,16 @@ module gcr_l1tlb #(
   function [`GCR_PA_W-1:0] physical_address;
     input [`GCR_PPN_W-1:0] ppn;
     input [`GCR_SIZE_W-1:0] size;
-    input [38:0] va;
+    input [LEAF_VA_W-1:0] va;
     begin
       physical_address = {
-        ppn[43:27],
-        (size == `GCR_SIZE_512G) ? va[38:30] : ppn[26:18],
+        ppn[43:36],
+        (size >= `GCR_SIZE_256T) ? va[47:39] : ppn[35:27],
+        (size >= `GCR_SIZE_512G) ? va[38:30] : ppn[26:18],
         (size >= `GCR_SIZE_1G) ? va[29:21] : ppn[17:9],
         (size >= `GCR_SIZE_2M) ? va[20:16] : ppn[8:4],
         (size >= `GCR_SIZE_64K) ? va[15:12] : ppn[3:0],
-        va[11:0]
+        va[OFFSET_W-1:0]
       };
     end
   endfunction
@@ -306,7 +341,7 @@ module gcr_l1tlb #(
       immediate_rsp[`GCR_XRSP_FAULT] = 1'b1;
       if (req_kind == `GCR_KIND_G) begin
         immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_guest;
-        immediate_rsp[`GCR_XRSP_GPA]   = req_va[`GCR_GPA_W-1:0];
+        immediate_rsp[`GCR_XRSP_GPA]   = req_va[`GCR_RSP_GPA_W-1:0];
       end else begin
         immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_page;
       end
@@ -314,7 +349,8 @@ module gcr_l1tlb #(
       immediate_rsp[`GCR_XRSP_FAULT] = 1'b1;
       immediate_rsp[`GCR_XRSP_CAUSE] = hit_cause_page;
     end else begin
-      immediate_rsp[`GCR_XRSP_PA] = physical_address(lookup_ppn, lookup_size, req_va[38:0]);
+      immediate_rsp[`GCR_XRSP_PA] =
+          physical_address(lookup_ppn, lookup_size, req_va[LEAF_VA_W-1:0]);
     end
   end
 
@@ -324,6 +360,8 @@ module gcr_l1tlb #(
   reg     [    `GCR_MSHRS-1:0] mshr_stale_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_wake_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_forced_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_detach_reg;
+  reg     [    `GCR_MSHRS-1:0] mshr_sent_detach_reg;
   reg     [               1:0] mshr_discard_reg    [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_shown_reg;
   reg     [    `GCR_MSHRS-1:0] mshr_missed_reg;
@@ -332,7 +370,7 @@ module gcr_l1tlb #(
   reg     [    `GCR_MSHRS-1:0] mshr_aged_reg;
   reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
   reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
-  reg     [              49:0] mshr_va_reg         [0:`GCR_MSHRS-1];
+  reg     [        ADDR_W-1:0] mshr_va_reg         [0:`GCR_MSHRS-1];
   reg     [    `GCR_ACC_W-1:0] mshr_access_reg     [0:`GCR_MSHRS-1];
   reg     [   `GCR_PRIV_W-1:0] mshr_priv_reg       [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_sum_reg;
@@ -455,9 +493,18 @@ module gcr_l1tlb #(
 
   // Private requests: a forced walk, and the miss of a constant-time domain's request that
   // may update a or d, which then walks alone so that no other request shares its update.
+  // A request sent detached is forced as well. A request that waits for its grant takes the
+  // detach in the cycle of the mark, so that a grant in that cycle goes out detached.
+  wire [`GCR_MSHRS-1:0] mshr_sending;
+  wire [`GCR_MSHRS-1:0] mshr_send_detach;
+  wire [`GCR_MSHRS-1:0] mshr_sent_forced;
   wire [`GCR_MSHRS-1:0] mshr_private;
 
-  assign mshr_private = mshr_forced_reg | (mshr_paced & (mshr_adue_reg | mshr_gadue_reg));
+  assign mshr_sending[0] = mshr_state_reg[0] == MSHR_SEND;
+  assign mshr_sending[1] = mshr_state_reg[1] == MSHR_SEND;
+  assign mshr_send_detach = mshr_sent_detach_reg | (mshr_sending & fence_mark);
+  assign mshr_sent_forced = mshr_forced_reg | mshr_send_detach;
+  assign mshr_private = mshr_sent_forced | (mshr_paced & (mshr_adue_reg | mshr_gadue_reg));
 
   // l2 response, checked against the request saved in its mshr
   wire                   rsp_index;
@@ -470,11 +517,12 @@ module gcr_l1tlb #(
   wire                   rsp_resend;
   wire                   rsp_force;
   wire                   rsp_fill_ok;
+  wire                   rsp_detached;
   wire                   rsp_accept;
   wire                   rsp_hold;
   wire                   rsp_push;
   wire [`GCR_KIND_W-1:0] rsp_kind;
-  wire [           49:0] rsp_va;
+  wire [     ADDR_W-1:0] rsp_va;
   wire [`GCR_XRSP_W-1:0] rsp_word;
 
   assign rsp_index  = s_l2rsp_mshr;
@@ -502,11 +550,13 @@ module gcr_l1tlb #(
   assign rsp_fresh   = rsp_walk & mshr_fresh[rsp_index] & ~fence_mark[rsp_index];
   assign rsp_discard = rsp_stale & ~rsp_fresh;
 
-  gcr_l1rsp u_rsp (
+  gcr_l1rsp #(
+      .LEAF_VA_W(LEAF_VA_W)
+  ) u_rsp (
       .result     (rsp_result),
       .walk       (rsp_walk),
       .tag        (mshr_tag_reg[rsp_index]),
-      .va         (rsp_va[38:0]),
+      .va         (rsp_va[LEAF_VA_W-1:0]),
       .access     (mshr_access_reg[rsp_index]),
       .priv       (mshr_priv_reg[rsp_index]),
       .sum        (mshr_sum_reg[rsp_index]),
@@ -526,9 +576,11 @@ module gcr_l1tlb #(
   assign rsp_accept = rsp_active & ~rsp_resend;
   assign rsp_hold   = rsp_accept & rsp_walk & mshr_paced[rsp_index];
   assign rsp_push   = rsp_accept & ~rsp_hold;
-  assign fill_valid = rsp_accept & rsp_fill_ok;
+  // neither a detached mshr nor a detached response fills
+  assign rsp_detached = mshr_detach_reg[rsp_index] | s_l2rsp[`GCR_L2RSP_DETACH];
+  assign fill_valid = rsp_accept & rsp_fill_ok & ~rsp_detached;
 
-  assign fill_vpn    = rsp_va[49:12];
+  assign fill_vpn    = rsp_va[ADDR_W-1:OFFSET_W];
   assign fill_kind   = rsp_kind;
   assign fill_domain = mshr_domain_reg[rsp_index];
   assign fill_asid   = mshr_asid_reg[rsp_index];
@@ -609,6 +661,8 @@ module gcr_l1tlb #(
   reg [`GCR_MSHRS-1:0] stale_next;
   reg [`GCR_MSHRS-1:0] wake_next;
   reg [`GCR_MSHRS-1:0] forced_next;
+  reg [`GCR_MSHRS-1:0] detach_next;
+  reg [`GCR_MSHRS-1:0] sent_detach_next;
   reg [`GCR_MSHRS-1:0] discarded;
   reg [`GCR_MSHRS-1:0] update_retried;
   reg [`GCR_MSHRS-1:0] hold_next;
@@ -693,6 +747,21 @@ module gcr_l1tlb #(
         discard_next[m] = mshr_discard_reg[m];
       end
       hold_next[m] = (state_next[m] != MSHR_IDLE) & (discard_next[m] == 2'd2);
+
+      // Detached from the stale mark until the next request. A request that waits for its
+      // grant takes the detach at the mark as well.
+      if (mshr_allocate[m]) begin
+        detach_next[m] = 1'b0;
+      end else begin
+        detach_next[m] = mshr_detach_reg[m] | (fence_mark[m] & mshr_busy[m]);
+      end
+      if ((state_next[m] == MSHR_SEND) & (mshr_state_reg[m] != MSHR_SEND)) begin
+        sent_detach_next[m] = detach_next[m];
+      end else if (mshr_sending[m]) begin
+        sent_detach_next[m] = mshr_sent_detach_reg[m] | detach_next[m];
+      end else begin
+        sent_detach_next[m] = mshr_sent_detach_reg[m];
+      end
     end
   end
 
@@ -703,6 +772,8 @@ module gcr_l1tlb #(
         mshr_stale_reg[m]   <= 1'b0;
         mshr_wake_reg[m]    <= 1'b0;
         mshr_forced_reg[m]  <= 1'b0;
+        mshr_detach_reg[m]  <= 1'b0;
+        mshr_sent_detach_reg[m] <= 1'b0;
         mshr_discard_reg[m] <= 2'd0;
         mshr_shown_reg[m]   <= 1'b0;
         mshr_missed_reg[m]  <= 1'b0;
@@ -714,6 +785,8 @@ module gcr_l1tlb #(
         mshr_stale_reg[m]   <= stale_next[m];
         mshr_wake_reg[m]    <= wake_next[m];
         mshr_forced_reg[m]  <= forced_next[m];
+        mshr_detach_reg[m]  <= detach_next[m];
+        mshr_sent_detach_reg[m] <= sent_detach_next[m];
         mshr_discard_reg[m] <= discard_next[m];
         // a release cycle that passes with the response absent or not offered is missed
         if (mshr_allocate[m]) begin
@@ -744,7 +817,7 @@ module gcr_l1tlb #(
     for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
       if (mshr_allocate[m]) begin
         mshr_tag_reg[m]         <= req_tag;
-        mshr_va_reg[m]          <= req_va[49:0];
+        mshr_va_reg[m]          <= req_va[ADDR_W-1:0];
         mshr_access_reg[m]      <= req_access;
         mshr_priv_reg[m]        <= req_priv;
         mshr_sum_reg[m]         <= req_sum;
@@ -785,7 +858,7 @@ module gcr_l1tlb #(
       gstage_used = kind_gstage & (mshr_gstage_mode_reg[m] != `GCR_MODE_BARE);
 
       l2req_one = {`GCR_L2REQ_W{1'b0}};
-      l2req_one[`GCR_CTX_VPN] = mshr_va_reg[m][49:12];
+      l2req_one[`GCR_CTX_VPN] = mshr_va_reg[m][ADDR_W-1:OFFSET_W];
       l2req_one[`GCR_CTX_KIND] = mshr_kind_reg[m];
       l2req_one[`GCR_CTX_ASID] = kind_first ? mshr_asid_reg[m] : {`GCR_ASID_W{1'b0}};
       l2req_one[`GCR_CTX_VMID] = kind_gstage ? mshr_vmid_reg[m] : {`GCR_VMID_W{1'b0}};
@@ -798,7 +871,7 @@ module gcr_l1tlb #(
       l2req_one[`GCR_L2REQ_SET] = mshr_set_reg[m];
       l2req_one[`GCR_L2REQ_BANK] = mshr_bank_reg[m];
       l2req_one[`GCR_L2REQ_KEYGEN] = mshr_keygen_reg[m];
-      l2req_one[`GCR_L2REQ_FORCED] = mshr_forced_reg[m];
+      l2req_one[`GCR_L2REQ_FORCED] = mshr_sent_forced[m];
       l2req_one[`GCR_L2REQ_CT] = mshr_paced[m];
       l2req_one[`GCR_L2REQ_SRC] = {CORE_ID, TLB_ID[0], m[0]};
 
@@ -810,6 +883,7 @@ module gcr_l1tlb #(
       access_one[`GCR_PACC_ADUE] = mshr_adue_reg[m];
       access_one[`GCR_PACC_GADUE] = mshr_gadue_reg[m];
       access_one[`GCR_PACC_PRIVATE] = mshr_private[m];
+      access_one[`GCR_PACC_DETACH] = mshr_send_detach[m];
       l2req_one[`GCR_L2REQ_PACC] = access_one;
       l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] = l2req_one;
     end
@@ -843,14 +917,16 @@ module gcr_l1tlb #(
 
   assign fault_now = rsp_accept & rsp_walk & rsp_word[`GCR_XRSP_FAULT];
 
-  // the va above bit 49 is the sign of a first-stage address and zero for a gpa
+  // the va above the kept bits is the sign of a first-stage address and zero for a gpa
   always @(*) begin
     fault_rec_next                   = {`GCR_FREC_W{1'b0}};
     fault_rec_next[`GCR_FREC_CORE]   = CORE_ID;
     fault_rec_next[`GCR_FREC_DOM]    = tag_domain(mshr_domain_reg[rsp_index]);
     fault_rec_next[`GCR_FREC_CAUSE]  = rsp_word[`GCR_XRSP_CAUSE];
     fault_rec_next[`GCR_FREC_IMPL]   = rsp_word[`GCR_XRSP_IMPL];
-    fault_rec_next[`GCR_FREC_VA]     = {{14{rsp_va[49] & (rsp_kind != `GCR_KIND_G)}}, rsp_va};
+    fault_rec_next[`GCR_FREC_VA]     = {
+      {VA_HIGH_W{rsp_va[ADDR_W-1] & (rsp_kind != `GCR_KIND_G)}}, rsp_va
+    };
     fault_rec_next[`GCR_FREC_GPA]    = rsp_word[`GCR_XRSP_GPA];
   end
 

@@ -47,6 +47,19 @@ module gcr_arb_chk #(
   localparam ACC_W = `GCR_ACC_W;
   localparam DOM_W = `GCR_DOM_W;
 
+  // l2 request bits that a fence can raise while the request waits
+  function automatic [REQ_W-1:0] detach_mask();
+    reg [`GCR_PACC_W-1:0] access;
+    access = {`GCR_PACC_W{1'b0}};
+    access[`GCR_PACC_DETACH] = 1'b1;
+    access[`GCR_PACC_PRIVATE] = 1'b1;
+    detach_mask = {REQ_W{1'b0}};
+    detach_mask[`GCR_L2REQ_FORCED] = 1'b1;
+    detach_mask[`GCR_L2REQ_PACC] = access;
+  endfunction
+
+  localparam [REQ_W-1:0] DETACH_BITS = detach_mask();
+
   // A waiter bit stays in its head until taken. Per l1 the banks are served in turn,
   // at most two bits each, so every bit is taken within eight cycles.
   localparam RETURN_BOUND = 2 * NBANKS - 1;
@@ -143,11 +156,20 @@ module gcr_arb_chk #(
     assert property (@(posedge clk) disable iff (rst)
       s_l2req_valid[requester] |-> int'(req[`GCR_CTX_DOM]) < NDOMAINS);
 
+    // A waiting request keeps its payload, except that a fence can raise its detach, forced
+    // and private bits before the grant. They never fall while it waits.
     a_req_hold :
     assert property (@(posedge clk) disable iff (rst)
       s_l2req_valid[requester] && !s_l2req_ready[requester] |=> s_l2req_valid[requester] && $stable(
-        s_l2req[requester*REQ_W+:REQ_W]
+        s_l2req[requester*REQ_W+:REQ_W] & ~DETACH_BITS
     ));
+
+    a_req_detach_rises :
+    assert property (@(posedge clk) disable iff (rst)
+      s_l2req_valid[requester] && !s_l2req_ready[requester] |=>
+        ((s_l2req[requester*REQ_W+:REQ_W] & DETACH_BITS)
+         | $past(s_l2req[requester*REQ_W+:REQ_W] & DETACH_BITS))
+        == (s_l2req[requester*REQ_W+:REQ_W] & DETACH_BITS));
 
     a_grant_valid :
     assert property (@(posedge clk) disable iff (rst)

@@ -34,6 +34,8 @@ module gcr_l1tlb_chk #(
   input logic                                held_pop,
   input logic [`GCR_MSHRS-1:0]               mshr_busy,
   input logic [`GCR_MSHRS-1:0]               mshr_forced,
+  input logic [`GCR_MSHRS-1:0]               mshr_sent_forced,
+  input logic                                fill_valid,
   input logic [`GCR_MSHRS-1:0]               mshr_flight,
   input logic [L1_ENTRIES-1:0]               entry_valid,
   input logic [`GCR_VPN_W-1:0]               entry_vpn    [L1_ENTRIES],
@@ -88,6 +90,19 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_MSHRS-1:0]               mshr_resend
 );
 
+  // l2 request bits that a fence mark can raise while the request waits
+  function automatic logic [`GCR_L2REQ_W-1:0] detach_mask();
+    logic [`GCR_PACC_W-1:0] access;
+    access = '0;
+    access[`GCR_PACC_DETACH] = 1'b1;
+    access[`GCR_PACC_PRIVATE] = 1'b1;
+    detach_mask = '0;
+    detach_mask[`GCR_L2REQ_FORCED] = 1'b1;
+    detach_mask[`GCR_L2REQ_PACC] = access;
+  endfunction
+
+  localparam logic [`GCR_L2REQ_W-1:0] DETACH_BITS = detach_mask();
+
   // a stored domain tag widened to a domain
   function automatic logic [`GCR_DOM_W-1:0] stored_domain(logic [TAG_W-1:0] stored);
     stored_domain = '0;
@@ -115,9 +130,16 @@ module gcr_l1tlb_chk #(
   for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_l2req
     l2req_valid_held: assert property (@(posedge clk) disable iff (rst)
       m_l2req_valid[m] && !m_l2req_ready[m] |=> m_l2req_valid[m]);
+    // A waiting request keeps its payload, except that a fence mark can raise the detach,
+    // forced and private bits before the grant. They never fall while it waits.
     l2req_payload_stable: assert property (@(posedge clk) disable iff (rst)
       m_l2req_valid[m] && !m_l2req_ready[m] |=>
-        $stable(m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W]));
+        $stable(m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] & ~DETACH_BITS));
+    l2req_detach_rises: assert property (@(posedge clk) disable iff (rst)
+      m_l2req_valid[m] && !m_l2req_ready[m] |=>
+        ((m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] & DETACH_BITS)
+         | $past(m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] & DETACH_BITS))
+        == (m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W] & DETACH_BITS));
     // only the source id and the private rule are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     logic [`GCR_L2REQ_W-1:0] request;
@@ -140,10 +162,12 @@ module gcr_l1tlb_chk #(
   l2rsp_expected: assert property (@(posedge clk) disable iff (rst)
     s_l2rsp_valid |-> mshr_flight[s_l2rsp_mshr]);
 
-  // forced walks are answered by a walk
+  // forced walks, detached ones included, are answered by a walk
   forced_walked: assert property (@(posedge clk) disable iff (rst)
-    s_l2rsp_valid && mshr_forced[s_l2rsp_mshr] && !s_l2rsp[`GCR_L2RSP_RETRY]
+    s_l2rsp_valid && mshr_sent_forced[s_l2rsp_mshr] && !s_l2rsp[`GCR_L2RSP_RETRY]
       |-> s_l2rsp[`GCR_L2RSP_WALK]);
+  forced_kept: assert property (@(posedge clk) disable iff (rst)
+    (mshr_forced & ~mshr_sent_forced) == '0);
 
   // return buffer and the outstanding limits
   logic [2:0] outstanding;
@@ -164,8 +188,9 @@ module gcr_l1tlb_chk #(
     overlap = ((a[3:0] == b[3:0]) || size >= `GCR_SIZE_64K)
            && ((a[8:4] == b[8:4]) || size >= `GCR_SIZE_2M)
            && ((a[17:9] == b[17:9]) || size >= `GCR_SIZE_1G)
-           && ((a[26:18] == b[26:18]) || size == `GCR_SIZE_512G)
-           && (a[37:27] == b[37:27]);
+           && ((a[26:18] == b[26:18]) || size >= `GCR_SIZE_512G)
+           && ((a[35:27] == b[35:27]) || size == `GCR_SIZE_256T)
+           && (a[46:36] == b[46:36]);
   endfunction
 
   logic duplicate_pair;
@@ -196,7 +221,7 @@ module gcr_l1tlb_chk #(
   always_comb begin
     size_unknown = 1'b0;
     for (int i = 0; i < L1_ENTRIES; i++) begin
-      if (entry_valid[i] && entry_size[i] > `GCR_SIZE_512G) size_unknown = 1'b1;
+      if (entry_valid[i] && entry_size[i] > `GCR_SIZE_256T) size_unknown = 1'b1;
     end
   end
 
@@ -575,6 +600,40 @@ module gcr_l1tlb_chk #(
     s_l2rsp_valid && !s_l2rsp[`GCR_L2RSP_RETRY] && stale_marked[s_l2rsp_mshr] && !mshr_discarded[s_l2rsp_mshr]
       |-> rsp_is_fill && rsp_s1_count >= marked_after[s_l2rsp_mshr]);
 
+  // Detach. A fence that marks an mshr detaches it until its next request: no response
+  // that it takes fills, and every request offered from the mark on, the one waiting at
+  // the mark and a grant in the mark cycle included, carries the detach and forced bits.
+  logic [`GCR_MSHRS-1:0] detached;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      detached <= '0;
+    end else begin
+      for (int m = 0; m < `GCR_MSHRS; m++) begin
+        if (mshr_allocate[m]) detached[m] <= 1'b0;
+        else if (mark_now[m]) detached[m] <= 1'b1;
+      end
+    end
+  end
+
+  detached_not_filled: assert property (@(posedge clk) disable iff (rst)
+    fill_valid |-> !detached[s_l2rsp_mshr] && !s_l2rsp[`GCR_L2RSP_DETACH]);
+
+  for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_detach
+    // only the detach, forced and private bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [`GCR_L2REQ_W-1:0] request;
+    logic [`GCR_PACC_W-1:0] access;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign request = m_l2req[m*`GCR_L2REQ_W+:`GCR_L2REQ_W];
+    assign access = request[`GCR_L2REQ_PACC];
+    detach_sent: assert property (@(posedge clk) disable iff (rst)
+      m_l2req_valid[m] |-> access[`GCR_PACC_DETACH] == (detached[m] || mark_now[m]));
+    detach_forced: assert property (@(posedge clk) disable iff (rst)
+      m_l2req_valid[m] && access[`GCR_PACC_DETACH] |->
+        request[`GCR_L2REQ_FORCED] && access[`GCR_PACC_PRIVATE]);
+  end
+
   // fault records follow a walk response of this l1
   logic walk_response_before;
 
@@ -618,6 +677,8 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .held_pop      (u_ret.held_pop),
   .mshr_busy     (mshr_busy),
   .mshr_forced   (mshr_forced_reg),
+  .mshr_sent_forced(mshr_sent_forced),
+  .fill_valid    (fill_valid),
   .mshr_flight   ({mshr_state_reg[1] == MSHR_FLIGHT, mshr_state_reg[0] == MSHR_FLIGHT}),
   .entry_valid   (u_cam.valid_reg),
   .entry_vpn     (u_cam.vpn_reg),

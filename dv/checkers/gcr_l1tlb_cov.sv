@@ -55,6 +55,11 @@ module gcr_l1tlb_cov #(
     input wire rsp_final_fault,
     input wire [L1_ENTRIES-1:0] fill_duplicate,
 
+    // answers of detached work
+    input wire detached_answer,
+    input wire detached_response,
+    input wire [`GCR_MSHRS-1:0] detach_waiting,
+
     // private-on-miss requests sent
     input wire [             `GCR_MSHRS-1:0] l2req_sent,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -122,6 +127,11 @@ module gcr_l1tlb_cov #(
   cover property (@(posedge clk) disable iff (rst)
     lookup_valid && lookup_hit && lookup_size == `GCR_SIZE_64K);
 
+  // 256 TiB entries
+  c_l1_hit_256t :
+  cover property (@(posedge clk) disable iff (rst)
+    lookup_valid && lookup_hit && lookup_size == `GCR_SIZE_256T);
+
   c_l1_64k_replaces_4k :
   cover property (@(posedge clk) disable iff (rst)
     fill_target != '0 && fill_over_4k && fill_size == `GCR_SIZE_64K);
@@ -168,6 +178,15 @@ module gcr_l1tlb_cov #(
   c_l1_private_on_miss : cover property (@(posedge clk) disable iff (rst) private_on_miss != '0);
   c_l1_fill_over_larger : cover property (@(posedge clk) disable iff (rst)
     fill_target != '0 && fill_over_larger);
+
+  // a detached mshr answers its request, and a detached response reaches the core
+  c_l1_detached_answer : cover property (@(posedge clk) disable iff (rst) detached_answer);
+  c_l1_detached_response : cover property (@(posedge clk) disable iff (rst) detached_response);
+
+  // a request waiting for its grant is detached by a mark, and granted in the mark cycle
+  c_l1_detach_waiting : cover property (@(posedge clk) disable iff (rst) |detach_waiting);
+  c_l1_detach_grant_at_mark : cover property (@(posedge clk) disable iff (rst)
+    |(detach_waiting & l2req_sent));
 
   c_l1_fence_64k_other_page :
   cover property (@(posedge clk) disable iff (rst)
@@ -218,6 +237,9 @@ bind gcr_l1tlb gcr_l1tlb_cov #(
     .rsp_final_fault    (u_rsp.final_walk & (u_rsp.first_ad | u_rsp.gstage_ad)
                          & rsp_word[`GCR_XRSP_FAULT]),
     .fill_duplicate     (u_cam.duplicate),
+    .detached_answer    (rsp_accept & mshr_detach_reg[rsp_index]),
+    .detached_response  (rsp_accept & s_l2rsp[`GCR_L2RSP_DETACH]),
+    .detach_waiting     (mshr_sending & fence_mark & ~mshr_sent_detach_reg),
     .l2req_sent         (m_l2req_valid & m_l2req_ready),
     .l2req              (m_l2req)
 );

@@ -6,7 +6,8 @@
 // overlapped entries, and in the next cycle no other valid entry overlaps it.
 module gcr_fv_l1cam_prop #(
     parameter L1_ENTRIES = 4,
-    parameter TAG_W      = 1
+    parameter TAG_W      = 1,
+    parameter SEGMENTS   = 5
 ) (
     input wire clk,
     input wire rst,
@@ -31,7 +32,8 @@ module gcr_fv_l1cam_prop #(
     input wire [ `GCR_ASID_W-1:0] entry_asid  [0:L1_ENTRIES-1],
     input wire [ `GCR_VMID_W-1:0] entry_vmid  [0:L1_ENTRIES-1],
     input wire [  L1_ENTRIES-1:0] entry_global,
-    input wire [ `GCR_SIZE_W-1:0] entry_size  [0:L1_ENTRIES-1]
+    input wire [ `GCR_SIZE_W-1:0] entry_size  [0:L1_ENTRIES-1],
+    input wire [  SEGMENTS-1:0] entry_skip  [0:L1_ENTRIES-1]
 );
 
   reg init_reg = 1'b1;
@@ -45,9 +47,9 @@ module gcr_fv_l1cam_prop #(
     if (init_reg) assume (rst);
   end
 
-  // the L2 returns only the five page sizes of the size encoding
+  // the L2 returns only the six page sizes of the size encoding
   always @(*) begin
-    assume (fill_size <= `GCR_SIZE_512G);
+    assume (fill_size <= `GCR_SIZE_256T);
   end
 
   // automatic, because the proof flow keeps one copy of a static function for every caller
@@ -59,21 +61,39 @@ module gcr_fv_l1cam_prop #(
       overlap = ((a[3:0] == b[3:0]) || (size >= `GCR_SIZE_64K))
              && ((a[8:4] == b[8:4]) || (size >= `GCR_SIZE_2M))
              && ((a[17:9] == b[17:9]) || (size >= `GCR_SIZE_1G))
-             && ((a[26:18] == b[26:18]) || (size == `GCR_SIZE_512G))
-             && (a[37:27] == b[37:27]);
+             && ((a[26:18] == b[26:18]) || (size >= `GCR_SIZE_512G))
+             && ((a[35:27] == b[35:27]) || (size == `GCR_SIZE_256T))
+             && (a[46:36] == b[46:36]);
+    end
+  endfunction
+
+  // segments that a size leaves out of the compare, as the cam keeps them
+  function automatic [SEGMENTS-1:0] size_skip;
+    input [`GCR_SIZE_W-1:0] size;
+    begin
+      size_skip = {
+        size >= `GCR_SIZE_256T,
+        size >= `GCR_SIZE_512G,
+        size >= `GCR_SIZE_1G,
+        size >= `GCR_SIZE_2M,
+        size >= `GCR_SIZE_64K
+      };
     end
   endfunction
 
   reg duplicate_pair;
   reg size_out_of_range;
+  reg skip_mismatch;
   integer i;
   integer j;
 
   always @(*) begin
     duplicate_pair = 1'b0;
     size_out_of_range = 1'b0;
+    skip_mismatch = 1'b0;
     for (i = 0; i < L1_ENTRIES; i = i + 1) begin
-      if (entry_valid[i] && (entry_size[i] > `GCR_SIZE_512G)) size_out_of_range = 1'b1;
+      if (entry_valid[i] && (entry_size[i] > `GCR_SIZE_256T)) size_out_of_range = 1'b1;
+      if (entry_valid[i] && (entry_skip[i] != size_skip(entry_size[i]))) skip_mismatch = 1'b1;
       for (j = i + 1; j < L1_ENTRIES; j = j + 1) begin
         if (entry_valid[i] && entry_valid[j]
             && (entry_kind[i] == entry_kind[j])
@@ -139,8 +159,9 @@ module gcr_fv_l1cam_prop #(
       assert (!older_overlap);
       assert (!duplicate_pair);
       assert ((lookup_match & (lookup_match - 1'b1)) == {L1_ENTRIES{1'b0}});
-      // helper: a valid entry holds one of the five sizes
+      // helpers: a valid entry holds one of the six sizes, and the compare mask of its size
       assert (!size_out_of_range);
+      assert (!skip_mismatch);
     end
   end
 
@@ -148,7 +169,8 @@ endmodule
 
 bind gcr_l1cam gcr_fv_l1cam_prop #(
     .L1_ENTRIES(L1_ENTRIES),
-    .TAG_W     (TAG_W)
+    .TAG_W     (TAG_W),
+    .SEGMENTS  (SEGMENTS)
 ) u_l1cam_prop (
     .clk         (clk),
     .rst         (rst),
@@ -170,5 +192,6 @@ bind gcr_l1cam gcr_fv_l1cam_prop #(
     .entry_asid  (asid_reg),
     .entry_vmid  (vmid_reg),
     .entry_global(global_reg),
-    .entry_size  (size_reg)
+    .entry_size  (size_reg),
+    .entry_skip  (skip_reg)
 );

@@ -167,6 +167,9 @@ module arb_env #(
   int                       stat_private;
   int                       stat_retried;
   int                       stat_detached;
+  int                       stat_detach_rose;
+  int                       stat_rose_granted;
+  bit                       req_rose        [  NREQ];
   int                       stat_detached_rsp;
   logic                     rst_last;
   int                       reports;
@@ -207,6 +210,17 @@ module arb_env #(
     logic [`GCR_PACC_W-1:0] pacc;
     pacc = req[`GCR_L2REQ_PACC];
     return pacc[`GCR_PACC_DETACH];
+  endfunction
+
+  // a fence mark raises the detach, forced and private bits of a request waiting for its grant
+  function automatic logic [REQ_W-1:0] with_detach(logic [REQ_W-1:0] req);
+    logic [`GCR_PACC_W-1:0] pacc;
+    pacc = req[`GCR_L2REQ_PACC];
+    pacc[`GCR_PACC_DETACH] = 1'b1;
+    pacc[`GCR_PACC_PRIVATE] = 1'b1;
+    with_detach = req;
+    with_detach[`GCR_L2REQ_PACC] = pacc;
+    with_detach[`GCR_L2REQ_FORCED] = 1'b1;
   endfunction
 
   function automatic bit rsp_detached(logic [RSP_W-1:0] rsp);
@@ -301,6 +315,11 @@ module arb_env #(
         req_data[r] = req;
         req_pending[r] = 1'b1;
         req_waited[r] = 0;
+        req_rose[r] = 1'b0;
+      end else if (req_pending[r] && !req_detached(req_data[r]) && chance(2)) begin
+        req_data[r] = with_detach(req_data[r]);
+        req_rose[r] = 1'b1;
+        stat_detach_rose++;
       end
       if (req_cooldown[r] > 0) req_cooldown[r]--;
       s_l2req_valid[r] = req_pending[r];
@@ -482,6 +501,7 @@ module arb_env #(
         stat_grants++;
         if (req_private(req_data[winner])) stat_private++;
         if (req_detached(req_data[winner])) stat_detached++;
+        if (req_rose[winner]) stat_rose_granted++;
 
         // fairness across domains, then across mshrs of one domain
         for (int d = 0; d < NDOMAINS; d++) begin
@@ -668,6 +688,7 @@ module arb_env #(
     {stat_grants, stat_taken, stat_xrsp, stat_max_domain_wait, stat_max_mshr_wait} = '0;
     {stat_both_bits, stat_resets, stat_first_after_reset, stat_contended} = '0;
     {stat_private, stat_retried, stat_detached, stat_detached_rsp} = '0;
+    {stat_detach_rose, stat_rose_granted} = '0;
     {stat_release_won, stat_release_blocked} = '0;
     release_rate = 0;
     quiet = 1'b0;
@@ -731,13 +752,14 @@ module arb_env #(
     if (l1_q_total() > 0) fail($sformatf("%0d core responses never delivered", l1_q_total()));
     if (stat_contended == 0 || stat_both_bits == 0 || stat_first_after_reset < 3 || stat_max_domain_wait == 0 ||
         stat_max_mshr_wait == 0 || stat_release_won == 0 || stat_release_blocked == 0 ||
-        stat_private == 0 || stat_retried == 0 || stat_detached == 0 || stat_detached_rsp == 0)
+        stat_private == 0 || stat_retried == 0 || stat_detached == 0 || stat_detached_rsp == 0 ||
+        stat_rose_granted == 0)
       fail("a case was not reached");
     $display(
-        "arb env %0d NCORES %0d NDOMAINS %0d: %0d grants (%0d private, %0d detached), %0d waiter bits, %0d core responses, longest domain wait %0d grants, longest mshr wait %0d, %0d double deliveries, %0d update retries, %0d detached responses, %0d errors",
+        "arb env %0d NCORES %0d NDOMAINS %0d: %0d grants (%0d private, %0d detached), %0d waiter bits, %0d core responses, longest domain wait %0d grants, longest mshr wait %0d, %0d double deliveries, %0d update retries, %0d detached responses, %0d granted after their detach rose, %0d errors",
         ENV_ID, NCORES, NDOMAINS, stat_grants, stat_private, stat_detached, stat_taken, stat_xrsp,
         stat_max_domain_wait, stat_max_mshr_wait, stat_both_bits, stat_retried, stat_detached_rsp,
-        errors);
+        stat_rose_granted, errors);
     done = 1'b1;
   end
 

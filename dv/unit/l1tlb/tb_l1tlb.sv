@@ -187,7 +187,7 @@ module tb_l1tlb #(
     logic        implw;
     logic        s1valid;
     logic        impl;
-    logic [37:0] gpage;
+    logic [46:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
     logic [2:0]  s1size;
@@ -204,7 +204,7 @@ module tb_l1tlb #(
     logic [13:0] vmid;
     logic [15:0] asid;
     logic        g;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [2:0]  size;
     logic [2:0]  s1size;
     xres_t       xres;
@@ -255,7 +255,7 @@ module tb_l1tlb #(
   endfunction
 
   function automatic logic [XRSP_W-1:0] make_rsp(logic [7:0] tag, logic [55:0] pa, bit fault,
-                                                 logic [4:0] cause, logic [49:0] gpa, bit impl);
+                                                 logic [4:0] cause, logic [63:0] gpa, bit impl);
     logic [XRSP_W-1:0] v;
     v = '0;
     v[`GCR_XRSP_TAG] = tag;
@@ -275,7 +275,7 @@ module tb_l1tlb #(
   endfunction
 
   function automatic bit mode_defined(logic [3:0] mode);
-    return mode == 4'd0 || mode == 4'd8 || mode == 4'd9;
+    return mode == 4'd0 || mode == 4'd8 || mode == 4'd9 || mode == 4'd10;
   endfunction
 
   function automatic bit sign_extended(logic [63:0] va, int top);
@@ -296,9 +296,11 @@ module tb_l1tlb #(
     if (kind_of(r) == `GCR_KIND_G) begin
       if (r.gmode == `GCR_MODE_SV39 && (r.va >> 41) != 0) return CL_ADDRESS;
       if (r.gmode == `GCR_MODE_SV48 && (r.va >> 50) != 0) return CL_ADDRESS;
+      if (r.gmode == `GCR_MODE_SV57 && (r.va >> 59) != 0) return CL_ADDRESS;
     end else begin
       if (r.s1mode == `GCR_MODE_SV39 && !sign_extended(r.va, 38)) return CL_ADDRESS;
       if (r.s1mode == `GCR_MODE_SV48 && !sign_extended(r.va, 47)) return CL_ADDRESS;
+      if (r.s1mode == `GCR_MODE_SV57 && !sign_extended(r.va, 56)) return CL_ADDRESS;
     end
     return CL_LOOKUP;
   endfunction
@@ -353,14 +355,15 @@ module tb_l1tlb #(
     return kind_of(r) != `GCR_KIND_S && r.gmode != `GCR_MODE_BARE;
   endfunction
 
-  // page number bits below a page size: 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB
+  // page number bits below a page size: 4 KiB, 64 KiB, 2 MiB, 1 GiB, 512 GiB, 256 TiB
   function automatic int size_shift(logic [2:0] size);
     case (size)
       `GCR_SIZE_4K: return 0;
       `GCR_SIZE_64K: return 4;
       `GCR_SIZE_2M: return 9;
       `GCR_SIZE_1G: return 18;
-      default: return 27;
+      `GCR_SIZE_512G: return 27;
+      default: return 36;
     endcase
   endfunction
 
@@ -378,7 +381,7 @@ module tb_l1tlb #(
       CL_ERROR: return make_rsp(r.tag, '0, 1, cause_of(r.acc, 0), '0, 0);
       CL_BARE: return make_rsp(r.tag, r.va[55:0], 0, '0, '0, 0);
       default: begin
-        if (kind_of(r) == `GCR_KIND_G) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), r.va[49:0], 0);
+        if (kind_of(r) == `GCR_KIND_G) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 2), r.va, 0);
         return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
       end
     endcase
@@ -388,12 +391,12 @@ module tb_l1tlb #(
   function automatic logic [XRSP_W-1:0] translated_result(req_t r, xres_t x, output bit needs_gpa);
     bit first_ok;
     bit gstage_ok;
-    logic [49:0] gpa;
+    logic [63:0] gpa;
     logic [XRSP_W-1:0] value;
     needs_gpa = 0;
     first_ok = !first_checked(r) || first_stage_allows(r, x.s1perm);
     gstage_ok = !gstage_checked(r) || gstage_allows(r, x.gperm);
-    gpa = {x.gpage, r.va[11:0]};
+    gpa = 64'({x.gpage, r.va[11:0]});
     case (x.status)
       `GCR_ST_OK: begin
         if (!first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
@@ -408,7 +411,7 @@ module tb_l1tlb #(
         // an implicit fault's offset comes in the low ppn bits, a final one's from the request
         if (x.s1valid && !first_ok) return make_rsp(r.tag, '0, 1, cause_of(r.acc, 1), '0, 0);
         value = make_rsp(r.tag, '0, 1, cause_of(r.acc, 2),
-                         {x.gpage, x.impl ? x.ppn[11:0] : r.va[11:0]}, x.impl);
+                         64'({x.gpage, x.impl ? x.ppn[11:0] : r.va[11:0]}), x.impl);
         // the implicit write of an update is told apart only on an implicit fault
         value[`GCR_XRSP_IMPLW] = x.impl && x.implw;
         return value;
@@ -469,6 +472,11 @@ module tb_l1tlb #(
       return (r.adue && !final_walk && first_needs_ad(r, x.s1perm)) ? RS_FIRST_AD : RS_NONE;
     end
     if (x.status == `GCR_ST_GPF && x.abit && r.gadue && !final_walk) return RS_ABIT;
+    // a valid first-stage leaf that fails only on a or d is still updated under its enable
+    if (x.status != `GCR_ST_PF && x.s1valid && first_checked(r) && !first_stage_allows(r, x.s1perm)
+        && r.adue && !final_walk && first_needs_ad(r, x.s1perm)) begin
+      return RS_FIRST_AD;
+    end
     return RS_NONE;
   endfunction
 
@@ -478,7 +486,7 @@ module tb_l1tlb #(
   endfunction
 
   // expected l2 request word for an mshr
-  function automatic logic [L2REQ_W-1:0] expected_l2req(req_t r, bit forced, bit paced, int mshr);
+  function automatic logic [L2REQ_W-1:0] expected_l2req(req_t r, bit forced, bit paced, bit detach, int mshr);
     logic [`GCR_PACC_W-1:0] pacc;
     logic [L2REQ_W-1:0] v;
     logic [1:0] kind;
@@ -486,7 +494,7 @@ module tb_l1tlb #(
     kind = kind_of(r);
     gstage_used = kind != `GCR_KIND_S && r.gmode != 0;
     v = '0;
-    v[`GCR_CTX_VPN] = r.va[49:12];
+    v[`GCR_CTX_VPN] = r.va[58:12];
     v[`GCR_CTX_KIND] = kind;
     v[`GCR_CTX_ASID] = (kind == `GCR_KIND_G) ? 16'd0 : r.asid;
     v[`GCR_CTX_VMID] = (kind == `GCR_KIND_S) ? 14'd0 : r.vmid;
@@ -499,7 +507,7 @@ module tb_l1tlb #(
     v[`GCR_L2REQ_SET] = r.set;
     v[`GCR_L2REQ_BANK] = r.bank;
     v[`GCR_L2REQ_KEYGEN] = r.keygen;
-    v[`GCR_L2REQ_FORCED] = forced;
+    v[`GCR_L2REQ_FORCED] = forced || detach;
     v[`GCR_L2REQ_CT] = paced;
     v[`GCR_L2REQ_SRC] = {4'(CORE), 1'(TLB), 1'(mshr)};
     pacc = '0;
@@ -509,13 +517,14 @@ module tb_l1tlb #(
     pacc[`GCR_PACC_MXR] = r.mxr;
     pacc[`GCR_PACC_ADUE] = r.adue;
     pacc[`GCR_PACC_GADUE] = r.gadue;
-    pacc[`GCR_PACC_PRIVATE] = private_of(r, forced, paced);
+    pacc[`GCR_PACC_PRIVATE] = private_of(r, forced || detach, paced);
+    pacc[`GCR_PACC_DETACH] = detach;
     v[`GCR_L2REQ_PACC] = pacc;
     return v;
   endfunction
 
   // reference: entry matching, duplicates and the fence filter
-  function automatic bit covers(logic [37:0] vpn, logic [2:0] size, logic [37:0] other);
+  function automatic bit covers(logic [46:0] vpn, logic [2:0] size, logic [46:0] other);
     return (vpn >> size_shift(size)) == (other >> size_shift(size));
   endfunction
 
@@ -526,7 +535,7 @@ module tb_l1tlb #(
     if (kind != `GCR_KIND_S && e.vmid != r.vmid) return 0;
     if (kind != `GCR_KIND_G && !e.g && e.asid != r.asid) return 0;
     if (e.gmxr && !r.gmxr) return 0;
-    return covers(e.vpn, e.size, r.va[49:12]);
+    return covers(e.vpn, e.size, r.va[58:12]);
   endfunction
 
   function automatic bit entries_collide(entry_t a, entry_t b);
@@ -590,10 +599,11 @@ module tb_l1tlb #(
     logic [1:0] kind;
     kind = kind_of(r);
     return $sformatf("%0d/%0d/%0d/%0d/%0h", kind, r.dom, (kind == `GCR_KIND_S) ? 0 : r.vmid,
-                     (kind == `GCR_KIND_G) ? 0 : r.asid, r.va[49:12]);
+                     (kind == `GCR_KIND_G) ? 0 : r.asid, r.va[58:12]);
   endfunction
 
-  function automatic logic [2:0] region_size(longint unsigned key, logic [37:0] vpn);
+  function automatic logic [2:0] region_size(longint unsigned key, logic [46:0] vpn);
+    if (mix(key ^ 64'h66 ^ longint'(vpn >> 36)) % 40 == 0) return `GCR_SIZE_256T;
     if (mix(key ^ 64'h11 ^ longint'(vpn >> 27)) % 16 == 0) return `GCR_SIZE_512G;
     if (mix(key ^ 64'h22 ^ longint'(vpn >> 18)) % 6 == 0) return `GCR_SIZE_1G;
     if (mix(key ^ 64'h33 ^ longint'(vpn >> 9)) % 3 == 0) return `GCR_SIZE_2M;
@@ -604,7 +614,7 @@ module tb_l1tlb #(
   function automatic xres_t world_lookup(req_t r);
     xres_t x;
     logic [1:0] kind;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     longint unsigned key;
     longint unsigned h1;
     longint unsigned h2;
@@ -614,11 +624,11 @@ module tb_l1tlb #(
     bit global_page;
     int pick;
     kind = kind_of(r);
-    vpn = r.va[49:12];
+    vpn = r.va[58:12];
     if (world_override.exists(page_key(r))) return world_override[page_key(r)];
     key = mix({32'(world_epoch), 20'(kind), 4'(r.dom)} ^ (longint'(kind == `GCR_KIND_S ? 14'd0 : r.vmid) << 40));
     first_size = (kind == `GCR_KIND_G) ? `GCR_SIZE_4K : region_size(key ^ 64'h100, vpn);
-    gstage_size = (kind == `GCR_KIND_S) ? `GCR_SIZE_512G : region_size(key ^ 64'h200, vpn);
+    gstage_size = (kind == `GCR_KIND_S) ? `GCR_SIZE_256T : region_size(key ^ 64'h200, vpn);
     x = '0;
     x.size = (first_size < gstage_size) ? first_size : gstage_size;
     if (kind == `GCR_KIND_G) x.size = gstage_size;
@@ -657,7 +667,7 @@ module tb_l1tlb #(
       if (x.gperm[`GCR_GS_W]) x.gperm[`GCR_GS_R] = 1'b1;
       if (!x.gperm[`GCR_GS_R] && !x.gperm[`GCR_GS_X]) x.gperm[`GCR_GS_X] = 1'b1;
     end
-    x.gpage = (kind == `GCR_KIND_G) ? vpn : h3[63:26];
+    x.gpage = (kind == `GCR_KIND_G) ? vpn : h3[63:17];
     x.impl = (x.status == `GCR_ST_GPF) && h3[22];
     x.abit = x.impl && h3[24] && h3[25];
     x.implw = x.impl && !x.abit && h3[24];
@@ -674,6 +684,7 @@ module tb_l1tlb #(
   int knob_delay_min = 5;
   int knob_delay_max = 5;
   int knob_walk = 50;
+  int knob_rsp_detach = 0;
   int knob_noise_wake = 0;
   int knob_inflight_wake = 0;
   bit knob_l2_hold = 0;
@@ -687,6 +698,7 @@ module tb_l1tlb #(
   // scheduled single-cycle events
   int sched_fence_cycle = -1;
   logic [`GCR_FENCE_W-1:0] sched_fence;
+  int sched_grant_cycle = -1;
   int sched_flush_cycle = -1;
   logic [NDOMAINS-1:0] sched_flush;
   int sched_reset_cycle = -1;
@@ -711,6 +723,9 @@ module tb_l1tlb #(
   int v_state[2];
   int v_tag[2];
   bit v_forced[2];
+  // detached by a fence, and detached when the request now offered was first offered
+  bit v_detach[2];
+  bit v_send_detach[2];
   bit v_fence[2];
   bit v_wake[2];
   bit rsp_pending[2];
@@ -747,6 +762,8 @@ module tb_l1tlb #(
   int v_mark_after[2];
   int knob_s1_cycle = -1;
   int grants_of[int];
+  // forced and detach bits of the last grant of each request
+  logic [1:0] sent_flags_of[int];
   int cov_fresh_accepted;
   int cov_fresh_discarded;
   int cov_aged_accepted;
@@ -811,7 +828,7 @@ module tb_l1tlb #(
   int cov_replace;
   int cov_held_full;
   int cov_third_blocked;
-  int cov_address[4];
+  int cov_address[6];
   int cov_bare[3];
   int cov_global_kept;
   int cov_global_removed;
@@ -831,6 +848,13 @@ module tb_l1tlb #(
   int cov_fault_record;
   int cov_gmxr_kept_apart;
   int cov_s1_before_bus_error;
+  int cov_detach_sent;
+  int cov_detach_rose;
+  int cov_detach_grant_at_mark;
+  int cov_detach_unfilled;
+  int cov_rsp_detach_unfilled;
+  int cov_hit_256t;
+  int cov_gpa_high;
 
   // drive state
   bit req_driving;
@@ -839,11 +863,18 @@ module tb_l1tlb #(
   int last_reset_end = -10;
   int last_fence_cycle = -100;
 
+  // a request sent detached is forced as well
+  function automatic bit sent_forced(int m);
+    return v_forced[m] || v_send_detach[m];
+  endfunction
+
   function automatic void reset_model();
     cache.delete();
     for (int m = 0; m < 2; m++) begin
       v_state[m] = ST_IDLE;
       v_forced[m] = 0;
+      v_detach[m] = 0;
+      v_send_detach[m] = 0;
       v_fence[m] = 0;
       v_wake[m] = 0;
       rsp_pending[m] = 0;
@@ -936,7 +967,7 @@ module tb_l1tlb #(
     fresh.asid = r.asid;
     fresh.g = x.s1perm[`GCR_S1_G];
     fresh.gmxr = gstage_checked(r) && r.gmxr;
-    fresh.vpn = r.va[49:12];
+    fresh.vpn = r.va[58:12];
     fresh.size = x.size;
     fresh.s1size = x.s1size;
     fresh.xres = x;
@@ -1035,7 +1066,7 @@ module tb_l1tlb #(
     end
     x = xres_t'(rsp[`GCR_L2RSP_XRES]);
     if (resend_reason(tag_req[v_tag[m]], x, rsp[`GCR_L2RSP_WALK],
-                      private_of(tag_req[v_tag[m]], v_forced[m], v_paced[m])) != RS_NONE) begin
+                      private_of(tag_req[v_tag[m]], sent_forced(m), v_paced[m])) != RS_NONE) begin
       return 3;
     end
     return 0;
@@ -1061,7 +1092,7 @@ module tb_l1tlb #(
   function automatic xres_t l2_view(int m, xres_t x, bit walk, bit at_grant);
     req_t r;
     r = tag_req[v_tag[m]];
-    if (!walk || !private_of(r, v_forced[m], v_paced[m])) return x;
+    if (!walk || !private_of(r, sent_forced(m), v_paced[m])) return x;
     if (at_grant && private_retries.exists(page_key(r)) && private_retries[page_key(r)] > 0) begin
       private_retries[page_key(r)]--;
       x.uretry = 1'b1;
@@ -1103,11 +1134,13 @@ module tb_l1tlb #(
       return rsp;
     end
     x = world_lookup(tag_req[v_tag[m]]);
-    walk = v_forced[m] || x.status != `GCR_ST_OK || chance(knob_walk);
+    walk = sent_forced(m) || x.status != `GCR_ST_OK || chance(knob_walk);
     x = l2_view(m, x, walk, 1'b1);
-    if (!walk) x.gpage = 38'(rnd64());
+    if (!walk) x.gpage = 47'(rnd64());
     rsp[`GCR_L2RSP_XRES] = pack_xres(x);
     rsp[`GCR_L2RSP_WALK] = walk;
+    // the l2 answers a detached request detached, and detaches other work of its own
+    rsp[`GCR_L2RSP_DETACH] = v_send_detach[m] || chance(knob_rsp_detach);
     return rsp;
   endfunction
 
@@ -1191,13 +1224,13 @@ module tb_l1tlb #(
   bit nru_on = 0;
   bit nru_valid[64];
   logic [3:0] nru_dom[64];
-  logic [37:0] nru_vpn[64];
+  logic [46:0] nru_vpn[64];
   bit nru_mark[64];
   int nru_touch = -1;
   int nru_touch_next;
   bit nru_fill;
   logic [3:0] nru_fill_dom;
-  logic [37:0] nru_fill_vpn;
+  logic [46:0] nru_fill_vpn;
 
   function automatic void nru_reset();
     for (int i = 0; i < 64; i++) begin
@@ -1207,7 +1240,7 @@ module tb_l1tlb #(
     nru_touch = -1;
   endfunction
 
-  function automatic int nru_find(logic [3:0] dom, logic [37:0] vpn);
+  function automatic int nru_find(logic [3:0] dom, logic [46:0] vpn);
     for (int i = 0; i < L1_ENTRIES; i++) begin
       if (nru_valid[i] && nru_dom[i] == dom && nru_vpn[i] == vpn) return i;
     end
@@ -1295,6 +1328,7 @@ module tb_l1tlb #(
     bit draining;
     bit expect_ready;
     logic [L2REQ_W-1:0] seen_req;
+    logic [`GCR_PACC_W-1:0] seen_access;
     logic [NDOMAINS-1:0] flushed_now;
     bit pace_block;
     int left[4];
@@ -1375,6 +1409,7 @@ module tb_l1tlb #(
         mru[r.dom] = (consistent.size() == 1) ? consistent[0].uid : -1;
         if (consistent.size() == 1) begin
           if (consistent[0].size == `GCR_SIZE_64K) cov_napot_hit++;
+          if (consistent[0].size == `GCR_SIZE_256T) cov_hit_256t++;
           confirm_uid(consistent[0].uid, pend_cycle);
           foreach (pend_entries[i]) begin
             if (pend_entries[i].uid != consistent[0].uid) remove_uid(pend_entries[i].uid);
@@ -1389,6 +1424,9 @@ module tb_l1tlb #(
         bit forced;
         seen_req = p_l2req[which*L2REQ_W+:L2REQ_W];
         forced = seen_req[`GCR_L2REQ_FORCED];
+        // a fence that marks the new mshr in this cycle raises its forced bit as well, so the
+        // lookup's own decision is read from the mshr
+        if (fence_now && fence_reaches(r, p_fence)) forced = dut.mshr_forced_reg[which];
         if (forced) begin
           int count;
           int only_uid;
@@ -1438,6 +1476,8 @@ module tb_l1tlb #(
         v_state[which] = ST_SEND;
         v_tag[which] = pend_tag;
         v_forced[which] = forced;
+        v_detach[which] = 0;
+        v_send_detach[which] = 0;
         v_fence[which] = 0;
         v_wake[which] = 0;
         v_paced[which] = paced_domain_at_accept;
@@ -1479,12 +1519,24 @@ module tb_l1tlb #(
       end
       if (p_l2req_valid[m] && v_state[m] == ST_SEND) begin
         seen_req = p_l2req[m*L2REQ_W+:L2REQ_W];
-        if (p_l2req_ready[m] && !v_forced[m] && private_of(tag_req[v_tag[m]], 0, v_paced[m])) cov_private_on_miss++;
-        if (seen_req != expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)) begin
+        // a waiting request takes the detach in the cycle of its mark
+        if (fence_now && fence_reaches(tag_req[v_tag[m]], p_fence) && !v_send_detach[m]) begin
+          v_send_detach[m] = 1;
+          cov_detach_rose++;
+          if (p_l2req_ready[m]) cov_detach_grant_at_mark++;
+        end
+        if (p_l2req_ready[m] && !sent_forced(m) && private_of(tag_req[v_tag[m]], 0, v_paced[m])) cov_private_on_miss++;
+        if (p_l2req_ready[m] && v_send_detach[m]) cov_detach_sent++;
+        if (seen_req != expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], v_send_detach[m], m)) begin
           fail($sformatf("mshr %0d request %h, expected %h", m, seen_req,
-                         expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], m)));
+                         expected_l2req(tag_req[v_tag[m]], v_forced[m], v_paced[m], v_send_detach[m], m)));
         end
       end
+    end
+
+    // a fence detaches every busy mshr whose context it matches, until its next request
+    for (int m = 0; m < 2; m++) begin
+      if (fence_now && v_state[m] != ST_IDLE && fence_reaches(tag_req[v_tag[m]], p_fence)) v_detach[m] = 1;
     end
 
     // releases offered to the other l1: paced, busy and not yet offered, with the cycles left
@@ -1645,14 +1697,14 @@ module tb_l1tlb #(
       pend_class = class_of(p_req);
       cov_class[pend_class]++;
       if (pend_class == CL_ADDRESS) begin
-        cov_address[{kind_of(p_req) == `GCR_KIND_G, (kind_of(p_req) == `GCR_KIND_G ? p_req.gmode : p_req.s1mode)
-                     == `GCR_MODE_SV48}]++;
+        cov_address[(kind_of(p_req) == `GCR_KIND_G ? 3 : 0)
+                    + int'(kind_of(p_req) == `GCR_KIND_G ? p_req.gmode : p_req.s1mode) - 8]++;
       end
       if (pend_class == CL_BARE) begin
         cov_bare[p_req.priv == `GCR_PRIV_M ? 0 : (p_req.virt ? 2 : 1)]++;
       end
       pend_entries.delete();
-      if (pend_class == CL_LOOKUP) nru_touch_next = nru_find(p_req.dom, p_req.va[49:12]);
+      if (pend_class == CL_LOOKUP) nru_touch_next = nru_find(p_req.dom, p_req.va[58:12]);
       if (pend_class == CL_LOOKUP) begin
         foreach (cache[i]) begin
           if (entry_matches(cache[i], p_req)) pend_entries.push_back(cache[i]);
@@ -1674,6 +1726,9 @@ module tb_l1tlb #(
         v_state[m] = ST_FLIGHT;
         v_fence[m] = fence_now && fence_reaches(tag_req[v_tag[m]], p_fence);
         if (v_fence[m]) v_mark_after[m] = tb_epoch + 1;
+        seen_req = p_l2req[m*L2REQ_W+:L2REQ_W];
+        seen_access = seen_req[`GCR_L2REQ_PACC];
+        sent_flags_of[int'(tag_req[v_tag[m]].id)] = {seen_req[`GCR_L2REQ_FORCED], seen_access[`GCR_PACC_DETACH]};
         if (grants_of.exists(int'(tag_req[v_tag[m]].id))) grants_of[int'(tag_req[v_tag[m]].id)]++;
         else grants_of[int'(tag_req[v_tag[m]].id)] = 1;
         v_wake[m] = wake_hits(m, p_wake_valid, p_wake_domain);
@@ -1694,7 +1749,10 @@ module tb_l1tlb #(
     for (int m = 0; m < 2; m++) begin
       if (wake_hits(m, p_wake_valid, p_wake_domain)) begin
         if (v_state[m] == ST_FLIGHT) v_wake[m] = 1;
-        if (v_state[m] == ST_WAIT) v_state[m] = ST_SEND;
+        if (v_state[m] == ST_WAIT) begin
+          v_state[m] = ST_SEND;
+          v_send_detach[m] = v_detach[m];
+        end
       end
     end
 
@@ -1715,6 +1773,7 @@ module tb_l1tlb #(
           if (p_l2rsp[`GCR_L2RSP_RETRY]) cov_retry_latched++;
           else v_discards[m]++;
           v_state[m] = ST_SEND;
+          v_send_detach[m] = v_detach[m];
         end
         2: begin
           v_state[m] = ST_WAIT;
@@ -1733,8 +1792,9 @@ module tb_l1tlb #(
           v_state[m] = ST_SEND;
           // an abandoned update ends the discard hold of its request
           if (x.uretry) v_discards[m] = 0;
-          cov_rsp_reason[resend_reason(r, x, p_l2rsp[`GCR_L2RSP_WALK], private_of(r, v_forced[m], v_paced[m]))]++;
+          cov_rsp_reason[resend_reason(r, x, p_l2rsp[`GCR_L2RSP_WALK], private_of(r, sent_forced(m), v_paced[m]))]++;
           v_forced[m] = 1;
+          v_send_detach[m] = v_detach[m];
           cov_forced_l2++;
         end
         default: begin
@@ -1745,7 +1805,7 @@ module tb_l1tlb #(
           value = translated_result(r, x, needs_gpa);
           tag_expect[v_tag[m]].push_back(value);
           cover_result(r, x, value, 1);
-          cover_final(r, x, value, p_l2rsp[`GCR_L2RSP_WALK] && private_of(r, v_forced[m], v_paced[m]));
+          cover_final(r, x, value, p_l2rsp[`GCR_L2RSP_WALK] && private_of(r, sent_forced(m), v_paced[m]));
           if (v_paced[m] && p_l2rsp[`GCR_L2RSP_WALK]) begin
             v_state[m] = ST_HOLD;
             v_held_word[m] = value;
@@ -1757,6 +1817,7 @@ module tb_l1tlb #(
             held_count++;
             v_state[m] = ST_IDLE;
           end
+          if (value[`GCR_XRSP_FAULT] && (value[`GCR_XRSP_GPA] >> 50) != 0) cov_gpa_high++;
           if (p_l2rsp[`GCR_L2RSP_WALK] && value[`GCR_XRSP_FAULT]) begin
             exp_fault_valid = 1;
             exp_fault_rec = '0;
@@ -1771,11 +1832,16 @@ module tb_l1tlb #(
           if (x.status == `GCR_ST_AF && x.s1valid && first_checked(r) && !first_stage_allows(r, x.s1perm)) begin
             cov_s1_before_bus_error++;
           end
-          if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT]) begin
+          if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT] && v_detach[m]) cov_detach_unfilled++;
+          if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT] && p_l2rsp[`GCR_L2RSP_DETACH]) begin
+            cov_rsp_detach_unfilled++;
+          end
+          if (x.status == `GCR_ST_OK && !value[`GCR_XRSP_FAULT] && !v_detach[m]
+              && !p_l2rsp[`GCR_L2RSP_DETACH]) begin
             reference_fill(r, x, cycle, flushed_now, p_quota[int'(r.dom)*`GCR_QUOTA_W+:`GCR_QUOTA_W]);
             nru_fill = 1;
             nru_fill_dom = r.dom;
-            nru_fill_vpn = r.va[49:12];
+            nru_fill_vpn = r.va[58:12];
           end
         end
       endcase
@@ -1818,6 +1884,7 @@ module tb_l1tlb #(
         end
         if (v_state[m] == ST_HOLD && !v_shown[m] && fence_reaches(tag_req[v_tag[m]], p_fence)) begin
           v_state[m] = ST_SEND;
+          v_send_detach[m] = v_detach[m];
           v_fence[m] = 0;
           v_discards[m]++;
           tag_expect[v_tag[m]].delete();
@@ -1879,12 +1946,13 @@ module tb_l1tlb #(
   } context_t;
 
   context_t contexts[$];
-  logic [37:0] vpn_pool[$];
+  logic [46:0] vpn_pool[$];
 
-  function automatic logic [63:0] make_va(context_t c, logic [37:0] vpn, logic [11:0] offset);
+  function automatic logic [63:0] make_va(context_t c, logic [46:0] vpn, logic [11:0] offset);
     logic [63:0] va;
-    va = {14'b0, vpn, offset};
+    va = {5'b0, vpn, offset};
     if (c.virt && c.s1mode == 0) return va;
+    if (c.s1mode == `GCR_MODE_SV57) return {{7{va[56]}}, va[56:0]};
     if (c.s1mode == `GCR_MODE_SV48) return {{16{va[47]}}, va[47:0]};
     return {{25{va[38]}}, va[38:0]};
   endfunction
@@ -1901,7 +1969,7 @@ module tb_l1tlb #(
     return r;
   endfunction
 
-  function automatic req_t make_req(context_t c, logic [37:0] vpn, logic [1:0] acc, logic [1:0] priv);
+  function automatic req_t make_req(context_t c, logic [46:0] vpn, logic [1:0] acc, logic [1:0] priv);
     req_t r;
     r = blank_req();
     r.virt = c.virt;
@@ -1921,8 +1989,8 @@ module tb_l1tlb #(
     int k;
     k = rnd(10);
     c.virt = k >= 4;
-    c.s1mode = (k >= 8) ? 4'd0 : (chance(50) ? 4'd8 : 4'd9);
-    c.gmode = c.virt ? (chance(15) && k < 8 ? 4'd0 : (chance(50) ? 4'd8 : 4'd9)) : 4'(rnd(10));
+    c.s1mode = (k >= 8) ? 4'd0 : 4'(8 + rnd(3));
+    c.gmode = c.virt ? (chance(15) && k < 8 ? 4'd0 : 4'(8 + rnd(3))) : 4'(rnd(11));
     c.dom = 4'(rnd(NDOMAINS));
     c.asid = 16'(1 + rnd(3));
     c.vmid = 14'(7 + 2 * rnd(2));
@@ -1930,15 +1998,17 @@ module tb_l1tlb #(
   endfunction
 
   function automatic void build_pool();
-    logic [37:0] base;
+    logic [46:0] base;
     contexts.delete();
     vpn_pool.delete();
     for (int i = 0; i < 6; i++) contexts.push_back(random_context());
-    for (int region = 0; region < 5; region++) begin
-      base = {11'b0, 1'b0, 26'(rnd64())};
-      if (region == 4) base = {12'h3ff, 26'(rnd64())};
+    for (int region = 0; region < 6; region++) begin
+      base = {20'b0, 1'b0, 26'(rnd64())};
+      if (region == 4) base = {2'b00, 19'h7ffff, 26'(rnd64())};
+      // a page above the sv48 range, for sv57 and sv57x4
+      if (region == 5) base = {3'(rnd(8)), 18'(rnd64()), 26'(rnd64())};
       for (int k = 0; k < 7; k++) begin
-        vpn_pool.push_back(base ^ 38'(rnd(k < 4 ? 512 : 262144)));
+        vpn_pool.push_back(base ^ 47'(rnd(k < 4 ? 512 : 262144)));
       end
     end
   endfunction
@@ -2043,7 +2113,7 @@ module tb_l1tlb #(
     m_rsp_ready <= chance(knob_rsp_ready);
 
     // l2 grants
-    for (int m = 0; m < 2; m++) m_l2req_ready[m] <= chance(knob_grant);
+    for (int m = 0; m < 2; m++) m_l2req_ready[m] <= chance(knob_grant) || (sched_grant_cycle == next);
 
     // l2 responses, one per cycle
     begin
@@ -2222,6 +2292,7 @@ module tb_l1tlb #(
     knob_delay_min = 5;
     knob_delay_max = 5;
     knob_walk = 50;
+    knob_rsp_detach = 0;
     knob_noise_wake = 0;
     knob_inflight_wake = 0;
     knob_l2_hold = 0;
@@ -2300,7 +2371,7 @@ module tb_l1tlb #(
     x.s1perm[`GCR_S1_U] = 1'b0;
     x.s1perm[`GCR_S1_G] = global_page;
     x.gperm = 6'b111111;
-    x.gpage = 38'(rnd64());
+    x.gpage = 47'(rnd64());
     x.s1valid = 1'b1;
     return x;
   endfunction
@@ -2332,13 +2403,13 @@ module tb_l1tlb #(
     flush_all();
     c = context_of(`GCR_KIND_S, 0, 1, 0);
     for (int i = 0; i < 4; i++) begin
-      world_override[page_key(make_req(c, 38'h100 + 38'(i), 0, 0))] = ok_page(0, 0, 0);
-      r = make_req(c, 38'h100 + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(make_req(c, 47'h100 + 47'(i), 0, 0))] = ok_page(0, 0, 0);
+      r = make_req(c, 47'h100 + 47'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
       run_one(r, result);
       if (result != OUT_MISS) fail("first access to a page must miss");
     end
     first_id = next_id;
-    for (int i = 0; i < 12; i++) issue(make_req(c, 38'h100 + 38'(i % 4), `GCR_ACC_LOAD, `GCR_PRIV_S));
+    for (int i = 0; i < 12; i++) issue(make_req(c, 47'h100 + 47'(i % 4), `GCR_ACC_LOAD, `GCR_PRIV_S));
     wait_idle();
     for (int id = first_id; id < first_id + 12; id++) begin
       if (outcome[id] != OUT_HIT) fail($sformatf("request %0d should hit", id));
@@ -2355,18 +2426,18 @@ module tb_l1tlb #(
     set_knobs_quiet();
     flush_all();
     c = context_of(`GCR_KIND_S, 1 % NDOMAINS, 2, 0);
-    world_override[page_key(make_req(c, 38'h200, 0, 0))] = ok_page(0, 0, 0);
-    issue(make_req(c, 38'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    world_override[page_key(make_req(c, 47'h200, 0, 0))] = ok_page(0, 0, 0);
+    issue(make_req(c, 47'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
     wait_idle();
     knob_delay_min = 40;
     knob_delay_max = 40;
     first_id = next_id;
-    issue(make_req(c, 38'h300, `GCR_ACC_LOAD, `GCR_PRIV_S));
-    issue(make_req(c, 38'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
-    issue(make_req(c, 38'h200, `GCR_ACC_FETCH, `GCR_PRIV_S));
-    issue(make_req(c, 38'h301, `GCR_ACC_LOAD, `GCR_PRIV_S));
-    issue(make_req(c, 38'h302, `GCR_ACC_LOAD, `GCR_PRIV_S));
-    issue(make_req(c, 38'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 47'h300, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 47'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 47'h200, `GCR_ACC_FETCH, `GCR_PRIV_S));
+    issue(make_req(c, 47'h301, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 47'h302, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    issue(make_req(c, 47'h200, `GCR_ACC_LOAD, `GCR_PRIV_S));
     wait_idle();
     if (outcome[first_id+1] != OUT_HIT) fail("hit under miss");
     if (answer_cycle_of[first_id+1] > answer_cycle_of[first_id]) fail("hit waited for the miss");
@@ -2375,7 +2446,7 @@ module tb_l1tlb #(
     knob_delay_min = 3;
     knob_delay_max = 9;
     knob_rsp_ready = 0;
-    for (int i = 0; i < 6; i++) issue(make_req(c, 38'h400 + 38'(i), `GCR_ACC_STORE, `GCR_PRIV_U));
+    for (int i = 0; i < 6; i++) issue(make_req(c, 47'h400 + 47'(i), `GCR_ACC_STORE, `GCR_PRIV_U));
     wait_cycles(80);
     if (held_count != 3 && !(held_count == 2 && hit_full)) fail($sformatf("held %0d responses", held_count));
     knob_rsp_ready = 30;
@@ -2384,18 +2455,18 @@ module tb_l1tlb #(
   endtask
 
   // quota and replacement
-  task automatic fill_pages(context_t c, logic [37:0] base, int count);
+  task automatic fill_pages(context_t c, logic [46:0] base, int count);
     int result;
     for (int i = 0; i < count; i++) begin
       req_t r;
-      r = make_req(c, base + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, base + 47'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       run_one(r, result);
     end
   endtask
 
   // probes never refill: every miss is answered with an access fault
-  task automatic probe_pages(context_t c, logic [37:0] base, int count, output int hits,
+  task automatic probe_pages(context_t c, logic [46:0] base, int count, output int hits,
                              output logic [63:0] hit_mask);
     int result;
     bit saved;
@@ -2405,7 +2476,7 @@ module tb_l1tlb #(
     hit_mask = '0;
     for (int i = 0; i < count; i++) begin
       req_t r;
-      r = make_req(c, base + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, base + 47'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override.delete(page_key(r));
       run_one(r, result);
       if (result == OUT_HIT) begin
@@ -2432,12 +2503,12 @@ module tb_l1tlb #(
     wait_cycles(2);
     a = context_of(`GCR_KIND_S, 0, 1, 0);
     b = context_of(`GCR_KIND_S, 1, 1, 0);
-    fill_pages(a, 38'h1000, L1_ENTRIES + 1);
-    probe_pages(a, 38'h1000, L1_ENTRIES + 1, hits, mask);
+    fill_pages(a, 47'h1000, L1_ENTRIES + 1);
+    probe_pages(a, 47'h1000, L1_ENTRIES + 1, hits, mask);
     if (hits != L1_ENTRIES) fail($sformatf("default quota: %0d of %0d pages kept", hits, L1_ENTRIES + 1));
     // a full l1 of another domain is never evicted for this one
-    fill_pages(b, 38'h2000, 2);
-    probe_pages(b, 38'h2000, 2, hits, mask);
+    fill_pages(b, 47'h2000, 2);
+    probe_pages(b, 47'h2000, 2, hits, mask);
     if (hits != 0) fail("a domain with no entries took a full l1");
 
     // low quota
@@ -2445,11 +2516,11 @@ module tb_l1tlb #(
     low = (L1_ENTRIES >= 8) ? 3 : 1;
     quota_value[1] = 7'(low);
     wait_cycles(2);
-    fill_pages(a, 38'h3000, 4);
-    fill_pages(b, 38'h4000, low + 2);
-    probe_pages(b, 38'h4000, low + 2, hits, mask);
+    fill_pages(a, 47'h3000, 4);
+    fill_pages(b, 47'h4000, low + 2);
+    probe_pages(b, 47'h4000, low + 2, hits, mask);
     if (hits != low) fail($sformatf("low quota: %0d kept, quota %0d", hits, low));
-    probe_pages(a, 38'h3000, 4, hits, mask);
+    probe_pages(a, 47'h3000, 4, hits, mask);
     if (hits != 4) fail("another domain's entries were replaced");
 
     // quota zero while the domain still holds entries: nothing new is cached, nothing is replaced
@@ -2457,17 +2528,17 @@ module tb_l1tlb #(
     wait_cycles(2);
     for (int i = 0; i < 2; i++) begin
       req_t r;
-      r = make_req(b, 38'h4800, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(b, 47'h4800, `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       run_one(r, result);
       if (result != OUT_MISS) fail("quota zero cached a page over its own entries");
     end
-    probe_pages(b, 38'h4000, low + 2, hits, mask);
+    probe_pages(b, 47'h4000, low + 2, hits, mask);
     if (hits != low) fail("quota zero replaced an entry");
     flush_all();
     for (int i = 0; i < 3; i++) begin
       req_t r;
-      r = make_req(b, 38'h5000, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(b, 47'h5000, `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       run_one(r, result);
       if (result != OUT_MISS) fail("quota zero cached a page");
@@ -2490,26 +2561,26 @@ module tb_l1tlb #(
     reset_dut(2);
     set_quota_all(half);
     wait_cycles(2);
-    fill_pages(b, 38'h7000, half);
+    fill_pages(b, 47'h7000, half);
     for (int step = 0; step < 3 * half; step++) begin
       req_t r;
       int page;
       page = (step * 7 + step / 3) % (half + 4);
-      r = make_req(a, 38'h6000 + 38'(page), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(a, 47'h6000 + 47'(page), `GCR_ACC_LOAD, `GCR_PRIV_S);
       if (!world_override.exists(page_key(r))) world_override[page_key(r)] = ok_page(0, 0, 0);
       run_one(r, result);
       if (with_other) begin
         for (int k = 0; k < 3; k++) begin
           req_t o;
-          o = make_req(b, 38'h7000 + 38'((step + k * 5) % (half + 3)), `GCR_ACC_LOAD, `GCR_PRIV_S);
+          o = make_req(b, 47'h7000 + 47'((step + k * 5) % (half + 3)), `GCR_ACC_LOAD, `GCR_PRIV_S);
           if (!world_override.exists(page_key(o))) world_override[page_key(o)] = ok_page(0, 0, 0);
           run_one(o, result);
         end
       end
     end
-    probe_pages(a, 38'h6000, half + 4, hits, mask);
+    probe_pages(a, 47'h6000, half + 4, hits, mask);
     if (hits != half) fail($sformatf("replacement run kept %0d of quota %0d", hits, half));
-    probe_pages(b, 38'h7000, half + 3, hits, other_mask);
+    probe_pages(b, 47'h7000, half + 3, hits, other_mask);
     if (hits != half) fail("other domain lost entries");
   endtask
 
@@ -2531,8 +2602,8 @@ module tb_l1tlb #(
       reset_dut(2);
       set_quota_all(quota_now);
       wait_cycles(2);
-      fill_pages(c, 38'h8000, quota_now);
-      r = make_req(c, 38'h8010, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      fill_pages(c, 47'h8000, quota_now);
+      r = make_req(c, 47'h8010, `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       knob_delay_min = 40;
       knob_delay_max = 40;
@@ -2541,7 +2612,7 @@ module tb_l1tlb #(
       for (int m = 0; m < 2; m++) begin
         if (v_state[m] == ST_FLIGHT) rsp_due[m] = cycle + (variant == 1 ? 8 : 2);
       end
-      issue(make_req(c, 38'h8000 + 38'(hit_page), `GCR_ACC_LOAD, `GCR_PRIV_S));
+      issue(make_req(c, 47'h8000 + 47'(hit_page), `GCR_ACC_LOAD, `GCR_PRIV_S));
       knob_delay_min = 5;
       knob_delay_max = 5;
       wait_idle();
@@ -2551,13 +2622,13 @@ module tb_l1tlb #(
       end
       if (variant == 2) begin
         // the fill is newer than the hit, so the next fill must not take it
-        r = make_req(c, 38'h8011, `GCR_ACC_LOAD, `GCR_PRIV_S);
+        r = make_req(c, 47'h8011, `GCR_ACC_LOAD, `GCR_PRIV_S);
         world_override[page_key(r)] = ok_page(0, 0, 0);
         run_one(r, result);
-        probe_pages(c, 38'h8010, 2, hits, mask);
+        probe_pages(c, 47'h8010, 2, hits, mask);
         if (mask[1:0] != 2'b11) fail($sformatf("newest fills lost after a same-cycle hit: %b", mask[1:0]));
       end else begin
-        probe_pages(c, 38'h8000 + 38'(hit_page), 1, hits, mask);
+        probe_pages(c, 47'h8000 + 47'(hit_page), 1, hits, mask);
         if (hits != 1) fail($sformatf("entry used last was replaced (variant %0d)", variant));
       end
     end
@@ -2596,30 +2667,30 @@ module tb_l1tlb #(
       set_quota_all(quota_now);
       wait_cycles(2);
       nru_on = 1;
-      fill_pages(b, 38'h8800, 2);
-      fill_pages(a, 38'h8900, quota_now);
-      r = make_req(a, 38'h8900 + 38'(quota_now), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      fill_pages(b, 47'h8800, 2);
+      fill_pages(a, 47'h8900, quota_now);
+      r = make_req(a, 47'h8900 + 47'(quota_now), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
       run_one(r, result);
-      fill_pages(b, 38'h8810, 1);
+      fill_pages(b, 47'h8810, 1);
       if (variant >= 18 && !other_hit) begin
-        run_one(make_req(a, 38'h8900 + 38'(hit_page == 2 ? 3 : 2), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+        run_one(make_req(a, 47'h8900 + 47'(hit_page == 2 ? 3 : 2), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
       end
       if (placement == 0) begin
         logic [`GCR_FENCE_W-1:0] f;
         f = '0;
         f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
         f[`GCR_FENCE_AV] = 1'b1;
-        f[`GCR_FENCE_VPN] = 38'h8901;
+        f[`GCR_FENCE_VPN] = 47'h8901;
         fence_now(f);
       end
 
       // the fill, then a hit timed to land around the cycle of the fill
       if (placement == 2) begin
-        r = svadu_req(a, 38'h8900 + 38'(quota_now), `GCR_ACC_STORE, 1, 0);
+        r = svadu_req(a, 47'h8900 + 47'(quota_now), `GCR_ACC_STORE, 1, 0);
         world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
       end else begin
-        r = make_req(a, 38'h8a00 + 38'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        r = make_req(a, 47'h8a00 + 47'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
         world_override[page_key(r)] = ok_page(0, 0, 0);
       end
       knob_delay_min = 40;
@@ -2629,16 +2700,16 @@ module tb_l1tlb #(
       for (int m = 0; m < 2; m++) begin
         if (v_state[m] == ST_FLIGHT) rsp_due[m] = cycle + offset;
       end
-      if (other_hit) issue(make_req(b, 38'h8800, `GCR_ACC_LOAD, `GCR_PRIV_S));
-      else issue(make_req(a, 38'h8900 + 38'(hit_page), `GCR_ACC_LOAD, `GCR_PRIV_S));
+      if (other_hit) issue(make_req(b, 47'h8800, `GCR_ACC_LOAD, `GCR_PRIV_S));
+      else issue(make_req(a, 47'h8900 + 47'(hit_page), `GCR_ACC_LOAD, `GCR_PRIV_S));
       knob_delay_min = 5;
       knob_delay_max = 5;
       wait_idle();
 
       // later fills at quota follow the marks
       for (int k = 0; k < 3; k++) begin
-        fill_pages(a, 38'h8b00 + 38'(variant * 4 + k), 1);
-        run_one(make_req(a, 38'h8900 + 38'(2 + (hit_page + k) % (quota_now - 1)), `GCR_ACC_LOAD, `GCR_PRIV_S),
+        fill_pages(a, 47'h8b00 + 47'(variant * 4 + k), 1);
+        run_one(make_req(a, 47'h8900 + 47'(2 + (hit_page + k) % (quota_now - 1)), `GCR_ACC_LOAD, `GCR_PRIV_S),
                 result);
       end
       nru_on = 0;
@@ -2663,7 +2734,7 @@ module tb_l1tlb #(
   // fence filter: fill a small set, fence, probe every page
   task automatic test_fence_filter(int rounds);
     context_t fill_context[$];
-    logic [37:0] fill_vpn[$];
+    logic [46:0] fill_vpn[$];
     logic [5:0] fill_sizes[$];
     $display("test: fence filter");
     set_knobs_quiet();
@@ -2692,13 +2763,13 @@ module tb_l1tlb #(
           size = 3'(rnd(2));
           s1size = 3'(2 + rnd(2));
         end
-        r = make_req(c, {12'b0, 26'(rnd64())} & ~((38'd1 << size_shift(s1size)) - 1)
-                        | 38'(rnd(1 << size_shift(size))), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        r = make_req(c, {21'b0, 26'(rnd64())} & ~((47'd1 << size_shift(s1size)) - 1)
+                        | 47'(rnd(1 << size_shift(size))), `GCR_ACC_LOAD, `GCR_PRIV_S);
         x = ok_page(size, s1size, kind != `GCR_KIND_G && chance(30));
         world_override[page_key(r)] = x;
         run_one(r, result);
         fill_context.push_back(c);
-        fill_vpn.push_back(r.va[49:12]);
+        fill_vpn.push_back(r.va[58:12]);
         fill_sizes.push_back({s1size, size});
       end
       begin
@@ -2726,8 +2797,8 @@ module tb_l1tlb #(
         region = 3'(fill_sizes[pick] >> 3);
         case (rnd(3))
           0: f[`GCR_FENCE_VPN] = fill_vpn[pick];
-          1: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ 38'(1 + rnd((1 << size_shift(region)) - 1));
-          default: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ (38'd1 << (size_shift(region) + rnd(9)));
+          1: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ 47'(1 + rnd((1 << size_shift(region)) - 1));
+          default: f[`GCR_FENCE_VPN] = fill_vpn[pick] ^ (47'd1 << (size_shift(region) + rnd(9)));
         endcase
         f[`GCR_FENCE_ASID] = chance(80) ? fill_context[pick].asid : 16'(3);
         f[`GCR_FENCE_VMID] = chance(80) ? fill_context[pick].vmid : 14'(3);
@@ -2753,7 +2824,7 @@ module tb_l1tlb #(
     set_knobs_quiet();
     flush_all();
     for (int d = 0; d < NDOMAINS && d < 4; d++) begin
-      fill_pages(context_of(`GCR_KIND_S, 4'(d), 1, 0), 38'h9000 + 38'(d * 16), 2);
+      fill_pages(context_of(`GCR_KIND_S, 4'(d), 1, 0), 47'h9000 + 47'(d * 16), 2);
     end
     flagged = '0;
     flagged[1] = 1'b1;
@@ -2762,14 +2833,14 @@ module tb_l1tlb #(
     sched_flush = flagged;
     wait_cycles(2);
     for (int d = 0; d < NDOMAINS && d < 4; d++) begin
-      probe_pages(context_of(`GCR_KIND_S, 4'(d), 1, 0), 38'h9000 + 38'(d * 16), 2, hits, mask);
+      probe_pages(context_of(`GCR_KIND_S, 4'(d), 1, 0), 47'h9000 + 47'(d * 16), 2, hits, mask);
       if (hits != ((d == 1) ? 0 : 2)) fail($sformatf("domain flush left domain %0d with %0d", d, hits));
     end
     // a fill of the flushed domain in the flush cycle itself, and one cycle either side
     for (int offset = -1; offset <= 1; offset++) begin
       req_t r;
       int result;
-      r = make_req(context_of(`GCR_KIND_S, 1, 1, 0), 38'h9100 + 38'(offset + 1), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(context_of(`GCR_KIND_S, 1, 1, 0), 47'h9100 + 47'(offset + 1), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       knob_delay_min = 20;
       knob_delay_max = 20;
@@ -2783,7 +2854,7 @@ module tb_l1tlb #(
       knob_delay_min = 5;
       knob_delay_max = 5;
       wait_idle();
-      probe_pages(context_of(`GCR_KIND_S, 1, 1, 0), 38'h9100 + 38'(offset + 1), 1, hits, mask);
+      probe_pages(context_of(`GCR_KIND_S, 1, 1, 0), 47'h9100 + 47'(offset + 1), 1, hits, mask);
       if (hits != ((offset < 0) ? 0 : (offset == 0 ? 0 : 1))) begin
         fail($sformatf("fill at flush offset %0d left %0d entries", offset, hits));
       end
@@ -2802,7 +2873,7 @@ module tb_l1tlb #(
         req_t r;
         logic [`GCR_FENCE_W-1:0] f;
         flush_all();
-        r = make_req(c, 38'ha000 + 38'(offset + 3), `GCR_ACC_LOAD, `GCR_PRIV_S);
+        r = make_req(c, 47'ha000 + 47'(offset + 3), `GCR_ACC_LOAD, `GCR_PRIV_S);
         world_override[page_key(r)] = ok_page(0, 0, 0);
         knob_delay_min = 30;
         knob_delay_max = 30;
@@ -2811,7 +2882,7 @@ module tb_l1tlb #(
         f = '0;
         f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
         f[`GCR_FENCE_AV] = 1'b1;
-        f[`GCR_FENCE_VPN] = hit_page ? r.va[49:12] : 38'h3ffffff;
+        f[`GCR_FENCE_VPN] = hit_page ? r.va[58:12] : 47'h3ffffff;
         sched_fence_cycle = cycle + 5;
         sched_fence = f;
         stale_offset_probe = cycle + 5;
@@ -2822,14 +2893,14 @@ module tb_l1tlb #(
         knob_delay_max = 5;
         wait_idle();
         stale_offset_probe = -100;
-        issue(make_req(c, r.va[49:12], `GCR_ACC_LOAD, `GCR_PRIV_S));
+        issue(make_req(c, r.va[58:12], `GCR_ACC_LOAD, `GCR_PRIV_S));
         wait_idle();
       end
     end
     // grant in the flush cycle
     begin
       req_t r;
-      r = make_req(c, 38'hb000, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'hb000, `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       knob_grant = 0;
       issue(r);
@@ -2910,27 +2981,27 @@ module tb_l1tlb #(
     // one mark, fill from two cycles before it to three after, walk or l2 hit
     for (int offset = -2; offset <= 3; offset++) begin
       for (int walk = 0; walk < 2; walk++) begin
-        fresh_one(make_req(c, 38'hc000 + 38'((offset + 2) * 2 + walk), `GCR_ACC_LOAD, `GCR_PRIV_S),
+        fresh_one(make_req(c, 47'hc000 + 47'((offset + 2) * 2 + walk), `GCR_ACC_LOAD, `GCR_PRIV_S),
                   walk[0], 1, 0, offset, walk == 1 && offset >= 1);
       end
     end
     // a second mark moves the limit to its own cycle
-    fresh_one(make_req(c, 38'hc100, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 2, 0, -2, 0);
-    fresh_one(make_req(c, 38'hc101, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 2, 0, 1, 1);
+    fresh_one(make_req(c, 47'hc100, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 2, 0, -2, 0);
+    fresh_one(make_req(c, 47'hc101, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 2, 0, 1, 1);
     // fences that mark nothing here leave the limit alone, over the epoch range and past it
-    fresh_one(make_req(c, 38'hc200, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 3, 0, 1);
-    fresh_one(make_req(c, 38'hc201, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 40, 0, 1);
-    fresh_one(make_req(c, 38'hc202, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 70, 0, 1);
+    fresh_one(make_req(c, 47'hc200, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 3, 0, 1);
+    fresh_one(make_req(c, 47'hc201, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 40, 0, 1);
+    fresh_one(make_req(c, 47'hc202, `GCR_ACC_LOAD, `GCR_PRIV_S), 1, 1, 70, 0, 1);
     // a paced request keeps its release cycle when a fresh fill is kept after the mark
     ct_en_value[0] = 1;
     ct_dl_value[0] = 60;
     wait_cycles(2);
-    r = make_req(c, 38'hc300, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hc300, `GCR_ACC_LOAD, `GCR_PRIV_S);
     id = int'(r.id);
     fresh_one(r, 1, 1, 0, 1, 1);
     latency = answer_cycle_of.exists(id) ? answer_cycle_of[id] - accept_cycle_of[id] : -1;
     if (latency != 60) fail($sformatf("paced request with a fresh fill answered after %0d cycles", latency));
-    r = make_req(c, 38'hc301, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hc301, `GCR_ACC_LOAD, `GCR_PRIV_S);
     id = int'(r.id);
     fresh_one(r, 1, 1, 0, 0, 0);
     latency = answer_cycle_of.exists(id) ? answer_cycle_of[id] - accept_cycle_of[id] : -1;
@@ -2950,7 +3021,7 @@ module tb_l1tlb #(
     for (int order = 0; order < 5; order++) begin
       req_t r;
       int m;
-      r = make_req(c, 38'hc000 + 38'(order), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'hc000 + 47'(order), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       knob_retry_next = 1;
       knob_no_auto_wake = 1;
@@ -3013,7 +3084,7 @@ module tb_l1tlb #(
       req_t r;
       int m;
       int retries;
-      r = make_req(c, 38'hc010, `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'hc010, `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       knob_no_auto_wake = 1;
       knob_delay_min = 8;
@@ -3052,33 +3123,33 @@ module tb_l1tlb #(
     flush_all();
     c = context_of(`GCR_KIND_VS, 0, 1, 7);
     // l2 hit with a g-stage store failure
-    r = make_req(c, 38'hd000, `GCR_ACC_STORE, `GCR_PRIV_S);
+    r = make_req(c, 47'hd000, `GCR_ACC_STORE, `GCR_PRIV_S);
     x = ok_page(0, 0, 0);
     x.gperm[`GCR_GS_W] = 1'b0;
     world_override[page_key(r)] = x;
     knob_walk = 0;
     run_one(r, result);
     // l1 hit with the same failure
-    r = make_req(c, 38'hd001, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hd001, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = x;
     run_one(r, result);
-    r = make_req(c, 38'hd001, `GCR_ACC_STORE, `GCR_PRIV_S);
+    r = make_req(c, 47'hd001, `GCR_ACC_STORE, `GCR_PRIV_S);
     run_one(r, result);
     if (result != OUT_FORCED) fail("store to a g-stage read-only page did not force a walk");
     // first-stage dirty bit clear: page fault from the l1 hit
     c = context_of(`GCR_KIND_S, 0, 1, 0);
-    r = make_req(c, 38'hd002, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hd002, `GCR_ACC_LOAD, `GCR_PRIV_S);
     x = ok_page(0, 0, 0);
     x.s1perm[`GCR_S1_D] = 1'b0;
     world_override[page_key(r)] = x;
     run_one(r, result);
-    r = make_req(c, 38'hd002, `GCR_ACC_STORE, `GCR_PRIV_S);
+    r = make_req(c, 47'hd002, `GCR_ACC_STORE, `GCR_PRIV_S);
     run_one(r, result);
     if (result != OUT_HIT) fail("store to a clean page did not fault from the hit");
     // vs with a bare g stage: the g-stage bits are not checked, on a hit or on a response
     c = context_of(`GCR_KIND_VS, 0, 2, 7);
     c.gmode = 4'd0;
-    r = make_req(c, 38'hd004, `GCR_ACC_STORE, `GCR_PRIV_S);
+    r = make_req(c, 47'hd004, `GCR_ACC_STORE, `GCR_PRIV_S);
     x = ok_page(0, 0, 0);
     x.gperm = '0;
     world_override[page_key(r)] = x;
@@ -3087,13 +3158,13 @@ module tb_l1tlb #(
     if (result != OUT_HIT) fail("bare g stage checked on a hit");
     // kind g entry
     c = context_of(`GCR_KIND_G, 0, 1, 9);
-    r = make_req(c, 38'hd003, `GCR_ACC_LOAD, `GCR_PRIV_U);
+    r = make_req(c, 47'hd003, `GCR_ACC_LOAD, `GCR_PRIV_U);
     x = ok_page(0, 0, 0);
     x.s1perm = '0;
     x.gperm[`GCR_GS_X] = 1'b0;
     world_override[page_key(r)] = x;
     run_one(r, result);
-    r = make_req(c, 38'hd003, `GCR_ACC_FETCH, `GCR_PRIV_U);
+    r = make_req(c, 47'hd003, `GCR_ACC_FETCH, `GCR_PRIV_U);
     run_one(r, result);
     if (result != OUT_FORCED) fail("fetch from a g-stage no-execute page did not force a walk");
     knob_walk = 50;
@@ -3115,7 +3186,7 @@ module tb_l1tlb #(
                                                                    answer_of[id][`GCR_XRSP_FAULT], fault));
   endtask
 
-  function automatic req_t svadu_req(context_t c, logic [37:0] vpn, logic [1:0] acc, bit adue, bit gadue);
+  function automatic req_t svadu_req(context_t c, logic [46:0] vpn, logic [1:0] acc, bit adue, bit gadue);
     req_t r;
     r = make_req(c, vpn, acc, `GCR_PRIV_S);
     r.adue = adue;
@@ -3148,42 +3219,42 @@ module tb_l1tlb #(
 
     // first stage: the fault of release 1.1 without adue, a forced walk with it, and the
     // updated entry replaces the clean one so that the next store hits
-    r = svadu_req(s_ctx, 38'h9100, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(s_ctx, 47'h9100, `GCR_ACC_LOAD, 0, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     svadu_case(r, OUT_MISS, 1, 0, "load of a clean page");
-    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 1, "store to a clean hit, adue 0");
-    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 0, 1), OUT_HIT, 0, 1, "store to a clean hit, gadue only");
+    svadu_case(svadu_req(s_ctx, 47'h9100, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 1, "store to a clean hit, adue 0");
+    svadu_case(svadu_req(s_ctx, 47'h9100, `GCR_ACC_STORE, 0, 1), OUT_HIT, 0, 1, "store to a clean hit, gadue only");
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
-    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 1, 0), OUT_FORCED, 1, 0, "store to a clean hit, adue 1");
-    svadu_case(svadu_req(s_ctx, 38'h9100, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store after the update");
+    svadu_case(svadu_req(s_ctx, 47'h9100, `GCR_ACC_STORE, 1, 0), OUT_FORCED, 1, 0, "store to a clean hit, adue 1");
+    svadu_case(svadu_req(s_ctx, 47'h9100, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store after the update");
 
     // g stage: every g-stage failure on a hit is walked again; gadue decides what the
     // forced walk may set, and its result is final
-    r = svadu_req(vs_ctx, 38'h9200, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(vs_ctx, 47'h9200, `GCR_ACC_LOAD, 0, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
     svadu_case(r, OUT_MISS, 1, 0, "load of a g-stage clean page");
-    svadu_case(svadu_req(vs_ctx, 38'h9200, `GCR_ACC_STORE, 0, 0), OUT_FORCED, 1, 1, "g-stage clean hit, gadue 0");
+    svadu_case(svadu_req(vs_ctx, 47'h9200, `GCR_ACC_STORE, 0, 0), OUT_FORCED, 1, 1, "g-stage clean hit, gadue 0");
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
-    svadu_case(svadu_req(vs_ctx, 38'h9200, `GCR_ACC_STORE, 0, 1), OUT_FORCED, 1, 0, "g-stage clean hit, gadue 1");
-    svadu_case(svadu_req(vs_ctx, 38'h9200, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store after the g-stage update");
+    svadu_case(svadu_req(vs_ctx, 47'h9200, `GCR_ACC_STORE, 0, 1), OUT_FORCED, 1, 0, "g-stage clean hit, gadue 1");
+    svadu_case(svadu_req(vs_ctx, 47'h9200, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store after the g-stage update");
 
     // the first stage decides first: a clean first-stage page without adue faults from the hit
     // even when the g stage could be updated
-    r = svadu_req(vs_ctx, 38'h9300, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(vs_ctx, 47'h9300, `GCR_ACC_LOAD, 0, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 0);
     svadu_case(r, OUT_MISS, 1, 0, "load of a page clean at both stages");
-    svadu_case(svadu_req(vs_ctx, 38'h9300, `GCR_ACC_STORE, 0, 1), OUT_HIT, 0, 1, "first stage ahead of the g stage");
+    svadu_case(svadu_req(vs_ctx, 47'h9300, `GCR_ACC_STORE, 0, 1), OUT_HIT, 0, 1, "first stage ahead of the g stage");
     // with adue the forced walk sets the first stage only, so the g stage faults, finally
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
-    svadu_case(svadu_req(vs_ctx, 38'h9300, `GCR_ACC_STORE, 1, 0), OUT_FORCED, 1, 1, "first stage set, g stage final");
+    svadu_case(svadu_req(vs_ctx, 47'h9300, `GCR_ACC_STORE, 1, 0), OUT_FORCED, 1, 1, "first stage set, g stage final");
 
     // a first-stage failure other than a or d is a fault with either enable
-    r = svadu_req(s_ctx, 38'h9400, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(s_ctx, 47'h9400, `GCR_ACC_LOAD, 0, 0);
     clean = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     clean.s1perm[`GCR_S1_W] = 1'b0;
     world_override[page_key(r)] = clean;
     svadu_case(r, OUT_MISS, 1, 0, "load of a read-only clean page");
-    svadu_case(svadu_req(s_ctx, 38'h9400, `GCR_ACC_STORE, 1, 1), OUT_HIT, 0, 1, "store to a read-only page, adue 1");
+    svadu_case(svadu_req(s_ctx, 47'h9400, `GCR_ACC_STORE, 1, 1), OUT_HIT, 0, 1, "store to a read-only page, adue 1");
     world_private.delete();
   endtask
 
@@ -3198,9 +3269,9 @@ module tb_l1tlb #(
       c = context_of(2'(kind), 4'(2 % NDOMAINS), 1, 9);
       for (int acc = 0; acc < 4; acc++) begin
         req_t r;
-        logic [37:0] vpn;
+        logic [46:0] vpn;
         if (acc == `GCR_ACC_STORE) continue;
-        vpn = 38'h9500 + 38'(kind * 16 + acc);
+        vpn = 47'h9500 + 47'(kind * 16 + acc);
         r = svadu_req(c, vpn, 2'(acc), 0, 0);
         world_override[page_key(r)] = page_with(`GCR_SIZE_4K, kind == `GCR_KIND_G, 1, kind == `GCR_KIND_S, 1);
         knob_walk = 100;
@@ -3237,11 +3308,11 @@ module tb_l1tlb #(
 
     // an l2 hit that needs d at the first stage
     knob_walk = 0;
-    r = svadu_req(s_ctx, 38'ha100, `GCR_ACC_STORE, 1, 0);
+    r = svadu_req(s_ctx, 47'ha100, `GCR_ACC_STORE, 1, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     svadu_case(r, OUT_MISS, 2, 0, "l2 hit, first-stage d, adue 1");
-    r = svadu_req(s_ctx, 38'ha101, `GCR_ACC_STORE, 0, 1);
+    r = svadu_req(s_ctx, 47'ha101, `GCR_ACC_STORE, 0, 1);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     svadu_case(r, OUT_MISS, 1, 1, "l2 hit, first-stage d, adue 0");
 
@@ -3250,27 +3321,27 @@ module tb_l1tlb #(
     for (int k = 0; k < 2; k++) begin
       context_t c;
       c = (k == 0) ? g_ctx : vs_ctx;
-      r = svadu_req(c, 38'ha200 + 38'(k), `GCR_ACC_LOAD, 0, 1);
+      r = svadu_req(c, 47'ha200 + 47'(k), `GCR_ACC_LOAD, 0, 1);
       world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 0, 0);
       world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
       svadu_case(r, OUT_MISS, 2, 0, "walk, g-stage a, gadue 1");
-      r = svadu_req(c, 38'ha210 + 38'(k), `GCR_ACC_LOAD, 1, 0);
+      r = svadu_req(c, 47'ha210 + 47'(k), `GCR_ACC_LOAD, 1, 0);
       world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 0, 0);
       svadu_case(r, OUT_MISS, 1, 1, "walk, g-stage a, gadue 0");
       // a store whose private walk leaves d clear gets the guest-page fault, finally
-      r = svadu_req(c, 38'ha220 + 38'(k), `GCR_ACC_STORE, 0, 1);
+      r = svadu_req(c, 47'ha220 + 47'(k), `GCR_ACC_STORE, 0, 1);
       world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
       world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
       svadu_case(r, OUT_MISS, 2, 1, "walk, g-stage d, private walk final");
     end
 
     // first-stage a clear at a walk, kind vs: the walk stopped at the vs leaf
-    r = svadu_req(vs_ctx, 38'ha300, `GCR_ACC_FETCH, 1, 0);
+    r = svadu_req(vs_ctx, 47'ha300, `GCR_ACC_FETCH, 1, 0);
     x = page_with(`GCR_SIZE_4K, 0, 1, 0, 0);
     world_override[page_key(r)] = x;
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     svadu_case(r, OUT_MISS, 2, 0, "walk, first-stage a, adue 1");
-    r = svadu_req(vs_ctx, 38'ha301, `GCR_ACC_FETCH, 0, 1);
+    r = svadu_req(vs_ctx, 47'ha301, `GCR_ACC_FETCH, 0, 1);
     world_override[page_key(r)] = x;
     svadu_case(r, OUT_MISS, 1, 1, "walk, first-stage a, adue 0");
 
@@ -3279,32 +3350,32 @@ module tb_l1tlb #(
     x.status = `GCR_ST_GPF;
     x.impl = 1'b1;
     x.abit = 1'b1;
-    x.gpage = 38'h1234567;
+    x.gpage = 47'h1234567;
     x.ppn = 44'h358;
-    r = svadu_req(vs_ctx, 38'ha400, `GCR_ACC_LOAD, 0, 1);
+    r = svadu_req(vs_ctx, 47'ha400, `GCR_ACC_LOAD, 0, 1);
     world_override[page_key(r)] = x;
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     svadu_case(r, OUT_MISS, 2, 0, "a-bit guest-page fault, gadue 1");
-    r = svadu_req(vs_ctx, 38'ha401, `GCR_ACC_LOAD, 1, 0);
+    r = svadu_req(vs_ctx, 47'ha401, `GCR_ACC_LOAD, 1, 0);
     world_override[page_key(r)] = x;
     svadu_case(r, OUT_MISS, 1, 1, "a-bit guest-page fault, gadue 0");
     if (!answer_of[int'(r.id)][`GCR_XRSP_IMPL]) fail("a-bit guest-page fault lost its implicit flag");
 
     // the implicit write of a vs update: the fault carries both flags
-    r = svadu_req(vs_ctx, 38'ha500, `GCR_ACC_STORE, 1, 0);
+    r = svadu_req(vs_ctx, 47'ha500, `GCR_ACC_STORE, 1, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     x = '0;
     x.status = `GCR_ST_GPF;
     x.impl = 1'b1;
     x.implw = 1'b1;
-    x.gpage = 38'h2345678;
+    x.gpage = 47'h2345678;
     x.ppn = 44'h7f8;
     world_private[page_key(r)] = x;
     svadu_case(r, OUT_MISS, 2, 1, "implicit write of a vs update");
     if (!answer_of[int'(r.id)][`GCR_XRSP_IMPLW]) fail("implicit-write flag not reported");
 
     // update retries: each one walks again, forced
-    r = svadu_req(s_ctx, 38'ha600, `GCR_ACC_LOAD, 1, 0);
+    r = svadu_req(s_ctx, 47'ha600, `GCR_ACC_LOAD, 1, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 0, 0, 1, 1);
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     private_retries[page_key(r)] = 2;
@@ -3333,32 +3404,32 @@ module tb_l1tlb #(
 
     // the walk of a private request is final
     knob_walk = 100;
-    r = svadu_req(c, 38'hb100, `GCR_ACC_LOAD, 1, 0);
+    r = svadu_req(c, 47'hb100, `GCR_ACC_LOAD, 1, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 0, 0, 1, 1);
     svadu_case(r, OUT_MISS, 1, 1, "private walk with a clear, final");
-    r = svadu_req(c, 38'hb101, `GCR_ACC_STORE, 0, 1);
+    r = svadu_req(c, 47'hb101, `GCR_ACC_STORE, 0, 1);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
     svadu_case(r, OUT_MISS, 1, 1, "private walk with g-stage d clear, final");
-    r = svadu_req(c, 38'hb102, `GCR_ACC_STORE, 0, 1);
+    r = svadu_req(c, 47'hb102, `GCR_ACC_STORE, 0, 1);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 0);
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     svadu_case(r, OUT_MISS, 1, 0, "private walk that set d");
     // an update retry of a private-on-miss walk is walked again, forced
-    r = svadu_req(c, 38'hb103, `GCR_ACC_LOAD, 1, 1);
+    r = svadu_req(c, 47'hb103, `GCR_ACC_LOAD, 1, 1);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     private_retries[page_key(r)] = 1;
     svadu_case(r, OUT_MISS, 2, 0, "private-on-miss update retry");
 
     // an l2 hit of a private-on-miss request is not final
     knob_walk = 0;
-    r = svadu_req(c, 38'hb200, `GCR_ACC_STORE, 1, 0);
+    r = svadu_req(c, 47'hb200, `GCR_ACC_STORE, 1, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     svadu_case(r, OUT_MISS, 2, 0, "private-on-miss l2 hit needing d");
 
     // without enables the request is not private, and its walk faults as in release 1.1
     knob_walk = 100;
-    r = svadu_req(c, 38'hb300, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(c, 47'hb300, `GCR_ACC_LOAD, 0, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 0, 0, 1, 1);
     svadu_case(r, OUT_MISS, 1, 1, "paced request without enables");
     knob_walk = 50;
@@ -3372,34 +3443,34 @@ module tb_l1tlb #(
   task automatic test_newest_fill();
     context_t c;
     req_t r;
-    logic [37:0] base;
+    logic [46:0] base;
     $display("test: newest fill wins");
     set_knobs_quiet();
     world_private.delete();
     c = context_of(`GCR_KIND_S, 4'(5 % NDOMAINS), 3, 0);
-    base = 38'h7c00;
+    base = 47'h7c00;
 
     // larger: a clean 2 MiB entry, then a store whose private walk returns a dirty 4 KiB page
     flush_all();
-    r = svadu_req(c, base + 38'h5, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(c, base + 47'h5, `GCR_ACC_LOAD, 0, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_2M, 1, 0, 1, 1);
     svadu_case(r, OUT_MISS, 1, 0, "clean 2 MiB fill");
-    svadu_case(svadu_req(c, base + 38'h9, `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit in the 2 MiB entry");
-    r = svadu_req(c, base + 38'h9, `GCR_ACC_STORE, 1, 0);
+    svadu_case(svadu_req(c, base + 47'h9, `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit in the 2 MiB entry");
+    r = svadu_req(c, base + 47'h9, `GCR_ACC_STORE, 1, 0);
     world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
     svadu_case(r, OUT_FORCED, 1, 0, "store over a clean 2 MiB entry");
-    svadu_case(svadu_req(c, base + 38'h9, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store hits the dirty 4 KiB entry");
-    napot_expect(c, base + 38'ha, 1, 0, "2 MiB entry cleared by a 4 KiB fill");
+    svadu_case(svadu_req(c, base + 47'h9, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store hits the dirty 4 KiB entry");
+    napot_expect(c, base + 47'ha, 1, 0, "2 MiB entry cleared by a 4 KiB fill");
 
     // smaller: a clean 4 KiB entry, then a dirty 2 MiB page over it
     flush_all();
-    r = svadu_req(c, base + 38'h5, `GCR_ACC_LOAD, 0, 0);
+    r = svadu_req(c, base + 47'h5, `GCR_ACC_LOAD, 0, 0);
     world_override[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
     svadu_case(r, OUT_MISS, 1, 0, "clean 4 KiB fill");
-    r = svadu_req(c, base + 38'h5, `GCR_ACC_STORE, 1, 0);
+    r = svadu_req(c, base + 47'h5, `GCR_ACC_STORE, 1, 0);
     world_private[page_key(r)] = page_with(`GCR_SIZE_2M, 1, 1, 1, 1);
     svadu_case(r, OUT_FORCED, 1, 0, "store over a clean 4 KiB entry");
-    napot_expect(c, base + 38'h40, 1, 1, "2 MiB entry after replacing a 4 KiB one");
+    napot_expect(c, base + 47'h40, 1, 1, "2 MiB entry after replacing a 4 KiB one");
 
     // equal: two misses of one page outstanding, answered with different frames
     flush_all();
@@ -3408,8 +3479,8 @@ module tb_l1tlb #(
       req_t second;
       xres_t older;
       xres_t newer;
-      first = svadu_req(c, base + 38'h100 + 38'(k), `GCR_ACC_LOAD, 0, 0);
-      second = svadu_req(c, base + 38'h100 + 38'(k), `GCR_ACC_LOAD, 0, 0);
+      first = svadu_req(c, base + 47'h100 + 47'(k), `GCR_ACC_LOAD, 0, 0);
+      second = svadu_req(c, base + 47'h100 + 47'(k), `GCR_ACC_LOAD, 0, 0);
       older = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
       newer = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
       world_override[page_key(first)] = older;
@@ -3430,7 +3501,7 @@ module tb_l1tlb #(
       knob_delay_min = 5;
       knob_delay_max = 5;
       if (outcome[int'(second.id)] != OUT_MISS) fail("second miss of one page not sent");
-      svadu_case(svadu_req(c, base + 38'h100 + 38'(k), `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit after two equal fills");
+      svadu_case(svadu_req(c, base + 47'h100 + 47'(k), `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit after two equal fills");
     end
     world_private.delete();
   endtask
@@ -3472,21 +3543,21 @@ module tb_l1tlb #(
 
     // a walk that finishes in time lands on the deadline, whatever its own latency
     for (int delay = 3; delay <= 33; delay += 10) begin
-      r = make_req(c, 38'he100 + 38'(delay), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'he100 + 47'(delay), `GCR_ACC_LOAD, `GCR_PRIV_S);
       paced_one(r, delay, 1, latency);
       if (latency != 40) fail($sformatf("paced walk of delay %0d answered after %0d cycles", delay, latency));
     end
     // late walk, l2 hit, l1 hit, and a domain without pacing
-    r = make_req(c, 38'he200, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'he200, `GCR_ACC_LOAD, `GCR_PRIV_S);
     paced_one(r, 45, 1, latency);
     if (latency <= 40) fail("late walk answered before it returned");
-    r = make_req(c, 38'he201, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'he201, `GCR_ACC_LOAD, `GCR_PRIV_S);
     paced_one(r, 5, 0, latency);
     if (latency >= 40) fail("l2 hit was paced");
-    r = make_req(c, 38'he100 + 38'(3), `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'he100 + 47'(3), `GCR_ACC_LOAD, `GCR_PRIV_S);
     paced_one(r, 5, 1, latency);
     if (latency != 1) fail("l1 hit was paced");
-    r = make_req(other, 38'he202, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(other, 47'he202, `GCR_ACC_LOAD, `GCR_PRIV_S);
     paced_one(r, 5, 1, latency);
     if (latency >= 40) fail("a domain without pacing was paced");
 
@@ -3496,7 +3567,7 @@ module tb_l1tlb #(
     knob_walk = 100;
     first_id = next_id;
     for (int i = 0; i < 6; i++) begin
-      r = make_req(c, 38'he300 + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'he300 + 47'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       issue(r);
     end
@@ -3509,7 +3580,7 @@ module tb_l1tlb #(
     knob_peer = 60;
     first_id = next_id;
     for (int i = 0; i < 20; i++) begin
-      r = make_req(c, 38'he400 + 38'(i), i % 3 == 0 ? `GCR_ACC_FETCH : `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'he400 + 47'(i), i % 3 == 0 ? `GCR_ACC_FETCH : `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       issue(r);
       if (i % 4 == 3) wait_idle();
@@ -3521,7 +3592,7 @@ module tb_l1tlb #(
     for (int variant = 0; variant < 3; variant++) begin
       logic [`GCR_FENCE_W-1:0] f;
       int id;
-      r = make_req(c, 38'he500 + 38'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'he500 + 47'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       id = int'(r.id);
       knob_delay_min = 5;
@@ -3531,7 +3602,7 @@ module tb_l1tlb #(
       f = '0;
       f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
       f[`GCR_FENCE_AV] = 1'b1;
-      f[`GCR_FENCE_VPN] = r.va[49:12];
+      f[`GCR_FENCE_VPN] = r.va[58:12];
       // the last variant is another address space: the held response stays
       f[`GCR_FENCE_ASV] = variant == 2;
       f[`GCR_FENCE_ASID] = 16'd9;
@@ -3546,12 +3617,12 @@ module tb_l1tlb #(
 
     // the core port blocked by the other l1 and a core that does not take the release
     knob_blocked = 100;
-    r = make_req(c, 38'he600, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'he600, `GCR_ACC_LOAD, `GCR_PRIV_S);
     paced_one(r, 5, 1, latency);
     knob_blocked = 0;
     knob_rsp_ready = 30;
     for (int i = 0; i < 8; i++) begin
-      r = make_req(c, 38'he610 + 38'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'he610 + 47'(i), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(r)] = ok_page(0, 0, 0);
       issue(r);
     end
@@ -3562,7 +3633,7 @@ module tb_l1tlb #(
     for (int dl = 0; dl < 2; dl++) begin
       ct_dl_value[0] = dl;
       wait_cycles(2);
-      r = make_req(c, 38'he700 + 38'(dl), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'he700 + 47'(dl), `GCR_ACC_LOAD, `GCR_PRIV_S);
       paced_one(r, 3, 1, latency);
     end
     set_pacing_off();
@@ -3584,12 +3655,12 @@ module tb_l1tlb #(
     f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
 
     // a held hit and a held walk response keep the drain up until the core takes them
-    r = make_req(c, 38'hf000, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hf000, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = ok_page(0, 0, 0);
     run_one(r, result);
     knob_rsp_ready = 0;
-    issue(make_req(c, 38'hf000, `GCR_ACC_LOAD, `GCR_PRIV_S));
-    r = make_req(c, 38'hf001, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    issue(make_req(c, 47'hf000, `GCR_ACC_LOAD, `GCR_PRIV_S));
+    r = make_req(c, 47'hf001, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = ok_page(0, 0, 0);
     issue(r);
     wait_cycles(20);
@@ -3606,7 +3677,7 @@ module tb_l1tlb #(
     ct_dl_value[0] = 20;
     wait_cycles(2);
     knob_walk = 100;
-    r = make_req(c, 38'hf010, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hf010, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = ok_page(0, 0, 0);
     knob_rsp_ready = 0;
     issue(r);
@@ -3626,7 +3697,7 @@ module tb_l1tlb #(
     knob_delay_min = 12;
     knob_delay_max = 12;
     knob_walk = 0;
-    r = make_req(c, 38'hf100, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hf100, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = ok_page(0, 0, 0);
     issue(r);
     for (int i = 0; i < 6; i++) begin
@@ -3649,24 +3720,24 @@ module tb_l1tlb #(
     flush_all();
     for (int kind = 1; kind < 3; kind++) begin
       c = context_of(2'(kind), 0, 1, 7);
-      r = make_req(c, 38'hf200 + 38'(kind), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'hf200 + 47'(kind), `GCR_ACC_LOAD, `GCR_PRIV_S);
       r.gmxr = 1;
       x = ok_page(0, 0, 0);
       x.gperm[`GCR_GS_R] = 1'b0;
       world_override[page_key(r)] = x;
       run_one(r, result);
-      r = make_req(c, 38'hf200 + 38'(kind), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      r = make_req(c, 47'hf200 + 47'(kind), `GCR_ACC_LOAD, `GCR_PRIV_S);
       r.gmxr = 0;
       run_one(r, result);
       if (result == OUT_HIT) fail("entry filled with g-stage mxr served a request without it");
-      r = make_req(c, 38'hf200 + 38'(kind), `GCR_ACC_FETCH, `GCR_PRIV_S);
+      r = make_req(c, 47'hf200 + 47'(kind), `GCR_ACC_FETCH, `GCR_PRIV_S);
       r.gmxr = 1;
       run_one(r, result);
       if (result != OUT_HIT) fail("entry filled with g-stage mxr missed a request with it");
     end
     // an entry filled without it serves both
     c = context_of(`GCR_KIND_VS, 0, 1, 7);
-    r = make_req(c, 38'hf210, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r = make_req(c, 47'hf210, `GCR_ACC_LOAD, `GCR_PRIV_S);
     world_override[page_key(r)] = ok_page(0, 0, 0);
     run_one(r, result);
     r.id = 32'(next_id++);
@@ -3677,7 +3748,7 @@ module tb_l1tlb #(
 
   // 64 KiB pages: every page of a range hits one entry, overlapping fills keep one entry, and
   // a fence of any page removes it
-  task automatic napot_fill(context_t c, logic [37:0] vpn, logic [2:0] size, logic [2:0] s1size,
+  task automatic napot_fill(context_t c, logic [46:0] vpn, logic [2:0] size, logic [2:0] s1size,
                             output xres_t x);
     req_t r;
     int result;
@@ -3688,7 +3759,7 @@ module tb_l1tlb #(
     if (result != OUT_MISS) fail($sformatf("fill of page %h did not miss", vpn));
   endtask
 
-  task automatic napot_expect(context_t c, logic [37:0] base, int count, int expected, string what);
+  task automatic napot_expect(context_t c, logic [46:0] base, int count, int expected, string what);
     int hits;
     logic [63:0] mask;
     probe_pages(c, base, count, hits, mask);
@@ -3696,12 +3767,12 @@ module tb_l1tlb #(
   endtask
 
   task automatic test_napot();
-    logic [37:0] base;
+    logic [46:0] base;
     xres_t x;
     $display("test: 64 KiB pages");
     set_knobs_quiet();
     set_quota_all(L1_ENTRIES);
-    base = 38'h52340;
+    base = 47'h52340;
 
     // a hit on each of the sixteen pages, for every kind
     for (int kind = 0; kind < 3; kind++) begin
@@ -3710,15 +3781,15 @@ module tb_l1tlb #(
       flush_all();
       c = context_of(2'(kind), 0, 1, 7);
       walked = rnd(16);
-      napot_fill(c, base + 38'(walked), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      napot_fill(c, base + 47'(walked), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
       for (int page = 0; page < 16; page++) begin
         int result;
-        run_one(make_req(c, base + 38'(page), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+        run_one(make_req(c, base + 47'(page), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
         if (result != OUT_HIT) fail($sformatf("kind %0d page %0d of a 64 KiB entry missed", kind, page));
       end
       // the neighbouring ranges are not covered
-      napot_expect(c, base - 38'd1, 1, 0, "page below a 64 KiB range");
-      napot_expect(c, base + 38'd16, 1, 0, "page above a 64 KiB range");
+      napot_expect(c, base - 47'd1, 1, 0, "page below a 64 KiB range");
+      napot_expect(c, base + 47'd16, 1, 0, "page above a 64 KiB range");
     end
 
     // a 4 KiB entry, then a 64 KiB fill of its range: the 64 KiB entry serves every page
@@ -3730,8 +3801,8 @@ module tb_l1tlb #(
       c = context_of(variant == 0 ? `GCR_KIND_S : `GCR_KIND_VS, 1 % NDOMAINS, 2, 9);
       narrow = rnd(16);
       wide = (narrow + 1 + rnd(15)) % 16;
-      napot_fill(c, base + 38'(narrow), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
-      napot_fill(c, base + 38'(wide), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      napot_fill(c, base + 47'(narrow), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'(wide), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
       napot_expect(c, base, 16, 16, "4 KiB then 64 KiB");
     end
 
@@ -3743,15 +3814,15 @@ module tb_l1tlb #(
       quota_value[0] = 7'd3;
       wait_cycles(2);
       c = context_of(`GCR_KIND_S, 0, 3, 0);
-      napot_fill(c, base + 38'd2, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
-      napot_fill(c, base + 38'd5, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
-      napot_fill(c, base + 38'd9, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
-      napot_fill(c, base + 38'd12, `GCR_SIZE_64K, `GCR_SIZE_64K, x);
-      napot_fill(c, base + 38'h100, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
-      napot_fill(c, base + 38'h200, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'd2, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'd5, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'd9, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'd12, `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      napot_fill(c, base + 47'h100, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'h200, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
       napot_expect(c, base, 16, 16, "64 KiB over three 4 KiB entries");
-      napot_expect(c, base + 38'h100, 1, 1, "fill after the replacement");
-      napot_expect(c, base + 38'h200, 1, 1, "second fill after the replacement");
+      napot_expect(c, base + 47'h100, 1, 1, "fill after the replacement");
+      napot_expect(c, base + 47'h200, 1, 1, "second fill after the replacement");
       set_quota_all(L1_ENTRIES);
       wait_cycles(2);
     end
@@ -3768,8 +3839,8 @@ module tb_l1tlb #(
       c = context_of(`GCR_KIND_S, 0, 1, 0);
       narrow = rnd(16);
       wide = (narrow + 1 + rnd(15)) % 16;
-      first = make_req(c, base + 38'(order == 0 ? wide : narrow), `GCR_ACC_LOAD, `GCR_PRIV_S);
-      second = make_req(c, base + 38'(order == 0 ? narrow : wide), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      first = make_req(c, base + 47'(order == 0 ? wide : narrow), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      second = make_req(c, base + 47'(order == 0 ? narrow : wide), `GCR_ACC_LOAD, `GCR_PRIV_S);
       world_override[page_key(first)] = ok_page(order == 0 ? `GCR_SIZE_64K : `GCR_SIZE_4K,
                                                 order == 0 ? `GCR_SIZE_64K : `GCR_SIZE_4K, 0);
       world_override[page_key(second)] = ok_page(order == 0 ? `GCR_SIZE_4K : `GCR_SIZE_64K,
@@ -3797,19 +3868,19 @@ module tb_l1tlb #(
         logic [`GCR_FENCE_W-1:0] f;
         flush_all();
         c = context_of(2'(type_index), 0, 1, 7);
-        napot_fill(c, base + 38'(rnd(16)), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
-        napot_fill(c, base + 38'd16 + 38'(page), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+        napot_fill(c, base + 47'(rnd(16)), `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+        napot_fill(c, base + 47'd16 + 47'(page), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
         f = '0;
         f[`GCR_FENCE_TYPE] = 2'(type_index);
         f[`GCR_FENCE_AV] = 1'b1;
-        f[`GCR_FENCE_VPN] = base + 38'(page);
+        f[`GCR_FENCE_VPN] = base + 47'(page);
         f[`GCR_FENCE_VMV] = type_index != 0;
         f[`GCR_FENCE_VMID] = c.vmid;
         f[`GCR_FENCE_ASV] = type_index == 0 && chance(50);
         f[`GCR_FENCE_ASID] = c.asid;
         fence_now(f);
         napot_expect(c, base, 16, 0, $sformatf("fence type %0d of page %0d", type_index, page));
-        napot_expect(c, base + 38'd16 + 38'(page), 1, 1, "4 KiB entry beside a fenced 64 KiB range");
+        napot_expect(c, base + 47'd16 + 47'(page), 1, 1, "4 KiB entry beside a fenced 64 KiB range");
       end
     end
 
@@ -3823,18 +3894,18 @@ module tb_l1tlb #(
       c = context_of(`GCR_KIND_VS, 0, 1, 7);
       own = rnd(16);
       other = (own + 1 + rnd(15)) % 16;
-      napot_fill(c, base + 38'(own), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
-      napot_expect(c, base + 38'(other), 1, 0, "another page of a napot leaf over a 4 KiB g-stage page");
+      napot_fill(c, base + 47'(own), `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_expect(c, base + 47'(other), 1, 0, "another page of a napot leaf over a 4 KiB g-stage page");
       f = '0;
       f[`GCR_FENCE_TYPE] = `GCR_FENCE_VVMA;
       f[`GCR_FENCE_AV] = 1'b1;
-      f[`GCR_FENCE_VPN] = base + 38'(other);
+      f[`GCR_FENCE_VPN] = base + 47'(other);
       f[`GCR_FENCE_VMID] = c.vmid;
       fence_now(f);
-      napot_expect(c, base + 38'(own), 1, 1, "vs 4 KiB entry after a fence of another page of its range");
-      f[`GCR_FENCE_VPN] = base + 38'(own);
+      napot_expect(c, base + 47'(own), 1, 1, "vs 4 KiB entry after a fence of another page of its range");
+      f[`GCR_FENCE_VPN] = base + 47'(own);
       fence_now(f);
-      napot_expect(c, base + 38'(own), 1, 0, "vs 4 KiB entry after a fence of its page");
+      napot_expect(c, base + 47'(own), 1, 0, "vs 4 KiB entry after a fence of its page");
     end
   endtask
 
@@ -3843,8 +3914,8 @@ module tb_l1tlb #(
   // 4 KiB entry is filled first, second or third, so the 64 KiB entry takes each of the three
   // places that the domain holds.
   task automatic test_napot_recent_use();
-    logic [37:0] base;
-    logic [37:0] others[2];
+    logic [46:0] base;
+    logic [46:0] others[2];
     context_t c;
     xres_t x;
     int hits;
@@ -3852,9 +3923,9 @@ module tb_l1tlb #(
     logic [63:0] mask;
     $display("test: recent use of a 64 KiB fill over a smaller entry");
     set_knobs_quiet();
-    base = 38'h61a40;
-    others[0] = base + 38'h100;
-    others[1] = base + 38'h101;
+    base = 47'h61a40;
+    others[0] = base + 47'h100;
+    others[1] = base + 47'h101;
     c = context_of(`GCR_KIND_S, 2 % NDOMAINS, 5, 0);
     for (int narrow_slot = 0; narrow_slot < 3; narrow_slot++) begin
       int other_index;
@@ -3864,7 +3935,7 @@ module tb_l1tlb #(
       other_index = 0;
       for (int slot = 0; slot < 3; slot++) begin
         if (slot == narrow_slot) begin
-          napot_fill(c, base + 38'd7, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+          napot_fill(c, base + 47'd7, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
         end else begin
           napot_fill(c, others[other_index], `GCR_SIZE_4K, `GCR_SIZE_4K, x);
           other_index++;
@@ -3876,18 +3947,379 @@ module tb_l1tlb #(
         run_one(make_req(c, others[k], `GCR_ACC_LOAD, `GCR_PRIV_S), result);
         if (result != OUT_HIT) fail($sformatf("entry %h missed before the 64 KiB fill", others[k]));
       end
-      napot_fill(c, base + 38'd11, `GCR_SIZE_64K, `GCR_SIZE_64K, x);
+      napot_fill(c, base + 47'd11, `GCR_SIZE_64K, `GCR_SIZE_64K, x);
 
       // a fill at quota must not take the 64 KiB entry
-      napot_fill(c, base + 38'h200, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
+      napot_fill(c, base + 47'h200, `GCR_SIZE_4K, `GCR_SIZE_4K, x);
       napot_expect(c, base, 16, 16,
                    $sformatf("64 KiB entry used last, 4 KiB entry in slot %0d", narrow_slot));
-      napot_expect(c, base + 38'h200, 1, 1, "fill after the 64 KiB entry");
+      napot_expect(c, base + 47'h200, 1, 1, "fill after the 64 KiB entry");
       probe_pages(c, others[0], 2, hits, mask);
       if (hits != 1) fail($sformatf("%0d of the two older entries kept at quota 3", hits));
     end
     set_quota_all(L1_ENTRIES);
     wait_cycles(2);
+  endtask
+
+  // Sv57 and Sv57x4 address checks, for kinds S, VS and G
+  task automatic range_case(context_t c, logic [63:0] va, bit fault, int fault_kind, string what);
+    req_t r;
+    int result;
+    int id;
+    r = make_req(c, '0, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    r.va = va;
+    id = int'(r.id);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    run_one(r, result);
+    if (!answer_of.exists(id)) begin
+      fail($sformatf("%s: no answer", what));
+    end else if (fault) begin
+      if (result != OUT_IMMEDIATE) fail($sformatf("%s: looked up, expected an address fault", what));
+      if (!answer_of[id][`GCR_XRSP_FAULT] || answer_of[id][`GCR_XRSP_CAUSE] != cause_of(`GCR_ACC_LOAD, fault_kind)) begin
+        fail($sformatf("%s: answer %h, expected fault kind %0d", what, answer_of[id], fault_kind));
+      end
+      // a kind-g address fault reports the whole gpa as it came
+      if (answer_of[id][`GCR_XRSP_GPA] != ((fault_kind == 2) ? va : 64'd0)) begin
+        fail($sformatf("%s: gpa %h, expected %h", what, answer_of[id][`GCR_XRSP_GPA],
+                       (fault_kind == 2) ? va : 64'd0));
+      end
+    end else if (result == OUT_IMMEDIATE) begin
+      fail($sformatf("%s: answered without a lookup", what));
+    end
+  endtask
+
+  task automatic test_sv57_ranges();
+    context_t s_ctx;
+    context_t vs_ctx;
+    context_t vs48_ctx;
+    context_t g_ctx;
+    context_t g48_ctx;
+    $display("test: sv57 canonical checks and sv57x4 gpa range");
+    set_knobs_quiet();
+    flush_all();
+    s_ctx = context_of(`GCR_KIND_S, 0, 1, 0);
+    s_ctx.s1mode = `GCR_MODE_SV57;
+    vs_ctx = context_of(`GCR_KIND_VS, 0, 1, 7);
+    vs_ctx.s1mode = `GCR_MODE_SV57;
+    vs_ctx.gmode = `GCR_MODE_SV57;
+    vs48_ctx = vs_ctx;
+    vs48_ctx.s1mode = `GCR_MODE_SV48;
+    g_ctx = context_of(`GCR_KIND_G, 0, 1, 7);
+    g_ctx.gmode = `GCR_MODE_SV57;
+    g48_ctx = g_ctx;
+    g48_ctx.gmode = `GCR_MODE_SV48;
+    for (int k = 0; k < 2; k++) begin
+      context_t c;
+      c = k ? vs_ctx : s_ctx;
+      range_case(c, 64'h00ff_ffff_ffff_f000, 0, 0, "sv57 top of the lower half");
+      range_case(c, 64'hff00_0000_0000_0000, 0, 0, "sv57 bottom of the upper half");
+      range_case(c, 64'h0100_0000_0000_0000, 1, 1, "sv57 bit 56 without its sign");
+      range_case(c, 64'h0200_0000_0000_0000, 1, 1, "sv57 bit 57 alone");
+      range_case(c, 64'hfeff_ffff_ffff_f000, 1, 1, "sv57 bit 56 clear under a set sign");
+      range_case(c, 64'h7f00_0000_0000_0000, 1, 1, "sv57 bit 63 clear");
+      range_case(c, 64'h0000_8000_0000_0000, 0, 0, "sv57 address above the sv48 range");
+    end
+    // the first stage decides the canonical rule whatever the g stage
+    range_case(vs48_ctx, 64'h0000_8000_0000_0000, 1, 1, "sv48 over sv57x4 above the sv48 range");
+    range_case(g_ctx, 64'h07ff_ffff_ffff_f000, 0, 0, "sv57x4 last gpa page");
+    range_case(g_ctx, 64'h0400_0000_0000_0123, 0, 0, "sv57x4 gpa bit 58");
+    range_case(g_ctx, 64'h0800_0000_0000_0abc, 1, 2, "sv57x4 gpa bit 59");
+    range_case(g_ctx, 64'hf000_0000_1234_5678, 1, 2, "sv57x4 gpa bits 63:60");
+    range_case(g_ctx, 64'h8000_0000_0000_0000, 1, 2, "sv57x4 gpa bit 63");
+    range_case(g48_ctx, 64'h0004_0000_0000_0fed, 1, 2, "sv48x4 gpa bit 50");
+    range_case(g48_ctx, 64'h0400_0000_0000_0001, 1, 2, "sv48x4 gpa bit 58");
+    wait_idle();
+  endtask
+
+  // 256 TiB entries: hits over the whole range, fences anywhere in it, first-stage size
+  // under hfence.vvma and the newest fill over one
+  function automatic logic [46:0] in_range_of(logic [46:0] vpn);
+    return {vpn[46:36], 36'(rnd64())};
+  endfunction
+
+  task automatic probe_256t(context_t c, logic [46:0] vpn, xres_t x, bit expect_hit, string what);
+    req_t r;
+    int result;
+    int id;
+    logic [63:0] mask;
+    r = make_req(c, vpn, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    id = int'(r.id);
+    if (!expect_hit) begin
+      probe_pages(c, vpn, 1, result, mask);
+      if (result != 0) fail($sformatf("%s: page %h hit", what, vpn));
+      return;
+    end
+    run_one(r, result);
+    if (result != OUT_HIT) fail($sformatf("%s: page %h missed", what, vpn));
+    else if (answer_of[id][`GCR_XRSP_PA] != {x.ppn[43:36], r.va[47:0]}) begin
+      fail($sformatf("%s: pa %h, expected %h", what, answer_of[id][`GCR_XRSP_PA], {x.ppn[43:36], r.va[47:0]}));
+    end
+  endtask
+
+  task automatic test_256t();
+    logic [46:0] base;
+    logic [46:0] other;
+    xres_t x;
+    xres_t kept;
+    context_t c;
+    logic [`GCR_FENCE_W-1:0] f;
+    $display("test: 256 TiB pages");
+    set_knobs_quiet();
+    set_quota_all(L1_ENTRIES);
+
+    // a hit anywhere in the range, for every kind, and a fence anywhere in it removes it
+    for (int kind = 0; kind < 3; kind++) begin
+      flush_all();
+      c = context_of(2'(kind), 0, 1, 7);
+      c.s1mode = (kind == `GCR_KIND_G) ? 4'd0 : `GCR_MODE_SV57;
+      c.gmode = (kind == `GCR_KIND_S) ? 4'd0 : `GCR_MODE_SV57;
+      // sv57 keeps page number bits 46:44 equal; a gpa may use them
+      base = {(kind == `GCR_KIND_G) ? 3'b101 : 3'b000, 8'h5a, 36'(rnd64())};
+      napot_fill(c, base, `GCR_SIZE_256T, `GCR_SIZE_256T, x);
+      for (int k = 0; k < 8; k++) probe_256t(c, in_range_of(base), x, 1, "256 TiB entry");
+      probe_256t(c, {base[46:36], 36'd0}, x, 1, "first page of a 256 TiB entry");
+      probe_256t(c, {base[46:36], {36{1'b1}}}, x, 1, "last page of a 256 TiB entry");
+      probe_256t(c, base ^ (47'd1 << 36), x, 0, "page past a 256 TiB entry");
+      probe_256t(c, base ^ (47'd1 << 43), x, 0, "page far from a 256 TiB entry");
+      f = '0;
+      f[`GCR_FENCE_TYPE] = (kind == `GCR_KIND_S) ? `GCR_FENCE_SFENCE
+                         : ((kind == `GCR_KIND_VS) ? `GCR_FENCE_VVMA : `GCR_FENCE_GVMA);
+      f[`GCR_FENCE_AV] = 1'b1;
+      f[`GCR_FENCE_VMID] = c.vmid;
+      f[`GCR_FENCE_VMV] = 1'b1;
+      // outside the range first, which keeps it
+      f[`GCR_FENCE_VPN] = base ^ (47'd1 << 37);
+      fence_now(f);
+      probe_256t(c, in_range_of(base), x, 1, "256 TiB entry after a fence outside it");
+      f[`GCR_FENCE_VPN] = in_range_of(base);
+      fence_now(f);
+      probe_256t(c, base, x, 0, "256 TiB entry after a fence inside it");
+    end
+
+    // a vs entry keeps its first-stage size for hfence.vvma: 256 TiB is removed by a fence
+    // of bit 30 of its address, a 512 GiB one is not
+    flush_all();
+    c = context_of(`GCR_KIND_VS, 0, 1, 7);
+    c.s1mode = `GCR_MODE_SV57;
+    c.gmode = `GCR_MODE_SV57;
+    base = {3'b000, 8'h33, 36'h1_2345_6789};
+    other = {3'b000, 8'h44, 36'h9_8765_4321};
+    napot_fill(c, base, `GCR_SIZE_4K, `GCR_SIZE_256T, x);
+    napot_fill(c, other, `GCR_SIZE_4K, `GCR_SIZE_512G, kept);
+    f = '0;
+    f[`GCR_FENCE_TYPE] = `GCR_FENCE_VVMA;
+    f[`GCR_FENCE_AV] = 1'b1;
+    f[`GCR_FENCE_VMID] = c.vmid;
+    f[`GCR_FENCE_VPN] = other ^ (47'd1 << 30);
+    fence_now(f);
+    f[`GCR_FENCE_VPN] = base ^ (47'd1 << 30);
+    fence_now(f);
+    napot_expect(c, base, 1, 0, "vs entry of a 256 TiB first-stage leaf after a fence in that leaf");
+    napot_expect(c, other, 1, 1, "vs entry of a 512 GiB first-stage leaf after a fence outside that leaf");
+
+    // newest fill: a store over a clean 256 TiB entry walks privately and gets a dirty 4 KiB page
+    flush_all();
+    world_private.delete();
+    c = context_of(`GCR_KIND_S, 4'(5 % NDOMAINS), 3, 0);
+    c.s1mode = `GCR_MODE_SV57;
+    begin
+      req_t r;
+      base = {3'b000, 8'h77, 36'h0_0000_7c05};
+      r = svadu_req(c, base, `GCR_ACC_LOAD, 0, 0);
+      world_override[page_key(r)] = page_with(`GCR_SIZE_256T, 1, 0, 1, 1);
+      svadu_case(r, OUT_MISS, 1, 0, "clean 256 TiB fill");
+      other = in_range_of(base);
+      svadu_case(svadu_req(c, other, `GCR_ACC_LOAD, 0, 0), OUT_HIT, 0, 0, "hit in the 256 TiB entry");
+      r = svadu_req(c, other, `GCR_ACC_STORE, 1, 0);
+      world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+      svadu_case(r, OUT_FORCED, 1, 0, "store over a clean 256 TiB entry");
+      svadu_case(svadu_req(c, other, `GCR_ACC_STORE, 0, 0), OUT_HIT, 0, 0, "store hits the dirty 4 KiB entry");
+      napot_expect(c, in_range_of(base), 1, 0, "256 TiB entry cleared by a 4 KiB fill");
+    end
+    world_private.delete();
+  endtask
+
+  // The whole gpa of a guest-page fault: from the walk's page number and the request offset,
+  // above 2^50 as well, on the port and in the fault record
+  task automatic gpa_case(context_t c, logic [46:0] vpn, xres_t x, string what);
+    req_t r;
+    int result;
+    int id;
+    logic [63:0] expected;
+    r = make_req(c, vpn, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    id = int'(r.id);
+    world_override[page_key(r)] = x;
+    knob_walk = 100;
+    run_one(r, result);
+    knob_walk = 50;
+    expected = {5'b0, x.gpage, x.impl ? x.ppn[11:0] : r.va[11:0]};
+    if (!answer_of.exists(id)) fail($sformatf("%s: no answer", what));
+    else if (answer_of[id][`GCR_XRSP_GPA] != expected || answer_of[id][`GCR_XRSP_CAUSE] != cause_of(`GCR_ACC_LOAD, 2)) begin
+      fail($sformatf("%s: answer %h, expected a guest-page fault at %h", what, answer_of[id], expected));
+    end
+  endtask
+
+  task automatic test_gpa_64();
+    context_t c;
+    xres_t x;
+    $display("test: 64-bit guest-page fault addresses");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_VS, 0, 1, 7);
+    c.s1mode = `GCR_MODE_SV57;
+    c.gmode = `GCR_MODE_SV57;
+    // a final fault of the walk, then an implicit one with the pte offset
+    x = '0;
+    x.status = `GCR_ST_GPF;
+    x.gpage = 47'h7fff_ffff_f123;
+    gpa_case(c, 47'h0_0000_0a01, x, "final gpa at the top of the sv57x4 range");
+    x.gpage = 47'h0000_4000_0001;
+    gpa_case(c, 47'h0_0000_0a02, x, "final gpa just above 2^50");
+    x.impl = 1'b1;
+    x.ppn = 44'h0000_0000_0ff8;
+    x.gpage = 47'h4abc_def0_1234;
+    gpa_case(c, 47'h0_0000_0a03, x, "implicit gpa above 2^58");
+    // a g-stage permission failure on a walk
+    x = ok_page(`GCR_SIZE_4K, `GCR_SIZE_4K, 0);
+    x.gperm[`GCR_GS_R] = 1'b0;
+    x.gperm[`GCR_GS_X] = 1'b0;
+    x.gpage = 47'h6000_0000_0005;
+    gpa_case(c, 47'h0_0000_0a04, x, "g-stage permission fault above 2^58");
+    // a final fault of kind g under sv48x4 reports the gpa as before
+    c = context_of(`GCR_KIND_G, 0, 1, 7);
+    x = '0;
+    x.status = `GCR_ST_GPF;
+    x.gpage = 47'h0000_0012_3456;
+    gpa_case(c, 47'h0000_0012_3456, x, "kind g gpa under sv48x4");
+  endtask
+
+  // Detach. A fence that finds an mshr busy in its context detaches it: a translation that it
+  // then takes answers the request and is not filled, and a request that it sends later
+  // goes out forced and detached. A request already offered when the fence comes keeps its
+  // payload. An l2 response marked detached is not filled by any mshr.
+  task automatic detach_one(req_t r, xres_t x, bit fence_matches, int s1_offset, int sends,
+                            logic [1:0] last_flags, bit expect_filled, string what);
+    int id;
+    int mark;
+    int due;
+    int result;
+    logic [`GCR_FENCE_W-1:0] f;
+    req_t again;
+    id = int'(r.id);
+    f = '0;
+    f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+    f[`GCR_FENCE_ASV] = 1'b1;
+    f[`GCR_FENCE_ASID] = fence_matches ? r.asid : r.asid + 16'd1;
+    // the fence address is another page: detach ignores it
+    f[`GCR_FENCE_AV] = 1'b1;
+    f[`GCR_FENCE_VPN] = r.va[58:12] ^ 47'h100;
+    world_override[page_key(r)] = x;
+    knob_walk = 100;
+    knob_delay_min = 200;
+    knob_delay_max = 200;
+    issue(r);
+    while (v_state[0] != ST_FLIGHT && v_state[1] != ST_FLIGHT) @(negedge clk);
+    mark = cycle + 2;
+    sched_fence_cycle = mark;
+    sched_fence = f;
+    wait_cycles(2);
+    due = mark + 8;
+    for (int m = 0; m < 2; m++) if (v_state[m] == ST_FLIGHT) rsp_due[m] = due;
+    knob_s1_cycle = mark + s1_offset;
+    while (cycle < due + 1) @(negedge clk);
+    knob_s1_cycle = -1;
+    knob_delay_min = 5;
+    knob_delay_max = 5;
+    wait_idle();
+    knob_walk = 50;
+    if (!grants_of.exists(id) || grants_of[id] != sends) begin
+      fail($sformatf("%s: sent %0d times, expected %0d", what, grants_of.exists(id) ? grants_of[id] : 0, sends));
+    end else if (sent_flags_of[id] != last_flags) begin
+      fail($sformatf("%s: last send forced/detached %b, expected %b", what, sent_flags_of[id], last_flags));
+    end
+    if (!answer_of.exists(id) || answer_of[id][`GCR_XRSP_FAULT]) fail($sformatf("%s: not translated", what));
+    again = r;
+    again.id = 32'(next_id++);
+    again.adue = 1'b0;
+    again.acc = `GCR_ACC_LOAD;
+    run_one(again, result);
+    if ((result == OUT_HIT) != expect_filled) begin
+      fail($sformatf("%s: page %s after the answer", what, expect_filled ? "not filled" : "filled"));
+    end
+  endtask
+
+  task automatic test_detach();
+    context_t c;
+    req_t r;
+    int id;
+    int result;
+    xres_t clean;
+    $display("test: detached mshrs and responses");
+    set_knobs_quiet();
+    flush_all();
+    world_private.delete();
+    c = context_of(`GCR_KIND_S, 0, 1, 0);
+    c.s1mode = `GCR_MODE_SV57;
+
+    // a fill that entered s1 after the mark is taken and answers, but fills nothing
+    detach_one(make_req(c, 47'h0_0001_d000, `GCR_ACC_LOAD, `GCR_PRIV_S), ok_page(0, 0, 0), 1, 1, 1, 2'b00, 0,
+               "fresh fill at a detached mshr");
+    // the same with a fence of another asid, which detaches nothing
+    detach_one(make_req(c, 47'h0_0001_d001, `GCR_ACC_LOAD, `GCR_PRIV_S), ok_page(0, 0, 0), 0, 1, 1, 2'b00, 1,
+               "fill with a fence of another context");
+    // a fill from before the mark is discarded and the request goes again forced and detached
+    detach_one(make_req(c, 47'h0_0001_d002, `GCR_ACC_LOAD, `GCR_PRIV_S), ok_page(0, 0, 0), 1, -1, 2, 2'b11, 0,
+               "re-send of a detached mshr");
+    // an update that the fresh result asks for is walked privately and still detached
+    clean = page_with(`GCR_SIZE_4K, 1, 0, 1, 1);
+    r = make_req(c, 47'h0_0001_d003, `GCR_ACC_STORE, `GCR_PRIV_S);
+    r.adue = 1'b1;
+    world_private[page_key(r)] = page_with(`GCR_SIZE_4K, 1, 1, 1, 1);
+    detach_one(r, clean, 1, 1, 2, 2'b11, 0, "a/d re-send of a detached mshr");
+    world_private.delete();
+
+    // A request offered at the fence goes out detached and forced, whether it is granted
+    // after the mark or in the mark cycle itself, and its answer is not filled.
+    for (int at_mark = 0; at_mark < 2; at_mark++) begin
+      r = make_req(c, 47'h0_0001_d004 + 47'(at_mark), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      id = int'(r.id);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_grant = 0;
+      issue(r);
+      while (v_state[0] != ST_SEND && v_state[1] != ST_SEND) @(negedge clk);
+      wait_cycles(3);
+      sched_fence_cycle = cycle + 1;
+      sched_fence = '0;
+      if (at_mark) sched_grant_cycle = cycle + 1;
+      wait_cycles(4);
+      sched_grant_cycle = -1;
+      knob_grant = 100;
+      wait_idle();
+      if (!sent_flags_of.exists(id) || sent_flags_of[id] != 2'b11) begin
+        fail($sformatf("request offered at the fence (grant at the mark %0d) not sent detached", at_mark));
+      end
+      if (!grants_of.exists(id) || grants_of[id] != 1) begin
+        fail($sformatf("request offered at the fence (grant at the mark %0d) granted more than once", at_mark));
+      end
+      run_one(make_req(c, 47'h0_0001_d004 + 47'(at_mark), `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+      if (result == OUT_HIT) fail("answer of a request offered at the fence was filled");
+    end
+
+    // a response marked detached is not filled, without a fence
+    for (int walk = 0; walk < 2; walk++) begin
+      r = make_req(c, 47'h0_0001_d010 + 47'(walk), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      knob_walk = walk ? 100 : 0;
+      knob_rsp_detach = 100;
+      run_one(r, result);
+      knob_rsp_detach = 0;
+      if (result != OUT_MISS) fail("first access to a page must miss");
+      run_one(make_req(c, r.va[58:12], `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+      if (result == OUT_HIT) fail($sformatf("detached response (walk %0d) filled", walk));
+      run_one(make_req(c, r.va[58:12], `GCR_ACC_LOAD, `GCR_PRIV_S), result);
+      if (result != OUT_HIT) fail($sformatf("response after a detached one (walk %0d) not filled", walk));
+    end
+    knob_walk = 50;
   endtask
 
   // permission and cause sweep over fresh pages
@@ -3907,7 +4339,7 @@ module tb_l1tlb #(
       c = context_of(kind, 4'(rnd(NDOMAINS)), 16'(rnd(4)), 14'(rnd(4)));
       if (kind != `GCR_KIND_S && chance(20)) c.gmode = (kind == `GCR_KIND_VS) ? 4'd0 : 4'd8;
       if (kind == `GCR_KIND_VS && chance(30)) c.s1mode = 4'd8;
-      r = make_req(c, 38'(i % 64) + 38'he000, 2'(rnd(4)), chance(50) ? `GCR_PRIV_U : `GCR_PRIV_S);
+      r = make_req(c, 47'(i % 64) + 47'he000, 2'(rnd(4)), chance(50) ? `GCR_PRIV_U : `GCR_PRIV_S);
       r.sum = chance(50);
       r.mxr = chance(50);
       r.gmxr = chance(50);
@@ -3926,7 +4358,7 @@ module tb_l1tlb #(
       x.gperm[`GCR_GS_A] = chance(95);
       if (kind == `GCR_KIND_S) x.gperm = '0;
       if (kind == `GCR_KIND_G) x.s1perm = '0;
-      x.gpage = 38'(rnd64());
+      x.gpage = 47'(rnd64());
       x.impl = chance(50);
       x.abit = x.status == `GCR_ST_GPF && x.impl && chance(40);
       x.implw = x.impl && !x.abit && chance(30);
@@ -3960,16 +4392,18 @@ module tb_l1tlb #(
       context_t c;
       req_t r;
       c = context_of(2'(rnd(3)), 4'(rnd(16)), 16'(1), 14'(1));
-      c.s1mode = (c.virt && c.s1mode == 0) ? 4'd0 : 4'(chance(70) ? (chance(50) ? 8 : 9) : rnd(16));
-      c.gmode = 4'(chance(70) ? (chance(50) ? 8 : 9) : rnd(16));
+      c.s1mode = (c.virt && c.s1mode == 0) ? 4'd0 : 4'(chance(70) ? 8 + rnd(3) : rnd(16));
+      c.gmode = 4'(chance(70) ? 8 + rnd(3) : rnd(16));
       if (chance(20)) c.s1mode = 0;
       if (chance(20)) c.gmode = 0;
-      r = make_req(c, 38'(rnd64()), 2'(rnd(4)), 2'(rnd(4)));
-      case (rnd(5))
+      r = make_req(c, 47'(rnd64()), 2'(rnd(4)), 2'(rnd(4)));
+      case (rnd(7))
         0: r.va = 64'(rnd64());
         1: r.va[63:38] = 26'(chance(50) ? 0 : -1) ^ (26'd1 << rnd(26));
         2: r.va[63:47] = 17'(chance(50) ? 0 : -1) ^ (17'd1 << rnd(17));
         3: r.va[63:41] = 23'd1 << rnd(23);
+        4: r.va[63:56] = 8'(chance(50) ? 0 : -1) ^ (8'd1 << rnd(8));
+        5: r.va[63:59] = 5'd1 << rnd(5);
         default: r.va[63:50] = 14'd1 << rnd(14);
       endcase
       world_override[page_key(r)] = ok_page(0, 0, 0);
@@ -3983,23 +4417,25 @@ module tb_l1tlb #(
       c = context_of(k == 2 ? `GCR_KIND_G : `GCR_KIND_S, 0, 1, 1);
       c.s1mode = (k == 0) ? 4'd8 : 4'd0;
       c.gmode = 4'd0;
-      r = make_req(c, 38'(rnd64()), 2'(rnd(4)), k == 0 ? `GCR_PRIV_M : `GCR_PRIV_S);
+      r = make_req(c, 47'(rnd64()), 2'(rnd(4)), k == 0 ? `GCR_PRIV_M : `GCR_PRIV_S);
       r.va = rnd64();
       issue(r);
     end
     // the first address past each mode's range and the last one inside it
-    for (int mode = 0; mode < 4; mode++) begin
+    for (int mode = 0; mode < 6; mode++) begin
       for (int in_range = 0; in_range < 2; in_range++) begin
         context_t c;
         req_t r;
         int top;
-        c = context_of(mode < 2 ? `GCR_KIND_S : `GCR_KIND_G, 0, 1, 1);
-        if (mode < 2) c.s1mode = (mode == 0) ? 4'd8 : 4'd9;
-        else c.gmode = (mode == 2) ? 4'd8 : 4'd9;
-        top = (mode == 0) ? 38 : ((mode == 1) ? 47 : ((mode == 2) ? 41 : 50));
+        int tops[6];
+        tops = '{38, 47, 56, 41, 50, 59};
+        c = context_of(mode < 3 ? `GCR_KIND_S : `GCR_KIND_G, 0, 1, 1);
+        if (mode < 3) c.s1mode = 4'(8 + mode);
+        else c.gmode = 4'(8 + mode - 3);
+        top = tops[mode];
         r = make_req(c, '0, `GCR_ACC_LOAD, `GCR_PRIV_S);
         r.va = in_range ? (64'd1 << top) - 64'h1000 : (64'd1 << top);
-        if (mode < 2 && in_range) r.va = ~r.va & ~64'hfff;
+        if (mode < 3 && in_range) r.va = ~r.va & ~64'hfff;
         world_override[page_key(r)] = ok_page(0, 0, 0);
         issue(r);
       end
@@ -4046,6 +4482,7 @@ module tb_l1tlb #(
       knob_delay_min = 1 + rnd(5);
       knob_delay_max = knob_delay_min + rnd(30);
       knob_walk = rnd(101);
+      knob_rsp_detach = chance(30) ? rnd(10) : 0;
       knob_fence_rate = chance(30) ? 20 : rnd(6);
       // a/d enables in about half of the phases, with private walks that update or retry
       knob_enables = chance(50) ? 0 : 20 + rnd(81);
@@ -4111,7 +4548,7 @@ module tb_l1tlb #(
     require(cov_replace > 0, "replacement");
     require(cov_held_full > 0, "outstanding and held at the limit");
     require(cov_third_blocked > 0, "third miss held back");
-    for (int k = 0; k < 4; k++) require(cov_address[k] > 0, $sformatf("address fault kind %0d", k));
+    for (int k = 0; k < 6; k++) require(cov_address[k] > 0, $sformatf("address fault kind %0d", k));
     for (int k = 0; k < 3; k++) require(cov_bare[k] > 0, $sformatf("bare kind %0d", k));
     require(cov_global_kept > 0, "global entry kept by an asid fence");
     require(cov_global_removed > 0, "global entry removed by a wide fence");
@@ -4149,6 +4586,13 @@ module tb_l1tlb #(
     require(cov_implw > 0, "implicit-write guest-page fault");
     require(cov_private_on_miss > 0, "private-on-miss request");
     require(cov_nru_same_cycle > 0, "hit and fill of one domain in one cycle with two unmarked entries");
+    require(cov_hit_256t > 0, "hit on a 256 TiB entry");
+    require(cov_gpa_high > 0, "guest-page fault with a gpa at or above 2^50");
+    require(cov_detach_sent > 0, "request sent detached");
+    require(cov_detach_rose > 0, "request waiting at its mark turned detached");
+    require(cov_detach_grant_at_mark > 0, "request granted in the cycle of its mark sent detached");
+    require(cov_detach_unfilled > 0, "translation taken by a detached mshr and not filled");
+    require(cov_rsp_detach_unfilled > 0, "detached response taken and not filled");
   endfunction
 
   initial begin
@@ -4201,7 +4645,7 @@ module tb_l1tlb #(
       context_t c;
       c = context_of(`GCR_KIND_S, 0, 1, 0);
       c.s1mode = 0;
-      req_q.push_back(make_req(c, 38'h1, `GCR_ACC_LOAD, `GCR_PRIV_S));
+      req_q.push_back(make_req(c, 47'h1, `GCR_ACC_LOAD, `GCR_PRIV_S));
     end
     wait_idle();
 
@@ -4225,6 +4669,10 @@ module tb_l1tlb #(
     test_gmxr_history();
     test_napot();
     test_napot_recent_use();
+    test_sv57_ranges();
+    test_256t();
+    test_gpa_64();
+    test_detach();
     test_constant_time();
     test_fence_progress();
     test_permissions(1200);
