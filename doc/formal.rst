@@ -17,7 +17,7 @@ neighbour, and a comment beside each assumption names the rule. Parts of a
 unit that a property does not depend on may be left free (their outputs take
 any value in every cycle), which only adds behaviour. Run times are wall-clock
 seconds per job as ``make -j2 formal`` reported them, two jobs at a time on a
-shared machine, in a run of all twelve jobs that took 297 seconds. In that run
+shared machine, in a run of all twelve jobs of release 1.2 that took 297 seconds; the ``miss_detach`` time is from its first run alone. In that run
 ``walk_ad`` failed on the fault described under Hardware A/D update, and its time
 is from the later run of every job inside the full CI targets, where all twelve
 passed.
@@ -155,7 +155,7 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - bounded, depth 28 (abc bmc3)
      - 12
      - pass
-   * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page, kind, ASID, VMID, domain, G-stage MXR) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
+   * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page and whole context: kind, ASID, VMID, domain, G-stage MXR, both modes and both root PPNs) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
      - banks 0 and 1 of ``gcr_l2mt`` with traffic, banks 2 and 3 empty, ``gcr_walloc`` with ``NWALKERS`` 2; ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2
      - k-induction, depth 2 (smtbmc)
@@ -172,6 +172,12 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - as above
      - (same job)
      - (same job)
+     - pass
+   * - A detached miss-table entry joins nothing and is joined by nothing: a miss that is detached (by its request's detach flag or by a matching fence in its cycle) never joins, no miss joins an entry already detached, a fence detaches every queued or walking entry whose context it matches and the mark stays until the entry is freed, and a detached queued entry's walk request carries the detach flag
+     - ``miss_detach``
+     - ``gcr_l2mt`` of one bank with ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2; misses, fills and fence broadcasts free
+     - bounded, depth 12 (smtbmc)
+     - 260
      - pass
    * - The output queue gives every entry to the arb in push order, with its own response and only the waiters not yet answered, and pops it when the last waiter is answered
      - ``l2oq``
@@ -209,10 +215,15 @@ finished walk waits for its fill, and at most one fill enters the banks in a
 cycle. An MSHR has one miss outstanding, a miss and a fill never meet in S3 of
 one bank, and the bank of a miss is a function of its context under one key,
 so a rekey, whose old and new index may place one page in two banks, is not
-covered. Contexts vary in two page bits, one ASID bit and one domain bit, the
-other context bits being zero. A miss may be private, and its access type
+covered. Contexts vary in two page bits, one ASID bit, one domain bit and one
+root bit, the other context bits being zero. A miss may be private, and its access type
 stands for the other access fields, which the entry keeps and the walk request
 carries.
+
+The detach check is bounded at depth 12, enough for a miss to allocate, be
+detached by a fence while queued or walking and meet later misses of its own
+context. A copy of the miss table that lets a miss join a detached entry fails
+it at step 4.
 
 The completion bound is a bounded proof. Depth 28 covers every fence accepted
 in the first six cycles after reset, with both cores fencing and every type

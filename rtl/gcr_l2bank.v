@@ -22,6 +22,7 @@ module gcr_l2bank #(
     input  wire                     fill_valid,
     input  wire [`GCR_MENTRY_W-1:0] fill_entry,
     input  wire [  `GCR_XRES_W-1:0] fill_xres,
+    input  wire                     fill_detach,
 
     // output queue head
     output wire                    m_out_valid,
@@ -71,7 +72,8 @@ module gcr_l2bank #(
     input wire                flush_domain_valid,
     input wire [NDOMAINS-1:0] flush_domains,
 
-    // fence broadcast, for the one-cycle clears by kind, fractured and napot flags and domain
+    // fence broadcast, for the one-cycle clears by kind, fractured and napot flags and domain,
+    // and for detaching the lookups and miss entries of the contexts it matches
     input wire                    flush_fence_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`GCR_FENCE_W-1:0] flush_fence,
@@ -191,6 +193,7 @@ module gcr_l2bank #(
   wire [MISS_ENTRIES-1:0] mt_ct;
   wire [MISS_ENTRIES*PACC_W-1:0] mt_pacc;
   wire [MISS_ENTRIES*WAITERS-1:0] mt_waiters;
+  wire [MISS_ENTRIES-1:0] mt_detached;
   wire mt_lapse;
 
   // output queue
@@ -216,6 +219,7 @@ module gcr_l2bank #(
   reg s2_ct_reg;
   reg [`GCR_SRC_W-1:0] s2_src_reg;
   reg [PACC_W-1:0] s2_pacc_reg;
+  reg s2_detach_reg;
   reg [MENTRY_W-1:0] s2_entry_reg;
   reg [XRES_W-1:0] s2_xres_reg;
   reg s2_killed_reg;
@@ -231,6 +235,7 @@ module gcr_l2bank #(
   reg s3_ct_reg;
   reg [`GCR_SRC_W-1:0] s3_src_reg;
   reg [PACC_W-1:0] s3_pacc_reg;
+  reg s3_detach_reg;
   reg [MENTRY_W-1:0] s3_entry_reg;
   reg [XRES_W-1:0] s3_xres_reg;
   reg s3_hit_reg;
@@ -299,6 +304,56 @@ module gcr_l2bank #(
   wire [SET_W-1:0] s1_set = mop_issue ? mop_set : (fill_issue ? fill_set : req_set[SET_W-1:0]);
   wire [DOM_W-1:0] s1_domain = s1_ctx[`GCR_CTX_DOM];
 
+  // detach: a re-send that asks for it, or a lookup of a context the fence of this cycle
+  // matches, one check in each stage
+  wire [2:0] stage_fenced;
+  wire [CTX_W*3-1:0] stage_ctx = {s3_ctx_reg, s2_ctx_reg, req_ctx};
+
+  genvar st;
+  generate
+    for (st = 0; st < 3; st = st + 1) begin : g_stage_fence
+      // the match ignores the address and the walk roots
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CTX_W-1:0] ctx = stage_ctx[st*CTX_W+:CTX_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire match;
+
+      gcr_walk_fctx #(
+          .TAG_W(DOM_W)
+      ) u_fctx (
+          .fence_type       (flush_fence[`GCR_FENCE_TYPE]),
+          .fence_asid_valid (flush_fence[`GCR_FENCE_ASV]),
+          .fence_asid       (flush_fence[`GCR_FENCE_ASID]),
+          .fence_vmid_valid (flush_fence[`GCR_FENCE_VMV]),
+          .fence_vmid       (flush_fence[`GCR_FENCE_VMID]),
+          .fence_domain     (flush_fence[`GCR_FENCE_DOM]),
+          .fence_domain_only(flush_fence[`GCR_FENCE_DONLY]),
+          .kind             (ctx[`GCR_CTX_KIND]),
+          .asid             (ctx[`GCR_CTX_ASID]),
+          .vmid             (ctx[`GCR_CTX_VMID]),
+          .domain           (ctx[`GCR_CTX_DOM]),
+          .is_global        (1'b0),
+          .match            (match)
+      );
+
+      assign stage_fenced[st] = flush_fence_valid && match;
+    end
+  endgenerate
+
+  // A request that a fence finds waiting at the input issues detached.
+  reg input_detach_reg;
+
+  always @(posedge clk) begin
+    if (rst || lookup_issue) begin
+      input_detach_reg <= 1'b0;
+    end else if (s_req_valid && stage_fenced[0]) begin
+      input_detach_reg <= 1'b1;
+    end
+  end
+
+  wire [PACC_W-1:0] req_pacc = s_req[`GCR_L2REQ_PACC];
+  wire s1_detach = req_pacc[`GCR_PACC_DETACH] || stage_fenced[0] || input_detach_reg;
+
   assign sp_cmp_valid  = lookup_issue;
   assign sp_cmp_vpn    = req_ctx[`GCR_CTX_VPN];
   assign sp_cmp_kind   = req_ctx[`GCR_CTX_KIND];
@@ -324,7 +379,8 @@ module gcr_l2bank #(
       s2_forced_reg <= s_req[`GCR_L2REQ_FORCED];
       s2_ct_reg     <= s_req[`GCR_L2REQ_CT];
       s2_src_reg    <= s_req[`GCR_L2REQ_SRC];
-      s2_pacc_reg   <= s_req[`GCR_L2REQ_PACC];
+      s2_pacc_reg   <= req_pacc;
+      s2_detach_reg <= fill_valid ? fill_detach : s1_detach;
       s2_entry_reg  <= fill_entry;
       s2_xres_reg   <= fill_xres;
       s2_killed_reg <= flush_all[s1_domain];
@@ -510,6 +566,7 @@ module gcr_l2bank #(
       s3_ct_reg           <= s2_ct_reg;
       s3_src_reg          <= s2_src_reg;
       s3_pacc_reg         <= s2_pacc_reg;
+      s3_detach_reg       <= s2_detach_reg || ((s2_op_reg == OP_LOOKUP) && stage_fenced[1]);
       s3_entry_reg        <= s2_entry_reg;
       s3_xres_reg         <= s2_fill ? s2_xres_reg : s2_hit_xres;
       s3_hit_reg          <= s2_set_hit || s2_sp_hit;
@@ -540,10 +597,23 @@ module gcr_l2bank #(
   wire [INDEX_W-1:0] s3_index = {{(INDEX_W - SET_W) {1'b0}}, s3_set_reg} * WAYS_COUNT +
       {{(INDEX_W - WAY_W) {1'b0}}, s3_way_reg};
   wire s3_hit_valid = !s3_set_hit_reg || s3_ways_valid_reg[s3_way_reg];
-  wire lookup_hit = s3_lookup && s3_hit_reg && s3_hit_valid && !s3_forced_reg && s3_keyed;
+  wire s3_resend = s3_pacc_reg[`GCR_PACC_DETACH];
+  wire lookup_hit = s3_lookup && s3_hit_reg && s3_hit_valid && !s3_forced_reg && !s3_resend &&
+      s3_keyed;
   wire lookup_miss = s3_lookup && !lookup_hit;
 
   assign mt_miss_valid = lookup_miss;
+
+  // a lookup detached in s1 or s2 goes to the miss table as a detached miss, and one the
+  // fence meets in s3 as a fenced miss
+  reg [PACC_W-1:0] s3_miss_pacc;
+
+  always @* begin
+    s3_miss_pacc = s3_pacc_reg;
+    s3_miss_pacc[`GCR_PACC_DETACH] = s3_detach_reg;
+  end
+
+  wire s3_lookup_detach = s3_detach_reg || stage_fenced[2];
 
   // fill: the walk result is written when it is a translation that is still
   // current and has a place, unless a private walk gave up its update; its
@@ -556,8 +626,10 @@ module gcr_l2bank #(
   wire fill_fenced;
   wire fill_live = !s3_killed_reg && !flush_all[s3_domain] && !fill_fenced;
   wire fill_unused;
+  // a detached walk answers its waiters and fills nothing
+  wire fill_detached = s3_detach_reg || mt_detached[s3_entry_reg];
   wire fill_cacheable = s3_fill && fill_ok && !fill_retry && !fill_unused && fill_current &&
-      fill_live;
+      fill_live && !fill_detached;
   wire set_write = fill_cacheable && !fill_super && (s3_in_place_reg || s3_victim_valid_reg);
 
   assign mt_free_valid = s3_fill;
@@ -775,7 +847,8 @@ module gcr_l2bank #(
       .miss_set      (s3_set_reg),
       .miss_ct       (s3_ct_reg),
       .miss_src      (s3_src_reg),
-      .miss_pacc     (s3_pacc_reg),
+      .miss_pacc     (s3_miss_pacc),
+      .miss_fenced   (stage_fenced[2]),
       .miss_joined   (mt_joined),
       .miss_allocated(mt_allocated),
       .miss_retry    (mt_retry),
@@ -783,6 +856,8 @@ module gcr_l2bank #(
       .free_entry    (s3_entry_reg),
       .grant_valid   (walk_grant_valid),
       .grant_entry   (walk_grant_entry),
+      .fence_valid   (flush_fence_valid),
+      .fence         (flush_fence),
       .entry_queued  (mt_queued),
       .entry_walking (mt_walking),
       .entry_ctx     (mt_ctx),
@@ -791,6 +866,7 @@ module gcr_l2bank #(
       .entry_ct      (mt_ct),
       .entry_pacc    (mt_pacc),
       .entry_waiters (mt_waiters),
+      .entry_detached(mt_detached),
       .wake_valid    (m_wake_valid),
       .wake_domain   (m_wake_domain),
       .lapse_valid   (mt_lapse)
@@ -807,13 +883,16 @@ module gcr_l2bank #(
   always @* begin
     s3_rsp = {RSP_W{1'b0}};
     if (s3_fill) begin
-      s3_rsp[`GCR_L2RSP_XRES]  = s3_xres_reg;
-      s3_rsp[`GCR_L2RSP_WALK]  = 1'b1;
-      s3_rsp[`GCR_L2RSP_EPOCH] = s3_epoch_reg;
+      s3_rsp[`GCR_L2RSP_XRES]   = s3_xres_reg;
+      s3_rsp[`GCR_L2RSP_WALK]   = 1'b1;
+      s3_rsp[`GCR_L2RSP_EPOCH]  = s3_epoch_reg;
+      s3_rsp[`GCR_L2RSP_DETACH] = fill_detached;
     end else if (lookup_hit) begin
-      s3_rsp[`GCR_L2RSP_XRES] = s3_xres_reg;
+      s3_rsp[`GCR_L2RSP_XRES]   = s3_xres_reg;
+      s3_rsp[`GCR_L2RSP_DETACH] = s3_lookup_detach;
     end else begin
-      s3_rsp[`GCR_L2RSP_RETRY] = 1'b1;
+      s3_rsp[`GCR_L2RSP_RETRY]  = 1'b1;
+      s3_rsp[`GCR_L2RSP_DETACH] = s3_lookup_detach;
     end
   end
 

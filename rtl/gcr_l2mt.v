@@ -17,6 +17,9 @@ module gcr_l2mt #(
     input  wire                     miss_ct,
     input  wire [   `GCR_SRC_W-1:0] miss_src,
     input  wire [  `GCR_PACC_W-1:0] miss_pacc,
+    // the fence of this cycle matches the miss, which then joins nothing and starts a
+    // detached entry
+    input  wire                     miss_fenced,
     output wire                     miss_joined,
     output wire                     miss_allocated,
     output wire                     miss_retry,
@@ -29,6 +32,13 @@ module gcr_l2mt #(
     input wire                     grant_valid,
     input wire [`GCR_MENTRY_W-1:0] grant_entry,
 
+    // fence broadcast, detaching the entries of the contexts it matches; the address is not
+    // part of the match
+    input wire                    fence_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_FENCE_W-1:0] fence,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // entry contents
     output wire [              `GCR_MISS_ENTRIES-1:0] entry_queued,
     output wire [              `GCR_MISS_ENTRIES-1:0] entry_walking,
@@ -38,6 +48,7 @@ module gcr_l2mt #(
     output wire [              `GCR_MISS_ENTRIES-1:0] entry_ct,
     output wire [  `GCR_MISS_ENTRIES*`GCR_PACC_W-1:0] entry_pacc,
     output wire [     `GCR_MISS_ENTRIES*4*NCORES-1:0] entry_waiters,
+    output wire [              `GCR_MISS_ENTRIES-1:0] entry_detached,
 
     // wake-up of the domain that got a reserved entry
     output wire                  wake_valid,
@@ -67,6 +78,8 @@ module gcr_l2mt #(
   reg  [ENTRIES*KEYGEN_W-1:0] keygen_reg;
   reg  [   ENTRIES*SET_W-1:0] set_reg;
   reg  [  ENTRIES*PACC_W-1:0] pacc_reg;
+  reg  [         ENTRIES-1:0] detached_reg;
+  reg  [         ENTRIES-1:0] detached_next;
   reg  [         ENTRIES-1:0] ct_reg;
   reg  [         ENTRIES-1:0] ct_next;
   reg  [ ENTRIES*WAITERS-1:0] waiters_reg;
@@ -94,6 +107,7 @@ module gcr_l2mt #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           TAG_W-1:0] miss_tag = miss_domain[TAG_W-1:0];
   wire                        miss_private = miss_pacc[`GCR_PACC_PRIVATE];
+  wire                        miss_detached = miss_pacc[`GCR_PACC_DETACH];
 
   // entry state decode
   wire [         ENTRIES-1:0] free_hot;
@@ -105,16 +119,19 @@ module gcr_l2mt #(
   wire [         ENTRIES-1:0] own_hot;
   wire [         ENTRIES-1:0] passing_hot;
   wire [         ENTRIES-1:0] private_hot;
+  wire [         ENTRIES-1:0] fenced_hot;
 
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
       wire [STATE_W-1:0] state = state_reg[e*STATE_W+:STATE_W];
-      // the roots and modes are not part of the match
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [  CTX_W-1:0] ctx = ctx_reg[e*CTX_W+:CTX_W];
+      // only the private flag takes part in the match
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [ PACC_W-1:0] pacc = pacc_reg[e*PACC_W+:PACC_W];
+      wire [  DOM_W-1:0] domain = ctx[`GCR_CTX_DOM];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire               fence_match;
 
       assign free_hot[e] = (state == ST_FREE);
       assign queued_hot[e] = (state == ST_QUEUED);
@@ -122,15 +139,31 @@ module gcr_l2mt #(
       assign reserved_hot[e] = (state == ST_RESERVED);
       assign private_hot[e] = pacc[`GCR_PACC_PRIVATE];
 
-      // same walk: vpn, kind, asid, vmid, domain and g-stage mxr, and a private walk is
-      // shared with no other miss
+      // same walk: the whole context, modes and roots included; private and detached
+      // walks are shared with no other miss
       assign match_hot[e] = (queued_hot[e] || walking_hot[e]) && !private_hot[e] &&
-          (ctx[`GCR_CTX_VPN] == miss_ctx[`GCR_CTX_VPN]) &&
-          (ctx[`GCR_CTX_KIND] == miss_ctx[`GCR_CTX_KIND]) &&
-          (ctx[`GCR_CTX_ASID] == miss_ctx[`GCR_CTX_ASID]) &&
-          (ctx[`GCR_CTX_VMID] == miss_ctx[`GCR_CTX_VMID]) &&
-          (ctx[`GCR_CTX_DOM] == miss_ctx[`GCR_CTX_DOM]) &&
-          (ctx[`GCR_CTX_GMXR] == miss_ctx[`GCR_CTX_GMXR]);
+          !detached_reg[e] && (ctx == miss_ctx);
+
+      // a fence detaches the live entries of every context it matches, whatever the address
+      gcr_walk_fctx #(
+          .TAG_W(TAG_W)
+      ) u_fence (
+          .fence_type       (fence[`GCR_FENCE_TYPE]),
+          .fence_asid_valid (fence[`GCR_FENCE_ASV]),
+          .fence_asid       (fence[`GCR_FENCE_ASID]),
+          .fence_vmid_valid (fence[`GCR_FENCE_VMV]),
+          .fence_vmid       (fence[`GCR_FENCE_VMID]),
+          .fence_domain     (fence[`GCR_FENCE_DOM]),
+          .fence_domain_only(fence[`GCR_FENCE_DONLY]),
+          .kind             (ctx[`GCR_CTX_KIND]),
+          .asid             (ctx[`GCR_CTX_ASID]),
+          .vmid             (ctx[`GCR_CTX_VMID]),
+          .domain           (domain[TAG_W-1:0]),
+          .is_global        (1'b0),
+          .match            (fence_match)
+      );
+
+      assign fenced_hot[e] = fence_valid && fence_match && (queued_hot[e] || walking_hot[e]);
 
       assign mine_hot[e] = reserved_hot[e] && (owner_reg[e*TAG_W+:TAG_W] == miss_tag);
 
@@ -147,7 +180,7 @@ module gcr_l2mt #(
   wire [ENTRIES-1:0] own_first = own_hot & (~own_hot + 1'b1);
   wire [ENTRIES-1:0] free_first = free_hot & (~free_hot + 1'b1);
   wire [ENTRIES-1:0] alloc_hot = (|own_hot) ? own_first : free_first;
-  wire               matched = (|match_hot) && !miss_private;
+  wire               matched = (|match_hot) && !miss_private && !miss_detached && !miss_fenced;
   wire               can_alloc;
 
   assign miss_joined = miss_valid && matched;
@@ -301,12 +334,13 @@ module gcr_l2mt #(
   integer u;
 
   always @* begin
-    state_next   = state_reg;
-    ct_next      = ct_reg;
-    waiters_next = waiters_reg;
-    owner_next   = owner_reg;
-    holder_next  = holder_reg;
-    pass_next    = passing_hot & ~event_hot;
+    state_next    = state_reg;
+    ct_next       = ct_reg;
+    waiters_next  = waiters_reg;
+    owner_next    = owner_reg;
+    holder_next   = holder_reg;
+    pass_next     = passing_hot & ~event_hot;
+    detached_next = detached_reg | fenced_hot;
 
     for (n = 0; n < ENTRIES; n = n + 1) begin
       if (grant_hot[n] && queued_hot[n]) begin
@@ -334,6 +368,7 @@ module gcr_l2mt #(
         state_next[n*STATE_W+:STATE_W] = ST_QUEUED;
         ct_next[n] = miss_ct;
         waiters_next[n*WAITERS+:WAITERS] = src_hot;
+        detached_next[n] = miss_detached || miss_fenced;
       end
     end
   end
@@ -343,6 +378,7 @@ module gcr_l2mt #(
       state_reg       <= {ENTRIES * STATE_W{1'b0}};
       ct_reg          <= {ENTRIES{1'b0}};
       waiters_reg     <= {ENTRIES * WAITERS{1'b0}};
+      detached_reg    <= {ENTRIES{1'b0}};
       owner_reg       <= {ENTRIES * TAG_W{1'b0}};
       turn_reg        <= {NDOMAINS{1'b1}};
       wake_valid_reg  <= 1'b0;
@@ -351,6 +387,7 @@ module gcr_l2mt #(
       state_reg      <= state_next;
       ct_reg         <= ct_next;
       waiters_reg    <= waiters_next;
+      detached_reg   <= detached_next;
       owner_reg      <= owner_next;
       wake_valid_reg <= reserve;
       if (reserve) begin
@@ -388,7 +425,16 @@ module gcr_l2mt #(
   end
 
   // walk context of a new entry
+  // A detached entry asks for a detached walk, also after its grant: the allocator reads
+  // the flag as it presents the request, so a walker that takes it after the fence inserts
+  // nothing into the walk caches. The fill of a detached entry is held back here either way.
+  reg [PACC_W-1:0] new_pacc;
   integer m;
+
+  always @* begin
+    new_pacc = miss_pacc;
+    new_pacc[`GCR_PACC_DETACH] = miss_detached || miss_fenced;
+  end
 
   always @(posedge clk) begin
     for (m = 0; m < ENTRIES; m = m + 1) begin
@@ -396,21 +442,24 @@ module gcr_l2mt #(
         ctx_reg[m*CTX_W+:CTX_W]          <= miss_ctx;
         keygen_reg[m*KEYGEN_W+:KEYGEN_W] <= miss_keygen;
         set_reg[m*SET_W+:SET_W]          <= miss_set;
-        pacc_reg[m*PACC_W+:PACC_W]       <= miss_pacc;
+        pacc_reg[m*PACC_W+:PACC_W]       <= new_pacc;
+      end else if (fenced_hot[m] && (queued_hot[m] || walking_hot[m])) begin
+        pacc_reg[m*PACC_W+`GCR_PACC_DETACH] <= 1'b1;
       end
     end
   end
 
-  assign entry_queued  = queued_hot;
-  assign entry_walking = walking_hot;
-  assign entry_ctx     = ctx_reg;
-  assign entry_keygen  = keygen_reg;
-  assign entry_set     = set_reg;
-  assign entry_ct      = ct_reg;
-  assign entry_pacc    = pacc_reg;
-  assign entry_waiters = waiters_reg;
-  assign wake_valid    = wake_valid_reg;
-  assign wake_domain   = wake_domain_reg;
-  assign lapse_valid   = lapse_fire;
+  assign entry_queued   = queued_hot;
+  assign entry_walking  = walking_hot;
+  assign entry_ctx      = ctx_reg;
+  assign entry_keygen   = keygen_reg;
+  assign entry_set      = set_reg;
+  assign entry_ct       = ct_reg;
+  assign entry_pacc     = pacc_reg;
+  assign entry_waiters  = waiters_reg;
+  assign entry_detached = detached_reg;
+  assign wake_valid     = wake_valid_reg;
+  assign wake_domain    = wake_domain_reg;
+  assign lapse_valid    = lapse_fire;
 
 endmodule

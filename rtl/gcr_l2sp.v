@@ -52,6 +52,7 @@ module gcr_l2sp #(
   localparam VPN_2M_LSB = 9;
   localparam VPN_1G_LSB = 18;
   localparam VPN_512G_LSB = 27;
+  localparam VPN_256T_LSB = 36;
 
   // one-hot of the lowest set bit, through a log-depth prefix or
   function [SP_ENTRIES-1:0] lowest_set;
@@ -188,8 +189,11 @@ module gcr_l2sp #(
 
       // overlap with the write, VPN under the larger of the two sizes
       wire [`GCR_SIZE_W-1:0] larger = (size > wr_size) ? size : wr_size;
-      wire wr_vpn_same = (vpn[`GCR_VPN_W-1:VPN_512G_LSB] == wr_vpn[`GCR_VPN_W-1:VPN_512G_LSB]) &&
-          (larger == `GCR_SIZE_512G || vpn[VPN_512G_LSB-1:VPN_1G_LSB] == wr_vpn[VPN_512G_LSB-1:VPN_1G_LSB]) &&
+      wire wr_vpn_same = (vpn[`GCR_VPN_W-1:VPN_256T_LSB] == wr_vpn[`GCR_VPN_W-1:VPN_256T_LSB]) &&
+          (larger >= `GCR_SIZE_256T ||
+           vpn[VPN_256T_LSB-1:VPN_512G_LSB] == wr_vpn[VPN_256T_LSB-1:VPN_512G_LSB]) &&
+          (larger >= `GCR_SIZE_512G ||
+           vpn[VPN_512G_LSB-1:VPN_1G_LSB] == wr_vpn[VPN_512G_LSB-1:VPN_1G_LSB]) &&
           (larger >= `GCR_SIZE_1G || vpn[VPN_1G_LSB-1:VPN_2M_LSB] == wr_vpn[VPN_1G_LSB-1:VPN_2M_LSB]) &&
           (larger != `GCR_SIZE_4K || vpn[VPN_2M_LSB-1:0] == wr_vpn[VPN_2M_LSB-1:0]);
 
@@ -209,8 +213,11 @@ module gcr_l2sp #(
         wire [`GCR_VMID_W-1:0] key_vmid = cmp_vmid[b*`GCR_VMID_W+:`GCR_VMID_W];
         wire [`GCR_DOM_W-1:0] key_domain = cmp_domain[b*`GCR_DOM_W+:`GCR_DOM_W];
 
-        wire vpn_same = (vpn[`GCR_VPN_W-1:VPN_512G_LSB] == key_vpn[`GCR_VPN_W-1:VPN_512G_LSB]) &&
-            (size == `GCR_SIZE_512G || vpn[VPN_512G_LSB-1:VPN_1G_LSB] == key_vpn[VPN_512G_LSB-1:VPN_1G_LSB]) &&
+        wire vpn_same = (vpn[`GCR_VPN_W-1:VPN_256T_LSB] == key_vpn[`GCR_VPN_W-1:VPN_256T_LSB]) &&
+            (size >= `GCR_SIZE_256T ||
+             vpn[VPN_256T_LSB-1:VPN_512G_LSB] == key_vpn[VPN_256T_LSB-1:VPN_512G_LSB]) &&
+            (size >= `GCR_SIZE_512G ||
+             vpn[VPN_512G_LSB-1:VPN_1G_LSB] == key_vpn[VPN_512G_LSB-1:VPN_1G_LSB]) &&
             (size >= `GCR_SIZE_1G || vpn[VPN_1G_LSB-1:VPN_2M_LSB] == key_vpn[VPN_1G_LSB-1:VPN_2M_LSB]) &&
             (size != `GCR_SIZE_4K || vpn[VPN_2M_LSB-1:0] == key_vpn[VPN_2M_LSB-1:0]);
 

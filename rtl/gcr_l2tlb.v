@@ -85,6 +85,7 @@ module gcr_l2tlb #(
   wire [NWALKERS-1:0] fill_req;
   wire [NWALKERS*MENTRY_W-1:0] wres_entry;
   wire [NWALKERS*XRES_W-1:0] wres_xres;
+  wire [NWALKERS-1:0] wres_detach;
 
   genvar w;
   generate
@@ -96,6 +97,7 @@ module gcr_l2tlb #(
       assign fill_req[w] = s_wres_valid[w] && fill_ready[bank];
       assign wres_entry[w*MENTRY_W+:MENTRY_W] = wres[`GCR_WRES_ENTRY];
       assign wres_xres[w*XRES_W+:XRES_W] = wres[`GCR_WRES_XRES];
+      assign wres_detach[w] = wres[`GCR_WRES_DETACH];
     end
   endgenerate
 
@@ -123,16 +125,19 @@ module gcr_l2tlb #(
   reg [BANKS-1:0] fill_valid;
   reg [MENTRY_W-1:0] fill_entry;
   reg [XRES_W-1:0] fill_xres;
+  reg fill_detach;
   integer f;
 
   always @* begin
-    fill_valid = {BANKS{1'b0}};
-    fill_entry = {MENTRY_W{1'b0}};
-    fill_xres  = {XRES_W{1'b0}};
+    fill_valid  = {BANKS{1'b0}};
+    fill_entry  = {MENTRY_W{1'b0}};
+    fill_xres   = {XRES_W{1'b0}};
+    fill_detach = 1'b0;
     for (f = 0; f < NWALKERS; f = f + 1) begin
-      fill_valid = fill_valid | ({BANKS{fill_grant[f]}} & wres_bank_hot[f*BANKS+:BANKS]);
-      fill_entry = fill_entry | ({MENTRY_W{fill_grant[f]}} & wres_entry[f*MENTRY_W+:MENTRY_W]);
-      fill_xres  = fill_xres | ({XRES_W{fill_grant[f]}} & wres_xres[f*XRES_W+:XRES_W]);
+      fill_valid  = fill_valid | ({BANKS{fill_grant[f]}} & wres_bank_hot[f*BANKS+:BANKS]);
+      fill_entry  = fill_entry | ({MENTRY_W{fill_grant[f]}} & wres_entry[f*MENTRY_W+:MENTRY_W]);
+      fill_xres   = fill_xres | ({XRES_W{fill_grant[f]}} & wres_xres[f*XRES_W+:XRES_W]);
+      fill_detach = fill_detach | (fill_grant[f] && wres_detach[f]);
     end
   end
 
@@ -200,6 +205,7 @@ module gcr_l2tlb #(
           .fill_valid        (fill_valid[b]),
           .fill_entry        (fill_entry),
           .fill_xres         (fill_xres),
+          .fill_detach       (fill_detach),
           .m_out_valid       (m_out_valid[b]),
           .m_out_rsp         (m_out_rsp[b*RSP_W+:RSP_W]),
           .m_out_waiters     (m_out_waiters[b*WAITERS+:WAITERS]),

@@ -18,14 +18,17 @@ module gcr_sdn_match (
   localparam VPN_2M_LSB = 9;
   localparam VPN_1G_LSB = 18;
   localparam VPN_512G_LSB = 27;
+  localparam VPN_256T_LSB = 36;
 
   function covers;
     input [`GCR_VPN_W-1:0] page;
     input [`GCR_VPN_W-1:0] address;
     input [`GCR_SIZE_W-1:0] page_size;
     begin
-      covers = (page[`GCR_VPN_W-1:VPN_512G_LSB] == address[`GCR_VPN_W-1:VPN_512G_LSB]) &&
-          (page_size == `GCR_SIZE_512G ||
+      covers = (page[`GCR_VPN_W-1:VPN_256T_LSB] == address[`GCR_VPN_W-1:VPN_256T_LSB]) &&
+          (page_size >= `GCR_SIZE_256T ||
+           page[VPN_256T_LSB-1:VPN_512G_LSB] == address[VPN_256T_LSB-1:VPN_512G_LSB]) &&
+          (page_size >= `GCR_SIZE_512G ||
            page[VPN_512G_LSB-1:VPN_1G_LSB] == address[VPN_512G_LSB-1:VPN_1G_LSB]) &&
           (page_size >= `GCR_SIZE_1G ||
            page[VPN_1G_LSB-1:VPN_2M_LSB] == address[VPN_1G_LSB-1:VPN_2M_LSB]) &&

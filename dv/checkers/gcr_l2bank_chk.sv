@@ -79,7 +79,19 @@ module gcr_l2bank_chk #(
     input logic [         `GCR_MISS_ENTRIES*2-1:0] entry_state,
     input logic [     `GCR_MISS_ENTRIES*TAG_W-1:0] entry_owner,
     input logic [`GCR_MISS_ENTRIES*`GCR_SRC_W-1:0] entry_holder,
-    input logic                                    sources_recorded
+    input logic                                    sources_recorded,
+
+    // detach: fence broadcast, re-sends, detached walk results and entries
+    input logic                                    flush_fence_valid,
+    input logic [                `GCR_FENCE_W-1:0] flush_fence,
+    input logic                                    fill_detach,
+    input logic [                  `GCR_CTX_W-1:0] s2_ctx,
+    input logic                                    s3_lookup,
+    input logic [                  `GCR_CTX_W-1:0] s3_ctx,
+    input logic [           `GCR_MISS_ENTRIES-1:0] entry_detached,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                `GCR_L2RSP_W-1:0] oq_push_rsp
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // a stored domain tag widened to a domain
@@ -333,6 +345,85 @@ module gcr_l2bank_chk #(
   ) == '0)
   else $error("l2bank: retry although an entry could be taken");
 
+  // detach
+  // the context rule for detaching: kind, ASID, VMID and domain, never the address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit fence_takes(logic [`GCR_FENCE_W-1:0] f, logic [`GCR_CTX_W-1:0] ctx);
+    logic [1:0] kind;
+    bit asid_ok, vmid_eq, domain_ok;
+    kind = ctx[`GCR_CTX_KIND];
+    asid_ok = !f[`GCR_FENCE_ASV] || ctx[`GCR_CTX_ASID] == f[`GCR_FENCE_ASID];
+    vmid_eq = ctx[`GCR_CTX_VMID] == f[`GCR_FENCE_VMID];
+    domain_ok = !f[`GCR_FENCE_DONLY] || ctx[`GCR_CTX_DOM] == f[`GCR_FENCE_DOM];
+    if (!domain_ok) return 1'b0;
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
+      `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && vmid_eq && asid_ok;
+      `GCR_FENCE_GVMA:
+      return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) && (!f[`GCR_FENCE_VMV] || vmid_eq);
+      default: return 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_PACC_W-1:0] req_pacc = s_req[`GCR_L2REQ_PACC];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lookup_in = s_req_valid && s_req_ready;
+  wire resend_in = lookup_in && req_pacc[`GCR_PACC_DETACH];
+  wire fill_detach_in = fill_valid && fill_ready && fill_detach;
+  wire fenced_input = s_req_valid && flush_fence_valid &&
+      fence_takes(flush_fence, s_req[`GCR_L2REQ_CTX]);
+
+  // a lookup that a fence met while it waited at the input issues detached
+  logic waited_fenced;
+
+  always_ff @(posedge clk) begin
+    if (rst || lookup_in) waited_fenced <= 1'b0;
+    else if (fenced_input) waited_fenced <= 1'b1;
+  end
+
+  wire fenced_s1 = lookup_in && (fenced_input || waited_fenced);
+  wire fenced_s2 = s2_lookup && flush_fence_valid && fence_takes(flush_fence, s2_ctx);
+  wire fenced_s3 = s3_lookup && flush_fence_valid && fence_takes(flush_fence, s3_ctx);
+  wire entry_gone = s3_fill && entry_detached[free_entry];
+
+  // a re-send of a detached MSHR never hits and never joins; its answer is marked
+  a_resend_no_hit :
+  assert property (@(posedge clk) disable iff (rst) $past(resend_in, 2) |-> s3_lookup &&
+      !lookup_hit && !miss_joined)
+  else $error("l2bank: detached re-send hit or joined");
+
+  // a lookup the fence met in s1, s2 or s3 joins nothing, and every answer of a lookup
+  // the fence met is marked
+  a_fenced_lookup_no_join :
+  assert property (@(posedge clk) disable iff (rst)
+    $past(fenced_s1, 2) || $past(fenced_s2) || fenced_s3 |-> !miss_joined)
+  else $error("l2bank: lookup detached in the pipeline joined a walk");
+
+  a_detached_answer :
+  assert property (@(posedge clk) disable iff (rst)
+    ($past(fenced_s1, 2) || $past(fenced_s2) || fenced_s3 || $past(resend_in, 2)) && oq_push &&
+      !s3_fill |-> oq_push_rsp[`GCR_L2RSP_DETACH])
+  else $error("l2bank: answer of a detached lookup not marked");
+
+  // a detached walk result, or the fill of a detached entry, answers its waiters marked and
+  // writes neither array
+  a_detached_fill :
+  assert property (@(posedge clk) disable iff (rst)
+    s3_fill && ($past(fill_detach_in, 2) || entry_gone) |->
+      !set_write && !sp_wr_valid && oq_push && oq_push_rsp[`GCR_L2RSP_DETACH])
+  else $error("l2bank: detached walk filled or answered unmarked");
+
+  // nothing else is marked
+  a_attached_answer :
+  assert property (@(posedge clk) disable iff (rst)
+    oq_push && oq_push_rsp[`GCR_L2RSP_DETACH] |->
+      (s3_fill && ($past(fill_detach_in, 2) || entry_gone)) ||
+      (!s3_fill && ($past(fenced_s1, 2) || $past(fenced_s2) || fenced_s3 ||
+                    $past(resend_in, 2))))
+  else $error("l2bank: answer marked detached without a cause");
+
 endmodule
 
 bind gcr_l2bank gcr_l2bank_chk #(
@@ -401,5 +492,13 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .entry_state    (u_mt.state_reg),
     .entry_owner    (u_mt.owner_reg),
     .entry_holder   (u_mt.holder_reg),
-    .sources_recorded(|u_mt.waiting_reg)
+    .sources_recorded(|u_mt.waiting_reg),
+    .flush_fence_valid(flush_fence_valid),
+    .flush_fence    (flush_fence),
+    .fill_detach    (fill_detach),
+    .s2_ctx         (s2_ctx_reg),
+    .s3_lookup      (s3_lookup),
+    .s3_ctx         (s3_ctx_reg),
+    .entry_detached (mt_detached),
+    .oq_push_rsp    (oq_push_rsp)
 );

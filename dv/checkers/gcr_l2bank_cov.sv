@@ -52,7 +52,20 @@ module gcr_l2bank_cov #(
     input wire fill_retry,
     input wire fill_unused,
     input wire fill_in_place,
-    input wire place_napot
+    input wire place_napot,
+
+    // detach sources: queued entries, lookups in the pipeline, walk results and re-sends
+    input wire [`GCR_MISS_ENTRIES-1:0] entry_queued,
+    input wire [`GCR_MISS_ENTRIES-1:0] entry_detached,
+    input wire [                  2:0] stage_fenced,
+    input wire                         lookup_issue,
+    input wire                         input_detach,
+    input wire                         s2_lookup,
+    input wire                         s3_lookup,
+    input wire                         s3_resend,
+    input wire                         fill_detach,
+    input wire                         fill_detached,
+    input wire                         fill_waiting
 );
 
   // a lookup counts as traffic of its domain for this many cycles
@@ -195,6 +208,33 @@ module gcr_l2bank_cov #(
   cover property (@(posedge clk) disable iff (rst)
     address_fence && fence_type[1] && napot_g);
 
+  // detach sources
+  c_detach_queued_entry :
+  cover property (@(posedge clk) disable iff (rst)
+    (entry_queued & entry_detached & ~$past(entry_detached)) != '0);
+
+  c_detach_lookup_s1 :
+  cover property (@(posedge clk) disable iff (rst) lookup_issue && stage_fenced[0]);
+
+  c_detach_lookup_input :
+  cover property (@(posedge clk) disable iff (rst) lookup_issue && input_detach);
+
+  c_detach_lookup_s2 :
+  cover property (@(posedge clk) disable iff (rst) s2_lookup && stage_fenced[1]);
+
+  c_detach_lookup_s3 :
+  cover property (@(posedge clk) disable iff (rst) s3_lookup && stage_fenced[2]);
+
+  c_detach_wres :
+  cover property (@(posedge clk) disable iff (rst) s3_fill && fill_detach && fill_waiting);
+
+  c_detach_resend :
+  cover property (@(posedge clk) disable iff (rst) s3_lookup && s3_resend);
+
+  c_detach_entry_fill :
+  cover property (@(posedge clk) disable iff (rst)
+    s3_fill && fill_detached && !fill_detach && fill_waiting);
+
 endmodule
 
 bind gcr_l2bank gcr_l2bank_cov #(
@@ -232,5 +272,16 @@ bind gcr_l2bank gcr_l2bank_cov #(
     .fill_retry       (fill_retry),
     .fill_unused      (fill_unused),
     .fill_in_place    (s3_in_place_reg),
-    .place_napot      (napot_reg[s3_index])
+    .place_napot      (napot_reg[s3_index]),
+    .entry_queued     (mt_queued),
+    .entry_detached   (mt_detached),
+    .stage_fenced     (stage_fenced),
+    .lookup_issue     (lookup_issue),
+    .input_detach     (input_detach_reg),
+    .s2_lookup        (s2_valid_reg && s2_op_reg == OP_LOOKUP),
+    .s3_lookup        (s3_lookup),
+    .s3_resend        (s3_resend),
+    .fill_detach      (s3_detach_reg),
+    .fill_detached    (fill_detached),
+    .fill_waiting     (|oq_push_waiters)
 );

@@ -67,7 +67,8 @@ module gcr_l2bank_fence_chk #(
       `GCR_SIZE_64K: return 4;
       `GCR_SIZE_2M: return 9;
       `GCR_SIZE_1G: return 18;
-      default: return 27;
+      `GCR_SIZE_512G: return 27;
+      default: return 36;
     endcase
   endfunction
 

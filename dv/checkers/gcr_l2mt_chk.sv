@@ -9,9 +9,11 @@ module gcr_l2mt_chk #(
 
     input logic                                       lookup_valid,
     input logic                                       miss_valid,
-    input logic [               `GCR_CTX_GMXR:0] miss_key,
+    input logic [                     `GCR_CTX_W-1:0] miss_key,
     input logic [                     `GCR_SRC_W-1:0] miss_src,
     input logic                                       miss_private,
+    input logic                                       miss_detached,
+    input logic                                       miss_fenced,
     input logic                                       miss_joined,
     input logic                                       miss_allocated,
     input logic                                       miss_retry,
@@ -22,6 +24,10 @@ module gcr_l2mt_chk #(
     input logic [   `GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] entry_ctx,
     input logic [     `GCR_MISS_ENTRIES*4*NCORES-1:0] entry_waiters,
     input logic [              `GCR_MISS_ENTRIES-1:0] entry_private,
+    input logic [              `GCR_MISS_ENTRIES-1:0] entry_detached,
+    input logic [  `GCR_MISS_ENTRIES*`GCR_PACC_W-1:0] entry_pacc,
+    input logic                                       fence_valid,
+    input logic [                   `GCR_FENCE_W-1:0] fence,
 
     // reservations
     input logic [              `GCR_MISS_ENTRIES-1:0] entry_reserved,
@@ -39,8 +45,10 @@ module gcr_l2mt_chk #(
   localparam int SRC_W = `GCR_SRC_W;
   localparam int DOM_W = `GCR_DOM_W;
 
-  // page, kind, ASID, VMID, domain and G-stage MXR sit at the bottom of the context
-  localparam int KEY_W = `GCR_CTX_GMXR + 1;
+  // one walk serves one whole context: page, kind, ASID, VMID, domain, G-stage MXR, both
+  // modes and both roots
+  localparam int KEY_W = `GCR_CTX_W;
+  localparam int PACC_W = `GCR_PACC_W;
 
   function automatic bit same_walk(logic [KEY_W-1:0] a, logic [KEY_W-1:0] b);
     return a == b;
@@ -125,9 +133,76 @@ module gcr_l2mt_chk #(
   assert property (@(posedge clk) disable iff (rst) miss_valid |-> (waiting_reg & src_hot) == '0)
   else $error("l2mt: second miss of a waiting source");
 
-  // at most one shared walk per page and context, beside which private walks may run
-  assert property (@(posedge clk) disable iff (rst) !walk_twice(busy & ~entry_private, entry_ctx))
+  // at most one shared walk per context, beside which private and detached walks may run
+  assert property (@(posedge clk) disable iff (rst)
+    !walk_twice(busy & ~entry_private & ~entry_detached, entry_ctx))
   else $error("l2mt: two live entries for one walk");
+
+  // the context rule of the interface specification for detaching: kind, ASID, VMID and
+  // domain, never the address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit fence_takes(logic [`GCR_FENCE_W-1:0] f, logic [CTX_W-1:0] ctx);
+    logic [1:0] kind;
+    bit asid_ok, vmid_eq, domain_ok;
+    kind = ctx[`GCR_CTX_KIND];
+    asid_ok = !f[`GCR_FENCE_ASV] || ctx[`GCR_CTX_ASID] == f[`GCR_FENCE_ASID];
+    vmid_eq = ctx[`GCR_CTX_VMID] == f[`GCR_FENCE_VMID];
+    domain_ok = !f[`GCR_FENCE_DONLY] || ctx[`GCR_CTX_DOM] == f[`GCR_FENCE_DOM];
+    if (!domain_ok) return 1'b0;
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
+      `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && vmid_eq && asid_ok;
+      `GCR_FENCE_GVMA:
+      return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) && (!f[`GCR_FENCE_VMV] || vmid_eq);
+      default: return 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bit waits_in(logic [ENTRIES-1:0] live, logic [ENTRIES*WAITERS-1:0] waiters,
+                                  logic [`GCR_SRC_W-1:0] src);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (live[e] && waiters[e*WAITERS+int'(src)]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // a detached miss joins nothing, and no miss joins an entry that was detached before it
+  a_detached_not_joining :
+  assert property (@(posedge clk) disable iff (rst)
+    miss_valid && (miss_detached || miss_fenced) |-> !miss_joined)
+  else $error("l2mt: detached miss joined a walk");
+
+  a_detached_not_joined :
+  assert property (@(posedge clk) disable iff (rst)
+    miss_joined |=> !waits_in(busy & $past(entry_detached), entry_waiters, $past(miss_src)))
+  else $error("l2mt: miss joined a detached entry");
+
+  // a detached or fenced miss starts a detached entry, whose walk request asks for a
+  // detached walk
+  a_detached_alloc :
+  assert property (@(posedge clk) disable iff (rst)
+    miss_allocated && (miss_detached || miss_fenced) |=> (entry_detached & $past(alloc_hot)) != '0)
+  else $error("l2mt: detached miss allocated an attached entry");
+
+  for (genvar q = 0; q < ENTRIES; q++) begin : g_detach
+    a_detach_request :
+    assert property (@(posedge clk) disable iff (rst)
+      entry_queued[q] && entry_detached[q] |-> entry_pacc[q*PACC_W+`GCR_PACC_DETACH])
+    else $error("l2mt: queued detached entry %0d without a detached walk request", q);
+
+    // the fence of a cycle detaches every live entry of a context it matches, for good
+    a_fence_detaches :
+    assert property (@(posedge clk) disable iff (rst)
+      fence_valid && busy[q] && fence_takes(fence, entry_ctx[q*CTX_W+:CTX_W]) |=>
+        !busy[q] || entry_detached[q])
+    else $error("l2mt: fence left entry %0d of its context attached", q);
+
+    a_detach_kept :
+    assert property (@(posedge clk) disable iff (rst)
+      busy[q] && entry_detached[q] |=> !busy[q] || entry_detached[q])
+    else $error("l2mt: live entry %0d attached again", q);
+  end
 
   // a private miss joins no walk, and no miss joins a private walk, which keeps its one
   // waiter
@@ -286,9 +361,11 @@ bind gcr_l2mt gcr_l2mt_chk #(
     .rst           (rst),
     .lookup_valid  (lookup_valid),
     .miss_valid    (miss_valid),
-    .miss_key      (miss_ctx[`GCR_CTX_GMXR:0]),
+    .miss_key      (miss_ctx),
     .miss_src      (miss_src),
     .miss_private  (miss_private),
+    .miss_detached (miss_detached),
+    .miss_fenced   (miss_fenced),
     .miss_joined   (miss_joined),
     .miss_allocated(miss_allocated),
     .miss_retry    (miss_retry),
@@ -299,6 +376,10 @@ bind gcr_l2mt gcr_l2mt_chk #(
     .entry_ctx     (entry_ctx),
     .entry_waiters (entry_waiters),
     .entry_private (private_hot),
+    .entry_detached(detached_reg),
+    .entry_pacc    (pacc_reg),
+    .fence_valid   (fence_valid),
+    .fence         (fence),
     .entry_reserved(reserved_hot),
     .entry_holder  (holder_reg),
     .alloc_hot     (alloc_hot),

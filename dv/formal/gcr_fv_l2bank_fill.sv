@@ -26,7 +26,10 @@ module gcr_fv_l2bank_fill_prop #(
     input wire [`GCR_DOM_W-1:0] sp_wr_domain,
     // the fill's tag compare in s2 and the set it writes
     input wire [L2_WAYS-1:0] s2_way_match,
-    input wire [INDEX_W-1:0] write_set
+    input wire [INDEX_W-1:0] write_set,
+    // a detached walk result as it entered s1, and the detached flag of the filling entry
+    input wire fill_in_detached,
+    input wire entry_detached
 );
 
   localparam DOM_W = `GCR_DOM_W;
@@ -83,6 +86,17 @@ module gcr_fv_l2bank_fill_prop #(
     replaced_set <= write_set;
   end
 
+  // detached walk results entering s1, two cycles before their s3
+  reg [1:0] detached_age;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      detached_age <= 2'b00;
+    end else begin
+      detached_age <= {detached_age[0], fill_in_detached};
+    end
+  end
+
   reg first = 1'b1;
 
   always @(posedge clk) begin
@@ -115,6 +129,10 @@ module gcr_fv_l2bank_fill_prop #(
       // a written entry is marked exactly when it is a 64 KiB translation
       if (written_valid) begin
         assert (napot_reg[written_index] == written_napot);
+      end
+      // a detached walk result, or the fill of a detached entry, is written nowhere
+      if (s3_fill && (detached_age[1] || entry_detached)) begin
+        assert (!set_write && !sp_wr_valid);
       end
       // the napot flag marks valid entries only
       assert ((napot_reg & ~valid_reg) == {ENTRIES{1'b0}});
@@ -155,5 +173,7 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .sp_wr_mask  (sp_wr_mask),
     .sp_wr_domain(sp_wr_domain),
     .s2_way_match(way_match),
-    .write_set   ({{(INDEX_W - SET_W) {1'b0}}, s3_set_reg})
+    .write_set   ({{(INDEX_W - SET_W) {1'b0}}, s3_set_reg}),
+    .fill_in_detached(fill_valid && fill_ready && fill_detach),
+    .entry_detached(mt_detached[s3_entry_reg])
 );

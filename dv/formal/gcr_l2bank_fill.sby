@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -I . gcr_defs.vh gcr_rr.v gcr_ram_macro.v gcr_ram.v gcr_repl.v gcr_sdn_match.v gcr_l2mt.v gcr_l2oq.v gcr_l2bank.v gcr_fv_l2bank_fill.sv gcr_fv_l2bank.sv --top gcr_fv_l2bank --unroll-limit=100000
+read_slang -I . gcr_defs.vh gcr_rr.v gcr_ram_macro.v gcr_ram.v gcr_repl.v gcr_sdn_match.v gcr_walk_fctx.v gcr_l2mt.v gcr_l2oq.v gcr_l2bank.v gcr_fv_l2bank_fill.sv gcr_fv_l2bank.sv --top gcr_fv_l2bank --unroll-limit=100000
 hierarchy -top gcr_fv_l2bank
 proc
 # miss table, output queue and set ram left free: their outputs only feed op fields,
@@ -23,6 +23,7 @@ rtl/gcr_ram_macro.v
 rtl/gcr_ram.v
 rtl/gcr_repl.v
 rtl/gcr_sdn_match.v
+rtl/gcr_walk_fctx.v
 rtl/gcr_l2mt.v
 rtl/gcr_l2oq.v
 rtl/gcr_l2bank.v

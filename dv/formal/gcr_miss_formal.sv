@@ -2,9 +2,10 @@
 
 // Miss tables of banks 0 and 1 and the walker allocator, connected as in the L2 TLB, with
 // walkers and the fill path modelled from their specifications. Banks 2 and 3 stay empty,
-// which keeps the proof short. Contexts vary in the page, ASID and domain bits only, the
-// rest being zero. A miss may be private, and its access type stands for the other access
-// fields, which the entry keeps and the walk request carries.
+// which keeps the proof short. Contexts vary in the page, ASID, domain and first-stage root
+// bits only, the rest being zero. A miss may be private, and its access type stands for the
+// other access fields, which the entry keeps and the walk request carries. No fence is
+// broadcast and no miss is detached; the detach proof has its own job.
 module gcr_miss_formal #(
     parameter int NCORES   = 2,
     parameter int NDOMAINS = 2,
@@ -19,6 +20,7 @@ module gcr_miss_formal #(
     input logic [`GCR_NBANKS*2-1:0] miss_page,
     input logic [`GCR_NBANKS-1:0] miss_asid,
     input logic [`GCR_NBANKS-1:0] miss_domain,
+    input logic [`GCR_NBANKS-1:0] miss_root,
     input logic [`GCR_NBANKS*`GCR_SRC_W-1:0] miss_src,
     input logic [`GCR_NBANKS*`GCR_KEYGEN_W-1:0] miss_keygen,
     input logic [`GCR_NBANKS*SET_W-1:0] miss_set,
@@ -66,6 +68,8 @@ module gcr_miss_formal #(
 
   localparam int LIVE = 2;
 
+  logic [LIVE*ENTRIES-1:0] detached;
+
   for (genvar b = LIVE; b < BANKS; b++) begin : g_empty
     assign joined[b] = 1'b0;
     assign allocated[b] = 1'b0;
@@ -82,12 +86,23 @@ module gcr_miss_formal #(
   for (genvar b = 0; b < LIVE; b++) begin : g_bank
     // The keyed index maps one context under one key to one bank, so the page bits
     // below the free ones name the bank here (interface, keyed index).
+    logic [CTX_W-1:0] bank_ctx;
+    logic [`GCR_VPN_W-1:0] page;
+    logic [`GCR_ASID_W-1:0] asid;
+    logic [`GCR_DOM_W-1:0] domain;
+    logic [`GCR_PPN_W-1:0] root;
+
     always_comb begin
-      ctx[b*CTX_W+:CTX_W] = '0;
-      ctx[b*CTX_W+0+:2] = 2'(b);
-      ctx[b*CTX_W+2+:2] = miss_page[b*2+:2];
-      ctx[b*CTX_W+40] = miss_asid[b];
-      ctx[b*CTX_W+70] = miss_domain[b];
+      page = `GCR_VPN_W'({miss_page[b*2+:2], 2'(b)});
+      asid = `GCR_ASID_W'(miss_asid[b]);
+      domain = `GCR_DOM_W'(miss_domain[b]);
+      root = `GCR_PPN_W'(miss_root[b]);
+      bank_ctx = '0;
+      bank_ctx[`GCR_CTX_VPN] = page;
+      bank_ctx[`GCR_CTX_ASID] = asid;
+      bank_ctx[`GCR_CTX_DOM] = domain;
+      bank_ctx[`GCR_CTX_S1PPN] = root;
+      ctx[b*CTX_W+:CTX_W] = bank_ctx;
       pacc[b*PACC_W+:PACC_W] = '0;
       pacc[b*PACC_W+`GCR_PACC_PRIVATE] = miss_private[b];
       pacc[b*PACC_W+:`GCR_ACC_W] = miss_acc[b*`GCR_ACC_W+:`GCR_ACC_W];
@@ -109,6 +124,7 @@ module gcr_miss_formal #(
         .miss_ct       (miss_ct[b]),
         .miss_src      (miss_src[b*SRC_W+:SRC_W]),
         .miss_pacc     (pacc[b*PACC_W+:PACC_W]),
+        .miss_fenced   (1'b0),
         .miss_joined   (joined[b]),
         .miss_allocated(allocated[b]),
         .miss_retry    (retry[b]),
@@ -116,6 +132,8 @@ module gcr_miss_formal #(
         .free_entry    (free_entry),
         .grant_valid   (grant_valid[b]),
         .grant_entry   (grant_entry),
+        .fence_valid   (1'b0),
+        .fence         ('0),
         .entry_queued  (queued[b*ENTRIES+:ENTRIES]),
         .entry_walking (walking[b*ENTRIES+:ENTRIES]),
         .entry_ctx     (entry_ctx[b*ENTRIES*CTX_W+:ENTRIES*CTX_W]),
@@ -124,6 +142,7 @@ module gcr_miss_formal #(
         .entry_ct      (entry_ct[b*ENTRIES+:ENTRIES]),
         .entry_pacc    (entry_pacc[b*ENTRIES*PACC_W+:ENTRIES*PACC_W]),
         .entry_waiters (waiters[b*ENTRIES*WAITERS+:ENTRIES*WAITERS]),
+        .entry_detached(detached[b*ENTRIES+:ENTRIES]),
         .wake_valid    (),
         .wake_domain   (),
         .lapse_valid   ()
@@ -152,6 +171,21 @@ module gcr_miss_formal #(
       .m_walk_ready(walk_ready),
       .m_walk_req  (walk_req)
   );
+
+  // walk request fields
+  logic [`GCR_BANK_W-1:0] req_bank[NWALKERS];
+  logic [ENTRY_W-1:0] req_entry[NWALKERS];
+  logic [PACC_W-1:0] req_pacc[NWALKERS];
+
+  always_comb begin
+    for (int w = 0; w < NWALKERS; w++) begin
+      logic [WREQ_W-1:0] one;
+      one = walk_req[w*WREQ_W+:WREQ_W];
+      req_bank[w] = one[`GCR_WREQ_BANK];
+      req_entry[w] = one[`GCR_WREQ_ENTRY];
+      req_pacc[w] = one[`GCR_WREQ_PACC];
+    end
+  end
 
   // Walkers run one walk at a time and take a request only while idle. A finished walk
   // waits for its fill, and at most one fill enters the banks a cycle (architecture,
@@ -192,8 +226,8 @@ module gcr_miss_formal #(
         wstate_reg[w*2+:2] <= W_IDLE;
       end else if (walk_valid[w] && walk_ready[w]) begin
         wstate_reg[w*2+:2] <= W_WALK;
-        wbank_reg[w*`GCR_BANK_W+:`GCR_BANK_W] <= walk_req[w*WREQ_W+172+:`GCR_BANK_W];
-        wentry_reg[w*ENTRY_W+:ENTRY_W] <= walk_req[w*WREQ_W+174+:ENTRY_W];
+        wbank_reg[w*`GCR_BANK_W+:`GCR_BANK_W] <= req_bank[w];
+        wentry_reg[w*ENTRY_W+:ENTRY_W] <= req_entry[w];
       end else if (wstate_reg[w*2+:2] == W_WALK && walker_finish[w]) begin
         wstate_reg[w*2+:2] <= W_FILL;
       end else if (fill_fire && fill_walker == w) begin
@@ -222,10 +256,18 @@ module gcr_miss_formal #(
   end
 
   // the context bits a source missed on in the cycle before, the others being zero
-  localparam int ASKED_W = 6;
+  localparam int ASKED_W = 7;
 
   function automatic logic [ASKED_W-1:0] varied(input logic [CTX_W-1:0] c);
-    return {c[70], c[40], c[3:0]};
+    logic [`GCR_VPN_W-1:0] page;
+    logic [`GCR_ASID_W-1:0] asid;
+    logic [`GCR_DOM_W-1:0] domain;
+    logic [`GCR_PPN_W-1:0] root;
+    page = c[`GCR_CTX_VPN];
+    asid = c[`GCR_CTX_ASID];
+    domain = c[`GCR_CTX_DOM];
+    root = c[`GCR_CTX_S1PPN];
+    return {root[0], domain[0], asid[0], page[3:0]};
   endfunction
 
   logic [BANKS-1:0] asked_reg;
@@ -258,12 +300,25 @@ module gcr_miss_formal #(
     end
   end
 
-  // owners of a walking entry: the request presented by the allocator, or a walker
-  function automatic logic same_walk(input logic [CTX_W-1:0] a, input logic [CTX_W-1:0] c);
-    return a[`GCR_CTX_VPN] == c[`GCR_CTX_VPN] && a[`GCR_CTX_KIND] == c[`GCR_CTX_KIND] &&
-        a[`GCR_CTX_ASID] == c[`GCR_CTX_ASID] && a[`GCR_CTX_VMID] == c[`GCR_CTX_VMID] &&
-        a[`GCR_CTX_DOM] == c[`GCR_CTX_DOM] && a[`GCR_CTX_GMXR] == c[`GCR_CTX_GMXR];
+  // the context bits a miss of a bank can carry, the others being zero
+  function automatic logic shaped(input logic [CTX_W-1:0] c, input int bank);
+    logic [CTX_W-1:0] kept;
+    logic [`GCR_VPN_W-1:0] page;
+    page = c[`GCR_CTX_VPN];
+    kept = '0;
+    kept[`GCR_CTX_VPN] = page & `GCR_VPN_W'(15);
+    kept[`GCR_CTX_ASID] = c[`GCR_CTX_ASID] & `GCR_ASID_W'(1);
+    kept[`GCR_CTX_DOM] = c[`GCR_CTX_DOM] & `GCR_DOM_W'(1);
+    kept[`GCR_CTX_S1PPN] = c[`GCR_CTX_S1PPN] & `GCR_PPN_W'(1);
+    return kept == c && page[1:0] == 2'(bank);
   endfunction
+
+  // one walk serves one whole context
+  function automatic logic same_walk(input logic [CTX_W-1:0] a, input logic [CTX_W-1:0] c);
+    return a == c;
+  endfunction
+
+  // owners of a walking entry: the request presented by the allocator, or a walker
 
   logic [BANKS*ENTRIES*2-1:0] owners;
   logic [WAITERS*6-1:0] holders;
@@ -281,8 +336,8 @@ module gcr_miss_formal #(
     for (int w = 0; w < NWALKERS; w++) begin
       if (walk_valid[w]) begin
         presented = 1'b1;
-        presented_slot = {walk_req[w*WREQ_W+172+:`GCR_BANK_W], walk_req[w*WREQ_W+174+:ENTRY_W]};
-        presented_pacc = walk_req[w*WREQ_W+177+:PACC_W];
+        presented_slot = {req_bank[w], req_entry[w]};
+        presented_pacc = req_pacc[w];
       end
     end
     for (int q = 0; q < BANKS * ENTRIES; q++) begin
@@ -329,7 +384,7 @@ module gcr_miss_formal #(
         // a private miss joins no walk
         assert (!(miss_valid[b] && miss_private[b] && joined[b]));
 
-        // at most one shared walk per page and context: no two live entries of one walk
+        // at most one shared walk per context: no two live entries of one walk
         // unless one of them is private
         for (int i = 0; i < ENTRIES; i++) begin
           for (int j = i + 1; j < ENTRIES; j++) begin
@@ -349,6 +404,14 @@ module gcr_miss_formal #(
         assert (owners[q*2+:2] == 2'(walking[q]));
         assert (!(queued[q] && walking[q]));
         if (private_live[q]) assert (waiter_count[q*7+:7] == 7'd1);
+      end
+
+      // with no fence and no detached miss, nothing is detached
+      assert (detached == '0);
+
+      // a live entry holds a context as the misses build them
+      for (int q = 0; q < LIVE * ENTRIES; q++) begin
+        if (queued[q] || walking[q]) assert (shaped(entry_ctx[q*CTX_W+:CTX_W], q / ENTRIES));
       end
 
       // the walk request carries the access fields of the miss that allocated its entry

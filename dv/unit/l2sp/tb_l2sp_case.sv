@@ -109,6 +109,11 @@ module tb_l2sp_case #(
   int             resets;
   int             fenced_entries;
   int             dropped_fence;
+  // the two largest sizes: hits from outside the next smaller page, and fence removals
+  int             hits_256t_far;
+  int             hits_512g_far;
+  int             fenced_256t;
+  int             fenced_512g;
 
   function automatic bit global_of(logic [EW-1:0] entry);
     logic [`GCR_S1PERM_W-1:0] perm = entry[`GCR_L2E_S1PERM];
@@ -122,7 +127,8 @@ module tb_l2sp_case #(
       `GCR_SIZE_64K: return 4;
       `GCR_SIZE_2M: return 9;
       `GCR_SIZE_1G: return 18;
-      default: return 27;
+      `GCR_SIZE_512G: return 27;
+      default: return 36;
     endcase
   endfunction
 
@@ -133,8 +139,8 @@ module tb_l2sp_case #(
 
   // the first-stage size kept in an entry: code 0 is the entry's own size
   function automatic logic [SW-1:0] s1_size(logic [EW-1:0] entry, logic [SW-1:0] size);
-    logic [1:0] code = entry[`GCR_L2E_S1SIZE];
-    return (code == 2'd0) ? size : SW'(code) + SW'(1);
+    logic [`GCR_S1CODE_W-1:0] code = entry[`GCR_L2E_S1SIZE];
+    return (code == `GCR_S1CODE_OWN) ? size : SW'(code) + SW'(1);
   endfunction
 
   // the fence matching rules of the interface specification
@@ -224,6 +230,10 @@ module tb_l2sp_case #(
                     cmp_vmid[b*14+:14],
                     cmp_domain[b*4+:4]
                 )) begin
+              logic [`GCR_VPN_W-1:0] apart;
+              apart = model[e].entry[`GCR_L2E_VPN] ^ cmp_vpn[b*`GCR_VPN_W+:`GCR_VPN_W];
+              if (model[e].size == `GCR_SIZE_256T && (apart >> 27) != 0) hits_256t_far++;
+              if (model[e].size == `GCR_SIZE_512G && (apart >> 18) != 0) hits_512g_far++;
               found++;
               due_hit[b]   = 1'b1;
               due_entry[b] = model[e].entry;
@@ -324,6 +334,8 @@ module tb_l2sp_case #(
               model[e].valid = 1'b0;
               flushed_entries++;
             end else if (fencing(model[e])) begin
+              if (model[e].size == `GCR_SIZE_256T) fenced_256t++;
+              if (model[e].size == `GCR_SIZE_512G) fenced_512g++;
               model[e].valid = 1'b0;
               fenced_entries++;
             end
@@ -351,6 +363,8 @@ module tb_l2sp_case #(
           model[e].valid = 1'b0;
           flushed_entries++;
         end else if (fencing(model[e])) begin
+          if (model[e].size == `GCR_SIZE_256T) fenced_256t++;
+          if (model[e].size == `GCR_SIZE_512G) fenced_512g++;
           model[e].valid = 1'b0;
           fenced_entries++;
         end
@@ -369,12 +383,14 @@ module tb_l2sp_case #(
   // stimulus, driven on the falling edge
   logic [L2_WAYS-1:0] domain_mask[NDOMAINS];
   logic [       10:0] vpn_top    [       4];
+  logic [        8:0] vpn_upper  [       4];
   logic [        8:0] vpn_mid    [       4];
   logic [        8:0] vpn_low    [       4];
 
   function automatic logic [`GCR_VPN_W-1:0] random_vpn();
     return {
       vpn_top[$urandom_range(0, 3)],
+      vpn_upper[$urandom_range(0, 3)],
       vpn_mid[$urandom_range(0, 3)],
       vpn_low[$urandom_range(0, 3)],
       9'($urandom())
@@ -394,6 +410,7 @@ module tb_l2sp_case #(
     logic [EW-1:0] entry;
     entry = EW'({$urandom(), $urandom(), $urandom(), $urandom()});
     entry[`GCR_L2E_VPN] = random_vpn();
+    entry[`GCR_L2E_S1SIZE] = `GCR_S1CODE_W'($urandom_range(0, 4));
     entry[`GCR_L2E_ASID] = 16'($urandom_range(1, 3));
     entry[`GCR_L2E_VMID] = 14'($urandom_range(1, 3));
     entry[`GCR_L2E_S1PERM] = 7'($urandom()) & ~(7'(1) << `GCR_S1_G);
@@ -401,7 +418,7 @@ module tb_l2sp_case #(
     wr_valid  = 1'b1;
     wr_entry  = entry;
     wr_kind   = 2'($urandom_range(0, 2));
-    wr_size   = SW'($urandom_range(`GCR_SIZE_2M, `GCR_SIZE_512G));
+    wr_size   = SW'($urandom_range(`GCR_SIZE_2M, `GCR_SIZE_256T));
     wr_domain = 4'($urandom_range(0, NDOMAINS - 1));
     if (NDOMAINS < 16 && $urandom_range(0, 49) == 0) wr_domain = 4'($urandom_range(NDOMAINS, 15));
     wr_mask = domain_mask[wr_domain%NDOMAINS];
@@ -416,7 +433,7 @@ module tb_l2sp_case #(
     logic [3:0] domain = 4'($urandom_range(0, NDOMAINS - 1));
     int e = $urandom_range(0, SP_ENTRIES - 1);
     if ($urandom_range(0, 9) < 7 && model[e].valid) begin
-      logic [`GCR_VPN_W-1:0] low = (38'd1 << shift_of(model[e].size)) - 1;
+      logic [`GCR_VPN_W-1:0] low = (47'd1 << shift_of(model[e].size)) - 1;
       logic [`GCR_VPN_W-1:0] offset_bits = `GCR_VPN_W'($urandom()) & low;
       vpn = model[e].entry[`GCR_L2E_VPN] & ~low | offset_bits;
       kind = model[e].kind;
@@ -469,9 +486,9 @@ module tb_l2sp_case #(
     f[`GCR_FENCE_DOM] = 4'($urandom_range(0, NDOMAINS - 1));
     f[`GCR_FENCE_DONLY] = $urandom_range(0, 2) == 0;
     if (model[e].valid && $urandom_range(0, 3) != 0) begin
-      logic [`GCR_VPN_W-1:0] low = (38'd1 << shift_of(model[e].size)) - 1;
+      logic [`GCR_VPN_W-1:0] low = (47'd1 << shift_of(model[e].size)) - 1;
       f[`GCR_FENCE_VPN] = model[e].entry[`GCR_L2E_VPN] & ~low | (`GCR_VPN_W'($urandom()) & low);
-      if ($urandom_range(0, 3) == 0) f[`GCR_FENCE_VPN] = f[`GCR_FENCE_VPN] ^ (38'd1 << 9);
+      if ($urandom_range(0, 3) == 0) f[`GCR_FENCE_VPN] = f[`GCR_FENCE_VPN] ^ (47'd1 << 9);
       if ($urandom_range(0, 1) == 0) f[`GCR_FENCE_ASID] = model[e].entry[`GCR_L2E_ASID];
       if ($urandom_range(0, 1) == 0) f[`GCR_FENCE_VMID] = model[e].entry[`GCR_L2E_VMID];
       if ($urandom_range(0, 1) == 0) f[`GCR_FENCE_DOM] = model[e].domain;
@@ -508,6 +525,7 @@ module tb_l2sp_case #(
     dummy = $urandom(seed * 7919 + CASE_ID);
     for (int i = 0; i < 4; i++) begin
       vpn_top[i] = 11'($urandom());
+      vpn_upper[i] = 9'($urandom());
       vpn_mid[i] = 9'($urandom());
       vpn_low[i] = 9'($urandom());
     end
@@ -544,14 +562,15 @@ module tb_l2sp_case #(
     @(negedge clk);
     @(negedge clk);
     $display(
-        "l2sp case %0d: hits %0d misses %0d written free %0d own %0d replaced larger %0d equal %0d smaller %0d dropped full %0d flush %0d fence %0d killed without room %0d flushed %0d fenced %0d resets %0d",
-        CASE_ID, hits, misses, written_free, written_own, replaced_larger, replaced_equal,
+        "l2sp case %0d: hits %0d (far 256T %0d 512G %0d) misses %0d written free %0d own %0d replaced larger %0d equal %0d smaller %0d dropped full %0d flush %0d fence %0d killed without room %0d flushed %0d fenced %0d (256T %0d 512G %0d) resets %0d",
+        CASE_ID, hits, hits_256t_far, hits_512g_far, misses, written_free, written_own, replaced_larger, replaced_equal,
         replaced_smaller, dropped_full, dropped_flush, dropped_fence, killed_without_room,
-        flushed_entries, fenced_entries, resets);
+        flushed_entries, fenced_entries, fenced_256t, fenced_512g, resets);
     if (hits == 0 || misses == 0 || written_free == 0 || written_own == 0 ||
         replaced_larger == 0 || replaced_equal == 0 || replaced_smaller == 0 ||
         dropped_full == 0 || flushed_entries == 0 || fenced_entries == 0 ||
-        dropped_fence == 0) begin
+        dropped_fence == 0 || hits_256t_far == 0 || hits_512g_far == 0 || fenced_256t == 0 ||
+        fenced_512g == 0) begin
       fail("some event was never exercised");
     end
     done = 1'b1;

@@ -14,6 +14,7 @@
 ../../../rtl/macros/fakeram_32x46.v
 ../../../rtl/gcr_repl.v
 ../../../rtl/gcr_sdn_match.v
+../../../rtl/gcr_walk_fctx.v
 ../../../rtl/gcr_l2sp.v
 ../../../rtl/gcr_l2oq.v
 ../../../rtl/gcr_l2mt.v

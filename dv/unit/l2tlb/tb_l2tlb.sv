@@ -36,6 +36,8 @@ module tb_l2tlb #(
   localparam int SIZE_2M = 2;
   localparam int SIZE_1G = 3;
   localparam int SIZE_512G = 4;
+  localparam int SIZE_256T = 5;
+  localparam int VPN_W = `GCR_VPN_W;
 
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [XRES_W-1:0] xres_t;
@@ -138,10 +140,14 @@ module tb_l2tlb #(
   logic [BANKS*4-1:0] obs_way;
   // and the miss entry that an allocation took, which the walk request and fill name later
   logic [BANKS*MISS_ENTRIES-1:0] obs_alloc;
+  // and which entries were still queued when a fence detached them, whose walk request then
+  // asks for a detached walk
+  logic [BANKS*MISS_ENTRIES-1:0] obs_queued;
   for (genvar gb = 0; gb < BANKS; gb++) begin : g_obs
     assign obs_set_write[gb] = dut.g_bank[gb].u_bank.set_write;
     assign obs_way[gb*4+:4]  = 4'(dut.g_bank[gb].u_bank.s3_way_reg);
     assign obs_alloc[gb*MISS_ENTRIES+:MISS_ENTRIES] = dut.g_bank[gb].u_bank.u_mt.alloc_hot;
+    assign obs_queued[gb*MISS_ENTRIES+:MISS_ENTRIES] = dut.g_bank[gb].u_bank.mt_queued;
   end
 
   // bookkeeping
@@ -161,6 +167,9 @@ module tb_l2tlb #(
   int n_napot_clear[3];
   int n_private, n_private_alloc, n_uretry, n_unused, n_in_place, n_in_place_napot;
   int n_sp_replace[3];
+  // detach: entries, lookups in the pipeline, detached walk results, re-sends, answers
+  int n_detach_entry, n_detach_queued, n_detach_s1, n_detach_pipe, n_detach_s3, n_detach_wres;
+  int n_detach_resend, n_detach_fill, n_detach_rsp, n_detach_alloc, n_detach_input;
 
   function automatic void fail(string msg);
     errors++;
@@ -196,21 +205,22 @@ module tb_l2tlb #(
       SIZE_64K: return 4;
       SIZE_2M: return 9;
       SIZE_1G: return 18;
-      default: return 27;
+      SIZE_512G: return 27;
+      default: return 36;
     endcase
   endfunction
 
-  function automatic logic [37:0] low_mask(input int size);
-    return (38'd1 << shift_of(size)) - 38'd1;
+  function automatic logic [VPN_W-1:0] low_mask(input int size);
+    return (VPN_W'(1) << shift_of(size)) - VPN_W'(1);
   endfunction
 
-  // first-stage size as an l2 entry keeps it: 0 for the entry's own size, else 2M to 512G
-  function automatic logic [1:0] s1_code(input int s1size);
-    return (s1size >= SIZE_2M) ? 2'(s1size - 1) : 2'd0;
+  // first-stage size as an l2 entry keeps it: 0 for the entry's own size, else 2M to 256T
+  function automatic logic [`GCR_S1CODE_W-1:0] s1_code(input int s1size);
+    return (s1size >= SIZE_2M) ? `GCR_S1CODE_W'(s1size - 1) : '0;
   endfunction
 
-  function automatic int s1_decode(input logic [1:0] code, input int own);
-    return (code == 2'd0) ? own : int'(code) + 1;
+  function automatic int s1_decode(input logic [`GCR_S1CODE_W-1:0] code, input int own);
+    return (code == '0) ? own : int'(code) + 1;
   endfunction
 
   // page tables and index
@@ -219,17 +229,17 @@ module tb_l2tlb #(
     int dom;
     int kind;
     int vmid;
-    logic [37:0] base;
+    logic [VPN_W-1:0] base;
     int size;
   } region_t;
 
   region_t regions[$];
-  logic [37:0] force_global[$];
+  logic [VPN_W-1:0] force_global[$];
   // pages whose leaf has D set by an update, and pages whose leaf has A clear at the first
   // stage or at the G stage
-  logic [37:0] dirty_pages[$];
-  logic [37:0] aclear_first[$];
-  logic [37:0] aclear_gstage[$];
+  logic [VPN_W-1:0] dirty_pages[$];
+  logic [VPN_W-1:0] aclear_first[$];
+  logic [VPN_W-1:0] aclear_gstage[$];
   int aclear_pct = 0;
   int fault_pct = 0;
   int set_span = SETS;
@@ -243,17 +253,17 @@ module tb_l2tlb #(
   endfunction
 
   // bank and set of a page, a fixed hash of page, vmid, domain and key generation
-  function automatic void index_of(input logic [37:0] vpn, input int kind, input int vmid,
+  function automatic void index_of(input logic [VPN_W-1:0] vpn, input int kind, input int vmid,
                                    input int dom, input int gen, output int bank, output int set);
     logic [63:0] h;
     int vmid_idx;
     vmid_idx = (kind == KIND_S) ? 0 : vmid;
-    h = mix64({26'd0, vpn} ^ (64'(vmid_idx) << 38) ^ (64'(dom) << 52) ^ (64'(gen) << 58));
+    h = mix64(64'(vpn) ^ (64'(vmid_idx) << 47) ^ (64'(dom) << 52) ^ (64'(gen) << 58));
     bank = int'(h[1:0]);
     set = int'(h[10:2]) & (set_span - 1);
   endfunction
 
-  function automatic ctx_t make_ctx(input logic [37:0] vpn, input int kind, input int asid,
+  function automatic ctx_t make_ctx(input logic [VPN_W-1:0] vpn, input int kind, input int asid,
                                     input int vmid, input int dom, input bit gmxr);
     ctx_t c;
     c = '0;
@@ -275,7 +285,7 @@ module tb_l2tlb #(
   // walk and every cached copy of one page agree.
   function automatic xres_t page_table(input ctx_t c);
     xres_t r;
-    logic [37:0] vpn;
+    logic [VPN_W-1:0] vpn;
     int kind, dom, asid, vmid, size, s1size;
     bit region, glob;
     logic [63:0] g, h;
@@ -336,7 +346,7 @@ module tb_l2tlb #(
     end
     r[`GCR_XRES_S1PERM] = (kind == KIND_G) ? 7'd0 : s1perm;
     r[`GCR_XRES_GPERM] = (kind == KIND_S) ? 6'd0 : gperm;
-    r[`GCR_XRES_GPAGE] = (kind == KIND_S) ? 38'd0 : h[37:0] ^ h[63:26];
+    r[`GCR_XRES_GPAGE] = (kind == KIND_S) ? VPN_W'(0) : VPN_W'(h ^ (h >> 17));
     r[`GCR_XRES_IMPL] = (r[`GCR_XRES_STATUS] == `GCR_ST_GPF) && h[40];
     r[`GCR_XRES_S1VALID] = (kind != KIND_G);
     return r;
@@ -352,6 +362,8 @@ module tb_l2tlb #(
 
   int ms_state[WAITERS];
   bit inreg_v[BANKS];
+  // a fence met the request waiting in the input register, which then issues detached
+  bit inreg_detach[BANKS];
   int inreg_src[BANKS];
   req_t ms_req[WAITERS];
   int ms_bank[WAITERS];
@@ -412,11 +424,24 @@ module tb_l2tlb #(
     send_private(src, c, forced, ct, forced);
   endfunction
 
+  bit resend_next = 1'b0;
+  int resend_pct = 0;
+
+  function automatic void send_resend(input int src, input ctx_t c);
+    resend_next = 1'b1;
+    send_private(src, c, 1'b1, 1'b0, 1'b1);
+  endfunction
+
   function automatic void send_private(input int src, input ctx_t c, input bit forced, input bit ct,
                                        input bit private_walk);
     int bank;
+    logic [`GCR_PACC_W-1:0] pacc;
     if (ms_state[src] != M_IDLE) fail($sformatf("test sends from busy source %0d", src));
-    ms_req[src] = make_req(c, forced, ct, src, make_pacc(private_walk || forced), bank);
+    // a detached mshr re-sends as a forced private walk that is marked detached
+    pacc = make_pacc(private_walk || forced || resend_next);
+    pacc[`GCR_PACC_DETACH] = resend_next;
+    ms_req[src] = make_req(c, forced || resend_next, ct, src, pacc, bank);
+    resend_next = 1'b0;
     ms_bank[src] = bank;
     ms_state[src] = M_PEND;
     ms_wake[src] = 1'b0;
@@ -441,6 +466,9 @@ module tb_l2tlb #(
   bit hold_walks = 1'b0;
   // a private walk may give up its update and answer with a retry
   bit wk_retry[NWALKERS];
+  // a walk that a fence met returns a detached result, and some are marked at random
+  bit wk_detach[NWALKERS];
+  int wres_detach_pct = 0;
   int uretry_pct = 0;
   int walk_min = 1;
   int walk_max = 20;
@@ -487,6 +515,7 @@ module tb_l2tlb #(
     logic [`GCR_PACC_W-1:0] pacc;
     int slot;
     int dut;
+    bit detached;
   } mte_t;
 
   typedef struct {
@@ -519,6 +548,7 @@ module tb_l2tlb #(
     int set_way;
     int set_idx;
     int epoch;
+    bit detach;
   } op_t;
 
   typedef struct {
@@ -589,7 +619,7 @@ module tb_l2tlb #(
     return 1'b1;
   endfunction
 
-  function automatic bit vpn_same(input logic [37:0] a, input logic [37:0] b, input int size);
+  function automatic bit vpn_same(input logic [VPN_W-1:0] a, input logic [VPN_W-1:0] b, input int size);
     return (a >> shift_of(size)) == (b >> shift_of(size));
   endfunction
 
@@ -624,7 +654,7 @@ module tb_l2tlb #(
   endfunction
 
   // the fence matching rules of the interface specification, on one entry
-  function automatic bit fence_hit(input logic [F_W-1:0] f, input int kind, input logic [37:0] vpn,
+  function automatic bit fence_hit(input logic [F_W-1:0] f, input int kind, input logic [VPN_W-1:0] vpn,
                                    input int size, input int s1size, input int asid, input int vmid,
                                    input bit glob, input int dom);
     int ftype;
@@ -701,10 +731,31 @@ module tb_l2tlb #(
     return 1'b0;
   endfunction
 
+  // one walk serves one whole context, modes and roots included
   function automatic bit walk_key_eq(input ctx_t a, input ctx_t b);
-    return a[`GCR_CTX_VPN] == b[`GCR_CTX_VPN] && a[`GCR_CTX_KIND] == b[`GCR_CTX_KIND] &&
-        a[`GCR_CTX_ASID] == b[`GCR_CTX_ASID] && a[`GCR_CTX_VMID] == b[`GCR_CTX_VMID] &&
-        a[`GCR_CTX_DOM] == b[`GCR_CTX_DOM] && a[`GCR_CTX_GMXR] == b[`GCR_CTX_GMXR];
+    return a == b;
+  endfunction
+
+  // the contexts a fence detaches: kind, ASID, VMID and domain, never the address
+  function automatic bit fence_takes(input logic [F_W-1:0] f, input ctx_t c);
+    int kind;
+    bit asid_ok, vmid_eq;
+    kind = field_kind(c);
+    if (f[`GCR_FENCE_DONLY] && c[`GCR_CTX_DOM] != f[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] || c[`GCR_CTX_ASID] == f[`GCR_FENCE_ASID];
+    vmid_eq = c[`GCR_CTX_VMID] == f[`GCR_FENCE_VMID];
+    case (int'(f[`GCR_FENCE_TYPE]))
+      0: return kind == KIND_S && asid_ok;
+      1: return kind == KIND_VS && vmid_eq && asid_ok;
+      2: return (kind == KIND_VS || kind == KIND_G) && (!f[`GCR_FENCE_VMV] || vmid_eq);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit pacc_detach(input req_t r);
+    logic [`GCR_PACC_W-1:0] p;
+    p = r[`GCR_L2REQ_PACC];
+    return p[`GCR_PACC_DETACH];
   endfunction
 
   function automatic entry_t new_entry(input ctx_t c, input xres_t x);
@@ -757,6 +808,7 @@ module tb_l2tlb #(
 
   function automatic void model_reset();
     for (int b = 0; b < BANKS; b++) begin
+      inreg_detach[b] = 1'b0;
       for (int s = 0; s < SETS; s++) for (int w = 0; w < L2_WAYS; w++) sa[b][s][w] = '0;
       mt[b].delete();
       mt_free[b] = MISS_ENTRIES;
@@ -785,6 +837,7 @@ module tb_l2tlb #(
       return;
     end
     ms_rsp[src] = rsp;
+    if (rsp[`GCR_L2RSP_DETACH]) n_detach_rsp++;
     if (rsp[`GCR_L2RSP_RETRY]) begin
       ms_retries[src]++;
       if (ms_wake[src] && cyc >= ms_hold[src]) begin
@@ -932,6 +985,7 @@ module tb_l2tlb #(
           op.entry = e;
           op.ctx = mt[b][k].ctx;
           op.xres = r[`GCR_WRES_XRES];
+          op.detach = r[`GCR_WRES_DETACH];
           op.accept = c;
           op.epoch = tb_epoch;
           pipe[b].push_back(op);
@@ -953,7 +1007,9 @@ module tb_l2tlb #(
         op = '{default: '0};
         op.req = r;
         op.ctx = r[`GCR_L2REQ_CTX];
+        op.detach = pacc_detach(r) || inreg_detach[b];
         op.accept = c;
+        inreg_detach[b] = 1'b0;
         pipe[b].push_back(op);
         n_lookup++;
         src = int'(r[`GCR_L2REQ_SRC]);
@@ -1103,13 +1159,19 @@ module tb_l2tlb #(
 
       if (has_s3 && !op.fill && !op.maint) begin
         int dom, src;
-        bit hit, set_ok;
+        bit hit, set_ok, resend, detach_now;
         dom = field_dom(op.ctx);
         src = int'(op.req[`GCR_L2REQ_SRC]);
+        // a re-send of a detached mshr never hits, and a lookup the fence meets here is
+        // detached too
+        resend = pacc_detach(op.req);
+        detach_now = op.detach || (flush_fence_valid && fence_takes(flush_fence, op.ctx));
+        if (resend) n_detach_resend++;
+        if (!op.detach && detach_now) n_detach_s3++;
         // a set hit needs its entry still valid in s3
         set_ok = op.set_hit && (op.sp_hit || sa[b][op.set_idx][op.set_way].v);
         if (op.set_hit && !set_ok) n_hit_lost++;
-        hit = (op.sp_hit || set_ok) && !op.req[`GCR_L2REQ_FORCED] && key_valid[dom];
+        hit = (op.sp_hit || set_ok) && !op.req[`GCR_L2REQ_FORCED] && !resend && key_valid[dom];
         ev_lookup = 1'b1;
         ev_hit = hit;
         lookup_src = src;
@@ -1126,6 +1188,7 @@ module tb_l2tlb #(
                 hit_xres(op.set_ent.e, way_size(op.set_ent), field_kind(op.ctx));
             if (op.set_ent.n) n_napot_hit++;
           end
+          q.rsp[`GCR_L2RSP_DETACH] = detach_now;
           q.waiters = 64'd1 << src;
           oq[b].push_back(q);
           n_hit++;
@@ -1137,8 +1200,8 @@ module tb_l2tlb #(
           if (private_walk) n_private++;
           k = -1;
           for (int i = 0; i < mt[b].size(); i++) begin
-            if (!private_walk && !mt[b][i].pacc[`GCR_PACC_PRIVATE] &&
-                walk_key_eq(mt[b][i].ctx, op.ctx))
+            if (!private_walk && !detach_now && !mt[b][i].pacc[`GCR_PACC_PRIVATE] &&
+                !mt[b][i].detached && walk_key_eq(mt[b][i].ctx, op.ctx))
               k = i;
           end
           if (k >= 0) begin
@@ -1175,6 +1238,9 @@ module tb_l2tlb #(
               m.ct_any = op.req[`GCR_L2REQ_CT];
               m.waiters = 64'd1 << src;
               m.pacc = op.req[`GCR_L2REQ_PACC];
+              m.pacc[`GCR_PACC_DETACH] = detach_now;
+              m.detached = detach_now;
+              if (detach_now) n_detach_alloc++;
               m.slot = lowest(16'(obs_alloc[b*MISS_ENTRIES+:MISS_ENTRIES]));
               m.dut = -1;
               if (m.slot < 0) fail($sformatf("bank %0d allocation took no entry", b));
@@ -1187,6 +1253,7 @@ module tb_l2tlb #(
               oqe_t q;
               q.rsp = '0;
               q.rsp[`GCR_L2RSP_RETRY] = 1'b1;
+              q.rsp[`GCR_L2RSP_DETACH] = detach_now;
               q.waiters = 64'd1 << src;
               oq[b].push_back(q);
               retried   = 1'b1;
@@ -1223,7 +1290,11 @@ module tb_l2tlb #(
         live = !op.killed && !flushed_now(dom) && !fill_fenced(m.ctx, op.xres);
         if (ok && !retry && !unused && current && !op.killed && !flushed_now(dom) && !live)
           n_fill_fenced++;
-        cache = ok && !retry && !unused && current && live;
+        // a detached walk answers its waiters and fills nothing
+        cache = ok && !retry && !unused && current && live && !m.detached && !op.detach;
+        if (op.detach) n_detach_wres++;
+        if (ok && !retry && !unused && current && live && (m.detached || op.detach))
+          n_detach_fill++;
         n_fill++;
         if (retry) n_uretry++;
         if (!ok) n_fault++;
@@ -1304,6 +1375,7 @@ module tb_l2tlb #(
         q.rsp[`GCR_L2RSP_XRES] = op.xres;
         q.rsp[`GCR_L2RSP_WALK] = 1'b1;
         q.rsp[`GCR_L2RSP_EPOCH] = `GCR_EPOCH_W'(op.epoch);
+        q.rsp[`GCR_L2RSP_DETACH] = m.detached || op.detach;
         q.waiters = m.waiters;
         oq[b].push_back(q);
         mt[b].delete(k);
@@ -1419,6 +1491,7 @@ module tb_l2tlb #(
           mt[b][k].dut = e;
         end
         wk_retry[w] = walk_private(r) && chance(uretry_pct);
+        wk_detach[w] = chance(wres_detach_pct);
         wk_state[w] = W_BUSY;
         wk_req[w]   = r;
         wk_start[w] = c;
@@ -1518,6 +1591,41 @@ module tb_l2tlb #(
     sp_pend = sp_next;
     sp_pend_valid = sp_next_valid;
     sp_next_valid = 1'b0;
+
+    // The fence detaches the live entries of the contexts it matches, after this cycle's
+    // joins and allocations, and the lookups now in s1 and s2. An entry still queued asks
+    // for a detached walk; one already granted keeps its request as presented.
+    if (flush_fence_valid) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int i = 0; i < mt[b].size(); i++) begin
+          if (fence_takes(flush_fence, mt[b][i].ctx)) begin
+            if (!mt[b][i].detached) n_detach_entry++;
+            mt[b][i].detached = 1'b1;
+            if (obs_queued[b*MISS_ENTRIES+mt[b][i].slot]) begin
+              if (!mt[b][i].pacc[`GCR_PACC_DETACH]) n_detach_queued++;
+              mt[b][i].pacc[`GCR_PACC_DETACH] = 1'b1;
+            end
+          end
+        end
+        if (inreg_v[b] && fence_takes(flush_fence, ms_req[inreg_src[b]][`GCR_L2REQ_CTX])) begin
+          if (!inreg_detach[b]) n_detach_input++;
+          inreg_detach[b] = 1'b1;
+        end
+        for (int i = 0; i < pipe[b].size(); i++) begin
+          if (!pipe[b][i].fill && !pipe[b][i].maint && !pipe[b][i].detach &&
+              fence_takes(flush_fence, pipe[b][i].ctx)) begin
+            pipe[b][i].detach = 1'b1;
+            if (pipe[b][i].accept == c) n_detach_s1++;
+            else n_detach_pipe++;
+          end
+        end
+      end
+      // the walkers of this bench mark their walks of a matching context as a walker would
+      for (int w = 0; w < NWALKERS; w++) begin
+        if (wk_state[w] == W_BUSY && fence_takes(flush_fence, wk_req[w][`GCR_WREQ_CTX]))
+          wk_detach[w] = 1'b1;
+      end
+    end
 
     // wake-ups reach the requesters
     for (int b = 0; b < BANKS; b++) begin
@@ -1635,7 +1743,7 @@ module tb_l2tlb #(
 
   // request mix of the random phases
   int mix_domains[$];
-  logic [37:0] mix_pages[$];
+  logic [VPN_W-1:0] mix_pages[$];
   int forced_pct = 5;
   int private_pct = 0;
   int ct_pct = 10;
@@ -1647,7 +1755,7 @@ module tb_l2tlb #(
 
   function automatic ctx_t random_ctx();
     int kind, dom, asid, vmid;
-    logic [37:0] vpn;
+    logic [VPN_W-1:0] vpn;
     ctx_t c;
     // recently used contexts give hits and misses that meet on one walk
     if (recent.size() > 0 && chance(reuse_pct)) return recent[rnd(recent.size())];
@@ -1661,7 +1769,7 @@ module tb_l2tlb #(
       dom = regions[i].dom;
       kind = regions[i].kind;
       if (kind != KIND_S) vmid = regions[i].vmid;
-      vpn = regions[i].base + (38'(rnd(4) * 17) & low_mask(regions[i].size));
+      vpn = regions[i].base + (VPN_W'(rnd(4) * 17) & low_mask(regions[i].size));
     end else begin
       vpn = mix_pages[rnd(mix_pages.size())];
     end
@@ -1675,8 +1783,10 @@ module tb_l2tlb #(
     // new random requests
     if (random_mode && !rst) begin
       for (int s = 0; s < WAITERS; s++) begin
-        if (ms_state[s] == M_IDLE && cyc >= ms_next[s] && chance(req_pct))
+        if (ms_state[s] == M_IDLE && cyc >= ms_next[s] && chance(req_pct)) begin
+          resend_next = chance(resend_pct);
           send_private(s, random_ctx(), chance(forced_pct), chance(ct_pct), chance(private_pct));
+        end
       end
     end
     // held retries whose wake came during the hold
@@ -1707,6 +1817,7 @@ module tb_l2tlb #(
         r[`GCR_WRES_XRES] = x;
         r[`GCR_WRES_BANK] = wk_req[w][`GCR_WREQ_BANK];
         r[`GCR_WRES_ENTRY] = wk_req[w][`GCR_WREQ_ENTRY];
+        r[`GCR_WRES_DETACH] = wk_detach[w];
         s_wres[w*WRES_W+:WRES_W] = r;
       end
     end
@@ -1825,13 +1936,13 @@ module tb_l2tlb #(
   endtask
 
   // a page of a given bank and set, with an ordinary 4 KiB translation
-  function automatic logic [37:0] page_at(input int bank, input int set, input int kind,
+  function automatic logic [VPN_W-1:0] page_at(input int bank, input int set, input int kind,
                                           input int vmid, input int dom, input int salt);
     int b, s;
-    logic [37:0] vpn;
+    logic [VPN_W-1:0] vpn;
     xres_t x;
     for (int i = 0; i < 200000; i++) begin
-      vpn = 38'(mix64(64'(salt * 1000003 + i)) & 64'h3f_ffff_ffff);
+      vpn = VPN_W'(mix64(64'(salt * 1000003 + i)) & 64'h3f_ffff_ffff);
       index_of(vpn, kind, vmid, dom, tb_key_gen[dom], b, s);
       x = page_table(make_ctx(vpn, kind, 1, vmid, dom, 0));
       if (b == bank && s == set && x[`GCR_XRES_STATUS] == `GCR_ST_OK &&
@@ -1970,7 +2081,7 @@ module tb_l2tlb #(
     int turn, pick, want;
     int taken, lapses;
     int racer, holder, late, early, next;
-    logic [37:0] shared;
+    logic [VPN_W-1:0] shared;
     $display("[%0d] miss table full, retry, reservation by domain then source, race, pass-on",
              cyc);
     if (WAITERS < MISS_ENTRIES + 10) begin
@@ -2119,7 +2230,7 @@ module tb_l2tlb #(
   // asid, which one lookup would also hit, so it overwrites that entry in place
   task automatic phase_global_rewrite();
     ctx_t c1, c2;
-    logic [37:0] vpn;
+    logic [VPN_W-1:0] vpn;
     int d;
     int dups;
     $display("[%0d] global fill beside a non-global entry", cyc);
@@ -2163,7 +2274,7 @@ module tb_l2tlb #(
     for (int t = 0; t < 3000; t++) begin
       for (int s = 0; s < src_b; s++) begin
         if (ms_state[s] == M_IDLE)
-          send(s, make_ctx(38'(mix64(64'(t * 64 + s)) & 64'hfff_ffff), KIND_S, 1, 0, da, 1'b0),
+          send(s, make_ctx(VPN_W'(mix64(64'(t * 64 + s)) & 64'hfff_ffff), KIND_S, 1, 0, da, 1'b0),
                1'b0, 1'b0);
       end
       if (ms_state[src_b] == M_IDLE) begin
@@ -2171,7 +2282,7 @@ module tb_l2tlb #(
           waits = cyc - ms_sent[src_b];
           if (waits > worst) worst = waits;
         end
-        send(src_b, make_ctx(38'(mix64(64'(t + 99999)) & 64'hfff_ffff), KIND_S, 1, 0, db, 1'b0),
+        send(src_b, make_ctx(VPN_W'(mix64(64'(t + 99999)) & 64'hfff_ffff), KIND_S, 1, 0, db, 1'b0),
              1'b0, 1'b0);
       end
       step(1);
@@ -2185,7 +2296,7 @@ module tb_l2tlb #(
 
   task automatic phase_race();
     int b, set;
-    logic [37:0] pages[4];
+    logic [VPN_W-1:0] pages[4];
     $display("[%0d] fills racing lookups to one set", cyc);
     b   = 1;
     set = 6;
@@ -2212,7 +2323,7 @@ module tb_l2tlb #(
   // victims, whatever domain a does in one of them
   task automatic phase_plru_isolation(input bit interleaved);
     int b, dom_a, dom_b, half, set_x, set_y, first;
-    logic [37:0] bx[16], by[16], ay[16];
+    logic [VPN_W-1:0] bx[16], by[16], ay[16];
     logic [15:0] low, high;
     $display("[%0d] plru isolation between disjoint masks (%s)", cyc,
              interleaved ? "interleaved" : "halves");
@@ -2421,9 +2532,9 @@ module tb_l2tlb #(
       r.kind = KIND_S;
       r.vmid = 0;
       r.size = SIZE_2M + round;
-      r.base = 38'(mix64(64'(round + 4321))) & ~low_mask(r.size);
+      r.base = VPN_W'(mix64(64'(round + 4321))) & ~low_mask(r.size);
       regions.push_back(r);
-      cs = make_ctx(r.base | 38'd5, KIND_S, 1, 0, d, 1'b0);
+      cs = make_ctx(r.base | VPN_W'(5), KIND_S, 1, 0, d, 1'b0);
       killed = n_sp_killed;
       hold_walks = 1'b1;
       send(20, cs, 1'b0, 1'b0);
@@ -2467,9 +2578,9 @@ module tb_l2tlb #(
       r.kind = kind;
       r.vmid = (kind == KIND_S) ? 0 : vmid;
       r.size = SIZE_64K;
-      r.base = 38'(mix64(64'(salt * 7727 + i))) & 38'h0f_ffff_fff0;
+      r.base = VPN_W'(mix64(64'(salt * 7727 + i))) & 47'h0f_ffff_fff0;
       regions.push_back(r);
-      c = make_ctx(r.base | 38'(page), kind, 1, vmid, dom, 1'b0);
+      c = make_ctx(r.base | VPN_W'(page), kind, 1, vmid, dom, 1'b0);
       x = page_table(c);
       if (fractured < 0 || (int'(x[`GCR_XRES_S1SIZE]) > SIZE_64K) == (fractured != 0)) return c;
       regions.delete(regions.size() - 1);
@@ -2484,7 +2595,7 @@ module tb_l2tlb #(
     ctx_t c;
     xres_t x;
     for (int i = 0; i < 100000; i++) begin
-      c = make_ctx(38'(mix64(64'(salt * 1000003 + i)) & 64'h0f_ffff_ffff), kind, 1, vmid, dom,
+      c = make_ctx(VPN_W'(mix64(64'(salt * 1000003 + i)) & 64'h0f_ffff_ffff), kind, 1, vmid, dom,
                    1'b0);
       x = page_table(c);
       if (x[`GCR_XRES_STATUS] == `GCR_ST_OK && x[`GCR_XRES_SIZE] == `GCR_SIZE_4K &&
@@ -2523,7 +2634,7 @@ module tb_l2tlb #(
       kind = (i == 3) ? KIND_VS : kinds[i];
       c = napot_page(kind, doms[0], vmids[kind], 80 + i, 3 + i, (i == 3) ? 1 : 0);
       cq = c;
-      cq[`GCR_CTX_VPN] = c[`GCR_CTX_VPN] ^ 38'd8;
+      cq[`GCR_CTX_VPN] = c[`GCR_CTX_VPN] ^ VPN_W'(8);
       lookup_expect(0, c, 1'b1, "first lookup of a 64 KiB page");
       drain("napot fill");
       lookup_expect(1, c, 1'b0, "second lookup of a 64 KiB page");
@@ -2567,7 +2678,7 @@ module tb_l2tlb #(
         f = '0;
         f[`GCR_FENCE_TYPE] = 2'(ftype);
         f[`GCR_FENCE_AV] = 1'b1;
-        f[`GCR_FENCE_VPN] = 38'h3f_0123_4560;
+        f[`GCR_FENCE_VPN] = 47'h3f_0123_4560;
         f[`GCR_FENCE_ASV] = (ftype < 2);
         f[`GCR_FENCE_ASID] = (ftype < 2) ? 16'd7 : 16'd0;
         f[`GCR_FENCE_VMV] = (ftype != 0);
@@ -2612,12 +2723,12 @@ module tb_l2tlb #(
     f = '0;
     f[`GCR_FENCE_TYPE] = 2'd0;
     f[`GCR_FENCE_AV] = 1'b1;
-    f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ 38'd10;
+    f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ VPN_W'(10);
     k = start_fence(f, 1000, 1'b0);
     index_of(c[`GCR_CTX_VPN], KIND_S, 0, field_dom(c), tb_key_gen[field_dom(c)], bank, set);
     fence_op(bank, set, NCORES'(1) << k);
     step(4);
-    tb_filter[k][`GCR_FENCE_VPN] = cq[`GCR_CTX_VPN] ^ 38'd10;
+    tb_filter[k][`GCR_FENCE_VPN] = cq[`GCR_CTX_VPN] ^ VPN_W'(10);
     index_of(cq[`GCR_CTX_VPN], KIND_S, 0, field_dom(cq), tb_key_gen[field_dom(cq)], bank, set);
     fence_op(bank, set, NCORES'(1) << k);
     step(4);
@@ -2639,7 +2750,7 @@ module tb_l2tlb #(
       f = '0;
       f[`GCR_FENCE_TYPE] = (kind == KIND_S) ? 2'd0 : 2'd2;
       f[`GCR_FENCE_AV] = 1'b1;
-      f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ 38'd3;
+      f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ VPN_W'(3);
       f[`GCR_FENCE_VMV] = (kind == KIND_G);
       f[`GCR_FENCE_VMID] = (kind == KIND_G) ? 14'(vmids[kind]) : 14'd0;
       f[`GCR_FENCE_DOM] = 4'(doms[0]);
@@ -2818,9 +2929,9 @@ module tb_l2tlb #(
     r.kind = KIND_S;
     r.vmid = 0;
     r.size = SIZE_2M;
-    r.base = 38'(mix64(64'd1234)) & ~low_mask(SIZE_2M);
+    r.base = VPN_W'(mix64(64'd1234)) & ~low_mask(SIZE_2M);
     regions.push_back(r);
-    cs = make_ctx(r.base | 38'd7, KIND_S, 1, 0, d, 1'b0);
+    cs = make_ctx(r.base | VPN_W'(7), KIND_S, 1, 0, d, 1'b0);
     sp_writes = n_sp_write;
     send_private(3, cs, 1'b0, 1'b1, 1'b1);
     wait_source(3, 400);
@@ -2851,9 +2962,9 @@ module tb_l2tlb #(
         r.kind = KIND_S;
         r.vmid = 0;
         r.size = SIZE_2M;
-        r.base = 38'(mix64(64'd4321)) & ~low_mask(SIZE_2M);
+        r.base = VPN_W'(mix64(64'd4321)) & ~low_mask(SIZE_2M);
         regions.push_back(r);
-        cx = make_ctx(r.base | 38'd9, KIND_S, 1, 0, d, 1'b0);
+        cx = make_ctx(r.base | VPN_W'(9), KIND_S, 1, 0, d, 1'b0);
       end else begin
         cx = make_ctx(page_at(b, 13 + i, kind, vmid, d, 1300 + i), kind, 1, vmid, d, 1'b0);
       end
@@ -2940,6 +3051,146 @@ module tb_l2tlb #(
 
   // the superpage array: a fill replaces a larger, an equal and a smaller entry of its
   // domain that it overlaps
+  // release 1.3: a walk serves one whole context, and a fence detaches the work in flight of
+  // the contexts it matches, which answers its own waiters and fills nothing
+  task automatic phase_detach();
+    ctx_t c, c2, cm, cr, cg;
+    int d, k, joins, allocs, src, queued_before;
+    $display("[%0d] whole-context miss match and detached work", cyc);
+    d = dm(1);
+
+    // same page, ASID and VMID under another first-stage mode, root or G-stage mode
+    c = plain_page(KIND_VS, d, 3, 71);
+    cm = c;
+    cm[`GCR_CTX_S1MODE] = `GCR_MODE_SV57;
+    cr = c;
+    cr[`GCR_CTX_S1PPN] = c[`GCR_CTX_S1PPN] ^ 44'd1;
+    cg = c;
+    cg[`GCR_CTX_GMODE] = `GCR_MODE_SV57;
+    joins = n_join;
+    allocs = n_alloc;
+    hold_walks = 1'b1;
+    send(0, c, 1'b0, 1'b0);
+    send(1, cm, 1'b0, 1'b0);
+    send(2, cr, 1'b0, 1'b0);
+    send(3, cg, 1'b0, 1'b0);
+    send(4, c, 1'b0, 1'b0);
+    step(40);
+    if (n_alloc - allocs != 4 || n_join - joins != 1)
+      fail($sformatf("contexts apart in mode or root: %0d allocations %0d joins, not 4 and 1",
+                     n_alloc - allocs, n_join - joins));
+    drain("whole context");
+
+    // a queued entry detached by a fence: a later miss walks on its own, and only the later
+    // walk fills
+    hold_walks = 1'b1;
+    for (int w = 0; w < NWALKERS; w++) send(w, plain_page(KIND_G, d, 5, 80 + w), 1'b0, 1'b0);
+    step(30);
+    src = NWALKERS;
+    c = plain_page(KIND_S, d, 0, 72);
+    send(src, c, 1'b0, 1'b0);
+    step(20);
+    queued_before = n_detach_queued;
+    k = start_fence(make_filter(0, c, 1'b0, 1'b1, 1'b0, 1'b0), 1, 1'b1);
+    step(2);
+    tb_active[k] = 1'b0;
+    if (n_detach_queued == queued_before) fail("fence left the queued entry attached");
+    joins = n_join;
+    send(src + 1, c, 1'b0, 1'b0);
+    step(20);
+    if (n_join != joins) fail("a miss after the fence joined the detached entry");
+    drain("detached queued entry");
+    if (!ms_rsp[src][`GCR_L2RSP_DETACH] || !ms_rsp[src][`GCR_L2RSP_WALK])
+      fail("detached entry answered without its mark");
+    if (ms_rsp[src+1][`GCR_L2RSP_DETACH]) fail("miss after the fence answered as detached");
+    send(src + 2, c, 1'b0, 1'b0);
+    wait_source(src + 2, 500);
+    if (ms_rsp[src+2][`GCR_L2RSP_WALK]) fail("page of the later walk was not filled");
+    drain("detached queued entry hit");
+
+    // a lookup in s1, s2 or s3 when the broadcast comes, or just past s3
+    for (int offset = -1; offset < 3; offset++) begin
+      c = plain_page(KIND_S, d, 0, 90 + offset);
+      send(0, c, 1'b0, 1'b0);
+      if (offset < 0) begin
+        k = start_fence(make_filter(0, c, 1'b1, 1'b1, 1'b0, 1'b0), 1, 1'b1);
+      end else begin
+        while (ms_state[0] != M_FLIGHT) step(1);
+        step(offset);
+        k = start_fence(make_filter(0, c, 1'b1, 1'b1, 1'b0, 1'b0), 1, 1'b1);
+      end
+      step(1);
+      tb_active[k] = 1'b0;
+      wait_source(0, 500);
+      drain("lookup detached in the pipeline");
+    end
+    if (n_detach_s1 == 0 || n_detach_pipe == 0 || n_detach_s3 == 0)
+      fail($sformatf("lookups detached in s1 %0d s2 %0d s3 %0d", n_detach_s1, n_detach_pipe,
+                     n_detach_s3));
+
+    // A lookup held at the bank input when the broadcast comes issues detached: its walk
+    // answers it marked and fills nothing, so the next lookup of the page walks again.
+    c = plain_page(KIND_S, d, 0, 95);
+    queued_before = n_detach_input;
+    lookup_block = 1'b1;
+    send(0, c, 1'b0, 1'b0);
+    while (ms_state[0] != M_INREG) step(1);
+    step(2);
+    k = start_fence(make_filter(0, c, 1'b1, 1'b1, 1'b0, 1'b0), 1, 1'b1);
+    step(3);
+    tb_active[k] = 1'b0;
+    lookup_block = 1'b0;
+    wait_source(0, 500);
+    drain("lookup detached at the bank input");
+    if (n_detach_input == queued_before) fail("fence left the lookup at the bank input attached");
+    if (!ms_rsp[0][`GCR_L2RSP_DETACH]) fail("lookup detached at the bank input answered unmarked");
+    send(1, c, 1'b0, 1'b0);
+    wait_source(1, 500);
+    if (!ms_rsp[1][`GCR_L2RSP_WALK]) fail("walk of a lookup detached at the bank input was filled");
+    drain("page of a lookup detached at the bank input");
+
+    // a re-send of a detached mshr neither hits nor joins, and its walk fills nothing
+    c = plain_page(KIND_S, d, 0, 100);
+    send(0, c, 1'b0, 1'b0);
+    wait_source(0, 500);
+    send(1, c, 1'b0, 1'b0);
+    wait_source(1, 500);
+    if (ms_rsp[1][`GCR_L2RSP_WALK]) fail("page not cached before the re-send");
+    send_resend(2, c);
+    wait_source(2, 500);
+    if (!ms_rsp[2][`GCR_L2RSP_WALK] || !ms_rsp[2][`GCR_L2RSP_DETACH])
+      fail("re-send hit or came back unmarked");
+    c2 = plain_page(KIND_S, d, 0, 101);
+    joins = n_join;
+    allocs = n_alloc;
+    hold_walks = 1'b1;
+    send(0, c2, 1'b0, 1'b0);
+    step(10);
+    send_resend(1, c2);
+    step(10);
+    send(2, c2, 1'b0, 1'b0);
+    step(10);
+    if (n_join - joins != 1 || n_alloc - allocs != 2)
+      fail($sformatf("re-send beside a walk: %0d allocations %0d joins, not 2 and 1",
+                     n_alloc - allocs, n_join - joins));
+    drain("re-send");
+    if (!ms_rsp[1][`GCR_L2RSP_DETACH] || ms_rsp[0][`GCR_L2RSP_DETACH] ||
+        ms_rsp[2][`GCR_L2RSP_DETACH])
+      fail("re-send and its neighbours marked wrongly");
+
+    // a detached walk result answers its waiter and fills nothing
+    c = plain_page(KIND_S, d, 0, 102);
+    wres_detach_pct = 100;
+    send(0, c, 1'b0, 1'b0);
+    wait_source(0, 500);
+    wres_detach_pct = 0;
+    if (!ms_rsp[0][`GCR_L2RSP_DETACH]) fail("detached walk result answered unmarked");
+    send(1, c, 1'b0, 1'b0);
+    wait_source(1, 500);
+    if (!ms_rsp[1][`GCR_L2RSP_WALK]) fail("a detached walk result was filled");
+    drain("detached walk result");
+  endtask
+
   task automatic phase_sp_newest();
     region_t big, part;
     ctx_t inner, outer;
@@ -2954,14 +3205,14 @@ module tb_l2tlb #(
     big.size = SIZE_1G;
     // a 1 GiB leaf with D clear, which the last case updates
     for (int salt = 0; salt < 100; salt++) begin
-      big.base = 38'(mix64(64'(777 + salt))) & ~low_mask(SIZE_1G);
+      big.base = VPN_W'(mix64(64'(777 + salt))) & ~low_mask(SIZE_1G);
       regions.push_back(big);
-      outer = make_ctx(big.base | 38'h3_0011, KIND_S, 1, 0, d, 1'b0);
+      outer = make_ctx(big.base | 47'h3_0011, KIND_S, 1, 0, d, 1'b0);
       if (clean_leaf(outer)) break;
       regions.delete(regions.size() - 1);
     end
     if (!clean_leaf(outer)) $fatal(1, "no 1 GiB leaf with D clear found");
-    inner = make_ctx(big.base | 38'h0_0605, KIND_S, 1, 0, d, 1'b0);
+    inner = make_ctx(big.base | 47'h0_0605, KIND_S, 1, 0, d, 1'b0);
     lookup_expect(0, outer, 1'b1, "first lookup of a 1 GiB page");
     drain("sp newest 1g");
     lookup_expect(1, inner, 1'b0, "another page of the cached 1 GiB page");
@@ -3008,7 +3259,7 @@ module tb_l2tlb #(
     mix_pages.delete();
     recent.delete();
     for (int i = 0; i < page_count; i++)
-      mix_pages.push_back(38'(mix64(64'(i * 7 + 99)) & 64'hff_ffff));
+      mix_pages.push_back(VPN_W'(mix64(64'(i * 7 + 99)) & 64'hff_ffff) | (VPN_W'(i & 1) << 44));
     random_mode = 1'b1;
     for (int t = 0; t < cycles; t++) begin
       step(1);
@@ -3057,7 +3308,7 @@ module tb_l2tlb #(
   // fills but has no hit at the write.
   task automatic phase_plru_mask_write();
     int b, dom_a, dom_b, half, set_x, set_y, first, waited;
-    logic [37:0] bx[16], by[16], ax, ay;
+    logic [VPN_W-1:0] bx[16], by[16], ax, ay;
     logic [15:0] low, high, all;
     $display("[%0d] plru touch in the cycle of a way-mask write", cyc);
     random_mode = 1'b0;
@@ -3206,6 +3457,7 @@ module tb_l2tlb #(
     phase_a_clear();
     phase_in_place();
     phase_sp_newest();
+    phase_detach();
 
     // masks: disjoint, overlapping and zero, with few sets so that fills evict
     mix_domains.delete();
@@ -3229,21 +3481,28 @@ module tb_l2tlb #(
     mix_domains.delete();
     for (int d = 0; d < NDOMAINS && d < 5; d++) mix_domains.push_back(d);
     key_valid[mix_domains[mix_domains.size()-1]] = 1'b0;
-    regions.push_back('{dom: 0, kind: KIND_S, vmid: 0, base: 38'h12_3400_0000 & ~38'h1ff,
+    regions.push_back('{dom: 0, kind: KIND_S, vmid: 0, base: 47'h12_3400_0000 & ~47'h1ff,
                       size: SIZE_2M});
     regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_VS, vmid: 3,
-                      base: 38'h00_5500_0000 & ~38'h3ffff, size: SIZE_1G});
-    regions.push_back('{dom: 0, kind: KIND_G, vmid: 5, base: 38'h01_0000_0200 & ~38'h1ff,
+                      base: 47'h00_5500_0000 & ~47'h3ffff, size: SIZE_1G});
+    regions.push_back('{dom: 0, kind: KIND_G, vmid: 5, base: 47'h01_0000_0200 & ~47'h1ff,
                       size: SIZE_2M});
     // 64 KiB pages of every kind, in the set array
-    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_S, vmid: 0, base: 38'h00_0000_1230,
+    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_S, vmid: 0, base: 47'h00_0000_1230,
                       size: SIZE_64K});
-    regions.push_back('{dom: 0, kind: KIND_VS, vmid: 5, base: 38'h00_0777_0040,
+    regions.push_back('{dom: 0, kind: KIND_VS, vmid: 5, base: 47'h00_0777_0040,
                       size: SIZE_64K});
-    regions.push_back('{dom: 2 % NDOMAINS, kind: KIND_VS, vmid: 3, base: 38'h00_0777_0050,
+    regions.push_back('{dom: 2 % NDOMAINS, kind: KIND_VS, vmid: 3, base: 47'h00_0777_0050,
                       size: SIZE_64K});
-    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_G, vmid: 3, base: 38'h00_0042_1110,
+    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_G, vmid: 3, base: 47'h00_0042_1110,
                       size: SIZE_64K});
+    // the two sizes of a level-3 and a level-4 leaf, with page numbers above bit 37
+    regions.push_back('{dom: 0, kind: KIND_S, vmid: 0, base: 47'h5ab8_1234_5678 & ~low_mask(
+                      SIZE_256T), size: SIZE_256T});
+    regions.push_back('{dom: 1 % NDOMAINS, kind: KIND_G, vmid: 5, base: 47'h310e_0000_1234 &
+                      ~low_mask(SIZE_512G), size: SIZE_512G});
+    regions.push_back('{dom: 2 % NDOMAINS, kind: KIND_VS, vmid: 3, base: 47'h4420_0000_0042 &
+                      ~low_mask(SIZE_256T), size: SIZE_256T});
     fault_pct = 8;
     private_pct = 10;
     uretry_pct = 20;
@@ -3262,7 +3521,11 @@ module tb_l2tlb #(
     fence_pct = 3;
     mop_pct = 10;
     block_pct = 5;
+    resend_pct = 2;
+    wres_detach_pct = 2;
     random_phase("mixed, fences with probes, scans and clears", 8000, 60, 1, 0);
+    resend_pct = 0;
+    wres_detach_pct = 0;
     fence_pct = 0;
     mop_pct = 0;
     block_pct = 0;
@@ -3305,6 +3568,15 @@ module tb_l2tlb #(
         n_in_place_napot == 0 || n_sp_replace[0] == 0 || n_sp_replace[1] == 0 ||
         n_sp_replace[2] == 0)
       fail("a release 1.2 feature was never exercised");
+    $display(
+        "detached entries %0d (queued %0d, allocated %0d), lookups at the input %0d in s1 %0d s2 %0d s3 %0d, re-sends %0d, walk results %0d, fills held back %0d, answers %0d",
+        n_detach_entry, n_detach_queued, n_detach_alloc, n_detach_input, n_detach_s1, n_detach_pipe,
+        n_detach_s3, n_detach_resend, n_detach_wres, n_detach_fill, n_detach_rsp);
+    if (n_detach_entry == 0 || n_detach_queued == 0 || n_detach_alloc == 0 || n_detach_input == 0 ||
+        n_detach_s1 == 0 ||
+        n_detach_pipe == 0 || n_detach_s3 == 0 || n_detach_resend == 0 || n_detach_wres == 0 ||
+        n_detach_fill == 0 || n_detach_rsp == 0)
+      fail("a release 1.3 feature was never exercised");
     if (n_hit == 0 || n_join == 0 || n_set_write == 0 || n_sp_write == 0 || n_dup == 0 ||
         n_fault == 0 || n_stale + n_unkeyed == 0 || n_sp_hit == 0)
       fail("a feature was never exercised");

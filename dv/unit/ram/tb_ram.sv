@@ -1,6 +1,8 @@
+`include "gcr_defs.vh"
+
 module tb_ram;
 
-  localparam int CASES = 9;
+  localparam int CASES = 13;
   localparam int WATCHDOG_CYCLES = 200000;
 
   logic clk = 1'b0;
@@ -122,6 +124,56 @@ module tb_ram;
       .done(done[8]),
       .errors(errors[8]),
       .reads_checked(reads[8])
+  );
+
+  // set words of the four build points at the set-array entry width
+  tb_ram_case #(
+      .DEPTH  (32),
+      .WIDTH  (4 * `GCR_L2E_W),
+      .CASE_ID(9)
+  ) u_case9 (
+      .clk(clk),
+      .seed(seed),
+      .start(start),
+      .done(done[9]),
+      .errors(errors[9]),
+      .reads_checked(reads[9])
+  );
+  tb_ram_case #(
+      .DEPTH  (64),
+      .WIDTH  (8 * `GCR_L2E_W),
+      .CASE_ID(10)
+  ) u_case10 (
+      .clk(clk),
+      .seed(seed),
+      .start(start),
+      .done(done[10]),
+      .errors(errors[10]),
+      .reads_checked(reads[10])
+  );
+  tb_ram_case #(
+      .DEPTH  (128),
+      .WIDTH  (16 * `GCR_L2E_W),
+      .CASE_ID(11)
+  ) u_case11 (
+      .clk(clk),
+      .seed(seed),
+      .start(start),
+      .done(done[11]),
+      .errors(errors[11]),
+      .reads_checked(reads[11])
+  );
+  tb_ram_case #(
+      .DEPTH  (64),
+      .WIDTH  (6 * `GCR_L2E_W),
+      .CASE_ID(12)
+  ) u_case12 (
+      .clk(clk),
+      .seed(seed),
+      .start(start),
+      .done(done[12]),
+      .errors(errors[12]),
+      .reads_checked(reads[12])
   );
 
   initial begin
