@@ -9,10 +9,12 @@ the same agents one clock cycle at a time, with the bank pipeline and every
 table that the pipeline reads in one stage and writes in a later one. Both are
 checked with rumur. Its C output is compiled with ``cc -O2 -mcx16`` and run
 with two threads. ``make model`` runs ``dv/model/check.sh``, which checks
-every configuration listed under Results and under Hardware A/D update,
-outside CI. A third model, ``dv/model/ad_write.m``, checks the A/D writes of
+every configuration listed under Results, Hardware A/D update and Context
+change at a fence, outside CI. A third model, ``dv/model/ad_write.m``, checks the A/D writes of
 release 1.2 against fences and against other masters (section Hardware A/D
-update).
+update). The message model also carries the detach rule of release 1.3 in
+every run, and its context runs change satp, vsatp or hgatp at a fence
+(section Context change at a fence).
 
 Both models are written for the fence rule recommended below (rule B with the
 request hold). Constants at the top of each file select the other rule and
@@ -67,12 +69,13 @@ current state is an error.
      - Queue of accepted fences in acceptance order, one fence running at a
        time. Starting a fence does the work of cycles A and A+1 in one step.
    * - L2 bank (one)
-     - One entry and one miss-table entry per page, lookups of the two MSHRs,
-       one fence op. A request sent before the fence started may pass the
-       fence op, a later one may not.
+     - One entry per page, a miss table of two entries matched on page and
+       context, lookups of the two MSHRs, one fence op. A request sent before
+       the fence started may pass the fence op, a later one may not.
    * - Walkers (two)
      - Root read, leaf read, result, fill. A stale walker discards its read
-       data or result and restarts, keeping its miss-table entry.
+       data or result and restarts, keeping its miss-table entry, which the
+       fence detaches.
    * - Walk cache
      - One entry holding the root PTE, and one pending insert per walker.
    * - Memory
@@ -274,13 +277,13 @@ the Counterexamples section, which shows that the property it checks can fail.
      - Result
    * - fence_msg_b
      - fence_msg, rule B
-     - 4,898,707
-     - 174
+     - 7,454,161
+     - 1,344
      - pass
    * - fence_msg_a
      - fence_msg, rule A
-     - 4,242,197
-     - 162
+     - 5,974,369
+     - 689
      - pass
    * - bank_pipe_b
      - bank_pipe, rule B
@@ -303,12 +306,19 @@ the Counterexamples section, which shows that the property it checks can fail.
      - 112
      - pass
 
-The whole set, counterexample runs included, takes about ten minutes. Most
-of a pass run of fence_msg goes to the liveness proof. The bank_pipe runs of the
+Most of a pass run of fence_msg goes to the liveness proof. The fence_msg
+runs were last made with the detach of release 1.3 in the model, which raised
+their state counts, on a machine shared with other jobs (load about 30 on
+eight cores), so their times cannot be compared with those of release
+1.2. The bank_pipe and ad_write models did not change, and their
+figures are those of their last runs. The bank_pipe runs of the
 table were run again on one thread after the superpage write moved to the cycle
 after S3, and their times are those of that run.
 
-Each counterexample run stops within about ten seconds.
+Each counterexample run stops within about ten seconds, except three runs of
+fence_msg whose counterexample is deep: cex_starve_a (248,842 states, 39
+seconds), cex_starve_b (1,310,119 states, 247 seconds) and cex_discard_bound
+(4,143,486 states, 534 seconds), all on the loaded machine.
 
 What the models leave out
 -------------------------
@@ -316,10 +326,12 @@ What the models leave out
 PTE writes appear only in the cycle model, as the rewrite of the root PTE. The
 message model relies on the mark of the Method section alone.
 
-The message model leaves out L1 entries, superpages, cycle timing (cycles A
-and A+1 are one step), several banks, scans joined by later fences, retries and
-wake-ups of a full miss table, forced walks, two-stage walks, faults, domain
-flushes, rekeying and constant-time pacing. Its fences run one at a time.
+The message model leaves out L1 entries (except in its context runs),
+superpages, cycle timing (cycles A and A+1 are one step), several banks, scans
+joined by later fences, retries and wake-ups of a full miss table, forced
+walks other than the re-sends of detached MSHRs, two-stage walks, faults,
+domain flushes, rekeying and constant-time pacing. Its fences run one at a
+time.
 
 The cycle model leaves out a second bank and the sharing of the superpage
 array between banks, scans joined by later fences, fences from more than one
@@ -744,3 +756,188 @@ Runs
 
 Each counterexample run stops with its error within ten seconds. ``cex_ad_pair_bound`` lowers the pair limit to one and fails, so the
 bound of two pairs is exact.
+
+Context change at a fence
+-------------------------
+
+Release 1.3 detaches the work in flight of a context that a fence matches, so
+that nothing walked before the fence is cached after ``done``. The reason is
+a change of satp, vsatp or hgatp that keeps its ASID or VMID. A walk of the
+old root then carries the same tags as the new context, and without the
+detach its fill would serve the new context after ``done``. The message model
+carries the detach in every run, because it is part of the design. With
+``CTX_SWITCH`` set it also changes the context once.
+
+.. list-table:: Additions to fence_msg.m
+   :header-rows: 1
+
+   * - Agent
+     - Modeled as
+   * - Contexts
+     - An old and a new context with the same ASID and VMID and different
+       roots. Every request carries the current context. One step switches
+       to the new context and requests a fence without address on the same
+       port, so no request of the old context is accepted from the fence's
+       cycle on.
+   * - Miss table
+     - One entry per MSHR, matched on page and whole context, never when
+       detached. A lookup of a detached MSHR skips the hit and the join and
+       takes an entry of its own.
+   * - Walkers and walk cache
+     - A walker records the context of the root PTE that it uses, whether
+       read from memory or taken from the walk cache, and its result is a
+       translation of that context. The walk-cache entry and a pending insert
+       record their context.
+   * - L1 (context runs only)
+     - One entry per core, filled from a kept response that is not detached
+       and hit by a later request of the core to that page.
+
+When a fence starts, every busy MSHR and every miss entry of a context that it
+matches is marked as work of a request accepted before the fence. The mark
+records whether that fence has raised ``done``. The fence detaches every
+marked MSHR, every queued entry of a matching context and the entry of every
+walker that it marks, which is how the design applies the rule in A+1.
+
+.. list-table:: Properties of the context runs
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - Nothing filled after done was walked for a request accepted before the
+       fence
+     - Error when a set-array or L1 fill comes from work marked by a fence
+       that is done
+   * - After done, only the new context's translations
+     - Error when a request of the new context keeps an old-context
+       translation (an L2 response or an L1 hit) after the switch fence is
+       done, when an old-context walk fills the set array, the L1 or the walk
+       cache after that, and when an old-context entry is left at that done
+   * - Detached work answers with its own context
+     - Error when a detached MSHR keeps a translation of another context
+   * - Detach is consistent
+     - Invariants: every waiter of a detached entry is a marked or detached
+       MSHR, and no two entries that a lookup can join hold one page and one
+       context
+
+The earlier properties are checked as before. Covers make sure that a
+context switch is done while old-context work is in flight, that a detached
+walk of the old context runs after ``done`` and answers its waiter, that a
+request of the new context waits beside an old-context walk of its page, and
+that a new-context request hits an L1 entry after ``done``.
+
+The context runs use one page and one walker. With two walkers the search
+had passed two million states after four minutes with its queue still
+growing, and it was stopped. One walker still gives a
+walk in flight and a queued miss at once, and the two MSHRs give a marked
+MSHR beside a new request. The runs leave out two pages, a second walker,
+address fences of the switch, and a switch of one context while another
+context of the same ASID or VMID is still in use on another core.
+
+Decisions
+~~~~~~~~~
+
+#. A fence marks and detaches from the state at the start of A+1, as it marks
+   MSHRs and walkers. A request accepted in cycle A gets an MSHR in A+1 that
+   the fence does not mark, so the rule covers requests accepted before
+   cycle A. The model accepts no request of the old context once the fence
+   is requested, as software does when it fences after the satp write.
+#. A detached walk neither looks up nor fills the walk caches. It starts at
+   its own root on every attempt, so it reads only its own context's tables.
+   The walk-cache tag has no root, so a walk-cache entry that a new-context
+   walk inserted after the fence would otherwise serve it (counterexample
+   X5).
+#. A detached MSHR stays detached until its request is answered. Every
+   re-send is detached, and the walk of each is private.
+#. A kept detached response answers its request and fills nothing. The accept
+   and discard rule of marked MSHRs is unchanged.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Rule removed
+     - Run
+   * - X1
+     - Core 1 misses on P in the old context and its entry is queued. The
+       context switches, and core 0's request of the new context joins the
+       old entry before the fence. The fence detaches both, the walk reads
+       the old root, and core 0 keeps an old-context translation
+     - Whole-context match
+     - cex_ctx_join
+   * - X2
+     - A walk of the old context is in flight when the fence starts. It
+       restarts from the old root after ``done`` and inserts the old root's
+       pointer into the walk cache, where new-context walks would use it
+     - Detach of a marked walker
+     - cex_ctx_walker
+   * - X3
+     - A miss of the old context is queued when the fence starts. It gets a
+       walker after ``done`` and fills the walk cache from the old root
+     - Detach of a queued entry
+     - cex_ctx_queued
+   * - X4
+     - The old-context request of a marked MSHR reaches the bank after the
+       fence op. It takes an ordinary entry, walks the old root after
+       ``done`` and fills the walk cache
+     - Detach of a marked MSHR and its re-sends
+     - cex_ctx_mshr
+   * - X5
+     - A marked MSHR of the old context re-sends after ``done``. A
+       new-context walk of the same page inserts its root pointer into the
+       walk cache, and the detached walk of the re-send starts from that
+       entry, so the old request is answered from the new tables
+     - A detached walk skips the walk caches (decision 2)
+     - cex_ctx_pwc
+   * - X6
+     - Without a context switch, a walker marked by a fence restarts and
+       fills the set array after ``done`` for its request accepted before
+       the fence
+     - Detach of a marked walker
+     - cex_early_fill
+
+X1 to X4 are the failing case of design-review row S2 (satp, vsatp and
+hgatp alike, which the model does not tell apart). X5 was found by this model.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+The top-level tests detach_satp, detach_vsatp and detach_hgatp run X1 to X4
+for a change of satp (kind S), vsatp (kind VS) and hgatp (kinds VS and G),
+each from a mode of release 1.2 to Sv57 or Sv57x4 at a new root, with the
+fence (SFENCE.VMA with the ASID, HFENCE.VVMA or HFENCE.GVMA with the VMID)
+accepted while a walk is in flight, a miss is queued and an MSHR of the old
+context is outstanding. Expected: every request accepted before the fence is
+answered with the translation of the context it carried, and after ``done``
+every request is translated through the new root and no structure holds an
+old-context entry. detach_random repeats this with random cycles and modes.
+For X4 the old-context request of a marked MSHR must also be caught at each
+place it can be in A+1: offered to the bank grant, waiting in the bank input
+register behind the fence's probes or scan, and in S1 to S3. X5 needs a test
+of its own: a re-send of the old context whose walk starts
+after a new-context walk of the same page has inserted its pointers. Expected:
+the re-send's PTE reads on AXI start at the old root.
+
+Runs
+~~~~
+
+.. list-table:: Context runs of fence_msg.m (two threads)
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - States
+     - Time (s)
+     - Result
+   * - fence_msg_ctx
+     - one page, one walker, context switch
+     - 1,303,144
+     - 66
+     - pass
+
+An earlier run of the same model on the loaded machine of the Results
+section took 154 seconds. Each counterexample run stops with its error within
+five seconds.

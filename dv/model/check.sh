@@ -44,6 +44,13 @@ cex_ad_retry_restart|ad_write|RETRY_IS_RESTART=true|fence held past its limit
 cex_ad_retry_keep|ad_write|RETRY_DISCARDS=1|fence held past its limit
 cex_ad_retry_discard|ad_write|RETRY_DISCARDS=2|fence held past its limit
 cex_ad_retry_ahead|ad_write|NWALK=1 RETRY_REQUEUE=false|walk of another domain waited past its limit
+fence_msg_ctx|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1|pass
+cex_ctx_join|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 WHOLE_CONTEXT_MATCH=false|detached request gets a translation of another context
+cex_ctx_walker|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_WALKER=false|old-context walk filled after done
+cex_ctx_queued|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_QUEUED=false|old-context walk filled after done
+cex_ctx_mshr|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_MSHR=false|old-context walk filled after done
+cex_ctx_pwc|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_PWC_LOOKUP=true|detached request gets a translation of another context
+cex_early_fill|fence_msg|NWALK=1 DETACH_WALKER=false|fill walked for a request accepted before the fence lands after done
 '
 
 for name in $only; do

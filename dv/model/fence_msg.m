@@ -3,6 +3,11 @@ const
   NWALK : 2;
   NPAGE : 2;
 
+  -- software gives the ASID a new root once and issues a fence without address
+  CTX_SWITCH : false;
+  -- L1 entries, filled from kept responses and hit by later requests
+  L1_FILL : CTX_SWITCH;
+
   -- 0: no fence starts while a restarted walk is unfinished
   -- 1: fences start at once, a stale MSHR keeps a fresh walk response, and
   --    fence ready is withheld while a walk has restarted RESTART_HOLD times
@@ -16,6 +21,14 @@ const
   HELD_DRAIN : true;
   IDLE_INSERT_CANCEL : true;
 
+  -- detach at a fence, false brings back the path that caches old-context work
+  WHOLE_CONTEXT_MATCH : true;
+  DETACH_WALKER : true;
+  DETACH_QUEUED : true;
+  DETACH_MSHR : true;
+  -- true lets a detached walk start from a walk-cache entry of the new context
+  DETACH_PWC_LOOKUP : false;
+
   -- progress bounds
   RESTART_LIMIT : (FENCE_RULE = 0 ? 1 : RESTART_HOLD + NCORE);
   DISCARD_LIMIT : DISCARD_HOLD + NCORE;
@@ -24,6 +37,8 @@ type
   core_t : scalarset(NCORE);
   walker_t : scalarset(NWALK);
   page_t : scalarset(NPAGE);
+  slot_t : scalarset(NCORE);
+  ctx_t : 0..1;
   restart_t : 0..RESTART_LIMIT;
   discard_t : 0..DISCARD_LIMIT;
 
@@ -36,11 +51,18 @@ type
 
   port_t : enum { P_IDLE, P_VALID, P_QUEUED, P_ACTIVE };
 
+  -- work of a request accepted before a fence of its context, and whether
+  -- that fence is done
+  early_t : enum { E_NONE, E_RUNNING, E_DONE };
+
   -- pre: PTE data read before the running fence started
   mshr_t : record
     busy : boolean;
     page : page_t;
+    ctx : ctx_t;
     stale : boolean;
+    detach : boolean;
+    early : early_t;
     discards : discard_t;
   end;
 
@@ -54,6 +76,8 @@ type
     page : page_t;
     pre : boolean;
     fresh : boolean;
+    ctx : ctx_t;
+    detach : boolean;
   end;
 
   held_t : record
@@ -66,12 +90,24 @@ type
   entry_t : record
     valid : boolean;
     pre : boolean;
+    ctx : ctx_t;
+  end;
+
+  l1_t : record
+    valid : boolean;
+    page : page_t;
+    pre : boolean;
+    ctx : ctx_t;
   end;
 
   miss_state_t : enum { MT_FREE, MT_QUEUED, MT_WALKING };
 
   miss_t : record
     state : miss_state_t;
+    page : page_t;
+    ctx : ctx_t;
+    detach : boolean;
+    early : early_t;
     waiters : array [core_t] of boolean;
     walker : walker_t;
     restarts : restart_t;
@@ -80,15 +116,19 @@ type
 
   walk_state_t : enum { W_IDLE, W_ROOT, W_LEAF, W_RESULT };
 
+  -- root_ctx: the context whose root PTE the walk uses
   walker_rec_t : record
     state : walk_state_t;
+    slot : slot_t;
     page : page_t;
     stale : boolean;
     restarted : boolean;
     root_pre : boolean;
+    root_ctx : ctx_t;
     result_pre : boolean;
     insert : boolean;
     insert_pre : boolean;
+    insert_ctx : ctx_t;
   end;
 
   read_t : record
@@ -101,6 +141,7 @@ type
     core : core_t;
     fence : fence_t;
     bank_op : boolean;
+    ctx_fence : boolean;
     before : array [core_t] of boolean;
   end;
 
@@ -112,15 +153,21 @@ var
 
   port : array [core_t] of port_t;
   port_fence : array [core_t] of fence_t;
+  port_switch : array [core_t] of boolean;
   queue : array [0..NCORE-1] of core_t;
   queue_count : 0..NCORE;
   active : active_t;
 
+  l1 : array [core_t] of l1_t;
   l2 : array [page_t] of entry_t;
-  miss : array [page_t] of miss_t;
+  miss : array [slot_t] of miss_t;
   walker : array [walker_t] of walker_rec_t;
   read_req : array [walker_t] of read_t;
   pwc : entry_t;
+
+  cur_ctx : ctx_t;
+  switched : boolean;
+  switch_done : boolean;
 
 -- fence filters
 
@@ -146,7 +193,7 @@ begin
     return true;
   end;
   if FENCE_RULE = 1 then
-    return exists p : page_t do miss[p].state != MT_FREE & miss[p].hold end;
+    return exists s : slot_t do miss[s].state != MT_FREE & miss[s].hold end;
   end;
   return false;
 end;
@@ -169,12 +216,35 @@ begin
   undefine r.leaf;
 end;
 
+function later(a : early_t; b : early_t) : early_t;
+begin
+  if a = E_DONE | b = E_DONE then return E_DONE; end;
+  if a = E_RUNNING | b = E_RUNNING then return E_RUNNING; end;
+  return E_NONE;
+end;
+
+function joinable(s : slot_t; c : core_t; p : page_t) : boolean;
+begin
+  return miss[s].state != MT_FREE & miss[s].page = p & !miss[s].detach
+         & (!WHOLE_CONTEXT_MATCH | miss[s].ctx = mshr[c].ctx);
+end;
+
 procedure clear_rsp(c : core_t);
 begin
   rsp[c].valid := false;
   undefine rsp[c].page;
   undefine rsp[c].pre;
   undefine rsp[c].fresh;
+  rsp[c].ctx := 0;
+  rsp[c].detach := false;
+end;
+
+procedure clear_l1(c : core_t);
+begin
+  l1[c].valid := false;
+  undefine l1[c].page;
+  undefine l1[c].pre;
+  l1[c].ctx := 0;
 end;
 
 procedure clear_held(c : core_t);
@@ -189,27 +259,37 @@ procedure clear_entry(var e : entry_t);
 begin
   e.valid := false;
   undefine e.pre;
+  e.ctx := 0;
 end;
 
-procedure fill_entry(var e : entry_t; pre : boolean);
+procedure fill_entry(var e : entry_t; pre : boolean; ctx : ctx_t);
 begin
+  if switch_done & ctx = 0 then
+    error "old-context walk filled after done";
+  end;
   e.valid := true;
   e.pre := pre;
+  e.ctx := ctx;
 end;
 
-procedure clear_miss(p : page_t);
+procedure clear_miss(s : slot_t);
 begin
-  miss[p].state := MT_FREE;
-  for c : core_t do miss[p].waiters[c] := false; end;
-  undefine miss[p].walker;
-  miss[p].restarts := 0;
-  miss[p].hold := false;
+  miss[s].state := MT_FREE;
+  undefine miss[s].page;
+  miss[s].ctx := 0;
+  miss[s].detach := false;
+  miss[s].early := E_NONE;
+  for c : core_t do miss[s].waiters[c] := false; end;
+  undefine miss[s].walker;
+  miss[s].restarts := 0;
+  miss[s].hold := false;
 end;
 
 procedure clear_insert(w : walker_t);
 begin
   walker[w].insert := false;
   undefine walker[w].insert_pre;
+  walker[w].insert_ctx := 0;
 end;
 
 procedure send_read(w : walker_t; leaf : boolean);
@@ -219,7 +299,8 @@ begin
   read_req[w].leaf := leaf;
 end;
 
-procedure send_rsp(c : core_t; p : page_t; pre : boolean; fresh : boolean);
+procedure send_rsp(c : core_t; p : page_t; pre : boolean; fresh : boolean;
+                   ctx : ctx_t; detach : boolean);
 begin
   if rsp[c].valid then
     error "second response for one MSHR";
@@ -231,6 +312,8 @@ begin
   rsp[c].page := p;
   rsp[c].pre := pre;
   rsp[c].fresh := fresh;
+  rsp[c].ctx := ctx;
+  rsp[c].detach := detach;
 end;
 
 -- walker steps
@@ -239,30 +322,32 @@ procedure begin_attempt(w : walker_t);
 begin
   walker[w].stale := false;
   undefine walker[w].result_pre;
-  if pwc.valid then
+  if pwc.valid & (!miss[walker[w].slot].detach | DETACH_PWC_LOOKUP) then
     walker[w].root_pre := pwc.pre;
+    walker[w].root_ctx := pwc.ctx;
     walker[w].state := W_LEAF;
     send_read(w, true);
   else
     undefine walker[w].root_pre;
+    walker[w].root_ctx := 0;
     walker[w].state := W_ROOT;
     send_read(w, false);
   end;
 end;
 
 procedure restart(w : walker_t);
-var p : page_t;
+var s : slot_t;
 begin
-  p := walker[w].page;
-  if !(miss[p].state = MT_WALKING & miss[p].walker = w) then
+  s := walker[w].slot;
+  if !(miss[s].state = MT_WALKING & miss[s].walker = w) then
     error "stale walker without its miss entry";
   end;
-  if miss[p].restarts = RESTART_LIMIT then
+  if miss[s].restarts = RESTART_LIMIT then
     error "walk restarted past its limit";
   end;
-  miss[p].restarts := miss[p].restarts + 1;
-  if FENCE_RULE = 1 & miss[p].restarts >= RESTART_HOLD then
-    miss[p].hold := true;
+  miss[s].restarts := miss[s].restarts + 1;
+  if FENCE_RULE = 1 & miss[s].restarts >= RESTART_HOLD then
+    miss[s].hold := true;
   end;
   walker[w].restarted := true;
   begin_attempt(w);
@@ -273,8 +358,10 @@ begin
   walker[w].state := W_IDLE;
   walker[w].stale := false;
   walker[w].restarted := false;
+  undefine walker[w].slot;
   undefine walker[w].page;
   undefine walker[w].root_pre;
+  walker[w].root_ctx := 0;
   undefine walker[w].result_pre;
 end;
 
@@ -310,6 +397,7 @@ begin
   active.core := c;
   active.fence := f;
   active.bank_op := true;
+  active.ctx_fence := port_switch[c];
 
   -- every copy of a matching PTE read so far
   for d : core_t do
@@ -318,6 +406,9 @@ begin
   end;
   for p : page_t do
     if l2[p].valid & hits_page(f, p) then l2[p].pre := true; end;
+  end;
+  for d : core_t do
+    if l1[d].valid & hits_page(f, l1[d].page) then clear_l1(d); end;
   end;
   if pwc.valid & hits_root(f) then pwc.pre := true; end;
   for w : walker_t do
@@ -328,6 +419,27 @@ begin
       walker[w].result_pre := true;
     end;
     if walker[w].insert & hits_root(f) then walker[w].insert_pre := true; end;
+  end;
+
+  -- work of requests accepted before the fence, and detach
+  for d : core_t do
+    if mshr[d].busy & hits_context(f) then
+      mshr[d].early := later(mshr[d].early, E_RUNNING);
+      if DETACH_MSHR then
+        mshr[d].detach := true;
+      end;
+    end;
+  end;
+  for s : slot_t do
+    if miss[s].state != MT_FREE & hits_context(f) then
+      miss[s].early := later(miss[s].early, E_RUNNING);
+      if miss[s].state = MT_QUEUED & DETACH_QUEUED then
+        miss[s].detach := true;
+      end;
+      if miss[s].state = MT_WALKING & DETACH_WALKER then
+        miss[s].detach := true;
+      end;
+    end;
   end;
 
   -- MSHRs and responses
@@ -351,6 +463,9 @@ begin
     if walker[w].state != W_IDLE & hits_context(f) then
       walker[w].stale := true;
       clear_insert(w);
+      if DETACH_WALKER then
+        miss[walker[w].slot].detach := true;
+      end;
       if walker[w].state = W_RESULT then
         restart(w);
       end;
@@ -385,8 +500,28 @@ begin
       error "L2 entry read before the fence survives done";
     end;
   end;
+  for d : core_t do
+    if l1[d].valid & l1[d].pre then
+      error "L1 entry read before the fence survives done";
+    end;
+  end;
   if pwc.valid & pwc.pre then
     error "walk-cache entry read before the fence survives done";
+  end;
+  if active.ctx_fence then
+    for p : page_t do
+      if l2[p].valid & l2[p].ctx = 0 then
+        error "old-context entry survives done";
+      end;
+    end;
+    for d : core_t do
+      if l1[d].valid & l1[d].ctx = 0 then
+        error "old-context entry survives done";
+      end;
+    end;
+    if pwc.valid & pwc.ctx = 0 then
+      error "old-context entry survives done";
+    end;
   end;
   for w : walker_t do
     if walker[w].insert & walker[w].insert_pre then
@@ -406,14 +541,19 @@ begin
   for c : core_t do
     mshr[c].busy := false;
     undefine mshr[c].page;
+    mshr[c].ctx := 0;
     mshr[c].stale := false;
+    mshr[c].detach := false;
+    mshr[c].early := E_NONE;
     mshr[c].discards := 0;
     req[c].valid := false;
     undefine req[c].page;
     clear_rsp(c);
     clear_held(c);
+    clear_l1(c);
     port[c] := P_IDLE;
     undefine port_fence[c];
+    port_switch[c] := false;
   end;
   for i : 0..NCORE-1 do
     undefine queue[i];
@@ -423,12 +563,15 @@ begin
   undefine active.core;
   undefine active.fence;
   active.bank_op := false;
+  active.ctx_fence := false;
   for c : core_t do
     active.before[c] := false;
   end;
   for p : page_t do
     clear_entry(l2[p]);
-    clear_miss(p);
+  end;
+  for s : slot_t do
+    clear_miss(s);
   end;
   for w : walker_t do
     free_walker(w);
@@ -436,21 +579,40 @@ begin
     clear_read(read_req[w]);
   end;
   clear_entry(pwc);
+  cur_ctx := 0;
+  switched := false;
+  switch_done := false;
 end;
 
 -- cores
 
 ruleset c : core_t; p : page_t do
   rule "translate"
-    !mshr[c].busy & !held[c].valid
+    !mshr[c].busy & !held[c].valid & !(L1_FILL & l1[c].valid & l1[c].page = p)
   ==>
   begin
     mshr[c].busy := true;
     mshr[c].page := p;
+    mshr[c].ctx := cur_ctx;
     mshr[c].stale := false;
+    mshr[c].detach := false;
+    mshr[c].early := E_NONE;
     mshr[c].discards := 0;
     req[c].valid := true;
     req[c].page := p;
+  end;
+
+  rule "L1 hit"
+    L1_FILL & !mshr[c].busy & !held[c].valid & l1[c].valid & l1[c].page = p
+  ==>
+  begin
+    if switch_done & cur_ctx = 1 & l1[c].ctx = 0 then
+      error "new-context request gets an old-context translation after done";
+    end;
+    held[c].valid := true;
+    held[c].page := p;
+    held[c].pre := l1[c].pre;
+    held[c].drain := false;
   end;
 end;
 
@@ -476,6 +638,9 @@ ruleset c : core_t do
     end;
     if mshr[c].stale & !(FENCE_RULE = 1 & rsp[c].fresh) then
       mshr[c].stale := false;
+      if !DETACH_MSHR then
+        mshr[c].detach := false;
+      end;
       if mshr[c].discards = DISCARD_LIMIT then
         error "request discarded past its limit";
       end;
@@ -490,12 +655,33 @@ ruleset c : core_t do
       if held[c].valid then
         error "no place for an L2 response";
       end;
+      if switch_done & mshr[c].ctx = 1 & rsp[c].ctx = 0 then
+        error "new-context request gets an old-context translation after done";
+      end;
+      if mshr[c].detach & rsp[c].ctx != mshr[c].ctx then
+        error "detached request gets a translation of another context";
+      end;
+      if L1_FILL & !mshr[c].detach & !rsp[c].detach then
+        if mshr[c].early = E_DONE then
+          error "fill walked for a request accepted before the fence lands after done";
+        end;
+        if switch_done & rsp[c].ctx = 0 then
+          error "old-context walk filled after done";
+        end;
+        l1[c].valid := true;
+        l1[c].page := p;
+        l1[c].pre := rsp[c].pre;
+        l1[c].ctx := rsp[c].ctx;
+      end;
       held[c].valid := true;
       held[c].page := p;
       held[c].pre := rsp[c].pre;
       held[c].drain := false;
       mshr[c].busy := false;
       mshr[c].stale := false;
+      mshr[c].detach := false;
+      mshr[c].early := E_NONE;
+      mshr[c].ctx := 0;
       undefine mshr[c].page;
       mshr[c].discards := 0;
       clear_rsp(c);
@@ -504,6 +690,15 @@ ruleset c : core_t do
 end;
 
 -- fence ports
+
+procedure request_fence(c : core_t);
+begin
+  if hold_ready() then
+    port[c] := P_VALID;
+  else
+    accept_fence(c);
+  end;
+end;
 
 ruleset c : core_t; k : fence_kind_t; p : page_t do
   rule "fence request"
@@ -516,11 +711,23 @@ ruleset c : core_t; k : fence_kind_t; p : page_t do
     else
       undefine port_fence[c].page;
     end;
-    if hold_ready() then
-      port[c] := P_VALID;
-    else
-      accept_fence(c);
-    end;
+    request_fence(c);
+  end;
+end;
+
+-- satp, vsatp or hgatp gets a new mode or root under the same ASID or VMID,
+-- and the fence for it follows on the same port
+ruleset c : core_t do
+  rule "context switch"
+    CTX_SWITCH & !switched & port[c] = P_IDLE
+  ==>
+  begin
+    cur_ctx := 1;
+    switched := true;
+    port_fence[c].kind := F_WIDE;
+    undefine port_fence[c].page;
+    port_switch[c] := true;
+    request_fence(c);
   end;
 end;
 
@@ -548,11 +755,22 @@ begin
     error "done for a port without an active fence";
   end;
   check_done();
+  for d : core_t do
+    if mshr[d].early = E_RUNNING then mshr[d].early := E_DONE; end;
+  end;
+  for s : slot_t do
+    if miss[s].early = E_RUNNING then miss[s].early := E_DONE; end;
+  end;
+  if active.ctx_fence then
+    switch_done := true;
+  end;
   port[c] := P_IDLE;
   undefine port_fence[c];
+  port_switch[c] := false;
   active.valid := false;
   undefine active.core;
   undefine active.fence;
+  active.ctx_fence := false;
   for d : core_t do active.before[d] := false; end;
 end;
 
@@ -581,40 +799,61 @@ begin
   finish_fence();
 end;
 
-ruleset c : core_t do
+-- a lookup that misses joins a walk, or takes the free entry s; a detached
+-- request neither hits nor joins
+ruleset c : core_t; s : slot_t do
   rule "bank lookup"
     req[c].valid & (!active.valid | !active.bank_op | active.before[c])
+    & (miss[s].state = MT_FREE
+       | (!mshr[c].detach & (l2[req[c].page].valid
+                              | exists j : slot_t do joinable(j, c, req[c].page) end)))
   ==>
   var p : page_t;
+      joined : boolean;
   begin
     p := req[c].page;
     req[c].valid := false;
     undefine req[c].page;
     active.before[c] := false;
-    if l2[p].valid then
-      send_rsp(c, p, l2[p].pre, false);
-    elsif miss[p].state != MT_FREE then
-      if miss[p].waiters[c] then
-        error "MSHR already waits on this miss";
+    joined := false;
+    if !mshr[c].detach & l2[p].valid then
+      send_rsp(c, p, l2[p].pre, false, l2[p].ctx, false);
+      joined := true;
+    end;
+    if !joined & !mshr[c].detach then
+      for j : slot_t do
+        if !joined & joinable(j, c, p) then
+          if miss[j].waiters[c] then
+            error "MSHR already waits on this miss";
+          end;
+          miss[j].waiters[c] := true;
+          miss[j].early := later(miss[j].early, mshr[c].early);
+          joined := true;
+        end;
       end;
-      miss[p].waiters[c] := true;
-    else
-      miss[p].state := MT_QUEUED;
-      miss[p].waiters[c] := true;
-      miss[p].restarts := 0;
-      miss[p].hold := false;
+    end;
+    if !joined then
+      miss[s].state := MT_QUEUED;
+      miss[s].page := p;
+      miss[s].ctx := mshr[c].ctx;
+      miss[s].detach := mshr[c].detach;
+      miss[s].early := mshr[c].early;
+      miss[s].waiters[c] := true;
+      miss[s].restarts := 0;
+      miss[s].hold := false;
     end;
   end;
 end;
 
-ruleset p : page_t; w : walker_t do
+ruleset s : slot_t; w : walker_t do
   rule "walker allocated"
-    miss[p].state = MT_QUEUED & walker[w].state = W_IDLE
+    miss[s].state = MT_QUEUED & walker[w].state = W_IDLE
   ==>
   begin
-    miss[p].state := MT_WALKING;
-    miss[p].walker := w;
-    walker[w].page := p;
+    miss[s].state := MT_WALKING;
+    miss[s].walker := w;
+    walker[w].slot := s;
+    walker[w].page := miss[s].page;
     walker[w].restarted := false;
     begin_attempt(w);
   end;
@@ -638,9 +877,11 @@ ruleset w : walker_t do
         restart(w);
       else
         walker[w].root_pre := pre;
-        if !walker[w].insert then
+        walker[w].root_ctx := miss[walker[w].slot].ctx;
+        if !walker[w].insert & !miss[walker[w].slot].detach then
           walker[w].insert := true;
           walker[w].insert_pre := pre;
+          walker[w].insert_ctx := walker[w].root_ctx;
         end;
         walker[w].state := W_LEAF;
         send_read(w, true);
@@ -661,7 +902,7 @@ ruleset w : walker_t do
     walker[w].insert
   ==>
   begin
-    fill_entry(pwc, walker[w].insert_pre);
+    fill_entry(pwc, walker[w].insert_pre, walker[w].insert_ctx);
     clear_insert(w);
   end;
 
@@ -669,22 +910,29 @@ ruleset w : walker_t do
     walker[w].state = W_RESULT & !walker[w].stale
   ==>
   var p : page_t;
+      s : slot_t;
       pre : boolean;
   begin
     p := walker[w].page;
+    s := walker[w].slot;
     pre := walker[w].result_pre;
-    if !(miss[p].state = MT_WALKING & miss[p].walker = w) then
+    if !(miss[s].state = MT_WALKING & miss[s].walker = w) then
       error "fill without its miss entry";
     end;
-    if !l2[p].valid then
-      fill_entry(l2[p], pre);
-    end;
-    for c : core_t do
-      if miss[p].waiters[c] then
-        send_rsp(c, p, pre, true);
+    if !miss[s].detach then
+      if miss[s].early = E_DONE then
+        error "fill walked for a request accepted before the fence lands after done";
+      end;
+      if !l2[p].valid then
+        fill_entry(l2[p], pre, walker[w].root_ctx);
       end;
     end;
-    clear_miss(p);
+    for c : core_t do
+      if miss[s].waiters[c] then
+        send_rsp(c, p, pre, true, walker[w].root_ctx, miss[s].detach);
+      end;
+    end;
+    clear_miss(s);
     free_walker(w);
   end;
 end;
@@ -696,32 +944,46 @@ invariant "every busy MSHR has exactly one request, waiter bit or response"
     mshr[c].busy ->
       ((req[c].valid ? 1 : 0)
        + (rsp[c].valid ? 1 : 0)
-       + (exists p : page_t do miss[p].state != MT_FREE & miss[p].waiters[c] end ? 1 : 0)) = 1
+       + (exists s : slot_t do miss[s].state != MT_FREE & miss[s].waiters[c] end ? 1 : 0)) = 1
   end;
 
 invariant "an idle MSHR has nothing in flight"
   forall c : core_t do
     !mshr[c].busy ->
       (!req[c].valid & !rsp[c].valid
-       & forall p : page_t do miss[p].state = MT_FREE | !miss[p].waiters[c] end)
+       & forall s : slot_t do miss[s].state = MT_FREE | !miss[s].waiters[c] end)
   end;
 
 invariant "a busy walker owns exactly one walking miss entry"
   forall w : walker_t do
     walker[w].state != W_IDLE ->
-      (miss[walker[w].page].state = MT_WALKING & miss[walker[w].page].walker = w)
+      (miss[walker[w].slot].state = MT_WALKING & miss[walker[w].slot].walker = w
+       & miss[walker[w].slot].page = walker[w].page)
   end;
 
 invariant "a walking miss entry has its walker"
-  forall p : page_t do
-    miss[p].state = MT_WALKING ->
-      (walker[miss[p].walker].state != W_IDLE & walker[miss[p].walker].page = p)
+  forall s : slot_t do
+    miss[s].state = MT_WALKING ->
+      (walker[miss[s].walker].state != W_IDLE & walker[miss[s].walker].slot = s)
   end;
 
 invariant "a miss entry has a waiter"
-  forall p : page_t do
-    miss[p].state != MT_FREE -> exists c : core_t do miss[p].waiters[c] end
+  forall s : slot_t do
+    miss[s].state != MT_FREE -> exists c : core_t do miss[s].waiters[c] end
   end;
+
+invariant "a detached miss entry has only detached or marked waiters"
+  forall s : slot_t do
+    (miss[s].state != MT_FREE & miss[s].detach) ->
+      forall c : core_t do miss[s].waiters[c] -> (mshr[c].detach | mshr[c].stale | !DETACH_MSHR) end
+  end;
+
+invariant "no two joinable miss entries of one page and context"
+  forall s : slot_t do forall j : slot_t do
+    (s != j & miss[s].state != MT_FREE & miss[j].state != MT_FREE
+     & !miss[s].detach & !miss[j].detach & miss[s].page = miss[j].page)
+    -> (WHOLE_CONTEXT_MATCH & miss[s].ctx != miss[j].ctx)
+  end end;
 
 liveness "all fences done and all translations returned"
   !active.valid & queue_count = 0
@@ -729,6 +991,21 @@ liveness "all fences done and all translations returned"
       !mshr[c].busy & !held[c].valid & port[c] != P_QUEUED & port[c] != P_ACTIVE
     end;
 
-cover "walk restarted twice" FENCE_RULE = 0 | exists p : page_t do miss[p].restarts >= 2 end;
+cover "walk restarted twice" FENCE_RULE = 0 | exists s : slot_t do miss[s].restarts >= 2 end;
 cover "stale MSHR receives a fresh walk response" exists c : core_t do mshr[c].stale & rsp[c].valid & rsp[c].fresh end;
 cover "fence waits for a restarted walk" FENCE_RULE = 1 | (!active.valid & queue_count > 0 & restart_pending());
+cover "detached walk answers its waiter"
+  exists c : core_t do rsp[c].valid & rsp[c].detach end;
+cover "context switch done with old-context work in flight"
+  !CTX_SWITCH | (switch_done & exists s : slot_t do miss[s].state != MT_FREE & miss[s].ctx = 0 end);
+cover "detached request of the old context walks after done"
+  !CTX_SWITCH
+  | (switch_done & exists w : walker_t do
+       walker[w].state != W_IDLE & miss[walker[w].slot].detach & miss[walker[w].slot].ctx = 0 end);
+cover "new-context request waits beside an old-context walk of its page"
+  !CTX_SWITCH
+  | exists s : slot_t do exists j : slot_t do
+      miss[s].state != MT_FREE & miss[j].state != MT_FREE
+      & miss[s].ctx = 0 & miss[j].ctx = 1 & miss[s].page = miss[j].page end end;
+cover "new-context request hits an L1 entry after done"
+  !CTX_SWITCH | exists c : core_t do switch_done & l1[c].valid & l1[c].ctx = 1 & held[c].valid end;
