@@ -51,12 +51,12 @@
 /* ID */
 #define GCR_ID_VALUE 0x47435442u
 
-/* VERSION: release 1.2 */
+/* VERSION: release 1.3 */
 #define GCR_VERSION_MINOR_SHIFT 0
 #define GCR_VERSION_MINOR_MASK  0x000000FFu
 #define GCR_VERSION_MAJOR_SHIFT 8
 #define GCR_VERSION_MAJOR_MASK  0x0000FF00u
-#define GCR_VERSION_VALUE       0x00000102u
+#define GCR_VERSION_VALUE       0x00000103u
 
 /* FEATURES: one bit per extension built */
 #define GCR_FEATURES_SVNAPOT_SHIFT 0

@@ -110,13 +110,13 @@ static_assert(GCR_L1_QUOTA_QUOTA_MASK == 0x7fu &&
 
 // VERSION stays at 1.2 until release 1.3 is complete; FEATURES has Svnapot, Svadu and Sv57
 constexpr uint32_t kVersionMajor = 1;
-constexpr uint32_t kVersionMinor = 2;
+constexpr uint32_t kVersionMinor = 3;
 constexpr uint32_t kVersionValue = field(kVersionMajor, GCR_VERSION_MAJOR_SHIFT, GCR_VERSION_MAJOR_MASK) |
                                    field(kVersionMinor, GCR_VERSION_MINOR_SHIFT, GCR_VERSION_MINOR_MASK);
 constexpr uint32_t kFeaturesValue = field(1, GCR_FEATURES_SVNAPOT_SHIFT, GCR_FEATURES_SVNAPOT_MASK) |
                                     field(1, GCR_FEATURES_SVADU_SHIFT, GCR_FEATURES_SVADU_MASK) |
                                     field(1, GCR_FEATURES_SV57_SHIFT, GCR_FEATURES_SV57_MASK);
-static_assert(kVersionValue == 0x00000102 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.2");
+static_assert(kVersionValue == 0x00000103 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.3");
 static_assert(kFeaturesValue == 0x00000007 && GCR_FEATURES_SVNAPOT == 1u && GCR_FEATURES_SVADU == 2u &&
                   GCR_FEATURES_SV57 == 4u,
               "FEATURES: Svnapot in bit 0, Svadu in bit 1, Sv57 in bit 2");

@@ -309,7 +309,7 @@
 
 // release, read from VERSION
 `define GCR_VERSION_MAJOR 8'd1
-`define GCR_VERSION_MINOR 8'd2
+`define GCR_VERSION_MINOR 8'd3
 
 // features, read from FEATURES
 `define GCR_FEATURE_SVNAPOT 0

@@ -940,10 +940,10 @@ module csr_env #(
     transfer(1'b0, A_PARAM1, 0);
     transfer(1'b0, A_PARAM2, 0);
 
-    // release registers are read-only, writes change nothing; version 1.2 with Svnapot,
+    // release registers are read-only, writes change nothing; version 1.3 with Svnapot,
     // Svadu and Sv57 built
     transfer(1'b0, A_VERSION, 0);
-    if (apb_rdata != 32'h00000102 || apb_error) fail($sformatf("VERSION %08x", apb_rdata));
+    if (apb_rdata != 32'h00000103 || apb_error) fail($sformatf("VERSION %08x", apb_rdata));
     transfer(1'b0, A_FEATURES, 0);
     if (apb_rdata != 32'h00000007 || apb_error) fail($sformatf("FEATURES %08x", apb_rdata));
     if (!apb_rdata[2]) fail("FEATURES.SV57 reads zero");
