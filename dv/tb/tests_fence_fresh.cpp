@@ -126,7 +126,8 @@ GCR_TEST(fence_fresh_fill, "a stale MSHR accepts the fill of a walk that began a
   // a request accepted in A-1 or A misses in the L2, so its walk begins after the
   // fence and its fill enters the bank after A+1: one lookup, one walk, no re-send.
   // In the later variants a request of another core accepted in A+1, whose MSHR is
-  // not marked, waits on the same walk and is answered alike
+  // not marked, is answered alike by a walk of its own: the first request's MSHR is
+  // marked, so its walk is detached and no lookup joins it
   int fresh = 0;
   for (int variant = 0; variant < 6; variant++) {
     for (int offset = -1; offset <= 0; offset++) {
@@ -189,8 +190,10 @@ GCR_TEST(fence_fresh_fill, "a stale MSHR accepts the fill of a walk that began a
                joined ? " (beyond the one of the request accepted in A+1)" : "", (long long)second,
                (long long)leaf_first);
       }
-      if (leaf_reads != 1) {
-        h.fail("%s: %llu walks read the leaf, expected 1", what, (unsigned long long)leaf_reads);
+      uint64_t walks = joined ? 2 : 1;
+      if (leaf_reads != walks) {
+        h.fail("%s: %llu walks read the leaf, expected %llu", what, (unsigned long long)leaf_reads,
+               (unsigned long long)walks);
       }
       fresh++;
     }
