@@ -24,6 +24,8 @@ gcr_walk_fctx.v
 gcr_walk_rr.v
 gcr_walk_pte.v
 gcr_walk_ad.v
+gcr_walk_addr.v
+gcr_walk_pos.v
 gcr_walk.v
 gcr_axi.v
 gcr_walkers.v

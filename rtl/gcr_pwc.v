@@ -10,7 +10,8 @@ module gcr_pwc #(
 
     // requester context, shared by lookups and inserts
     input wire [NWALKERS*`GCR_KIND_W-1:0] s_kind,
-    input wire [            NWALKERS-1:0] s_wide,
+    // top level of the walk's mode at this stage
+    input wire [NWALKERS*`GCR_LEVEL_W-1:0] s_top,
     input wire [NWALKERS*`GCR_ASID_W-1:0] s_asid,
     input wire [NWALKERS*`GCR_VMID_W-1:0] s_vmid,
     // tags are below NDOMAINS, so only the low TAG_W bits of each domain are read
@@ -57,6 +58,11 @@ module gcr_pwc #(
   localparam [COUNT_W-1:0] QUOTA_COUNT = QUOTA[COUNT_W-1:0];
   localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
   localparam TAG_SLOTS = 1 << TAG_W;
+  localparam INDEX_W = 9;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_1 = 3'd1;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_2 = 3'd2;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_3 = 3'd3;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_4 = 3'd4;
 
   // every bit above the lowest set bit, through a log-depth prefix or
   function [ENTRIES-1:0] above_lowest;
@@ -70,10 +76,26 @@ module gcr_pwc #(
     end
   endfunction
 
+  // An entry of level L holds the pointer read at level L and is matched on the page
+  // number above the index of level L-1.
+  function automatic prefix_match;
+    input [PREFIX_W-1:0] stored;
+    input [PREFIX_W-1:0] key;
+    input [`GCR_LEVEL_W-1:0] level;
+    reg [PREFIX_W-1:0] diff;
+    begin
+      diff = stored ^ key;
+      prefix_match = ~|diff[PREFIX_W-1:3*INDEX_W] &&
+          (level == LEVEL_4 || ~|diff[3*INDEX_W-1:2*INDEX_W]) &&
+          (level == LEVEL_4 || level == LEVEL_3 || ~|diff[2*INDEX_W-1:INDEX_W]) &&
+          (level != LEVEL_1 || ~|diff[INDEX_W-1:0]);
+    end
+  endfunction
+
   // entries
   reg  [            ENTRIES-1:0] valid_reg;
   reg  [ENTRIES*`GCR_LEVEL_W-1:0] level_reg;
-  reg  [            ENTRIES-1:0] wide_reg;
+  reg  [ENTRIES*`GCR_LEVEL_W-1:0] top_reg;
   reg  [ENTRIES*`GCR_KIND_W-1:0] kind_reg;
   reg  [ENTRIES*`GCR_ASID_W-1:0] asid_reg;
   reg  [ENTRIES*`GCR_VMID_W-1:0] vmid_reg;
@@ -125,14 +147,14 @@ module gcr_pwc #(
 
   // granted requests
   reg     [`GCR_KIND_W-1:0] look_kind;
-  reg                       look_wide;
+  reg     [`GCR_LEVEL_W-1:0] look_top;
   reg     [`GCR_ASID_W-1:0] look_asid;
   reg     [`GCR_VMID_W-1:0] look_vmid;
   reg     [      TAG_W-1:0] look_domain;
   reg     [   PREFIX_W-1:0] look_prefix;
   reg                       look_gmxr;
   reg     [`GCR_KIND_W-1:0] ins_kind;
-  reg                       ins_wide;
+  reg     [`GCR_LEVEL_W-1:0] ins_top;
   reg     [`GCR_ASID_W-1:0] ins_asid;
   reg     [`GCR_VMID_W-1:0] ins_vmid;
   reg     [      TAG_W-1:0] ins_domain;
@@ -145,14 +167,14 @@ module gcr_pwc #(
 
   always @* begin
     look_kind   = {`GCR_KIND_W{1'b0}};
-    look_wide   = 1'b0;
+    look_top    = {`GCR_LEVEL_W{1'b0}};
     look_asid   = {`GCR_ASID_W{1'b0}};
     look_vmid   = {`GCR_VMID_W{1'b0}};
     look_domain = {TAG_W{1'b0}};
     look_prefix = {PREFIX_W{1'b0}};
     look_gmxr   = 1'b0;
     ins_kind    = {`GCR_KIND_W{1'b0}};
-    ins_wide    = 1'b0;
+    ins_top     = {`GCR_LEVEL_W{1'b0}};
     ins_asid    = {`GCR_ASID_W{1'b0}};
     ins_vmid    = {`GCR_VMID_W{1'b0}};
     ins_domain  = {TAG_W{1'b0}};
@@ -163,14 +185,14 @@ module gcr_pwc #(
     ins_ppn     = {`GCR_PPN_W{1'b0}};
     for (r = 0; r < NWALKERS; r = r + 1) begin
       look_kind = look_kind | ({`GCR_KIND_W{look_grant[r]}} & s_kind[r*`GCR_KIND_W+:`GCR_KIND_W]);
-      look_wide = look_wide | (look_grant[r] & s_wide[r]);
+      look_top = look_top | ({`GCR_LEVEL_W{look_grant[r]}} & s_top[r*`GCR_LEVEL_W+:`GCR_LEVEL_W]);
       look_asid = look_asid | ({`GCR_ASID_W{look_grant[r]}} & s_asid[r*`GCR_ASID_W+:`GCR_ASID_W]);
       look_vmid = look_vmid | ({`GCR_VMID_W{look_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
       look_domain = look_domain | ({TAG_W{look_grant[r]}} & s_domain[r*`GCR_DOM_W+:TAG_W]);
       look_prefix = look_prefix | ({PREFIX_W{look_grant[r]}} & s_lookup_prefix[r*PREFIX_W+:PREFIX_W]);
       look_gmxr = look_gmxr | (look_grant[r] & s_gmxr[r]);
       ins_kind = ins_kind | ({`GCR_KIND_W{ins_grant[r]}} & s_kind[r*`GCR_KIND_W+:`GCR_KIND_W]);
-      ins_wide = ins_wide | (ins_grant[r] & s_wide[r]);
+      ins_top = ins_top | ({`GCR_LEVEL_W{ins_grant[r]}} & s_top[r*`GCR_LEVEL_W+:`GCR_LEVEL_W]);
       ins_asid = ins_asid | ({`GCR_ASID_W{ins_grant[r]}} & s_asid[r*`GCR_ASID_W+:`GCR_ASID_W]);
       ins_vmid = ins_vmid | ({`GCR_VMID_W{ins_grant[r]}} & s_vmid[r*`GCR_VMID_W+:`GCR_VMID_W]);
       ins_domain = ins_domain | ({TAG_W{ins_grant[r]}} & s_domain[r*`GCR_DOM_W+:TAG_W]);
@@ -186,7 +208,7 @@ module gcr_pwc #(
   reg                   look_valid_reg;
   reg [   NWALKERS-1:0] look_walker_reg;
   reg [`GCR_KIND_W-1:0] look_kind_reg;
-  reg                   look_wide_reg;
+  reg [`GCR_LEVEL_W-1:0] look_top_reg;
   reg [`GCR_ASID_W-1:0] look_asid_reg;
   reg [`GCR_VMID_W-1:0] look_vmid_reg;
   reg [      TAG_W-1:0] look_domain_reg;
@@ -205,7 +227,7 @@ module gcr_pwc #(
     if (|look_grant) begin
       look_walker_reg <= look_grant;
       look_kind_reg   <= look_kind;
-      look_wide_reg   <= look_wide;
+      look_top_reg    <= look_top;
       look_asid_reg   <= look_asid;
       look_vmid_reg   <= look_vmid;
       look_domain_reg <= look_domain;
@@ -217,7 +239,7 @@ module gcr_pwc #(
   // insert register, dropped when a flush lands in the grant cycle
   reg                    ins_valid_reg;
   reg  [`GCR_KIND_W-1:0] ins_kind_reg;
-  reg                    ins_wide_reg;
+  reg  [`GCR_LEVEL_W-1:0] ins_top_reg;
   reg  [`GCR_ASID_W-1:0] ins_asid_reg;
   reg  [`GCR_VMID_W-1:0] ins_vmid_reg;
   reg  [      TAG_W-1:0] ins_domain_reg;
@@ -240,7 +262,7 @@ module gcr_pwc #(
   always @(posedge clk) begin
     if (|ins_grant) begin
       ins_kind_reg   <= ins_kind;
-      ins_wide_reg   <= ins_wide;
+      ins_top_reg    <= ins_top;
       ins_asid_reg   <= ins_asid;
       ins_vmid_reg   <= ins_vmid;
       ins_domain_reg <= ins_domain;
@@ -255,7 +277,7 @@ module gcr_pwc #(
   // write stage: one-hot entry enable and the entry it writes
   reg  [    ENTRIES-1:0] wr_hot_reg;
   reg  [`GCR_KIND_W-1:0] wr_kind_reg;
-  reg                    wr_wide_reg;
+  reg  [`GCR_LEVEL_W-1:0] wr_top_reg;
   reg  [`GCR_ASID_W-1:0] wr_asid_reg;
   reg  [`GCR_VMID_W-1:0] wr_vmid_reg;
   reg  [      TAG_W-1:0] wr_domain_reg;
@@ -304,11 +326,13 @@ module gcr_pwc #(
   wire [ENTRIES-1:0] own;
   wire [ENTRIES-1:0] level1;
   wire [ENTRIES-1:0] level2;
+  wire [ENTRIES-1:0] level3;
 
   genvar e;
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
       wire [`GCR_LEVEL_W-1:0] level = level_reg[e*`GCR_LEVEL_W+:`GCR_LEVEL_W];
+      wire [`GCR_LEVEL_W-1:0] top = top_reg[e*`GCR_LEVEL_W+:`GCR_LEVEL_W];
       wire [`GCR_KIND_W-1:0] kind = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
       wire [`GCR_ASID_W-1:0] asid = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
       wire [`GCR_VMID_W-1:0] vmid = vmid_reg[e*`GCR_VMID_W+:`GCR_VMID_W];
@@ -336,27 +360,22 @@ module gcr_pwc #(
 
       assign inval[e] = valid_reg[e] && ((flush_fence_valid && fence_match) || flush_slots[domain]);
 
-      assign level1[e] = (level == 2'd1);
-      assign level2[e] = (level == 2'd2);
+      assign level1[e] = (level == LEVEL_1);
+      assign level2[e] = (level == LEVEL_2);
+      assign level3[e] = (level == LEVEL_3);
 
       // lookup: prefix above the entry level
-      wire look_top = (prefix[PREFIX_W-1:18] == look_prefix_reg[PREFIX_W-1:18]);
-      wire look_mid = (prefix[17:9] == look_prefix_reg[17:9]);
-      wire look_low = (prefix[8:0] == look_prefix_reg[8:0]);
-      wire look_prefix_eq = look_top && (level == 2'd3 || look_mid) && (level2[e] || level == 2'd3 || look_low);
+      wire look_prefix_eq = prefix_match(prefix, look_prefix_reg, level);
       // an entry whose path was readable only through gmxr serves only gmxr walks
-      wire look_ctx_eq = (kind == look_kind_reg) && (wide_reg[e] == look_wide_reg) &&
+      wire look_ctx_eq = (kind == look_kind_reg) && (top == look_top_reg) &&
           (domain == look_domain_reg) && (kind == `GCR_KIND_S || vmid == look_vmid_reg) &&
           (global_reg[e] || asid == look_asid_reg) && (!gmxr_reg[e] || look_gmxr_reg);
 
       assign look_hit[e] = valid_reg[e] && !inval[e] && look_ctx_eq && look_prefix_eq;
 
       // insert: an entry that some lookup would match along with the new one
-      wire ins_top = (prefix[PREFIX_W-1:18] == ins_prefix_reg[PREFIX_W-1:18]);
-      wire ins_mid = (prefix[17:9] == ins_prefix_reg[17:9]);
-      wire ins_low = (prefix[8:0] == ins_prefix_reg[8:0]);
-      wire ins_prefix_eq = ins_top && (level == 2'd3 || ins_mid) && (level2[e] || level == 2'd3 || ins_low);
-      wire ins_ctx_eq = (kind == ins_kind_reg) && (wide_reg[e] == ins_wide_reg) &&
+      wire ins_prefix_eq = prefix_match(prefix, ins_prefix_reg, level);
+      wire ins_ctx_eq = (kind == ins_kind_reg) && (top == ins_top_reg) &&
           ins_own_reg[e] && (kind == `GCR_KIND_S || vmid == ins_vmid_reg) &&
           (global_reg[e] || ins_global_reg || asid == ins_asid_reg);
 
@@ -368,21 +387,20 @@ module gcr_pwc #(
   endgenerate
 
   // the entry in the write stage, compared like a stored one
-  wire wr_top = (wr_prefix_reg[PREFIX_W-1:18] == ins_prefix_reg[PREFIX_W-1:18]);
-  wire wr_mid = (wr_prefix_reg[17:9] == ins_prefix_reg[17:9]);
-  wire wr_low = (wr_prefix_reg[8:0] == ins_prefix_reg[8:0]);
-  wire wr_prefix_eq = wr_top && (wr_level_reg == 2'd3 || wr_mid) &&
-      (wr_level_reg == 2'd2 || wr_level_reg == 2'd3 || wr_low);
-  wire wr_ctx_eq = (wr_kind_reg == ins_kind_reg) && (wr_wide_reg == ins_wide_reg) && wr_own && (wr_kind_reg == `GCR_KIND_S || wr_vmid_reg == ins_vmid_reg) &&
+  wire wr_prefix_eq = prefix_match(wr_prefix_reg, ins_prefix_reg, wr_level_reg);
+  wire wr_ctx_eq = (wr_kind_reg == ins_kind_reg) && (wr_top_reg == ins_top_reg) && wr_own &&
+      (wr_kind_reg == `GCR_KIND_S || wr_vmid_reg == ins_vmid_reg) &&
       (wr_global_reg || ins_global_reg || wr_asid_reg == ins_asid_reg);
   wire wr_dup = (|wr_hot_reg) && (wr_level_reg == ins_level_reg) && wr_ctx_eq && wr_prefix_eq;
 
   // deepest level that hits
-  wire    [    ENTRIES-1:0] hit1 = look_hit & level1;
-  wire    [    ENTRIES-1:0] hit2 = look_hit & level2;
-  wire    [    ENTRIES-1:0] hit3 = look_hit & ~level1 & ~level2;
-  wire    [    ENTRIES-1:0] hit_sel = (|hit1) ? hit1 : ((|hit2) ? hit2 : hit3);
-  wire    [`GCR_LEVEL_W-1:0] hit_level = (|hit1) ? 2'd1 : ((|hit2) ? 2'd2 : 2'd3);
+  wire [ENTRIES-1:0] hit1 = look_hit & level1;
+  wire [ENTRIES-1:0] hit2 = look_hit & level2;
+  wire [ENTRIES-1:0] hit3 = look_hit & level3;
+  wire [ENTRIES-1:0] hit4 = look_hit & ~level1 & ~level2 & ~level3;
+  wire [ENTRIES-1:0] hit_sel = (|hit1) ? hit1 : ((|hit2) ? hit2 : ((|hit3) ? hit3 : hit4));
+  wire [`GCR_LEVEL_W-1:0] hit_level = (|hit1) ? LEVEL_1 : ((|hit2) ? LEVEL_2 :
+      ((|hit3) ? LEVEL_3 : LEVEL_4));
 
   reg     [ `GCR_PPN_W-1:0] hit_ppn;
   reg                       hit_global;
@@ -518,7 +536,7 @@ module gcr_pwc #(
   always @(posedge clk) begin
     if (ins_valid_reg) begin
       wr_kind_reg   <= ins_kind_reg;
-      wr_wide_reg   <= ins_wide_reg;
+      wr_top_reg    <= ins_top_reg;
       wr_asid_reg   <= ins_asid_reg;
       wr_vmid_reg   <= ins_vmid_reg;
       wr_domain_reg <= ins_domain_reg;
@@ -545,7 +563,7 @@ module gcr_pwc #(
     for (u = 0; u < ENTRIES; u = u + 1) begin
       if (wr_hot_reg[u]) begin
         level_reg[u*`GCR_LEVEL_W+:`GCR_LEVEL_W] <= wr_level_reg;
-        wide_reg[u]                           <= wr_wide_reg;
+        top_reg[u*`GCR_LEVEL_W+:`GCR_LEVEL_W]  <= wr_top_reg;
         kind_reg[u*`GCR_KIND_W+:`GCR_KIND_W]  <= wr_kind_reg;
         asid_reg[u*`GCR_ASID_W+:`GCR_ASID_W]  <= wr_asid_reg;
         vmid_reg[u*`GCR_VMID_W+:`GCR_VMID_W]  <= wr_vmid_reg;

@@ -37,13 +37,19 @@ module gcr_walk_pte (
   wire d = pte[`GCR_PTE_D];
   wire n = pte[`GCR_PTE_N];
 
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_0 = 3'd0;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_1 = 3'd1;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_2 = 3'd2;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_3 = 3'd3;
+  localparam [`GCR_LEVEL_W-1:0] LEVEL_4 = 3'd4;
+
   // checks common to both stages
   wire malformed = !v || (w && !r) || (|pte[`GCR_PTE_RSVD]) || (|pte[`GCR_PTE_PBMT]);
-  wire misaligned = ((level == 2'd1) && (|ppn[8:0])) || ((level == 2'd2) && (|ppn[17:0])) ||
-      ((level == 2'd3) && (|ppn[26:0]));
+  wire misaligned = ((level == LEVEL_1) && (|ppn[8:0])) || ((level == LEVEL_2) && (|ppn[17:0])) ||
+      ((level == LEVEL_3) && (|ppn[26:0])) || ((level == LEVEL_4) && (|ppn[35:0]));
   // n is reserved on a pointer, and on a leaf other than a level-0 one with ppn[3:0] = 1000
-  wire napot_bad = (level != 2'd0) || (ppn[`GCR_NAPOT_BITS-1:0] != `GCR_NAPOT_PPN);
-  wire pointer_bad = a || d || u || n || (level == 2'd0);
+  wire napot_bad = (level != LEVEL_0) || (ppn[`GCR_NAPOT_BITS-1:0] != `GCR_NAPOT_PPN);
+  wire pointer_bad = a || d || u || n || (level == LEVEL_0);
   // a clear a bit ends an ordinary walk at its leaf rather than faulting it
   wire leaf_bad = misaligned || (n && napot_bad);
 

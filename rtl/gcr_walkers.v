@@ -79,8 +79,8 @@ module gcr_walkers #(
   wire [   NWALKERS*`GCR_ASID_W-1:0] ctx_asid;
   wire [   NWALKERS*`GCR_VMID_W-1:0] ctx_vmid;
   wire [    NWALKERS*`GCR_DOM_W-1:0] ctx_domain;
-  wire [               NWALKERS-1:0] ctx_s1wide;
-  wire [               NWALKERS-1:0] ctx_gwide;
+  wire [  NWALKERS*`GCR_LEVEL_W-1:0] ctx_s1top;
+  wire [  NWALKERS*`GCR_LEVEL_W-1:0] ctx_gtop;
   wire [               NWALKERS-1:0] ctx_gmxr;
   wire [               NWALKERS-1:0] hold;
   wire [               NWALKERS-1:0] fence_wait;
@@ -167,8 +167,8 @@ module gcr_walkers #(
           .m_ctx_asid       (ctx_asid[w*`GCR_ASID_W+:`GCR_ASID_W]),
           .m_ctx_vmid       (ctx_vmid[w*`GCR_VMID_W+:`GCR_VMID_W]),
           .m_ctx_domain     (ctx_domain[w*`GCR_DOM_W+:`GCR_DOM_W]),
-          .m_ctx_s1wide     (ctx_s1wide[w]),
-          .m_ctx_gwide      (ctx_gwide[w]),
+          .m_ctx_s1top      (ctx_s1top[w*`GCR_LEVEL_W+:`GCR_LEVEL_W]),
+          .m_ctx_gtop       (ctx_gtop[w*`GCR_LEVEL_W+:`GCR_LEVEL_W]),
           .m_ctx_gmxr       (ctx_gmxr[w]),
           .m_hold           (hold[w]),
           .m_slook_valid    (slook_valid[w]),
@@ -233,7 +233,7 @@ module gcr_walkers #(
       .clk               (clk),
       .rst               (rst),
       .s_kind            (ctx_kind),
-      .s_wide            (ctx_s1wide),
+      .s_top             (ctx_s1top),
       .s_asid            (ctx_asid),
       .s_vmid            (ctx_vmid),
       .s_domain          (ctx_domain),
@@ -269,7 +269,7 @@ module gcr_walkers #(
       .clk               (clk),
       .rst               (rst),
       .s_kind            (g_kind),
-      .s_wide            (ctx_gwide),
+      .s_top             (ctx_gtop),
       .s_asid            (g_asid),
       .s_vmid            (ctx_vmid),
       .s_domain          (ctx_domain),

@@ -19,7 +19,7 @@ module gcr_pwc_chk #(
   input wire [NDOMAINS-1:0]              flush_domains,
   input wire [ENTRIES-1:0]               valid_reg,
   input wire [ENTRIES*`GCR_LEVEL_W-1:0]   level_reg,
-  input wire [ENTRIES-1:0]               wide_reg,
+  input wire [ENTRIES*`GCR_LEVEL_W-1:0]  top_reg,
   input wire [ENTRIES*`GCR_KIND_W-1:0]   kind_reg,
   input wire [ENTRIES*`GCR_ASID_W-1:0]   asid_reg,
   input wire [ENTRIES*`GCR_VMID_W-1:0]   vmid_reg,
@@ -41,7 +41,7 @@ module gcr_pwc_chk #(
   input wire                             ins_global_reg,
   input wire                             look_valid_reg,
   input wire [`GCR_KIND_W-1:0]           look_kind_reg,
-  input wire                             look_wide_reg,
+  input wire [`GCR_LEVEL_W-1:0]          look_top_reg,
   input wire [`GCR_ASID_W-1:0]           look_asid_reg,
   input wire [`GCR_VMID_W-1:0]           look_vmid_reg,
   input wire [TAG_W-1:0]                 look_domain_reg,
@@ -64,7 +64,7 @@ module gcr_pwc_chk #(
 
   typedef struct packed {
     logic [`GCR_LEVEL_W-1:0] level;
-    logic                   wide;
+    logic [`GCR_LEVEL_W-1:0] top;
     logic [`GCR_KIND_W-1:0] kind;
     logic [`GCR_ASID_W-1:0] asid;
     logic [`GCR_VMID_W-1:0] vmid;
@@ -76,7 +76,7 @@ module gcr_pwc_chk #(
   function automatic tag_t tag(int e);
     tag_t t;
     t.level     = level_reg[e*`GCR_LEVEL_W+:`GCR_LEVEL_W];
-    t.wide      = wide_reg[e];
+    t.top       = top_reg[e*`GCR_LEVEL_W+:`GCR_LEVEL_W];
     t.kind      = kind_reg[e*`GCR_KIND_W+:`GCR_KIND_W];
     t.asid      = asid_reg[e*`GCR_ASID_W+:`GCR_ASID_W];
     t.vmid      = vmid_reg[e*`GCR_VMID_W+:`GCR_VMID_W];
@@ -89,7 +89,7 @@ module gcr_pwc_chk #(
   // two entries that one lookup could match at the same level
   function automatic logic overlap(tag_t a, tag_t b);
     int drop;
-    if (a.level != b.level || a.wide != b.wide || a.kind != b.kind || a.domain != b.domain) return 1'b0;
+    if (a.level != b.level || a.top != b.top || a.kind != b.kind || a.domain != b.domain) return 1'b0;
     if (a.kind != `GCR_KIND_S && a.vmid != b.vmid) return 1'b0;
     if (!a.is_global && !b.is_global && a.asid != b.asid) return 1'b0;
     drop = 9 * (int'(a.level) - 1);
@@ -119,7 +119,7 @@ module gcr_pwc_chk #(
   function automatic logic looked_up(int e);
     tag_t t = tag(e);
     int drop = 9 * (int'(t.level) - 1);
-    if (t.kind != look_kind_reg || t.wide != look_wide_reg ||
+    if (t.kind != look_kind_reg || t.top != look_top_reg ||
         t.domain != stored_domain(look_domain_reg)) return 1'b0;
     if (t.kind != `GCR_KIND_S && t.vmid != look_vmid_reg) return 1'b0;
     if (!t.is_global && t.asid != look_asid_reg) return 1'b0;
@@ -312,7 +312,7 @@ bind gcr_pwc gcr_pwc_chk #(
   .flush_domains     (flush_domains),
   .valid_reg         (valid_reg),
   .level_reg         (level_reg),
-  .wide_reg          (wide_reg),
+  .top_reg           (top_reg),
   .kind_reg          (kind_reg),
   .asid_reg          (asid_reg),
   .vmid_reg          (vmid_reg),
@@ -334,7 +334,7 @@ bind gcr_pwc gcr_pwc_chk #(
   .ins_global_reg    (ins_global_reg),
   .look_valid_reg    (look_valid_reg),
   .look_kind_reg     (look_kind_reg),
-  .look_wide_reg     (look_wide_reg),
+  .look_top_reg      (look_top_reg),
   .look_asid_reg     (look_asid_reg),
   .look_vmid_reg     (look_vmid_reg),
   .look_domain_reg   (look_domain_reg),

@@ -8,6 +8,10 @@ module gcr_walk_chk #(
   input wire                    rst,
   input wire                    s_walk_valid,
   input wire                    s_walk_ready,
+  // only the detach bit of the request is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [`GCR_WREQ_W-1:0]  s_walk_req,
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire                    m_wres_valid,
   input wire                    m_wres_ready,
   input wire [`GCR_WRES_W-1:0]  m_wres,
@@ -60,15 +64,21 @@ module gcr_walk_chk #(
   input wire                    stale,
   input wire                    fence_hit,
   input wire                    ct,
-  input wire                    s1wide,
-  input wire                    gwide,
+  input wire [`GCR_LEVEL_W-1:0] s1_top,
+  input wire [`GCR_LEVEL_W-1:0] g_top,
+  input wire                    detach,
+  input wire                    flush_fence_valid,
+  // the fence address is not compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [`GCR_FENCE_W-1:0] flush_fence,
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire                    gbare,
   input wire                    m_hold
 );
 
-  // 24 reads for the longest walk, seven updates of at most two exclusive pairs each, plus
+  // 35 reads for the longest walk, eight updates of at most two exclusive pairs each, plus
   // walk-cache lookups and checks
-  localparam int WALK_BOUND = (24 + 7 * 4) * READ_BOUND + 256;
+  localparam int WALK_BOUND = (35 + 8 * 4) * READ_BOUND + 256;
 
   wire [`GCR_STATUS_W-1:0] status = m_wres[`GCR_XRES_STATUS];
   wire [`GCR_SIZE_W-1:0] size = m_wres[`GCR_XRES_SIZE];
@@ -86,14 +96,14 @@ module gcr_walk_chk #(
   wire [`GCR_PPN_W-1:0] ppn = m_wres[`GCR_XRES_PPN];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // reads of a constant-time walk: 3 or 4 for one stage, 15, 19 or 24 for two
+  // reads of a constant-time walk: 3 to 5 for one stage, 15 to 35 for two
   int s1_levels;
   int g_levels;
   int ct_reads;
 
   always_comb begin
-    s1_levels = s1wide ? 4 : 3;
-    g_levels  = gwide ? 4 : 3;
+    s1_levels = int'(s1_top) + 1;
+    g_levels  = int'(g_top) + 1;
     if (kind == `GCR_KIND_G) ct_reads = g_levels;
     else if (kind == `GCR_KIND_S || gbare) ct_reads = s1_levels;
     else ct_reads = s1_levels * (g_levels + 1) + g_levels;
@@ -324,7 +334,7 @@ module gcr_walk_chk #(
   a_result_sizes :
   assert property (@(posedge clk) disable iff (rst)
     m_wres_valid && status == `GCR_ST_OK && !uretry |->
-      s1valid == (kind != `GCR_KIND_G) && size <= s1size && s1size <= `GCR_SIZE_512G);
+      s1valid == (kind != `GCR_KIND_G) && size <= s1size && s1size <= `GCR_SIZE_256T);
 
   // one leaf gives both sizes
   a_result_one_leaf_sizes :
@@ -517,6 +527,51 @@ module gcr_walk_chk #(
   assert property (@(posedge clk) disable iff (rst)
     m_wres_valid && implicit |-> status == `GCR_ST_GPF && !s1valid);
 
+  // A walk is detached by the detach bit of its request, by a matching fence in the cycle
+  // that it is taken, or by a fence that marks it, and stays so until the walker takes the
+  // next request. It answers, but inserts nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_PACC_W-1:0] req_pacc = s_walk_req[`GCR_WREQ_PACC];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic detach_expect;
+
+  always_ff @(posedge clk) begin
+    if (rst) detach_expect <= 1'b0;
+    else if (s_walk_valid && s_walk_ready)
+      detach_expect <= req_pacc[`GCR_PACC_DETACH] || flush_fence_valid && fence_takes(s_walk_req);
+    else if (fence_hit) detach_expect <= 1'b1;
+  end
+
+  // fence filter on a request context, the address ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fence_takes(logic [`GCR_WREQ_W-1:0] q);
+    logic asid_ok;
+    logic hit;
+    asid_ok = !flush_fence[`GCR_FENCE_ASV] || flush_fence[`GCR_FENCE_ASID] == q[`GCR_CTX_ASID];
+    case (flush_fence[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: hit = q[`GCR_CTX_KIND] == `GCR_KIND_S && asid_ok;
+      `GCR_FENCE_VVMA:
+      hit = q[`GCR_CTX_KIND] == `GCR_KIND_VS && q[`GCR_CTX_VMID] == flush_fence[`GCR_FENCE_VMID] && asid_ok;
+      `GCR_FENCE_GVMA:
+      hit = (q[`GCR_CTX_KIND] == `GCR_KIND_VS || q[`GCR_CTX_KIND] == `GCR_KIND_G) &&
+          (!flush_fence[`GCR_FENCE_VMV] || q[`GCR_CTX_VMID] == flush_fence[`GCR_FENCE_VMID]);
+      default: hit = 1'b0;
+    endcase
+    return hit && (!flush_fence[`GCR_FENCE_DONLY] || q[`GCR_CTX_DOM] == flush_fence[`GCR_FENCE_DOM]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_detach_state :
+  assert property (@(posedge clk) disable iff (rst) !idle |-> detach == detach_expect);
+
+  a_detach_flag :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wres_valid |-> m_wres[`GCR_WRES_DETACH] == detach_expect);
+
+  a_detach_no_insert :
+  assert property (@(posedge clk) disable iff (rst)
+    detach_expect |-> !m_sins_valid && !m_gins_valid);
+
 endmodule
 
 bind gcr_walk gcr_walk_chk u_walk_chk (
@@ -524,6 +579,7 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .rst              (rst),
   .s_walk_valid     (s_walk_valid),
   .s_walk_ready     (s_walk_ready),
+  .s_walk_req       (s_walk_req),
   .m_wres_valid     (m_wres_valid),
   .m_wres_ready     (m_wres_ready),
   .m_wres           (m_wres),
@@ -546,18 +602,18 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .update_value     (gwrite_reg ? gleaf_pte_reg : leaf_pte_reg),
   .recheck_ok       (recheck_ok),
   .finish           (state_reg == ST_FINISH),
-  .res_status       (res_status_reg),
-  .res_uretry       (res_uretry_reg),
+  .res_status       (res_reg[`GCR_XRES_STATUS]),
+  .res_uretry       (res_reg[`GCR_XRES_URETRY]),
   .private_walk     (private_reg),
   .updating         (state_reg == ST_UPDATE || state_reg == ST_UPDATE_WAIT),
   .m_r_data         (m_r_data),
   .read_pointer     (m_r_data[`GCR_PTE_V] && !pte_leaf),
   .read_level       (pte_level),
-  .read_gstage      (phase_reg == PH_G),
-  .read_pad         (phase_reg == PH_PAD),
-  .read_final       (gpa_final_reg),
-  .vpn_low          (vpn_reg[`GCR_NAPOT_BITS-1:0]),
-  .gpa_low          (gpa_reg[12+:`GCR_NAPOT_BITS]),
+  .read_gstage      (phase == PH_G),
+  .read_pad         (phase == PH_PAD),
+  .read_final       (gpa_final),
+  .vpn_low          (vpn[`GCR_NAPOT_BITS-1:0]),
+  .gpa_low          (gpa_page[`GCR_NAPOT_BITS-1:0]),
   .m_slook_valid    (m_slook_valid),
   .m_slook_ready    (m_slook_ready),
   .m_slook_rsp_valid(m_slook_rsp_valid),
@@ -573,8 +629,11 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .stale            (stale_reg),
   .fence_hit        (fence_hit),
   .ct               (ct_reg),
-  .s1wide           (s1wide_reg),
-  .gwide            (gwide_reg),
-  .gbare            (gbare_reg),
+  .s1_top           (s1_top),
+  .g_top            (g_top),
+  .detach           (detach_reg),
+  .flush_fence_valid(flush_fence_valid),
+  .flush_fence      (flush_fence),
+  .gbare            (g_bare),
   .m_hold           (m_hold)
 );

@@ -195,7 +195,7 @@ module gcr_walk_cov (
   wire translated = m_wres_valid && m_wres_ready && status == `GCR_ST_OK;
   wire two_stage = translated && m_ctx_kind == `GCR_KIND_VS && !gbare;
   wire g_4k = !g_napot_reg && g_level_reg == '0;
-  wire g_2m = !g_napot_reg && g_level_reg == 2'd1;
+  wire g_2m = !g_napot_reg && g_level_reg == `GCR_LEVEL_W'(1);
 
   c_napot_s_64k :
   cover property (@(posedge clk) disable iff (rst)
@@ -328,6 +328,17 @@ module gcr_walk_cov (
   wire fence_domain_match = !flush_fence[`GCR_FENCE_DONLY]
     || flush_fence[`GCR_FENCE_DOM] == m_ctx_domain;
 
+  // level-4 leaves at each stage, and a detached walk's answer
+  c_leaf_256t_first :
+  cover property (@(posedge clk) disable iff (rst)
+    translated && m_ctx_kind != `GCR_KIND_G && s1size == `GCR_SIZE_256T);
+  c_leaf_256t_g :
+  cover property (@(posedge clk) disable iff (rst)
+    translated && m_ctx_kind == `GCR_KIND_G && size == `GCR_SIZE_256T);
+  c_detach_answer :
+  cover property (@(posedge clk) disable iff (rst)
+    m_wres_valid && m_wres_ready && m_wres[`GCR_WRES_DETACH]);
+
   c_fence_before_fill :
   cover property (@(posedge clk) disable iff (rst)
     m_wres_valid && flush_fence_valid && fence_kind_match && fence_asid_match && fence_vmid_match
@@ -365,11 +376,11 @@ bind gcr_walk gcr_walk_cov u_walk_cov (
     .gleaf_w          (gleaf_w),
     .stale            (stale_reg),
     .read_level       (pte_level),
-    .read_gstage      (phase_reg == PH_G),
-    .read_final       (gpa_final_reg),
-    .read_pad         (phase_reg == PH_PAD),
+    .read_gstage      (phase == PH_G),
+    .read_final       (gpa_final),
+    .read_pad         (phase == PH_PAD),
     .restart          (state_reg == ST_START),
-    .gbare            (gbare_reg),
+    .gbare            (g_bare),
     .flush_fence_valid(flush_fence_valid),
     .flush_fence      (flush_fence)
 );

@@ -464,6 +464,6 @@ bind gcr_walk gcr_fv_walk_ad u_walk_prop (
     .update_done  (update_done),
     .update_fault (update_outcome == UPD_FAULT),
     .update_retry (update_outcome != UPD_OK && update_outcome != UPD_FAULT),
-    .res_status   (res_status_reg),
-    .res_uretry   (res_uretry_reg)
+    .res_status   (res_reg[`GCR_XRES_STATUS]),
+    .res_uretry   (res_reg[`GCR_XRES_URETRY])
 );

@@ -1,5 +1,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/gcr_walkers.v
+../../../rtl/gcr_walk_addr.v
+../../../rtl/gcr_walk_pos.v
 ../../../rtl/gcr_walk.v
 ../../../rtl/gcr_walk_ad.v
 ../../../rtl/gcr_walk_pte.v

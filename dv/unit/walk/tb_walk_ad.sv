@@ -57,7 +57,7 @@ module tb_walk_ad #(
     logic        implw;
     logic        s1valid;
     logic        implicit;
-    logic [37:0] gpage;
+    logic [46:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
     logic [2:0]  s1size;
@@ -66,7 +66,7 @@ module tb_walk_ad #(
     logic [1:0]  status;
   } res_t;
 
-  // mode 0 is Bare, 1 is Sv39 (x4), 2 is Sv48 (x4)
+  // mode 0 is Bare, 1 is Sv39 (x4), 2 is Sv48 (x4), 3 is Sv57 (x4)
   typedef struct {
     int          kind;
     int          dom;
@@ -80,7 +80,7 @@ module tb_walk_ad #(
 
   typedef struct {
     ctx_t        c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     bit          gmxr;
     bit          ct;
     int          acc;
@@ -90,6 +90,7 @@ module tb_walk_ad #(
     bit          adue;
     bit          gadue;
     bit          private_walk;
+    bit          detach;
   } req_t;
 
   typedef struct {
@@ -113,8 +114,8 @@ module tb_walk_ad #(
   logic [`GCR_ASID_W-1:0]    ctx_asid;
   logic [`GCR_VMID_W-1:0]    ctx_vmid;
   logic [`GCR_DOM_W-1:0]     ctx_domain;
-  logic                      ctx_s1wide;
-  logic                      ctx_gwide;
+  logic [`GCR_LEVEL_W-1:0]   ctx_s1top;
+  logic [`GCR_LEVEL_W-1:0]   ctx_gtop;
   logic                      ctx_gmxr;
   logic                      hold;
   logic                      fence_wait;
@@ -170,8 +171,8 @@ module tb_walk_ad #(
     .m_ctx_asid       (ctx_asid),
     .m_ctx_vmid       (ctx_vmid),
     .m_ctx_domain     (ctx_domain),
-    .m_ctx_s1wide     (ctx_s1wide),
-    .m_ctx_gwide      (ctx_gwide),
+    .m_ctx_s1top      (ctx_s1top),
+    .m_ctx_gtop       (ctx_gtop),
     .m_ctx_gmxr       (ctx_gmxr),
     .m_hold           (hold),
     .m_fence_wait     (fence_wait),
@@ -182,7 +183,7 @@ module tb_walk_ad #(
     .m_slook_prefix   (slook_prefix),
     .m_slook_rsp_valid(slook_rsp_valid),
     .m_slook_hit      (1'b0),
-    .m_slook_level    (2'd0),
+    .m_slook_level    (3'd0),
     .m_slook_global   (1'b0),
     .m_slook_gmxr     (1'b0),
     .m_slook_ppn      (44'h0),
@@ -198,7 +199,7 @@ module tb_walk_ad #(
     .m_glook_prefix   (glook_prefix),
     .m_glook_rsp_valid(glook_rsp_valid),
     .m_glook_hit      (1'b0),
-    .m_glook_level    (2'd0),
+    .m_glook_level    (3'd0),
     .m_glook_ppn      (44'h0),
     .m_gins_valid     (gins_valid),
     .m_gins_ready     (1'b1),
@@ -293,19 +294,24 @@ module tb_walk_ad #(
     return p;
   endfunction
 
-  function automatic longint unsigned index_of(logic [55:0] page, int level, bit top, bit gstage);
+  function automatic longint unsigned index_of(logic [58:0] page, int level, bit top, bit gstage);
     longint unsigned mask = (top && gstage) ? 64'h7ff : 64'h1ff;
     return (page >> (9 * level)) & mask;
   endfunction
 
+  // levels of a mode; a kind-G walk under a bare g mode walks as Sv39x4
+  function automatic int levels_of(int mode);
+    return mode <= 1 ? 3 : mode + 2;
+  endfunction
+
   // g-stage slot of a guest page at a level, pointers made on the way
-  function automatic logic [55:0] g_slot(ctx_t c, logic [43:0] gpage, int level);
-    int levels = c.gmode == 2 ? 4 : 3;
+  function automatic logic [55:0] g_slot(ctx_t c, logic [46:0] gpage, int level);
+    int levels = levels_of(c.gmode);
     logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
     logic [55:0] slot;
     logic [63:0] e;
     for (int l = levels - 1; l > level; l--) begin
-      slot = tbl + 56'(index_of(gpage, l, l == levels - 1, 1) * 8);
+      slot = tbl + 56'(index_of(59'(gpage), l, l == levels - 1, 1) * 8);
       e = rd(slot);
       if (!e[V]) begin
         e = pte(alloc(1), 8'h01);
@@ -313,10 +319,10 @@ module tb_walk_ad #(
       end
       tbl = {e[53:10], 12'h000};
     end
-    return tbl + 56'(index_of(gpage, level, level == levels - 1, 1) * 8);
+    return tbl + 56'(index_of(59'(gpage), level, level == levels - 1, 1) * 8);
   endfunction
 
-  function automatic logic [55:0] g_map(ctx_t c, logic [43:0] gpage, logic [43:0] spage, logic [7:0] flags);
+  function automatic logic [55:0] g_map(ctx_t c, logic [46:0] gpage, logic [43:0] spage, logic [7:0] flags);
     logic [55:0] slot = g_slot(c, gpage, 0);
     mem[slot>>3] = pte(spage, flags);
     return slot;
@@ -343,8 +349,8 @@ module tb_walk_ad #(
   endfunction
 
   // first-stage map with a leaf at the given level; returns the leaf slot (guest address)
-  function automatic logic [55:0] s1_map(ctx_t c, logic [37:0] vpn, int level, logic [63:0] leaf);
-    int levels = c.s1mode == 2 ? 4 : 3;
+  function automatic logic [55:0] s1_map(ctx_t c, logic [46:0] vpn, int level, logic [63:0] leaf);
+    int levels = levels_of(c.s1mode);
     logic [55:0] tbl = {c.s1root, 12'h000};
     logic [55:0] slot;
     logic [63:0] e;
@@ -541,12 +547,12 @@ module tb_walk_ad #(
 
   // g stage of one gpa. final: the gpa of the access, else the address of a first-stage pte.
   // gleaf/gleaf_addr/glevel: the leaf as used. status ST_* or -1 for a retry
-  function automatic int m_g(req_t q, logic [55:0] gpa, bit final_gpa, bit s1_pass, output logic [55:0] spa,
+  function automatic int m_g(req_t q, logic [58:0] gpa, bit final_gpa, bit s1_pass, output logic [55:0] spa,
                              output int gsize, output logic [63:0] gleaf, output logic [55:0] gleaf_addr,
                              output int glevel, output bit abit);
     ctx_t c = q.c;
-    int levels = c.gmode == 2 ? 4 : 3;
-    int width = c.gmode == 2 ? 50 : 41;
+    int levels = levels_of(c.gmode);
+    int width = 14 + 9 * levels_of(c.gmode);
     logic [55:0] tbl;
     logic [55:0] slot;
     logic [63:0] e;
@@ -561,7 +567,7 @@ module tb_walk_ad #(
     if ((gpa >> width) != 0) return ST_GPF;
     tbl = {c.groot[43:2], 2'b00, 12'h000};
     for (int l = levels - 1; l >= 0; l--) begin
-      slot = tbl + 56'(index_of(gpa[55:12], l, l == levels - 1, 1) * 8);
+      slot = tbl + 56'(index_of(59'(gpa[58:12]), l, l == levels - 1, 1) * 8);
       e = m_read(slot);
       if (malformed(e)) return ST_GPF;
       if (!is_leaf(e)) begin
@@ -587,7 +593,7 @@ module tb_walk_ad #(
         if (outcome == UPD_RETRY) return -1;
       end
       mask = e[N] ? 44'hf : (44'(1) << (9 * l)) - 1;
-      spa = {(e[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
+      spa = {(e[53:10] & ~mask) | (44'(gpa[58:12]) & mask), gpa[11:0]};
       gsize = e[N] ? SZ_64K : (l == 0 ? SZ_4K : l + 1);
       gleaf = e;
       gleaf_addr = slot;
@@ -606,7 +612,7 @@ module tb_walk_ad #(
   function automatic res_t m_walk_body(req_t q);
     ctx_t c = q.c;
     res_t r = '0;
-    int levels = c.s1mode == 2 ? 4 : 3;
+    int levels = levels_of(c.s1mode);
     logic [55:0] tbl;
     logic [55:0] slot;
     logic [55:0] spa;
@@ -624,7 +630,7 @@ module tb_walk_ad #(
     bit global_path = 0;
     bit s1_pass;
     if (c.kind == KIND_G) begin
-      st = m_g(q, {6'b0, q.vpn, 12'h000}, 1, 1, spa, gsize, gleaf, gslot, glevel, abit);
+      st = m_g(q, {q.vpn, 12'h000}, 1, 1, spa, gsize, gleaf, gslot, glevel, abit);
       if (st < 0) return retry_result();
       r.status = 2'(st);
       if (st == ST_GPF) r.gpage = q.vpn;
@@ -642,12 +648,12 @@ module tb_walk_ad #(
       slot = tbl + 56'(q.vpn[9*l+:9]) * 8;
       spa = slot;
       if (two_stage(c)) begin
-        st = m_g(q, slot, 0, 0, spa, gsize, gleaf, gslot, glevel, abit);
+        st = m_g(q, 59'(slot), 0, 0, spa, gsize, gleaf, gslot, glevel, abit);
         if (st < 0) return retry_result();
         if (st != ST_OK) begin
           r.status = 2'(st);
           if (st == ST_GPF) begin
-            r.gpage = slot[49:12];
+            r.gpage = 47'(slot[55:12]);
             r.ppn = 44'(slot[11:0]);
             r.implicit = 1;
             r.abit = abit;
@@ -678,7 +684,7 @@ module tb_walk_ad #(
           // the implicit write of the leaf needs w and d in the g-stage leaf of its page
           if (!gleaf[W] || (!gleaf[D] && !q.gadue)) begin
             r.status = ST_GPF;
-            r.gpage = slot[49:12];
+            r.gpage = 47'(slot[55:12]);
             r.ppn = 44'(slot[11:0]);
             r.implicit = 1;
             r.implw = 1;
@@ -717,19 +723,19 @@ module tb_walk_ad #(
         r.ppn = page;
         r.size = 3'(s1size);
         r.gperm = two_stage(c) ? 6'b000000 : 6'b111111;
-        r.gpage = page[37:0];
+        r.gpage = 47'(page);
         return r;
       end
-      st = m_g(q, {page, 12'h000}, 1, s1_pass, spa, gsize, gleaf, gslot, glevel, abit);
+      st = m_g(q, 59'({page, 12'h000}), 1, s1_pass, spa, gsize, gleaf, gslot, glevel, abit);
       if (st < 0) return retry_result();
       r.status = 2'(st);
-      if (st == ST_GPF) r.gpage = page[37:0];
+      if (st == ST_GPF) r.gpage = 47'(page);
       if (st == ST_OK) begin
         r.ppn = spa[55:12];
         r.size = 3'(gsize < s1size ? gsize : s1size);
         if (e[N] && r.size == SZ_4K) r.s1size = SZ_4K;
         r.gperm = {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
-        r.gpage = page[37:0];
+        r.gpage = 47'(page);
       end
       return r;
     end
@@ -738,8 +744,8 @@ module tb_walk_ad #(
   endfunction
 
   function automatic int full_count(ctx_t c);
-    int s1 = c.s1mode == 2 ? 4 : 3;
-    int g = c.gmode == 2 ? 4 : 3;
+    int s1 = levels_of(c.s1mode);
+    int g = levels_of(c.gmode);
     if (c.kind == KIND_G) return g;
     if (!two_stage(c)) return s1;
     return s1 * (g + 1) + g;
@@ -781,6 +787,8 @@ module tb_walk_ad #(
   int          xw_count;
   int          adwrites;
   int          adretries;
+  int          inserts;
+  bit          got_detach;
   bit          read_out;
   bit          read_lock;
   logic [55:0] read_addr;
@@ -808,6 +816,7 @@ module tb_walk_ad #(
     end else begin
       if (ev_adwrite) adwrites++;
       if (ev_adretry) adretries++;
+      if (sins_valid || gins_valid) inserts++;
 
       // read address
       if (ar_valid && ar_ready) begin
@@ -896,7 +905,7 @@ module tb_walk_ad #(
   function automatic logic [`GCR_WREQ_W-1:0] pack(req_t q);
     logic [`GCR_WREQ_W-1:0] w = '0;
     logic [`GCR_PACC_W-1:0] p = '0;
-    logic [3:0] mode_code[3] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48};
+    logic [3:0] mode_code[4] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48, `GCR_MODE_SV57};
     w[`GCR_CTX_VPN] = q.vpn;
     w[`GCR_CTX_KIND] = 2'(q.c.kind);
     w[`GCR_CTX_ASID] = q.c.asid;
@@ -917,6 +926,7 @@ module tb_walk_ad #(
     p[`GCR_PACC_ADUE] = q.adue;
     p[`GCR_PACC_GADUE] = q.gadue;
     p[`GCR_PACC_PRIVATE] = q.private_walk;
+    p[`GCR_PACC_DETACH] = q.detach;
     w[`GCR_WREQ_PACC] = p;
     return w;
   endfunction
@@ -952,6 +962,7 @@ module tb_walk_ad #(
     xw_count = 0;
     adwrites = 0;
     adretries = 0;
+    inserts = 0;
     s_walk_req <= pack(q);
     s_walk_valid <= 1;
     do @(posedge clk); while (!s_walk_ready);
@@ -965,6 +976,7 @@ module tb_walk_ad #(
       end
     end
     got = m_wres[`GCR_WRES_XRES];
+    got_detach = m_wres[`GCR_WRES_DETACH];
     if (m_wres[`GCR_WRES_BANK] != 2'd1 || m_wres[`GCR_WRES_ENTRY] != 3'd5) fail("bank or entry of the result");
     @(posedge clk);
     @(posedge clk);
@@ -1010,7 +1022,7 @@ module tb_walk_ad #(
 
   // ---------------------------------------------------------------------
   // requests
-  function automatic req_t make_req(ctx_t c, logic [37:0] vpn, int acc, bit adue, bit gadue);
+  function automatic req_t make_req(ctx_t c, logic [46:0] vpn, int acc, bit adue, bit gadue);
     req_t q;
     q.c = c;
     q.vpn = vpn;
@@ -1023,23 +1035,29 @@ module tb_walk_ad #(
     q.adue = adue;
     q.gadue = gadue;
     q.private_walk = 1;
+    q.detach = 0;
     return q;
   endfunction
 
-  function automatic logic [37:0] vpn_of(ctx_t c, int i3, int i2, int i1, int i0);
-    logic [37:0] v = {2'b0, 9'(i3), 9'(i2), 9'(i1), 9'(i0)};
-    if (c.kind == KIND_G) return c.gmode == 2 ? v : {9'b0, v[28:0]};
-    if (c.s1mode == 1) return {11'b0, v[26:0]};
+  function automatic logic [46:0] vpn_of(ctx_t c, int i3, int i2, int i1, int i0);
+    logic [46:0] v = 47'({2'b0, 9'(i3), 9'(i2), 9'(i1), 9'(i0)});
+    if (c.kind == KIND_G) return c.gmode >= 2 ? v : {18'b0, v[28:0]};
+    if (c.s1mode == 1) return {20'b0, v[26:0]};
     return v;
   endfunction
 
+  // the same with a level-4 index, for Sv57 and Sv57x4
+  function automatic logic [46:0] vpn_of5(int i4, int i3, int i2, int i1, int i0);
+    return {11'(i4), 9'(i3), 9'(i2), 9'(i1), 9'(i0)};
+  endfunction
+
   // a page mapped at level 0: data leaf flags, and the g-stage flags of the data page
-  function automatic logic [55:0] map_leaf(ctx_t c, logic [37:0] vpn, logic [7:0] flags, logic [7:0] gflags,
+  function automatic logic [55:0] map_leaf(ctx_t c, logic [46:0] vpn, logic [7:0] flags, logic [7:0] gflags,
                                            output logic [55:0] gdata_slot);
     logic [43:0] gp;
     logic [55:0] slot;
     gdata_slot = '0;
-    if (c.kind == KIND_G) return g_map(c, 44'(vpn), alloc(1), flags);
+    if (c.kind == KIND_G) return g_map(c, vpn, alloc(1), flags);
     if (!two_stage(c)) return s1_map(c, vpn, 0, pte(alloc(1), flags));
     gp = next_gpage;
     next_gpage += 1;
@@ -1049,11 +1067,11 @@ module tb_walk_ad #(
   endfunction
 
   // g-stage leaf slot of the page that holds the first-stage pte of a level
-  function automatic logic [55:0] table_gleaf(ctx_t c, logic [37:0] vpn, int level);
-    int levels = c.s1mode == 2 ? 4 : 3;
+  function automatic logic [55:0] table_gleaf(ctx_t c, logic [46:0] vpn, int level);
+    int levels = levels_of(c.s1mode);
     logic [55:0] tbl = {c.s1root, 12'h000};
     for (int l = levels - 1; l > level; l--) tbl = {rd(s1_sys(c, tbl + 56'(vpn[9*l+:9]) * 8)) >> 10, 12'h000};
-    return g_slot(c, tbl[55:12], 0);
+    return g_slot(c, 47'(tbl[55:12]), 0);
   endfunction
 
   function automatic int count_ops(op_q q, int kind);
@@ -1076,7 +1094,7 @@ module tb_walk_ad #(
   task automatic t_first_stage();
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] leaf;
     logic [55:0] unused;
     logic [63:0] after;
@@ -1114,7 +1132,7 @@ module tb_walk_ad #(
   task automatic t_two_stage();
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] leaf;
     logic [55:0] gdata;
     logic [55:0] gtable;
@@ -1205,7 +1223,7 @@ module tb_walk_ad #(
   task automatic t_gleaf_recheck();
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] leaf;
     logic [55:0] gdata;
     logic [55:0] gtable;
@@ -1239,7 +1257,7 @@ module tb_walk_ad #(
   task automatic t_responses();
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] leaf;
     logic [55:0] unused;
     string xr_name[4] = '{"exokay", "okay", "slverr", "decerr"};
@@ -1300,7 +1318,7 @@ module tb_walk_ad #(
   task automatic t_stale();
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] leaf;
     logic [55:0] unused;
     res_t expected;
@@ -1389,7 +1407,7 @@ module tb_walk_ad #(
   task automatic t_stale_pending();
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] leaf;
     logic [55:0] unused;
     res_t expected;
@@ -1472,10 +1490,178 @@ module tb_walk_ad #(
     return f;
   endfunction
 
+  // Sv57 and Sv57x4: every pair of modes in constant time, the eight updates of an Sv57
+  // first stage, level-4 leaves at each stage, and gpas above the g-stage range
+  task automatic t_sv57();
+    ctx_t c;
+    req_t q;
+    logic [46:0] vpn;
+    logic [55:0] leaf;
+    logic [55:0] gdata;
+    logic [55:0] gslot;
+    logic [43:0] big;
+    for (int s1mode = 1; s1mode <= 3; s1mode++) begin
+      for (int gmode = 1; gmode <= 3; gmode++) begin
+        new_test($sformatf("constant time, s1 mode %0d over g mode %0d", s1mode, gmode));
+        c = make_ctx(KIND_VS, s1mode, gmode);
+        vpn = s1mode == 3 ? vpn_of5(17, 1, 2, 3, 4) : vpn_of(c, 1, 2, 3, 4);
+        leaf = map_leaf(c, vpn, 8'hdf, 8'hdf, gdata);
+        q = make_req(c, vpn, ACC_LOAD, 1, 1);
+        q.ct = 1;
+        check(q, "constant time", r);
+        if (count_ops(seen, OP_READ) != levels_of(s1mode) * (levels_of(gmode) + 1) + levels_of(gmode))
+          fail($sformatf("constant time: %0d reads", count_ops(seen, OP_READ)));
+      end
+      for (int kind = 0; kind < 3; kind += 2) begin
+        new_test($sformatf("constant time, one stage, kind %0d, mode %0d", kind, s1mode));
+        c = make_ctx(kind, s1mode, s1mode);
+        vpn = s1mode == 3 ? vpn_of5(kind == KIND_G ? 1500 : 17, 1, 2, 3, 4) : vpn_of(c, 1, 2, 3, 4);
+        leaf = map_leaf(c, vpn, 8'hdf, 8'hdf, gdata);
+        q = make_req(c, vpn, ACC_LOAD, 0, 0);
+        q.ct = 1;
+        check(q, "constant time, one stage", r);
+        if (count_ops(seen, OP_READ) != levels_of(s1mode))
+          fail($sformatf("constant time, one stage: %0d reads", count_ops(seen, OP_READ)));
+      end
+    end
+
+    // one g leaf for each of the five vs table pages, d of the leaf page's g leaf, the
+    // vs leaf and the final g leaf
+    for (int gmode = 1; gmode <= 3; gmode++) begin
+      new_test($sformatf("Sv57 over g mode %0d, every leaf clear", gmode));
+      table_gflags = 8'h1f;
+      c = make_ctx(KIND_VS, 3, gmode);
+      vpn = vpn_of5(200, 9, 2, 3, 4);
+      leaf = map_leaf(c, vpn, 8'h1f, 8'h1f, gdata);
+      q = make_req(c, vpn, ACC_STORE, 1, 1);
+      q.priv = PRIV_U;
+      q.ct = gmode == 3;
+      check(q, "eight updates", r);
+      expect_ops(8, 8, "eight updates");
+      if (r.status != ST_OK || !r.gperm[5] || !r.s1perm[6]) fail($sformatf("eight updates: %s", res_text(r)));
+    end
+
+    // level-4 leaves: kind S, kind G, and a two-stage walk with both
+    big = 44'h5 << 36;
+    for (int misaligned = 0; misaligned < 2; misaligned++) begin
+      new_test($sformatf("level-4 first-stage leaf, misaligned %0d", misaligned));
+      c = make_ctx(KIND_S, 3, 0);
+      vpn = vpn_of5(33, 1, 2, 3, 4);
+      void'(s1_map(c, vpn, 4, pte(big | (misaligned ? 44'h200 : 44'h0), 8'hcf)));
+      q = make_req(c, vpn, ACC_LOAD, 0, 0);
+      check(q, "level-4 first-stage leaf", r);
+      if (r.status != (misaligned ? ST_PF : ST_OK) || (!misaligned && r.size != 5))
+        fail($sformatf("level-4 first-stage leaf: %s", res_text(r)));
+
+      new_test($sformatf("level-4 g leaf, misaligned %0d", misaligned));
+      c = make_ctx(KIND_G, 0, 3);
+      vpn = vpn_of5(1900, 1, 2, 3, 4);
+      gslot = g_slot(c, vpn, 4);
+      mem[gslot>>3] = pte(big | (misaligned ? 44'h8000 : 44'h0), 8'hdf);
+      q = make_req(c, vpn, ACC_LOAD, 0, 0);
+      check(q, "level-4 g leaf", r);
+      if (r.status != (misaligned ? ST_GPF : ST_OK) || (!misaligned && r.size != 5))
+        fail($sformatf("level-4 g leaf: %s", res_text(r)));
+    end
+    new_test("level-4 leaves at both stages");
+    c = make_ctx(KIND_VS, 3, 3);
+    vpn = vpn_of5(12, 1, 2, 3, 4);
+    void'(s1_map(c, vpn, 4, pte(44'h3 << 36, 8'hdf)));
+    gslot = g_slot(c, 47'(44'h3 << 36), 4);
+    mem[gslot>>3] = pte(big, 8'hdf);
+    q = make_req(c, vpn, ACC_LOAD, 0, 0);
+    check(q, "level-4 leaves at both stages", r);
+    if (r.status != ST_OK || r.size != 5 || r.s1size != 5) fail($sformatf("level-4 leaves: %s", res_text(r)));
+
+    // gpas above the range of each g mode: a kind-G page, and a vs leaf's page
+    for (int gmode = 1; gmode <= 2; gmode++) begin
+      new_test($sformatf("kind G above the range, g mode %0d", gmode));
+      c = make_ctx(KIND_G, 0, gmode);
+      vpn = 47'h1 << 46 | 47'h123;
+      q = make_req(c, vpn, ACC_LOAD, 0, 0);
+      check(q, "kind G above the range", r);
+      if (r.status != ST_GPF || r.gpage != vpn) fail($sformatf("kind G above the range: %s", res_text(r)));
+
+      new_test($sformatf("vs leaf above the range, g mode %0d", gmode));
+      c = make_ctx(KIND_VS, 3, gmode);
+      vpn = vpn_of5(40, 1, 2, 3, 4);
+      void'(s1_map(c, vpn, 0, pte(44'hedc_ba98_7654, 8'hdf)));
+      q = make_req(c, vpn, ACC_LOAD, 0, 0);
+      check(q, "vs leaf above the range", r);
+      if (r.status != ST_GPF || r.gpage != 47'h0edc_ba98_7654)
+        fail($sformatf("vs leaf above the range: %s", res_text(r)));
+    end
+  endtask
+
+  // A detached walk, by its request or by a fence that marks it, answers with the
+  // translation of its own context and inserts nothing into either walk cache.
+  task automatic t_detach();
+    ctx_t c;
+    req_t q;
+    logic [46:0] vpn;
+    logic [55:0] gdata;
+    res_t expected;
+    int waited;
+    int reads;
+    int after_fence;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int detach = 0; detach < 2; detach++) begin
+        new_test($sformatf("detach bit %0d, kind %0d", detach, kind));
+        c = make_ctx(kind, 3, 3);
+        vpn = vpn_of5(kind == KIND_G ? 1200 : 100, 5, 6, 7, 8);
+        void'(map_leaf(c, vpn, 8'hdf, 8'hdf, gdata));
+        q = make_req(c, vpn, ACC_LOAD, 0, 0);
+        q.detach = 1'(detach);
+        check(q, "detach bit", r);
+        if (got_detach != detach) fail($sformatf("detach flag %0d of the result", got_detach));
+        if (detach && inserts != 0) fail($sformatf("%0d walk-cache inserts from a detached walk", inserts));
+        if (!detach && inserts == 0) fail("no walk-cache insert from an ordinary walk");
+      end
+    end
+
+    // a fence after some reads: the walk begins again, detached, and still answers
+    for (int mark = 1; mark < 4; mark++) begin
+      new_test($sformatf("fence marks the walk after %0d reads", mark));
+      c = make_ctx(KIND_VS, 3, 2);
+      vpn = vpn_of5(77, 5, 6, 7, 8);
+      void'(map_leaf(c, vpn, 8'hdf, 8'hdf, gdata));
+      q = make_req(c, vpn, ACC_LOAD, 0, 0);
+      expected = m_walk(q);
+      seen.delete();
+      inserts = 0;
+      s_walk_req <= pack(q);
+      s_walk_valid <= 1;
+      do @(posedge clk); while (!s_walk_ready);
+      s_walk_valid <= 0;
+      reads = 0;
+      waited = 0;
+      while (reads < mark && waited++ < 5000) begin
+        @(posedge clk);
+        if (ar_valid && ar_ready) reads++;
+      end
+      fence <= '0;
+      fence[`GCR_FENCE_TYPE] <= `GCR_FENCE_GVMA;
+      fence_valid <= 1;
+      @(posedge clk);
+      #1;
+      fence_valid <= 0;
+      after_fence = inserts;
+      waited = 0;
+      while (!(m_wres_valid && m_wres_ready) && waited++ < 20000) @(posedge clk);
+      r = m_wres[`GCR_WRES_XRES];
+      if (r !== expected) fail($sformatf("after the fence\n  got      %s\n  expected %s", res_text(r),
+                                         res_text(expected)));
+      if (!m_wres[`GCR_WRES_DETACH]) fail("a walk marked by a fence answers without the detach flag");
+      if (inserts != after_fence) fail("a walk-cache insert after the fence");
+      @(posedge clk);
+      @(posedge clk);
+    end
+  endtask
+
   task automatic t_random(int count);
     ctx_t c;
     req_t q;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] gdata;
     int kind;
     for (int n = 0; n < count; n++) begin
@@ -1484,8 +1670,10 @@ module tb_walk_ad #(
       lat_r = range(0, 4);
       lat_b = range(0, 4);
       table_gflags = chance(300) ? rand_flags(1) | 8'h01 : 8'hdf;
-      c = make_ctx(kind, range(1, 2), kind == KIND_S ? 0 : range(chance(200) ? 0 : 1, 2));
-      vpn = vpn_of(c, range(0, 511), range(0, 511), range(0, 511), range(0, 511));
+      c = make_ctx(kind, range(1, 3), kind == KIND_S ? 0 : range(chance(200) ? 0 : 1, 3));
+      if (kind == KIND_G && c.gmode == 3) vpn = vpn_of5(range(0, 2047), range(0, 511), range(0, 511), range(0, 511), range(0, 511));
+      else if (kind != KIND_G && c.s1mode == 3) vpn = vpn_of5(range(0, 255), range(0, 511), range(0, 511), range(0, 511), range(0, 511));
+      else vpn = vpn_of(c, range(0, 511), range(0, 511), range(0, 511), range(0, 511));
       void'(map_leaf(c, vpn, rand_flags(kind == KIND_G), rand_flags(1), gdata));
       q = make_req(c, vpn, range(0, 3), chance(700), chance(700));
       q.priv = chance(500) ? PRIV_U : PRIV_S;
@@ -1536,6 +1724,8 @@ module tb_walk_ad #(
       t_responses();
       t_stale();
       t_stale_pending();
+      t_sv57();
+      t_detach();
       t_random(800 * scale);
       if (cov_retry == 0 || cov_writes == 0) fail("random walks made no write or no retry");
       $display("update case %0d: %0d cycles, %0d random retries, %0d random writes, %0d errors", CASE_ID, cycle,

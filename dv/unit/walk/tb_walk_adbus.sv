@@ -31,7 +31,7 @@ module tb_walk_adbus #(
     logic        implw;
     logic        s1valid;
     logic        implicit;
-    logic [37:0] gpage;
+    logic [46:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
     logic [2:0]  s1size;
@@ -231,15 +231,15 @@ module tb_walk_adbus #(
   endfunction
 
   // index of a level; the top index of a g stage is two bits wider
-  function automatic longint unsigned index_of(ctx_t c, logic [37:0] vpn, int level);
-    int levels = c.mode == 2 ? 4 : 3;
+  function automatic longint unsigned index_of(ctx_t c, logic [46:0] vpn, int level);
+    int levels = c.mode + 2;
     longint unsigned mask = (c.kind == KIND_G && level == levels - 1) ? 64'h7ff : 64'h1ff;
     return (vpn >> (9 * level)) & mask;
   endfunction
 
   // leaf slot of a 4 KiB page, pointers made on the way
-  function automatic logic [55:0] leaf_slot(ctx_t c, logic [37:0] vpn);
-    int levels = c.mode == 2 ? 4 : 3;
+  function automatic logic [55:0] leaf_slot(ctx_t c, logic [46:0] vpn);
+    int levels = c.mode + 2;
     logic [55:0] tbl = {c.root, 12'h000};
     logic [55:0] slot;
     logic [63:0] e;
@@ -267,11 +267,11 @@ module tb_walk_adbus #(
     return c;
   endfunction
 
-  function automatic logic [`GCR_WREQ_W-1:0] pack(ctx_t c, logic [37:0] vpn, int acc, bit adue, bit gadue,
+  function automatic logic [`GCR_WREQ_W-1:0] pack(ctx_t c, logic [46:0] vpn, int acc, bit adue, bit gadue,
                                                   bit private_walk, int bank, int entry);
     logic [`GCR_WREQ_W-1:0] q = '0;
     logic [`GCR_PACC_W-1:0] p = '0;
-    logic [3:0] mode_code[3] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48};
+    logic [3:0] mode_code[4] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48, `GCR_MODE_SV57};
     q[`GCR_CTX_VPN] = vpn;
     q[`GCR_CTX_KIND] = 2'(c.kind);
     q[`GCR_CTX_ASID] = c.kind == KIND_G ? 16'h0 : c.asid;
@@ -483,7 +483,7 @@ module tb_walk_adbus #(
 
   task automatic walker(int w, ctx_t cs, ctx_t cg, int count);
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [55:0] slot;
     logic [63:0] leaf;
     logic [63:0] after;
@@ -621,8 +621,8 @@ module tb_walk_adbus #(
     writes_seen = 0;
     writes_lost = 0;
     for (int w = 0; w < NW; w++) begin
-      cs[w] = make_ctx(w, KIND_S, range(1, 2));
-      cg[w] = make_ctx(w, KIND_G, range(1, 2));
+      cs[w] = make_ctx(w, KIND_S, range(1, 3));
+      cg[w] = make_ctx(w, KIND_G, range(1, 3));
       want_xread[w].delete();
       want_write[w].delete();
     end

@@ -52,7 +52,7 @@ module tb_walk_case #(
     logic        implw;
     logic        s1valid;
     logic        implicit;
-    logic [37:0] gpage;
+    logic [46:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
     logic [2:0]  s1size;
@@ -66,18 +66,18 @@ module tb_walk_case #(
     int          dom;
     logic [15:0] asid;
     logic [13:0] vmid;
-    bit          s1wide;
-    bit          gwide;
+    int          s1levels;
+    int          glevels;
     logic [43:0] s1root;
     logic [43:0] groot;
     int          group;
     int          ggroup;
-    logic [37:0] hot[4];
+    logic [46:0] hot[4];
   } space_t;
 
   typedef struct {
     int          sp;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     bit          gmxr;
     bit          ct;
     logic [1:0]  bank;
@@ -186,7 +186,7 @@ module tb_walk_case #(
   logic [63:0] mem[longint unsigned];
   logic [1:0]  errmap[longint unsigned];
   logic [43:0] next_table_page;
-  logic [43:0] next_region[4];
+  logic [43:0] next_region[5];
   int          fault_permille;
   int          gfault_permille;
   int          leaf_permille;
@@ -247,8 +247,13 @@ module tb_walk_case #(
   bit          protected_slot[longint unsigned];
   int     gpa_region_used[int];
 
-  function automatic logic [43:0] gpa_limit_pages(bit gwide);
-    return gwide ? (44'(1) << 38) : (44'(1) << 29);
+  // guest pages below the g-stage range, and those a first-stage pte can name
+  function automatic longint gpa_limit_pages(int glevels);
+    return longint'(1) << (9 * glevels + 2);
+  endfunction
+
+  function automatic longint gpa_pages_below(int glevels);
+    return glevels >= 5 ? longint'(1) << 44 : gpa_limit_pages(glevels);
   endfunction
 
   // a fresh guest-physical table page of a g group
@@ -295,7 +300,7 @@ module tb_walk_case #(
     if (fault == 9 && level > 0) fault = 0;
     if (fault == 6 && level == 0) fault = 7;
     if (fault == 5 && level == 0) fault = 9;
-    if (fault == 10 && sp.kind != KIND_VS) fault = 0;
+    if (fault == 10 && (sp.kind != KIND_VS || sp.glevels >= 5)) fault = 0;
     if (fault == 8 && top && kernel) fault = 0;
     if (leaf) begin
       flags = leaf_perm() | 8'h41;  // V, A
@@ -304,12 +309,12 @@ module tb_walk_case #(
       if (chance(kernel ? 500 : 100)) flags[G] = 1;
       if (sp.kind == KIND_S) begin
         ppn = rnd();
-      end else if (chance(30)) begin
-        ppn = gpa_limit_pages(sp.gwide) | 44'(rnd() % 64'h1000);
+      end else if (chance(30) && sp.glevels < 5) begin
+        ppn = 44'(gpa_limit_pages(sp.glevels)) | 44'(rnd() % 64'h1000);
       end else if (chance(500)) begin
         ppn = gpa_region[sp.ggroup*4+range(0, 3)] + 44'(range(0, 4095));
       end else begin
-        ppn = rnd() % gpa_limit_pages(sp.gwide);
+        ppn = 44'(rnd() % gpa_pages_below(sp.glevels));
       end
       ppn &= ~((44'(1) << (9 * level)) - 1);
       if (fault == 6) ppn |= 44'(1) << misaligned_bit(level);
@@ -324,7 +329,7 @@ module tb_walk_case #(
       flags = 8'h01;
       if (kernel && (top || chance(300))) flags[G] = 1;
       if (fault == 10) begin
-        ppn = gpa_limit_pages(sp.gwide) + 44'(rnd() % 64'h100000);
+        ppn = 44'(gpa_limit_pages(sp.glevels)) + 44'(rnd() % 64'h100000);
       end else begin
         ppn = (sp.kind == KIND_S) ? alloc_page() : alloc_gpa_page(sp.ggroup);
       end
@@ -401,10 +406,10 @@ module tb_walk_case #(
   endfunction
 
   // build the g-stage path of a gpa; the system-physical address when it maps
-  function automatic bit g_build(int si, logic [55:0] gpa, output logic [55:0] spa);
+  function automatic bit g_build(int si, logic [58:0] gpa, output logic [55:0] spa);
     space_t sp = spaces[si];
-    int levels = sp.gwide ? 4 : 3;
-    int width = sp.gwide ? 50 : 41;
+    int levels = sp.glevels;
+    int width = 14 + 9 * sp.glevels;
     logic [55:0] table_addr;
     logic [55:0] slot;
     logic [63:0] pte;
@@ -419,7 +424,7 @@ module tb_walk_case #(
       slot = table_addr + 56'(index * 8);
       if (errmap.exists(slot >> 3)) return 0;
       if (!mem.exists(slot >> 3)) begin
-        pte = make_g_pte(level, sp.gwide, bus_error);
+        pte = make_g_pte(level, sp.glevels > 3, bus_error);
         if (bus_error) begin
           errmap[slot>>3] = chance(500) ? 2'b10 : 2'b11;
           return 0;
@@ -436,17 +441,17 @@ module tb_walk_case #(
       mask = (44'(1) << (9 * level)) - 1;
       if ((pte_ppn(pte) & mask) != 0) return 0;
       mask = leaf_mask(pte, level);
-      spa = {(pte_ppn(pte) & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
+      spa = {(pte_ppn(pte) & ~mask) | (44'(gpa[58:12]) & mask), gpa[11:0]};
       return 1;
     end
     return 0;
   endfunction
 
   // build the first-stage path of a vpn (and the g-stage paths it needs)
-  function automatic void s1_build(int si, logic [37:0] vpn);
+  function automatic void s1_build(int si, logic [46:0] vpn);
     space_t sp = spaces[si];
-    int levels = sp.s1wide ? 4 : 3;
-    bit kernel = sp.s1wide ? vpn[35] : vpn[26];
+    int levels = sp.s1levels;
+    bit kernel = vpn[9*levels-1];
     logic [55:0] table_addr = {sp.s1root, 12'h000};
     logic [55:0] slot;
     logic [55:0] spa;
@@ -522,11 +527,11 @@ module tb_walk_case #(
   // G-stage translation, every access as U mode; implicit: a VS-stage pte read. A walk
   // that no update serves stops at a final leaf with A clear and returns it; an implicit
   // read that passes but for A faults with the a-bit flag.
-  function automatic int m_gstage(space_t sp, bit gmxr, logic [55:0] gpa, bit implicit,
+  function automatic int m_gstage(space_t sp, bit gmxr, logic [58:0] gpa, bit implicit,
                                   output logic [55:0] spa, output int gsize,
                                   output logic [63:0] leaf, output bit abit);
-    int levels = sp.gwide ? 4 : 3;
-    int gpa_bits = sp.gwide ? 50 : 41;
+    int levels = sp.glevels;
+    int gpa_bits = 14 + 9 * sp.glevels;
     logic [55:0] a;
     logic [63:0] pte;
     logic [43:0] mask;
@@ -557,7 +562,7 @@ module tb_walk_case #(
         return ST_GPF;
       end
       if (pte[N]) mask = 44'hf;
-      spa = {(pte[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
+      spa = {(pte[53:10] & ~mask) | (44'(gpa[58:12]) & mask), gpa[11:0]};
       gsize = pte[N] ? SZ_64K : (i == 0 ? SZ_4K : i + 1);
       leaf = pte;
       return ST_OK;
@@ -568,10 +573,10 @@ module tb_walk_case #(
   function automatic res_t m_walk(walk_t w);
     space_t sp = spaces[w.sp];
     res_t res = '0;
-    int levels = sp.s1wide ? 4 : 3;
+    int levels = sp.s1levels;
     logic [55:0] a;
     logic [55:0] pte_addr;
-    logic [55:0] gpa;
+    logic [58:0] gpa;
     logic [55:0] spa;
     logic [63:0] pte;
     logic [63:0] gleaf;
@@ -586,7 +591,7 @@ module tb_walk_case #(
     m_read_g.delete();
     m_read_level.delete();
     if (sp.kind == KIND_G) begin
-      gpa = {6'b0, w.vpn, 12'h000};
+      gpa = {w.vpn, 12'h000};
       st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf, abit);
       res.status = 2'(st);
       if (st == ST_GPF) res.gpage = w.vpn;
@@ -603,12 +608,12 @@ module tb_walk_case #(
     for (int i = levels - 1; i >= 0; i--) begin
       pte_addr = a + 56'(w.vpn[9*i+:9]) * 8;
       if (sp.kind == KIND_VS) begin
-        st = m_gstage(sp, w.gmxr, pte_addr, 1, spa, gsize, gleaf, abit);
+        st = m_gstage(sp, w.gmxr, 59'(pte_addr), 1, spa, gsize, gleaf, abit);
         if (st != ST_OK) begin
           res.status = 2'(st);
           if (st == ST_GPF) begin
             // the gpa of an implicit fault is the pte's own address
-            res.gpage = pte_addr[49:12];
+            res.gpage = 47'(pte_addr[55:12]);
             res.ppn = 44'(pte_addr[11:0]);
             res.implicit = 1;
             res.abit = abit;
@@ -656,20 +661,20 @@ module tb_walk_case #(
         // a VS leaf with A clear ends the walk; the final gpa is not translated
         res.ppn = page;
         res.size = 3'(s1size);
-        res.gpage = page[37:0];
+        res.gpage = 47'(page);
         return res;
       end
-      gpa = {page, 12'h000};
+      gpa = 59'({page, 12'h000});
       st = m_gstage(sp, w.gmxr, gpa, 0, spa, gsize, gleaf, abit);
       res.status = 2'(st);
-      if (st == ST_GPF) res.gpage = gpa[49:12];
+      if (st == ST_GPF) res.gpage = gpa[58:12];
       if (st == ST_OK) begin
         res.ppn = spa[55:12];
         // the smaller page; a NAPOT first-stage leaf at an effective 4 KiB counts as 4 KiB
         res.size = 3'(gsize < s1size ? gsize : s1size);
         if (pte[N] && res.size == SZ_4K) res.s1size = SZ_4K;
         res.gperm = {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
-        res.gpage = gpa[49:12];
+        res.gpage = gpa[58:12];
       end
       return res;
     end
@@ -679,8 +684,8 @@ module tb_walk_case #(
 
   function automatic int full_count(walk_t w);
     space_t sp = spaces[w.sp];
-    int s1 = sp.s1wide ? 4 : 3;
-    int g = sp.gwide ? 4 : 3;
+    int s1 = sp.s1levels;
+    int g = sp.glevels;
     if (sp.kind == KIND_S) return s1;
     if (sp.kind == KIND_G) return g;
     return s1 * (g + 1) + g;
@@ -729,7 +734,7 @@ module tb_walk_case #(
   int          focus[5];
   longint      cycle;
   int          history_sp[$];
-  logic [37:0] history_vpn[$];
+  logic [46:0] history_vpn[$];
   bit          mod_active;
   longint      mod_fence_cycle;
   longint      window_end;
@@ -784,8 +789,8 @@ module tb_walk_case #(
 
   function automatic string walk_text(walk_t w);
     space_t sp = spaces[w.sp];
-    return $sformatf("space %0d kind=%0d dom=%0d asid=%0h vmid=%0h s1wide=%0d gwide=%0d vpn=%010h gmxr=%0d ct=%0d",
-                     w.sp, sp.kind, sp.dom, sp.asid, sp.vmid, sp.s1wide, sp.gwide, w.vpn, w.gmxr, w.ct);
+    return $sformatf("space %0d kind=%0d dom=%0d asid=%0h vmid=%0h s1levels=%0d glevels=%0d vpn=%010h gmxr=%0d ct=%0d",
+                     w.sp, sp.kind, sp.dom, sp.asid, sp.vmid, sp.s1levels, sp.glevels, w.vpn, w.gmxr, w.ct);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -806,11 +811,11 @@ module tb_walk_case #(
       sp = '{default: 0};
       sp.kind = KIND_S;
       sp.dom = doms[k];
-      sp.s1wide = chance(500);
+      sp.s1levels = range(3, 5);
       sp.group = ngroups++;
       sp.ggroup = -1;
       // address spaces of a group use the same hot spots, so their tags are told apart
-      for (int h = 0; h < 4; h++) sp.hot[h] = 38'(rnd());
+      for (int h = 0; h < 4; h++) sp.hot[h] = 47'(rnd());
       for (int a = 1; a <= 3; a++) begin
         sp.asid = 16'(a);
         sp.vmid = 14'(rnd());
@@ -827,22 +832,22 @@ module tb_walk_case #(
         gs.dom = doms[k];
         gs.vmid = 14'(vm);
         gs.asid = 16'(rnd());
-        gs.gwide = chance(500);
+        gs.glevels = range(3, 5);
         gs.groot = (alloc_page() + 44'd4) & ~44'd3;
         next_table_page = gs.groot + 44'd4;
         gs.ggroup = gg;
         gs.group = -1;
         for (int r = 0; r < 4; r++) begin
-          gpa_region[gg*4+r] = (rnd() % (gpa_limit_pages(gs.gwide) - 44'h2000)) & ~44'h1ff;
+          gpa_region[gg*4+r] = 44'(rnd() % (gpa_pages_below(gs.glevels) - 64'h2000)) & ~44'h1ff;
           gpa_region_used[gg*4+r] = 0;
         end
-        for (int h = 0; h < 4; h++) gs.hot[h] = 38'(gpa_region[gg*4+h] + 44'(range(0, 511)));
+        for (int h = 0; h < 4; h++) gs.hot[h] = 47'(gpa_region[gg*4+h] + 44'(range(0, 511)));
         spaces.push_back(gs);
         sp = gs;
         sp.kind = KIND_VS;
-        sp.s1wide = chance(500);
+        sp.s1levels = range(3, 5);
         sp.group = ngroups++;
-        for (int h = 0; h < 4; h++) sp.hot[h] = 38'(rnd());
+        for (int h = 0; h < 4; h++) sp.hot[h] = 47'(rnd());
         for (int a = 1; a <= 2; a++) begin
           sp.asid = 16'(a);
           sp.s1root = alloc_gpa_page(gg);
@@ -872,22 +877,29 @@ module tb_walk_case #(
     safe_build = 0;
   endfunction
 
+  function automatic logic [3:0] mode_of(int levels);
+    return levels == 5 ? `GCR_MODE_SV57 : (levels == 4 ? `GCR_MODE_SV48 : `GCR_MODE_SV39);
+  endfunction
+
   // canonical vpn of a space, mostly near one of its hot spots
-  function automatic logic [37:0] pick_vpn(int si);
+  function automatic logic [46:0] pick_vpn(int si);
     space_t sp = spaces[si];
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     int hot_permille = (phase == PH_HITS) ? 950 : 700;
-    vpn = chance(hot_permille) ? sp.hot[range(0, 3)] + 38'(range(0, phase == PH_HITS ? 63 : 2047)) : 38'(rnd());
+    vpn = chance(hot_permille) ? sp.hot[range(0, 3)] + 47'(range(0, phase == PH_HITS ? 63 : 2047)) : 47'(rnd());
     if (sp.kind == KIND_G) begin
-      return sp.gwide ? vpn : {9'b0, vpn[28:0]};
+      if (sp.glevels == 3) return {18'b0, vpn[28:0]};
+      if (sp.glevels == 4) return {9'b0, vpn[37:0]};
+      return vpn;
     end
-    if (sp.s1wide) return {{2{vpn[35]}}, vpn[35:0]};
-    return {{11{vpn[26]}}, vpn[26:0]};
+    if (sp.s1levels == 3) return {{20{vpn[26]}}, vpn[26:0]};
+    if (sp.s1levels == 4) return {{11{vpn[35]}}, vpn[35:0]};
+    return {{2{vpn[44]}}, vpn[44:0]};
   endfunction
 
   function automatic void build(walk_t w);
     logic [55:0] spa;
-    if (spaces[w.sp].kind == KIND_G) void'(g_build(w.sp, {6'b0, w.vpn, 12'h000}, spa));
+    if (spaces[w.sp].kind == KIND_G) void'(g_build(w.sp, {w.vpn, 12'h000}, spa));
     else s1_build(w.sp, w.vpn);
   endfunction
 
@@ -923,9 +935,9 @@ module tb_walk_case #(
     req[`GCR_CTX_VMID] = sp.vmid;
     req[`GCR_CTX_DOM] = 4'(sp.dom);
     req[`GCR_CTX_GMXR] = w.gmxr;
-    req[`GCR_CTX_S1MODE] = (sp.kind == KIND_G) ? `GCR_MODE_BARE : (sp.s1wide ? `GCR_MODE_SV48 : `GCR_MODE_SV39);
+    req[`GCR_CTX_S1MODE] = (sp.kind == KIND_G) ? `GCR_MODE_BARE : mode_of(sp.s1levels);
     req[`GCR_CTX_S1PPN] = sp.s1root;
-    req[`GCR_CTX_GMODE] = (sp.kind == KIND_S) ? 4'(rnd()) : (sp.gwide ? `GCR_MODE_SV48 : `GCR_MODE_SV39);
+    req[`GCR_CTX_GMODE] = (sp.kind == KIND_S) ? 4'(rnd()) : mode_of(sp.glevels);
     req[`GCR_CTX_GPPN] = sp.groot;
     req[`GCR_WREQ_CT] = w.ct;
     req[`GCR_WREQ_BANK] = w.bank;
@@ -940,7 +952,7 @@ module tb_walk_case #(
     if (si < 0) si = range(0, spaces.size() - 1);
     sp = spaces[si];
     f[`GCR_FENCE_AV] = chance(500);
-    f[`GCR_FENCE_VPN] = 38'(rnd());
+    f[`GCR_FENCE_VPN] = 47'(rnd());
     f[`GCR_FENCE_ASID] = sp.asid;
     f[`GCR_FENCE_VMID] = sp.vmid;
     f[`GCR_FENCE_DOM] = 4'(sp.dom);
@@ -985,18 +997,18 @@ module tb_walk_case #(
     m_err_pos = -1;
     m_ovr_valid = 0;
     r = m_walk(w);
-    kernel = (sp.kind != KIND_G) && (sp.s1wide ? w.vpn[35] : w.vpn[26]);
+    kernel = (sp.kind != KIND_G) && w.vpn[9*sp.s1levels-1];
     for (tries = 0; tries < 8; tries++) begin
       k = range(0, m_reads.size() - 1);
       if (!mem.exists(m_reads[k] >> 3) || protected_slot.exists(m_reads[k] >> 3)) continue;
       // kernel top-level entries are copied in every root, so they stay
-      if (!m_read_g[k] && kernel && m_read_level[k] == (sp.s1wide ? 3 : 2)) continue;
+      if (!m_read_g[k] && kernel && m_read_level[k] == sp.s1levels - 1) continue;
       break;
     end
     if (tries == 8) return;
     mod_addr = m_reads[k];
     mod_old = mem[mod_addr>>3];
-    if (m_read_g[k]) pte = make_g_pte(m_read_level[k], sp.gwide, bus_error);
+    if (m_read_g[k]) pte = make_g_pte(m_read_level[k], sp.glevels > 3, bus_error);
     else pte = make_s1_pte(w.sp, m_read_level[k], kernel, 0, bus_error);
     if (bus_error) pte[V] = 0;
     mem[mod_addr>>3] = pte;
@@ -1215,6 +1227,7 @@ module tb_walk_case #(
       next_region[1] = 44'h4000000000;
       next_region[2] = 44'h10000000000;
       next_region[3] = 44'h40000000000;
+      next_region[4] = 44'h80000000000;
       foreach (busy[i]) begin
         busy[i] = 0;
         offered[i] = 0;

@@ -49,7 +49,7 @@ module tb_walk_dir #(
     logic        implw;
     logic        s1valid;
     logic        implicit;
-    logic [37:0] gpage;
+    logic [46:0] gpage;
     logic [5:0]  gperm;
     logic [6:0]  s1perm;
     logic [2:0]  s1size;
@@ -199,7 +199,12 @@ module tb_walk_dir #(
   endfunction
 
   // index of a level, the top one 11 bits wide for a g stage
-  function automatic longint unsigned index_of(logic [55:0] page, int level, bit top, bit gstage);
+  // levels of a mode; a kind-G walk under a bare g mode walks as Sv39x4
+  function automatic int levels_of(int mode);
+    return mode <= 1 ? 3 : mode + 2;
+  endfunction
+
+  function automatic longint unsigned index_of(logic [58:0] page, int level, bit top, bit gstage);
     longint unsigned mask = (top && gstage) ? 64'h7ff : 64'h1ff;
     return (page >> (9 * level)) & mask;
   endfunction
@@ -211,7 +216,7 @@ module tb_walk_dir #(
 
   // the same with a whole leaf pte
   function automatic void g_map_pte(ctx_t c, logic [43:0] gpage, int level, logic [63:0] leaf);
-    int levels = c.gmode == 2 ? 4 : 3;
+    int levels = levels_of(c.gmode);
     logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
     logic [55:0] slot;
     logic [63:0] e;
@@ -249,7 +254,7 @@ module tb_walk_dir #(
 
   // address of the g-stage leaf slot of a guest page (4 KiB g leaves)
   function automatic logic [55:0] g_leaf_slot(ctx_t c, logic [43:0] gpage);
-    int levels = c.gmode == 2 ? 4 : 3;
+    int levels = levels_of(c.gmode);
     logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
     logic [63:0] e;
     for (int l = levels - 1; l > 0; l--) begin
@@ -287,22 +292,22 @@ module tb_walk_dir #(
   endfunction
 
   // guest page of the first-stage table that holds the pte of a level
-  function automatic logic [43:0] s1_table(ctx_t c, logic [37:0] vpn, int level);
-    int levels = c.s1mode == 2 ? 4 : 3;
+  function automatic logic [43:0] s1_table(ctx_t c, logic [46:0] vpn, int level);
+    int levels = levels_of(c.s1mode);
     logic [55:0] tbl = {c.s1root, 12'h000};
     for (int l = levels - 1; l > level; l--) tbl = {rd(s1_sys(c, tbl + 56'(vpn[9*l+:9]) * 8)) >> 10, 12'h000};
     return tbl[55:12];
   endfunction
 
   // leaf page of a 4 KiB first-stage mapping
-  function automatic logic [43:0] s1_leaf(ctx_t c, logic [37:0] vpn);
+  function automatic logic [43:0] s1_leaf(ctx_t c, logic [46:0] vpn);
     logic [63:0] e = rd(s1_sys(c, {s1_table(c, vpn, 0), 12'h000} + 56'(vpn[8:0]) * 8));
     return e[53:10];
   endfunction
 
   // first-stage map of a vpn, leaf at the given level; returns the leaf slot (guest address)
-  function automatic logic [55:0] s1_map(ctx_t c, logic [37:0] vpn, int level, logic [63:0] leaf);
-    int levels = c.s1mode == 2 ? 4 : 3;
+  function automatic logic [55:0] s1_map(ctx_t c, logic [46:0] vpn, int level, logic [63:0] leaf);
+    int levels = levels_of(c.s1mode);
     logic [55:0] tbl = {c.s1root, 12'h000};
     logic [55:0] slot;
     logic [63:0] e;
@@ -363,10 +368,10 @@ module tb_walk_dir #(
   // g stage of one gpa, as a U-mode access; implicit: a first-stage pte read. A final leaf
   // with A clear is returned as it is; an implicit read that passes but for A faults with
   // the a-bit flag.
-  function automatic int m_g(ctx_t c, bit gmxr, logic [55:0] gpa, bit implicit, output logic [55:0] spa,
+  function automatic int m_g(ctx_t c, bit gmxr, logic [58:0] gpa, bit implicit, output logic [55:0] spa,
                              output int size, output logic [63:0] leaf, output bit abit);
-    int levels = c.gmode == 2 ? 4 : 3;
-    int width = c.gmode == 2 ? 50 : 41;
+    int levels = levels_of(c.gmode);
+    int width = 14 + 9 * levels_of(c.gmode);
     logic [55:0] tbl;
     logic [63:0] e;
     logic [43:0] mask;
@@ -378,7 +383,7 @@ module tb_walk_dir #(
     if ((gpa >> width) != 0) return ST_GPF;
     tbl = {c.groot[43:2], 2'b00, 12'h000};
     for (int l = levels - 1; l >= 0; l--) begin
-      if (!m_read(tbl + 56'(index_of(gpa[55:12], l, l == levels - 1, 1) * 8), e)) return ST_AF;
+      if (!m_read(tbl + 56'(index_of(59'(gpa[58:12]), l, l == levels - 1, 1) * 8), e)) return ST_AF;
       if (malformed(e) || napot_reserved(e, l)) return ST_GPF;
       if (!e[R] && !e[X]) begin
         if (e[A] || e[D] || e[U] || l == 0) return ST_GPF;
@@ -393,7 +398,7 @@ module tb_walk_dir #(
         return ST_GPF;
       end
       mask = leaf_mask(e, l);
-      spa = {(e[53:10] & ~mask) | (gpa[55:12] & mask), gpa[11:0]};
+      spa = {(e[53:10] & ~mask) | (44'(gpa[58:12]) & mask), gpa[11:0]};
       size = leaf_size(e, l);
       leaf = e;
       return ST_OK;
@@ -401,9 +406,9 @@ module tb_walk_dir #(
     return ST_GPF;
   endfunction
 
-  function automatic res_t m_walk(ctx_t c, logic [37:0] vpn, bit gmxr);
+  function automatic res_t m_walk(ctx_t c, logic [46:0] vpn, bit gmxr);
     res_t r = '0;
-    int levels = c.s1mode == 2 ? 4 : 3;
+    int levels = levels_of(c.s1mode);
     logic [55:0] tbl;
     logic [55:0] slot;
     logic [55:0] spa;
@@ -418,7 +423,7 @@ module tb_walk_dir #(
     bit global_path = 0;
     m_reads.delete();
     if (c.kind == KIND_G) begin
-      st = m_g(c, gmxr, {6'b0, vpn, 12'h000}, 0, spa, gsize, gleaf, abit);
+      st = m_g(c, gmxr, {vpn, 12'h000}, 0, spa, gsize, gleaf, abit);
       r.status = 2'(st);
       // the walk knows no access offset; the l1 adds its own to a final fault
       if (st == ST_GPF) r.gpage = vpn;
@@ -440,7 +445,7 @@ module tb_walk_dir #(
           r.status = 2'(st);
           if (st == ST_GPF) begin
             // the gpa of an implicit fault is the address of the pte
-            r.gpage = slot[49:12];
+            r.gpage = 47'(slot[55:12]);
             r.ppn = 44'(slot[11:0]);
             r.implicit = 1;
             r.abit = abit;
@@ -486,12 +491,12 @@ module tb_walk_dir #(
         // a VS leaf with A clear ends the walk; the final gpa is not translated
         r.ppn = page;
         r.size = 3'(s1size);
-        r.gpage = page[37:0];
+        r.gpage = 47'(page);
         return r;
       end
       st = m_g(c, gmxr, {page, 12'h000}, 0, spa, gsize, gleaf, abit);
       r.status = 2'(st);
-      if (st == ST_GPF) r.gpage = page[37:0];
+      if (st == ST_GPF) r.gpage = 47'(page);
       if (st == ST_OK) begin
         r.ppn = spa[55:12];
         // the smaller leaf; a NAPOT first-stage leaf of an effective 4 KiB page stands for that page
@@ -499,7 +504,7 @@ module tb_walk_dir #(
         if (e[N] && r.size == SZ_4K) r.s1size = SZ_4K;
         // a bare g stage grants every permission
         r.gperm = c.gmode == 0 ? 6'b111111 : {gleaf[D], gleaf[A], gleaf[U], gleaf[X], gleaf[W], gleaf[R]};
-        r.gpage = page[37:0];
+        r.gpage = 47'(page);
       end
       return r;
     end
@@ -509,8 +514,8 @@ module tb_walk_dir #(
 
   // reads of a constant-time walk: 3 or 4 for one stage, s1 * (g + 1) + g for two
   function automatic int full_count(ctx_t c);
-    int s1 = c.s1mode == 2 ? 4 : 3;
-    int g = c.gmode == 2 ? 4 : 3;
+    int s1 = levels_of(c.s1mode);
+    int g = levels_of(c.gmode);
     if (c.kind == KIND_G) return g;
     if (c.kind == KIND_S || c.gmode == 0) return s1;
     return s1 * (g + 1) + g;
@@ -593,9 +598,9 @@ module tb_walk_dir #(
 
   // ---------------------------------------------------------------------
   // drivers
-  function automatic logic [`GCR_WREQ_W-1:0] pack(ctx_t c, logic [37:0] vpn, bit gmxr, bit ct);
+  function automatic logic [`GCR_WREQ_W-1:0] pack(ctx_t c, logic [46:0] vpn, bit gmxr, bit ct);
     logic [`GCR_WREQ_W-1:0] q = '0;
-    logic [3:0] mode_code[3] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48};
+    logic [3:0] mode_code[4] = '{`GCR_MODE_BARE, `GCR_MODE_SV39, `GCR_MODE_SV48, `GCR_MODE_SV57};
     q[`GCR_CTX_VPN] = vpn;
     q[`GCR_CTX_KIND] = 2'(c.kind);
     q[`GCR_CTX_ASID] = c.asid;
@@ -638,7 +643,7 @@ module tb_walk_dir #(
     napot_tables = 0;
   endtask
 
-  task automatic send(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct);
+  task automatic send(int w, ctx_t c, logic [46:0] vpn, bit gmxr, bit ct);
     seen[w].delete();
     s_walk_req[w*`GCR_WREQ_W+:`GCR_WREQ_W] <= pack(c, vpn, gmxr, ct);
     s_walk_valid[w] <= 1;
@@ -660,7 +665,7 @@ module tb_walk_dir #(
     @(posedge clk);
   endtask
 
-  task automatic walk(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct, output res_t r, output addr_q reads);
+  task automatic walk(int w, ctx_t c, logic [46:0] vpn, bit gmxr, bit ct, output res_t r, output addr_q reads);
     send(w, c, vpn, gmxr, ct);
     receive(w, r);
     reads = seen[w];
@@ -669,7 +674,7 @@ module tb_walk_dir #(
   // a walk checked against the reference; exact: the reads are the full path
   // (after reset, and only where no g-stage walk-cache hit can shorten one
   // walk), ct: the full path padded with its last address
-  task automatic check_walk(int w, ctx_t c, logic [37:0] vpn, bit gmxr, bit ct, bit exact, string what,
+  task automatic check_walk(int w, ctx_t c, logic [46:0] vpn, bit gmxr, bit ct, bit exact, string what,
                             output res_t got);
     res_t expected;
     addr_q reads;
@@ -729,15 +734,15 @@ module tb_walk_dir #(
   endfunction
 
   // a vpn whose indices are small and distinct, in the lower half
-  function automatic logic [37:0] vpn_of(ctx_t c, int i3, int i2, int i1, int i0);
-    logic [37:0] v = {2'b0, 9'(i3), 9'(i2), 9'(i1), 9'(i0)};
+  function automatic logic [46:0] vpn_of(ctx_t c, int i3, int i2, int i1, int i0);
+    logic [46:0] v = {2'b0, 9'(i3), 9'(i2), 9'(i1), 9'(i0)};
     if (c.kind == KIND_G) return c.gmode == 2 ? v : {9'b0, v[28:0]};
     if (c.s1mode == 1) return {11'b0, v[26:0]};
     return v;
   endfunction
 
   // map a vpn with a leaf at the given level; for kind G a g leaf
-  function automatic void map_page(ctx_t c, logic [37:0] vpn, int level, logic [7:0] gflags);
+  function automatic void map_page(ctx_t c, logic [46:0] vpn, int level, logic [7:0] gflags);
     logic [43:0] mask = (44'(1) << (9 * level)) - 1;
     if (c.kind == KIND_G) begin
       g_map(c, 44'(vpn) & ~mask, (alloc(1 << (9 * level)) + mask) & ~mask, level, gflags);
@@ -758,9 +763,9 @@ module tb_walk_dir #(
   // 1: v=1 with a bare g stage translates, every gpa passed through
   task automatic t_bare();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     for (int s1mode = 1; s1mode <= 2; s1mode++) begin
-      for (int level = 0; level < (s1mode == 2 ? 4 : 3); level++) begin
+      for (int level = 0; level < levels_of(s1mode); level++) begin
         for (int ct = 0; ct < 2; ct++) begin
           new_test($sformatf("bare g stage, s1mode %0d, leaf level %0d, ct %0d", s1mode, level, ct));
           c = make_space(KIND_VS, 3, s1mode, 0, 14'h0022);
@@ -783,7 +788,7 @@ module tb_walk_dir #(
   // 2: guest-page fault offsets and the final bus error
   task automatic t_gpf();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [43:0] gp;
     for (int gmode = 1; gmode <= 2; gmode++) begin
       // implicit fault at each first-stage level: the table page read is denied
@@ -837,8 +842,8 @@ module tb_walk_dir #(
   // a domain flush at every cycle of a walk (the walk-cache checker sees the flush)
   task automatic t_fence_sweep();
     ctx_t c;
-    logic [37:0] va;
-    logic [37:0] vb;
+    logic [46:0] va;
+    logic [46:0] vb;
     logic [55:0] root_slot;
     logic [63:0] new_root;
     res_t old_b;
@@ -936,7 +941,7 @@ module tb_walk_dir #(
 
   task automatic t_hold();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [`GCR_FENCE_W-1:0] f;
     logic [`GCR_FENCE_W-1:0] other;
     int start_events;
@@ -990,15 +995,15 @@ module tb_walk_dir #(
   // 5: constant-time read count for every mode and walk-cache hit pattern
   task automatic t_ct();
     ctx_t c;
-    logic [37:0] vpn;
-    logic [37:0] near;
+    logic [46:0] vpn;
+    logic [46:0] near;
     int levels;
     for (int kind = 0; kind < 3; kind++) begin
-      for (int s1mode = 1; s1mode <= 2; s1mode++) begin
-        for (int gmode = kind == KIND_VS ? 0 : 1; gmode <= 2; gmode++) begin
+      for (int s1mode = 1; s1mode <= 3; s1mode++) begin
+        for (int gmode = kind == KIND_VS ? 0 : 1; gmode <= 3; gmode++) begin
           if (kind == KIND_S && gmode > 1) continue;
           if (kind == KIND_G && s1mode > 1) continue;
-          levels = kind == KIND_G ? (gmode == 2 ? 4 : 3) : (s1mode == 2 ? 4 : 3);
+          levels = kind == KIND_G ? levels_of(gmode) : levels_of(s1mode);
           for (int leaf = 0; leaf < levels; leaf++) begin
             new_test($sformatf("constant time, kind %0d, modes %0d/%0d, leaf level %0d", kind, s1mode, gmode, leaf));
             c = kind == KIND_G ? make_ctx(KIND_G, 4, 0, gmode, 14'h0044) : make_space(kind, 4, s1mode, gmode, 14'h0044);
@@ -1027,11 +1032,40 @@ module tb_walk_dir #(
     end
   endtask
 
+  // a walk that shares only the level-4 index with a cached path starts at level 3
+  task automatic t_level4_hit();
+    ctx_t c;
+    logic [46:0] va;
+    logic [46:0] vb;
+    res_t ra;
+    addr_q reads;
+    for (int kind = 0; kind < 3; kind++) begin
+      new_test($sformatf("level-4 walk-cache hit, kind %0d", kind));
+      c = kind == KIND_G ? make_ctx(KIND_G, 6, 0, 3, 14'h0066) : make_space(kind, 6, 3, 3, 14'h0066);
+      va = {11'd3, 9'd1, 9'd2, 9'd3, 9'd4};
+      vb = {11'd3, 9'd9, 9'd2, 9'd3, 9'd4};
+      map_page(c, va, 0, F_GDATA);
+      map_page(c, vb, 0, F_GDATA);
+      check_walk(0, c, va, 0, 0, 0, "warm-up", ra);
+      walk(NW - 1, c, vb, 0, 0, r, reads);
+      ra = m_walk(c, vb, 0);
+      if (r !== ra) fail($sformatf("after a level-4 hit\n  got      %s\n  expected %s", res_text(r), res_text(ra)));
+      // The root read of the first stage, or of the g stage for kind G, is skipped. The
+      // warm-up walk leaves its level-4 pointer only where a domain holds four entries.
+      if (!subsequence(reads, m_reads))
+        fail($sformatf("after a level-4 hit: reads%s\n  path %s", reads_text(reads), reads_text(m_reads)));
+      if (PWC_ENTRIES / NDOMAINS >= 4 && kind != KIND_VS && reads.size() != m_reads.size() - 1)
+        fail($sformatf("no level-4 hit: reads%s\n  path %s", reads_text(reads), reads_text(m_reads)));
+      if (PWC_ENTRIES / NDOMAINS >= 4 && kind == KIND_VS && reads.size() >= m_reads.size())
+        fail($sformatf("no walk-cache hit: reads%s\n  path %s", reads_text(reads), reads_text(m_reads)));
+    end
+  endtask
+
   // 6: the g-stage mxr mark survives a walk-cache hit
   task automatic t_mxr_mark();
     ctx_t c;
-    logic [37:0] v1;
-    logic [37:0] v2;
+    logic [46:0] v1;
+    logic [46:0] v2;
     logic [43:0] root;
     for (int s1mode = 1; s1mode <= 2; s1mode++) begin
       new_test($sformatf("mxr mark, s1mode %0d", s1mode));
@@ -1060,8 +1094,8 @@ module tb_walk_dir #(
     ctx_t gs[3];
     ctx_t vs[3];
     logic [13:0] ids[3] = '{14'h0000, 14'h0001, 14'h3fff};
-    logic [37:0] gpa_vpn;
-    logic [37:0] vpn;
+    logic [46:0] gpa_vpn;
+    logic [46:0] vpn;
     addr_q reads;
     new_test("vmid");
     for (int i = 0; i < 3; i++) begin
@@ -1092,7 +1126,7 @@ module tb_walk_dir #(
   // 8: many inserts of few domains, so every domain replaces its own entries
   task automatic t_replace();
     ctx_t c[3];
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     new_test("replacement");
     for (int i = 0; i < 3; i++) c[i] = make_space(KIND_S, i, 2, 0, 14'h0);
     for (int round = 0; round < 6; round++) begin
@@ -1108,7 +1142,7 @@ module tb_walk_dir #(
 
   // 9: a pointer at level 0 ends the walk with a fault, and nothing is read or
   // translated after it; a constant-time walk pads with reads of the pointer
-  task automatic check_no_leaf(int w, ctx_t c, logic [37:0] vpn, bit ct, bit exact, int status,
+  task automatic check_no_leaf(int w, ctx_t c, logic [46:0] vpn, bit ct, bit exact, int status,
                                logic [55:0] last, string what);
     addr_q reads;
     check_walk(w, c, vpn, 0, ct, exact, what, r);
@@ -1124,8 +1158,8 @@ module tb_walk_dir #(
 
   task automatic t_no_leaf();
     ctx_t c;
-    logic [37:0] vpn;
-    logic [37:0] near;
+    logic [46:0] vpn;
+    logic [46:0] near;
     logic [43:0] next;
     logic [55:0] slot;
     string name;
@@ -1166,7 +1200,7 @@ module tb_walk_dir #(
     // g-stage pointer at level 0 under a first-stage table page and under the final gpa
     for (int s1mode = 1; s1mode <= 2; s1mode++) begin
       for (int gmode = 1; gmode <= 2; gmode++) begin
-        for (int level = -1; level < (s1mode == 2 ? 4 : 3); level++) begin
+        for (int level = -1; level < levels_of(s1mode); level++) begin
           for (int ct = 0; ct < 2; ct++) begin
             new_test($sformatf("g-stage pointer at level 0, modes %0d/%0d, %s, ct %0d", s1mode, gmode,
                                level < 0 ? "final gpa" : $sformatf("table of level %0d", level), ct));
@@ -1186,7 +1220,7 @@ module tb_walk_dir #(
 
   // 10: Svnapot sizes. Every walk of a page of the range is checked against the
   // reference walk, and the sizes and low page bits against the rules as well.
-  task automatic check_napot(ctx_t c, logic [37:0] vpn, int ct, bit exact, int size, int s1size, string what);
+  task automatic check_napot(ctx_t c, logic [46:0] vpn, int ct, bit exact, int size, int s1size, string what);
     check_walk(0, c, vpn, 0, ct, exact, what, r);
     if (r.status != ST_OK || r.size != 3'(size) || r.s1size != 3'(s1size))
       fail($sformatf("%s vpn %010h: status %0d sizes %0d/%0d, expected ok %0d/%0d", what, vpn, r.status, r.size,
@@ -1197,13 +1231,13 @@ module tb_walk_dir #(
   endtask
 
   // a NAPOT first-stage leaf in every slot of the range of a vpn
-  task automatic s1_map_napot(ctx_t c, logic [37:0] vpn, logic [43:0] base);
+  task automatic s1_map_napot(ctx_t c, logic [46:0] vpn, logic [43:0] base);
     for (int k = 0; k < 16; k++) void'(s1_map(c, {vpn[37:4], 4'(k)}, 0, napot_pte(base, F_DATA)));
   endtask
 
   task automatic t_napot_sizes();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [43:0] gregion;
     logic [43:0] gb;
     logic [43:0] sp;
@@ -1280,7 +1314,7 @@ module tb_walk_dir #(
   // 11: first-stage tables read through NAPOT g leaves
   task automatic t_napot_tables();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [43:0] root;
     for (int s1mode = 1; s1mode <= 2; s1mode++) begin
       for (int gmode = 1; gmode <= 2; gmode++) begin
@@ -1318,7 +1352,7 @@ module tb_walk_dir #(
   endfunction
 
   // 12: every reserved N encoding at each level and stage
-  task automatic check_reserved(ctx_t c, logic [37:0] vpn, int ct, bit exact, int status, bit implicit,
+  task automatic check_reserved(ctx_t c, logic [46:0] vpn, int ct, bit exact, int status, bit implicit,
                                 string what);
     check_walk(0, c, vpn, 0, ct, exact, what, r);
     if (r.status != 2'(status) || r.implicit != implicit)
@@ -1328,7 +1362,7 @@ module tb_walk_dir #(
 
   task automatic t_napot_reserved();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [43:0] gp;
     logic [55:0] slot;
     logic [63:0] e;
@@ -1338,7 +1372,7 @@ module tb_walk_dir #(
     // first stage: kind S, VS over a bare g stage and VS over a g stage
     for (int space = 0; space < 3; space++) begin
       for (int s1mode = 1; s1mode <= 2; s1mode++) begin
-        levels = s1mode == 2 ? 4 : 3;
+        levels = levels_of(s1mode);
         for (int enc = 0; enc < 3; enc++) begin
           for (int level = 0; level < levels; level++) begin
             if (enc != 1 && level == 0) continue;
@@ -1381,7 +1415,7 @@ module tb_walk_dir #(
     // g stage: kind G and the final gpa of kind VS
     for (int space = 0; space < 2; space++) begin
       for (int gmode = 1; gmode <= 2; gmode++) begin
-        levels = gmode == 2 ? 4 : 3;
+        levels = levels_of(gmode);
         for (int enc = 0; enc < 3; enc++) begin
           for (int level = 0; level < levels; level++) begin
             if (enc != 1 && level == 0) continue;
@@ -1428,7 +1462,7 @@ module tb_walk_dir #(
     end
     // g stage on the implicit read of each first-stage table
     for (int gmode = 1; gmode <= 2; gmode++) begin
-      levels = gmode == 2 ? 4 : 3;
+      levels = levels_of(gmode);
       for (int enc = 0; enc < 3; enc++) begin
         for (int glevel = 0; glevel < levels; glevel++) begin
           if (enc != 1 && glevel == 0) continue;
@@ -1469,7 +1503,7 @@ module tb_walk_dir #(
   // check first.
   task automatic t_a_clear();
     ctx_t c;
-    logic [37:0] vpn;
+    logic [46:0] vpn;
     logic [43:0] gp;
     logic [55:0] slot;
     for (int kind = 0; kind < 3; kind++) begin
@@ -1513,7 +1547,7 @@ module tb_walk_dir #(
 
   // address of the g-stage slot of a guest page at a level of its walk
   function automatic logic [55:0] g_slot_at(ctx_t c, logic [43:0] gpage, int level);
-    int levels = c.gmode == 2 ? 4 : 3;
+    int levels = levels_of(c.gmode);
     logic [55:0] tbl = {c.groot[43:2], 2'b00, 12'h000};
     logic [63:0] e;
     for (int l = levels - 1; l > level; l--) begin
@@ -1553,6 +1587,7 @@ module tb_walk_dir #(
       t_bare();
       t_gpf();
       t_ct();
+      t_level4_hit();
       t_mxr_mark();
       t_vmid();
       t_replace();

@@ -103,7 +103,7 @@ module tb_walk_l2mxr (
     assign m_out_taken[b*WAITERS+:WAITERS] = m_out_valid[b] ? m_out_waiters[b*WAITERS+:WAITERS] : '0;
   end
 
-  function automatic logic [REQ_W-1:0] make_req(int kind, logic [37:0] vpn, bit gmxr, int bank);
+  function automatic logic [REQ_W-1:0] make_req(int kind, logic [46:0] vpn, bit gmxr, int bank);
     logic [REQ_W-1:0] q = '0;
     logic [`GCR_CTX_W-1:0] c = '0;
     c[`GCR_CTX_VPN] = vpn;
@@ -137,7 +137,7 @@ module tb_walk_l2mxr (
   endfunction
 
   // one lookup; a walk it starts is answered with ppn; walked tells which happened
-  task automatic lookup(int kind, logic [37:0] vpn, bit gmxr, logic [43:0] ppn, int size, output bit walked,
+  task automatic lookup(int kind, logic [46:0] vpn, bit gmxr, logic [43:0] ppn, int size, output bit walked,
                         output logic [43:0] got_ppn);
     int bank = int'(vpn[1:0]);
     logic [RSP_W-1:0] rsp;
@@ -178,7 +178,7 @@ module tb_walk_l2mxr (
 
   // a walk started here returns another page of the same size, which the
   // fill finds already cached
-  task automatic expect_lookup(int kind, logic [37:0] vpn, bit gmxr, bit hit, logic [43:0] ppn, int size,
+  task automatic expect_lookup(int kind, logic [46:0] vpn, bit gmxr, bit hit, logic [43:0] ppn, int size,
                                string what);
     bit walked;
     logic [43:0] got;
@@ -187,7 +187,7 @@ module tb_walk_l2mxr (
     if (hit && got !== ppn) fail($sformatf("%s: ppn %011h, expected %011h", what, got, ppn));
   endtask
 
-  task automatic fill(int kind, logic [37:0] vpn, bit gmxr, logic [43:0] ppn, int size);
+  task automatic fill(int kind, logic [46:0] vpn, bit gmxr, logic [43:0] ppn, int size);
     bit walked;
     logic [43:0] got;
     lookup(kind, vpn, gmxr, ppn, size, walked, got);
@@ -211,33 +211,33 @@ module tb_walk_l2mxr (
       rst <= 0;
       repeat (2) @(posedge clk);
       for (int size = 0; size < 2; size++) begin
-        logic [37:0] base = size ? 38'h0004_0000 : 38'h0000_1235;
+        logic [46:0] base = size ? 47'h0004_0000 : 47'h0000_1235;
         // VS filled with gmxr: only gmxr lookups hit, and the newest fill, made without gmxr,
         // replaces it and serves both
         test_name = $sformatf("VS with gmxr, size %0d", size);
         fill(KIND_VS, base, 1, 44'h7000 << (9 * size), size);
         expect_lookup(KIND_VS, base, 1, 1, 44'h7000 << (9 * size), size, "lookup with gmxr");
-        if (size) expect_lookup(KIND_VS, base + 38'h33, 1, 1, 44'h7000 << 9, size, "superpage lookup with gmxr");
+        if (size) expect_lookup(KIND_VS, base + 47'h33, 1, 1, 44'h7000 << 9, size, "superpage lookup with gmxr");
         expect_lookup(KIND_VS, base, 0, 0, 0, size, "lookup without gmxr");
         expect_lookup(KIND_VS, base, 0, 1, 44'hbad00 << (9 * size), size, "lookup without gmxr after its own walk");
         expect_lookup(KIND_VS, base, 1, 1, 44'hbad00 << (9 * size), size, "lookup with gmxr after the newer fill");
-        if (size) expect_lookup(KIND_VS, base + 38'h33, 0, 1, 44'hbad00 << 9, size, "superpage lookup without gmxr");
+        if (size) expect_lookup(KIND_VS, base + 47'h33, 0, 1, 44'hbad00 << 9, size, "superpage lookup without gmxr");
         // VS filled without gmxr serves both
         test_name = $sformatf("VS without gmxr, size %0d", size);
-        fill(KIND_VS, base + 38'h0400, 0, 44'h7100 << (9 * size), size);
-        expect_lookup(KIND_VS, base + 38'h0400, 1, 1, 44'h7100 << (9 * size), size, "lookup with gmxr");
-        expect_lookup(KIND_VS, base + 38'h0400, 0, 1, 44'h7100 << (9 * size), size, "lookup without gmxr");
+        fill(KIND_VS, base + 47'h0400, 0, 44'h7100 << (9 * size), size);
+        expect_lookup(KIND_VS, base + 47'h0400, 1, 1, 44'h7100 << (9 * size), size, "lookup with gmxr");
+        expect_lookup(KIND_VS, base + 47'h0400, 0, 1, 44'h7100 << (9 * size), size, "lookup without gmxr");
         // G filled with gmxr
         test_name = $sformatf("G with gmxr, size %0d", size);
-        fill(KIND_G, base + 38'h0800, 1, 44'h7200 << (9 * size), size);
-        expect_lookup(KIND_G, base + 38'h0800, 1, 1, 44'h7200 << (9 * size), size, "lookup with gmxr");
-        expect_lookup(KIND_G, base + 38'h0800, 0, 0, 0, size, "lookup without gmxr");
-        expect_lookup(KIND_G, base + 38'h0800, 1, 1, 44'hbad00 << (9 * size), size, "lookup with gmxr after the newer fill");
+        fill(KIND_G, base + 47'h0800, 1, 44'h7200 << (9 * size), size);
+        expect_lookup(KIND_G, base + 47'h0800, 1, 1, 44'h7200 << (9 * size), size, "lookup with gmxr");
+        expect_lookup(KIND_G, base + 47'h0800, 0, 0, 0, size, "lookup without gmxr");
+        expect_lookup(KIND_G, base + 47'h0800, 1, 1, 44'hbad00 << (9 * size), size, "lookup with gmxr after the newer fill");
         // S never records the bit
         test_name = $sformatf("S with gmxr, size %0d", size);
-        fill(KIND_S, base + 38'h0c00, 1, 44'h7300 << (9 * size), size);
-        expect_lookup(KIND_S, base + 38'h0c00, 0, 1, 44'h7300 << (9 * size), size, "lookup without gmxr");
-        expect_lookup(KIND_S, base + 38'h0c00, 1, 1, 44'h7300 << (9 * size), size, "lookup with gmxr");
+        fill(KIND_S, base + 47'h0c00, 1, 44'h7300 << (9 * size), size);
+        expect_lookup(KIND_S, base + 47'h0c00, 0, 1, 44'h7300 << (9 * size), size, "lookup without gmxr");
+        expect_lookup(KIND_S, base + 47'h0c00, 1, 1, 44'h7300 << (9 * size), size, "lookup with gmxr");
       end
       $display("l2 gmxr case: %0d errors", errors);
       done = 1;
