@@ -8,9 +8,10 @@ bank, the walkers, the walk cache and memory. ``dv/model/bank_pipe.m`` models
 the same agents one clock cycle at a time, with the bank pipeline and every
 table that the pipeline reads in one stage and writes in a later one. Both are
 checked with rumur. Its C output is compiled with ``cc -O2 -mcx16`` and run
-with two threads. ``make model`` runs ``dv/model/check.sh``, which checks
-every configuration listed under Results, Hardware A/D update and Context
-change at a fence, outside CI. A third model, ``dv/model/ad_write.m``, checks the A/D writes of
+with two threads, or with as many as ``MODEL_THREADS`` gives. ``make model``
+runs ``dv/model/check.sh``, which checks every configuration listed under
+Results, Hardware A/D update and Context change at a fence, outside CI. A
+third model, ``dv/model/ad_write.m``, checks the A/D writes of
 release 1.2 against fences and against other masters (section Hardware A/D
 update). The message model also carries the detach rule of release 1.3 in
 every run, and its context runs change satp, vsatp or hgatp at a fence
@@ -243,7 +244,9 @@ request, and fence-port ready is withheld while a count has reached
        after 2 discards of one request
      - Only after 2 restarts of one walk or 2 discards of one request
 
-Both bounds are exact in the model: with one less, the run fails. In the
+The bounds of the table hold in every pass run of the message model. Those
+of rule B are exact: with one less, the one-page run fails (cex_restart_bound,
+cex_discard_bound). In the
 model, acceptance to done is the probe count plus the pipeline plus two cycles
 for a fill already past S1. Added to the architecture's estimate of 22 cycles for an
 address fence at the default size, a fill in the way gives about 24 cycles.
@@ -266,8 +269,11 @@ Results
 ``make model`` runs every configuration below. A pass run must report no error
 and reach every cover. A counterexample run must stop with the error given in
 the Counterexamples section, which shows that the property it checks can fail.
+Every run must finish within five minutes on one thread. A model that takes
+longer is run with smaller constants, and What the models leave out states
+what the smaller run no longer checks.
 
-.. list-table:: Runs (two threads)
+.. list-table:: Runs
    :header-rows: 1
 
    * - Run
@@ -276,14 +282,19 @@ the Counterexamples section, which shows that the property it checks can fail.
      - Time (s)
      - Result
    * - fence_msg_b
-     - fence_msg, rule B
-     - 7,454,161
-     - 1,344
+     - fence_msg, rule B, one page
+     - 618,258
+     - 40
      - pass
    * - fence_msg_a
-     - fence_msg, rule A
-     - 5,974,369
-     - 689
+     - fence_msg, rule A, one page
+     - 509,433
+     - 38
+     - pass
+   * - fence_msg_b_pages
+     - fence_msg, rule B, one walker
+     - 2,956,989
+     - 230
      - pass
    * - bank_pipe_b
      - bank_pipe, rule B
@@ -306,19 +317,22 @@ the Counterexamples section, which shows that the property it checks can fail.
      - 112
      - pass
 
-Most of a pass run of fence_msg goes to the liveness proof. The fence_msg
-runs were last made with the detach of release 1.3 in the model, which raised
-their state counts, on a machine shared with other jobs (load about 30 on
-eight cores), so their times cannot be compared with those of release
-1.2. The bank_pipe and ad_write models did not change, and their
+Most of a pass run of fence_msg goes to the liveness proof. The detach of
+release 1.3 raised the full message model (two pages, two walkers) to
+7,454,161 states and 1,344 seconds under rule B and 5,974,369 states and 689
+seconds under rule A, on two threads at a load of about 30 on eight cores.
+Its pass runs under rules A and B therefore have one page, and
+fence_msg_b_pages keeps both pages with one walker. The fence_msg times are
+those of one thread on the shared machine, at loads of up to about 50 on
+eight cores. The bank_pipe and ad_write models did not change, and their
 figures are those of their last runs. The bank_pipe runs of the
 table were run again on one thread after the superpage write moved to the cycle
 after S3, and their times are those of that run.
 
 Each counterexample run stops within about ten seconds, except three runs of
-fence_msg whose counterexample is deep: cex_starve_a (248,842 states, 39
-seconds), cex_starve_b (1,310,119 states, 247 seconds) and cex_discard_bound
-(4,143,486 states, 534 seconds), all on the loaded machine.
+fence_msg whose counterexample is deep: cex_starve_a (248,842 states, 11
+seconds), cex_starve_b (1,310,119 states, 47 seconds) and cex_discard_bound
+(449,079 states, 18 seconds), all on one thread.
 
 What the models leave out
 -------------------------
@@ -332,6 +346,19 @@ joined by later fences, retries and wake-ups of a full miss table, forced
 walks other than the re-sends of detached MSHRs, two-stage walks, faults,
 domain flushes, rekeying and constant-time pacing. Its fences run one at a
 time.
+
+The pass runs of the message model use smaller constants to stay within five
+minutes. fence_msg_b and fence_msg_a have one page. They leave out an
+address fence of the other page, which marks the MSHRs and walkers of its
+context but leaves the L2 entry, the responses and the leaf reads of the
+first page alone, and two walks of different pages that share the root PTE in
+the walk cache. fence_msg_b_pages checks both pages under rule B with one
+walker. Two walks in flight at once are therefore checked for one page only
+(a detached request and a new one), and two pages are not checked under rule A
+in this model. bank_pipe_b and bank_pipe_a check both pages with two walkers
+and address fences of either page under both rules, at cycle level, with one
+MSHR per L1 and fences from one port. The counterexample runs cex_held,
+cex_idle_insert, cex_starve_a and cex_starve_b keep two pages and two walkers.
 
 The cycle model leaves out a second bank and the sharing of the superpage
 array between banks, scans joined by later fences, fences from more than one
@@ -924,7 +951,7 @@ the re-send's PTE reads on AXI start at the old root.
 Runs
 ~~~~
 
-.. list-table:: Context runs of fence_msg.m (two threads)
+.. list-table:: Context runs of fence_msg.m
    :header-rows: 1
 
    * - Run
@@ -935,9 +962,8 @@ Runs
    * - fence_msg_ctx
      - one page, one walker, context switch
      - 1,303,144
-     - 66
+     - 111
      - pass
 
-An earlier run of the same model on the loaded machine of the Results
-section took 154 seconds. Each counterexample run stops with its error within
-five seconds.
+The time is that of one thread on the loaded machine of the Results section.
+Each counterexample run stops with its error within five seconds.

@@ -12,8 +12,9 @@ mkdir -p "$build"
 
 # run name, model, changed constants, and "pass" or the error the run must find
 runs='
-fence_msg_b|fence_msg||pass
-fence_msg_a|fence_msg|FENCE_RULE=0|pass
+fence_msg_b|fence_msg|NPAGE=1|pass
+fence_msg_a|fence_msg|FENCE_RULE=0 NPAGE=1|pass
+fence_msg_b_pages|fence_msg|NWALK=1|pass
 bank_pipe_b|bank_pipe||pass
 bank_pipe_a|bank_pipe|FENCE_RULE=0|pass
 bank_pipe_latency|bank_pipe|LATENCY_CHECK=true|pass
@@ -22,8 +23,8 @@ cex_held|fence_msg|HELD_DRAIN=false|translation read before the fence is returne
 cex_idle_insert|fence_msg|IDLE_INSERT_CANCEL=false|walk-cache insert read before the fence is pending at done
 cex_starve_a|fence_msg|FENCE_RULE=0 DISCARD_HOLD=0|request discarded past its limit
 cex_starve_b|fence_msg|DISCARD_HOLD=0|request discarded past its limit
-cex_restart_bound|fence_msg|RESTART_LIMIT=RESTART_HOLD+NCORE-1|walk restarted past its limit
-cex_discard_bound|fence_msg|DISCARD_LIMIT=DISCARD_HOLD+NCORE-1|request discarded past its limit
+cex_restart_bound|fence_msg|NPAGE=1 RESTART_LIMIT=RESTART_HOLD+NCORE-1|walk restarted past its limit
+cex_discard_bound|fence_msg|NPAGE=1 DISCARD_LIMIT=DISCARD_HOLD+NCORE-1|request discarded past its limit
 cex_r2_fill|bank_pipe|FILL_WRITE_CHECK=false|superpage entry read before the fence survives done
 cex_sp_write|bank_pipe|SP_WRITE_CHECK=false|superpage entry read before the fence survives done
 cex_r3_insert|bank_pipe|INSERT_A1_CHECK=false|walk-cache entry read before the fence survives done
