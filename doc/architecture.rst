@@ -474,6 +474,159 @@ as it is across walk-cache hit patterns.
 (lost monitors and changed PTEs). ``FEATURES`` has bit 1 set and ``VERSION``
 reads release 1.2.
 
+Sv57 and detached work
+----------------------
+
+Release 1.3 adds Sv57 and Sv57x4 at both stages, and a fence now detaches
+the work in flight of the contexts that it matches, so that nothing walked
+for an old context is cached after ``done``. A request in a mode of release
+1.2 takes the same path and the same cycles as before, because only the
+widths of the buses and tags grow.
+
+Widths
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Release 1.2
+     - Release 1.3
+     - Carried in
+   * - page number (VA or GPA bits 58:12)
+     - 38
+     - 47
+     - walk context, L1 and L2 tags, fence filter
+   * - GPA inside the block
+     - 50
+     - 59
+     - walkers, walk result (47-bit GPA page)
+   * - GPA at the core port and in the fault queue
+     - 50
+     - 64
+     - core response, fault record
+   * - level
+     - 2
+     - 3
+     - walkers, walk caches
+   * - stored first-stage size code
+     - 2
+     - 3
+     - set-array entry, walk result
+   * - walk context
+     - 171
+     - 180
+     - L2 request, miss-table entry, walk request
+   * - set-array entry
+     - 128
+     - 138
+     - set RAM word, per way
+   * - private-walk flags
+     - 9
+     - 10 (detach flag added)
+     - L2 request, miss-table entry, walk request
+   * - L2 response and walk result
+     - 116 and 113
+     - 126 and 123 (detach flag added)
+     - bank to L1, walker to bank
+
+Structures
+~~~~~~~~~~
+
+The L1 CAM and the superpage array compare 47-bit page numbers under a size
+mask of up to 36 bits, so a 256 TiB entry matches on page bits 46:36 only.
+The stored first-stage size code has three bits, in which 0 is the entry's own
+size and 1 to 4 are 2 MiB to 256 TiB. The set word grows by ten bits a way, and
+``gcr_ram`` tiles the wider word by its usual rule. The walk caches hold
+pointers at levels 1 to 4 and tag them with the level, the top level of the
+mode that walked them and the address prefix above the level. The keyed index packs its state as ``{3'b0, VMID[13:0],
+page[46:0]}``, and the S-boxes, butterfly stages, keys and fold are those of
+release 1.0. The fault queue keeps 64-bit GPAs, and ``FQ_GPA_HI`` reads all
+32 of its bits.
+
+The miss-table match in S3 compares the whole walk context: kind, page, ASID,
+VMID, domain, ``gmxr``, both modes and both root PPNs. Two misses that differ
+only in their root or mode therefore walk apart, even under one ASID or VMID,
+and no request is answered from the tables of another context. The modes,
+root PPNs and ``gmxr`` add 97 bits to the compare of each entry.
+
+Walker address unit
+~~~~~~~~~~~~~~~~~~~
+
+``gcr_walk_addr`` holds the mode-dependent part of a walk as one
+combinational unit beside each walker. From the two modes it decodes the top
+level of each stage (2, 3 or 4), and from the walk state it forms the
+first-stage and G-stage PTE addresses, the range check of every G-stage
+input, the leaf page number and size of each stage and the effective size of
+the translation. The G-stage root index is 11 bits wide, taken from GPA bits
+40:30, 49:39 or 58:48. A G-stage input wider than 41, 50 or 59 bits faults
+before any G-stage read. The unit also gives the full read count of a
+constant-time walk, from a table of the nine two-stage mode pairs (15 to 35)
+and the top level plus one for a single stage. The count register is six bits
+wide.
+
+``gcr_walk_pos`` holds the position of a walk beside the state machine in
+``gcr_walk``: the request's page, modes and roots, the level and base of each
+stage, the GPA under G-stage translation, the read address and count, the
+G-stage leaf of the current VS PTE page and the walk-cache insert fields. Each
+cycle the state machine gives it one position step and one result step, and
+it assembles the next walk result. It contains ``gcr_walk_addr``. The step
+codes are declared in both modules and must be changed together.
+
+A two-stage Sv57 walk over Sv57x4 reads up to 35 PTEs, and a private walk of
+that mode makes up to eight A/D updates, one for the G-stage leaf of each of
+the five VS table pages, the D bit of the VS leaf's page, the VS leaf and the
+final G-stage leaf. Each update takes at most two exclusive pairs, as in
+release 1.2.
+
+Detach
+~~~~~~
+
+A fence detaches in A+1, from the same broadcast filter that marks walkers
+and MSHRs, and compares contexts without the address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Place
+     - Detached in A+1
+     - Effect
+   * - walker
+     - every walker that the fence marks, and a walker that takes a request of a matching context in A+1
+     - the flag stays set through its restart, the walk makes no walk-cache lookup or insert, and its result carries ``GCR_WRES_DETACH``
+   * - miss table
+     - every queued or walking entry of a matching context, a walking entry whose walker has not yet taken its request included
+     - the entry is matched by no lookup, its fill writes neither array, and its walk request carries ``GCR_PACC_DETACH``
+   * - bank input
+     - the request of a matching context that waits at the bank's input in A+1, held there by the fence's probes
+     - it issues detached (a flag cleared at issue)
+   * - bank pipeline
+     - every lookup of a matching context in S1 (the lookup issuing in A+1) to S3
+     - a miss allocates a detached entry of its own and joins nothing
+   * - L1 MSHR
+     - every MSHR that the fence marks
+     - the flag stays set until the request is answered; a request waiting for its grant carries ``GCR_PACC_DETACH`` and the forced flag from the mark cycle on, a grant in A+1 included, and so does every re-send
+
+A lookup with ``GCR_PACC_DETACH`` set skips the hit and the join in S3 and
+allocates a detached entry, which is walked privately. A detached result
+enters S1 like a fill, frees its entry in S3 and puts its output entry with
+the waiter vector and ``GCR_L2RSP_DETACH``, but it writes neither the set
+array nor the superpage array. The L1 answers its request from a detached
+response under the usual stale-mark rules and does not write its CAM. A
+detached walk neither looks up nor fills the walk caches, so it always starts
+from its own root (see the model-checking document). The detach flag of an
+MSHR's request, and the forced and private flags with it, are the only
+fields of a request that may change while it waits for its grant, and they
+only rise, so a request that the fence finds on its way to a bank is detached
+wherever it waits.
+
+Detach adds no cycle to a fence and no term to ``done``. A detached walk
+still counts towards the walk hold, and a discarded response of a detached
+MSHR towards the discard hold, exactly as before.
+
+``FEATURES`` has bit 2 set for Sv57 and Sv57x4. ``VERSION`` reads release 1.3
+once the release is complete.
+
 RAMs
 ----
 

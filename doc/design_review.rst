@@ -111,7 +111,7 @@ that covers each finding.
      - Holding every fence behind restarted walks missed the fence latency targets and still allowed one core's fences to starve another core's walk.
      - high
      - Fences start at once; a marked request accepts a response from a walk that began after the latest matching fence; a walk restarted twice, or a request whose response was discarded twice, holds the fence ports until it is answered.
-     - ``make model`` runs fence_msg_b, bank_pipe_b and the latency runs; top-level tests fence_c6_starve, fence_restart_bound and fence_latency
+     - ``make model`` runs fence_msg_b (one page), fence_msg_b_pages (two pages, one walker), bank_pipe_b and the latency runs; top-level tests fence_c6_starve, fence_restart_bound and fence_latency
    * - R20
      - An L1 MSHR marked by a fence discarded every L2 response, including the fill of a walk that began after the fence, which R19 and the interface specification say it accepts. Nothing stale was returned, but such a request was always sent again and its progress rested on the discard hold.
      - low
@@ -220,5 +220,5 @@ planned, and release 1.3 fixes both.
    * - S2
      - VMID 5 runs Sv48x4 at root R1 with a kind G walk in flight and a second miss of the VMID queued in the miss table. Software switches hgatp to Sv57x4 at root R2, keeping VMID 5, and issues HFENCE.GVMA for VMID 5. The marked walker restarts from R1, the queued entry later walks R1, and the marked MSHR re-sends its old request. After ``done`` their fills land under VMID 5, and a request of the new context hits them or joins the old walk, so it is translated through R1. The same happens when satp or vsatp changes mode or root and keeps its ASID.
      - high
-     - The miss table compares the whole context (kind, page, ASID, VMID, domain, gmxr, both modes and both root PPNs), so no request joins a walk of another context. In A+1 the fence detaches every walker that it marks, every queued miss-table entry and every bank-pipeline lookup of a context that it matches, and every MSHR that it marks. Detached work answers its own waiters and fills nothing, a detached walk reads every level from its own root without the walk caches, and a re-send from a detached MSHR walks privately and never hits the L2. The interface specification (Fences, Latency and progress) gives the rule.
+     - The miss table compares the whole context (kind, page, ASID, VMID, domain, gmxr, both modes and both root PPNs), so no request joins a walk of another context. In A+1 the fence detaches every walker that it marks, every queued or walking miss-table entry, every bank-pipeline lookup and every request waiting at a bank's input of a context that it matches, and every MSHR that it marks, whose request is detached from the mark cycle on even while it waits for its grant. Detached work answers its own waiters and fills nothing, a detached walk reads every level from its own root without the walk caches, and a re-send from a detached MSHR walks privately and never hits the L2. The interface specification (Fences, Latency and progress) gives the rule.
      - top-level tests detach_satp, detach_vsatp, detach_hgatp and detach_random; Murphi model fence_msg with a context change at the fence (``make model``)

@@ -184,6 +184,61 @@ were::
    * - register file
      - ``gcr_csr``, ``gcr_csr_cnt``
 
+Release 1.3 adds Sv57 and Sv57x4 and the detach rule, and moves the walker's
+address arithmetic into ``gcr_walk_addr`` and the walk position into
+``gcr_walk_pos``. The lines of four walker rows moved unchanged into those units,
+so those rows now name the unit that holds the line (m02, m13 and m62 in
+``gcr_walk_pos``, m57 in ``gcr_walk_addr``); the fault of each row is the same.
+The lines of eight datapath rows of ``gcr_walk`` changed with the new widths or
+went with the split, and those rows left the table:
+
+.. list-table:: Rows removed in release 1.3 (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Old text
+     - Why the line is gone
+   * - m06
+     - ``s1_level_next  = m_slook_level - 2'd1;``
+     - the level is three bits wide and set in ``gcr_walk_pos``
+   * - m14
+     - ``s1_gmxr_next   = m_slook_gmxr;``
+     - set in ``gcr_walk_pos`` from a position step
+   * - m18
+     - ``res_s1perm_next   = {`GCR_S1PERM_W{1'b0}};``
+     - the result is assembled in ``gcr_walk_pos`` as one word
+   * - m29
+     - ``g_level_next = g_top;``
+     - the top level comes from ``gcr_walk_addr``
+   * - m51
+     - ``res_size_next = s1_leaf_size;``
+     - the result is assembled in ``gcr_walk_pos`` as one word
+   * - m53
+     - ``wire [`GCR_LEVEL_W-1:0] g_top = gwide_reg ? 2'd3 : 2'd2;``
+     - the top level of three G-stage widths is decoded in ``gcr_walk_addr``
+   * - m71
+     - ``.s_addr      (gwrite_reg ? gleaf_addr_reg : rd_addr_reg),``
+     - the addresses come from ``gcr_walk_pos``
+   * - m79
+     - ``res_gpage_next    = gpa_reg[49:12];``
+     - the GPA page is 47 bits (GPA bits 58:12); the row was waived in release 1.2
+
+The draw of release 1.3, with the seed ``goldcrest-14``, takes 10 rows, 5
+control and 5 datapath, from the lines added or changed since the last commit
+of release 1.2 (m80 to m89). It reached the walker and its new units, the walk
+caches and the L1, and m83 falls on the detach rule of the walker. The eight
+removed rows are replaced by a draw with the seed ``goldcrest-15`` from the
+walker's three files as one group, 8 datapath rows like the rows they replace
+(m90 to m97). The commands were::
+
+   python3 dv/mutants/draw.py --seed goldcrest-14 --count 10 --control 5 \
+     --changed-since 3ba3950
+   python3 dv/mutants/draw.py --seed goldcrest-15 --count 8 --control 0 \
+     --group gcr_walk.v,gcr_walk_pos.v,gcr_walk_addr.v
+
+The script numbered the first draw's rows from m79, the number of the removed
+row, and they were renumbered from m80 so that no number names two faults.
+
 .. list-table:: Operators
    :header-rows: 1
 
