@@ -833,6 +833,9 @@ module tb_walk_case #(
         gs.vmid = 14'(vm);
         gs.asid = 16'(rnd());
         gs.glevels = range(3, 5);
+        // the second guest's g-stage tables sit at the top of the physical space, so
+        // every bit of the root ppn reaches a pte address
+        if (vm == 2) next_table_page = next_table_page | 44'h800_0000_0000;
         gs.groot = (alloc_page() + 44'd4) & ~44'd3;
         next_table_page = gs.groot + 44'd4;
         gs.ggroup = gg;
