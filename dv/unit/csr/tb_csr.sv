@@ -376,7 +376,7 @@ module csr_env #(
     value = '0;
     case (r)
       R_ID: value = 32'h47435442;
-      R_VERSION: value = 32'h00000102;
+      R_VERSION: value = 32'h00000103;
       R_FEATURES: value = 32'h00000007;
       R_PARAM0: begin
         value[4:0] = 5'(NCORES);
