@@ -227,6 +227,7 @@ GCR_TEST(sv57_single, "Sv57 single stage: loads, stores and fetches on 4K to 256
   Checker check(h);
   int per_page = (int)plusarg_number("requests", 6);
   int wide = 0;
+  std::vector<std::pair<Context, std::pair<uint64_t, uint64_t>>> largest;
 
   for (uint32_t domain = 0; domain < 2; domain++) {
     Context context = world.single(domain % Point::ndomains, kSv57);
@@ -239,6 +240,7 @@ GCR_TEST(sv57_single, "Sv57 single stage: loads, stores and fetches on 4K to 256
         world.map(context, va, level, ppn, flags);
         int priv = n == 1 ? kPrivU : kPrivS;
         wide += beyond_sv48(va);
+        if (level == 4 && n == 0) largest.push_back({context, {va, ppn}});
         for (int k = 0; k < per_page; k++) {
           uint64_t address = va + (h.random() & (span(level) - 1));
           check.translate(any_core(h), make_request(context, address, k % 3, priv),
@@ -263,6 +265,20 @@ GCR_TEST(sv57_single, "Sv57 single stage: loads, stores and fetches on 4K to 256
   }
   h.drain(400000);
   if (wide == 0) h.fail("stimulus: no translated VA had bits 56:47 beyond the Sv48 range");
+
+  // one core alone, one request at a time, so the second load of a 256 TiB page hits its L1 entry
+  for (const auto& page : largest) {
+    for (int k = 0; k < 2; k++) {
+      uint64_t address = page.second.first + ((h.random() & (span(4) - 1)) & ~7ull);
+      int id = check.translate(0, make_request(page.first, address, kLoad), leaf_pa(page.second.second, 4, address),
+                               "load of a level-4 page from one core, " + std::string(k ? "again" : "first"));
+      h.drain(400000);
+      if (k == 1 && h.completion(id).done && h.completion(id).latency() >= 5) {
+        h.fail("the second load of the 256 TiB page at %llx took %llu cycles, expected an L1 hit",
+               (unsigned long long)page.second.first, (unsigned long long)h.completion(id).latency());
+      }
+    }
+  }
 
   Context context = world.single(2 % Point::ndomains, kSv57);
   std::vector<std::pair<uint64_t, std::string>> rewritten;
