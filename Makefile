@@ -148,6 +148,9 @@ HARNESS_ARGS_max_sv57_single ?= +requests=2
 # old contexts after a fence, random traffic over every mode pair, and fences around A/D writes
 HARNESS_TESTS += detach_satp detach_vsatp detach_hgatp detach_random vs_random_modes svadu_fence_issue \
   fence_last_read_ad
+# at eight cores the test's own VA allocator runs out of 1 GiB regions of its Sv39 guest space
+# within 60 rounds
+HARNESS_ARGS_default_detach_vsatp ?= +rounds=40
 
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 

@@ -8,10 +8,11 @@ L2 misses go to a pool of page-table walkers with walk caches that read memory,
 and set A and D bits in it, over one AXI4 master. The RTL is Verilog-2005 with bound SystemVerilog
 checkers.
 
-This is release 1.2, which adds hardware A/D update (Svadu) to release 1.1
-(Svnapot, 64 KiB pages) and release 1.0. The `VERSION` register (offset 0x030)
-reads 0x00000102, the `FEATURES` register (offset 0x034) has bit 0 set for
-Svnapot and bit 1 for Svadu, and `sw/gcr_regs.h` gives both values.
+This is release 1.3, which adds the five-level modes Sv57 and Sv57x4 to release
+1.2 (hardware A/D update, Svadu), release 1.1 (Svnapot, 64 KiB pages) and release
+1.0. The `VERSION` register (offset 0x030) reads 0x00000103, the `FEATURES`
+register (offset 0x034) has bit 0 set for Svnapot, bit 1 for Svadu and bit 2 for
+Sv57 and Sv57x4, and `sw/gcr_regs.h` gives both values.
 Every feature of the specification is built. The figures that miss a target and the weaknesses that
 remain are listed in `dv/known_issues.txt`. None of them is a known data
 corruption or hang.
@@ -44,8 +45,10 @@ corruption or hang.
 - Keyed set index (one 192-bit key per domain, drawn from the entropy port and
   never readable), per-domain way masks and tree PLRU kept inside each domain's
   own ways.
-- Walkers for Sv39 and Sv48, and for Sv39x4, Sv48x4 and two-stage walks, with
-  per-domain quotas in the walk caches.
+- Walkers for Sv39, Sv48 and Sv57, and for Sv39x4, Sv48x4, Sv57x4 and two-stage
+  walks in every combination of the two stages (up to 35 PTE reads), with per-domain
+  quotas in the walk caches. Pages of 4 KiB to 256 TiB at each stage, and a guest-page
+  fault reports its whole GPA on the 64-bit response GPA and in the fault queue.
 - Svnapot 64 KiB pages at the first stage and the G stage, with every reserved use
   of the N bit faulting. A 64 KiB page takes one L1 entry for all sixteen pages
   and is kept in the L2 set array as its walked page, marked so that an L2 hit
@@ -63,7 +66,11 @@ corruption or hang.
 - Shootdown of SFENCE.VMA, HFENCE.VVMA and HFENCE.GVMA across every L1, the L2
   banks, the superpage array, the walk caches and the walkers: address probes
   at the keyed set, shared scans for ASID- and VMID-wide fences, one-cycle
-  clears, stale marks on walks in flight, and progress holds.
+  clears, stale marks on walks in flight, and progress holds. A miss joins a walk
+  only of its whole context (modes and roots included), and work that a fence finds
+  in flight for a context that it matches (walks, queued misses, lookups on their way
+  to a bank and MSHRs) is detached: it answers its own requests and fills nothing, so
+  no translation walked for an old satp, vsatp or hgatp is cached after the fence.
 - Constant-time mode per domain: walks issue the full read count for their mode
   and the response leaves the core port exactly at acceptance plus the domain's
   deadline, with overruns counted.
@@ -88,16 +95,21 @@ corruption or hang.
 `bash .ci/run` installs what the build needs and runs lint, the structural
 check, the mutation run, the tests, the coverage gate and the proofs in one
 `make -k` call, so that they share the cores. The test command is `make test`.
-The last full run of the `.ci/run` targets (`make -k test coverage formal mutants lint
-elab` from a fresh clone, as `.ci/run` calls it) was on a release 1.2 commit before
-its last test and mutant changes, and took 3,955 s on this 8-core machine while layout,
-synthesis and other test runs shared it: 375 tests passed with 1 known and none failed,
-12 proofs passed, and lint and the structural check passed. Coverage failed on three
-cover points and the mutation run on six rows, all settled after it: m70 did not build
-and left the table, m03's proof needed a mask for a new miss-table output, the walk and
-superpage testbenches gained the cases that kill m60, m65, m66 and m74 (run alone
-afterwards), and the cover points are the three named in the results below. The
-coverage figures below are from that run's data.
+For release 1.3, the `.ci/run` targets were started from a fresh clone of a commit
+made after the release's RTL and mutant table (`bash .ci/run` with an empty HOME), on
+this 8-core machine while synthesis, layout and other test runs shared it, and the run
+was stopped before its end. By then lint, the structural check and all 13 proofs had
+passed, every unit testbench but the register file's on both seeds, the model
+self-test, the Spike cross-check (7,274 probes, Sv57 included) and 207 of 211
+top-level results at the minimum and default points had passed, and the mutation run
+had killed, proved or waived every row but m85 and the six register-file rows, which
+did not run because their testbench failed. The failures were all settled afterwards
+and the settled tests rerun alone: `idle_ports` and the register-file testbench
+still expected release 1.2 in `VERSION`, `random_init` required a request to a
+256 TiB page from a run too short to be sure of one, and the walker testbench gained
+a G-stage root at the top of the physical space, which kills m85. The mixed and
+maximum points and the coverage gate had not run; the coverage figures below are
+those of the release 1.2 run. The release 1.2 run took 3,955 s.
 
 | Target | What it does |
 |---|---|
@@ -114,7 +126,7 @@ coverage figures below are from that run's data.
 | `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
 | `make gate` | the layout point's synthesized netlist with the ASAP7 cell models: the top-level test `gate_smoke` (an APB access, a two-stage walk, an L2 hit and a fence) and a run from unknown state through reset that must leave every control output known; `make pnr` runs it last (outside CI) |
 | `make model` | Murphi models of the fence and walk race and of A/D writes against fences and other masters (needs the `rumur` package) |
-| `make spike` | single-stage Sv39 and Sv48 cross-check of the reference model on Spike, NAPOT pages and hardware A/D update included |
+| `make spike` | single-stage Sv39, Sv48 and Sv57 cross-check of the reference model on Spike, NAPOT pages and hardware A/D update included |
 
 The build points are set in the `Makefile` (`VALUES_<point>`, in the order of
 the parameter table). The mixed point uses values that are not powers of two
@@ -145,30 +157,31 @@ and `make mutants` report those tests as known rather than failed.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included, and with the A/D enables set in the mix | `make test` (top/default/perf_l2_latency, napot_perf, svadu_perf) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397 (default), 3.458 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf) |
-| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached and with the A/D enables set in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write) |
-| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached and with the A/D enables set in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write) |
+| L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included, with the A/D enables set in the mix, and with Sv57 walks in the mix | `make test` (top/default/perf_l2_latency, napot_perf, svadu_perf, sv57_perf) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397 (default, release 1.2 run), 3.458 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix, 3.426 with Sv57 walks in the mix (release 1.3) | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf, sv57_perf) |
+| Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
+| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | Fence that meets an A/D write on the bus, default size (design review A4) | none: done waits for the write's B response, so the 32- and 80-cycle targets apply to fences that meet reading walks only | 503 cycles with B held up to 500 cycles after acceptance, done always after B (listed in `dv/known_issues.txt`) | `make test` (top/default/svadu_fence_write) |
 | Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
+| Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min and mixed; at the default point 23 of the 26 passes were checked (spread 0) in a run stopped before its end | `make test` (top/*/ct_spread_modes) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 93.2% lines (565 of 606), 97.6% branches (656 of 672), no exclusions | `make coverage` |
-| Test-plan cover points hit | every one | 169 of 170 after `part_rekey` gained a store that is re-sent with its old index across the rekey and `svadu_newest_fill` an L1 hit that fails the G stage only on D (the full run had missed `c_rekey_lookup_in_flight` and `c_l1_hit_gstage_update`); `c_fence_write_issue` (a fence in the cycle a walker hands over its A/D write) is not hit and is listed in `dv/known_issues.txt` | `make coverage` |
-| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 12 of 12 pass (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
-| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 70 rows: 66 killed by their tests, m03 and m27 proved equivalent, m41 and m79 waived | `make mutants` |
-| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
-| Cells at the default size | none | 1,218,816 cells, 186,269 registers | `make timing` |
-| Worst slack at the default size, 320 MHz | 0 ps | +12 ps before buffering (L1 TLB; the reset input, -164 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +10 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 206,226 cells (laid out unit by unit) | `make timing` |
-| Worst slack at the layout point | 0 ps | +441 ps before buffering (reset input into a set-array macro; every unit +444 ps or more), +8 ps by the layout estimate | `make timing` |
-| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets: setup at least +295.1 ps, hold at least +15.7 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,289.1 ps (a bank's fill ready through the L2's fill arbiter, another bank and the arbiter into an L1) | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +187 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | release 1.2 run: 93.2% lines (565 of 606), 97.6% branches (656 of 672), no exclusions; not yet measured on release 1.3 | `make coverage` |
+| Test-plan cover points hit | every one | release 1.2 run: 169 of 170 (`c_fence_write_issue` not hit); release 1.3 adds 16 points (256 TiB pages and detach) and reaches `c_fence_write_issue` with `svadu_fence_issue`, each seen hit in the default-point coverage data of single test runs but `c_l1_hit_256t` (listed in `dv/known_issues.txt`); no `make coverage` run of release 1.3 has finished | `make coverage` |
+| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 13 of 13 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) added (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
+| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 80 rows: every row killed by its test but m03 and m27, proved equivalent, and m41, waived (m85 and the six register-file rows in runs of their own after the test fixes) | `make mutants` |
+| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | not run on release 1.3; both passed on release 1.2 | `make gate` (run by `make pnr`) |
+| Cells at the default size | none | 1,342,594 cells, 199,309 registers | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | +147 ps before buffering (bank; the reset input, -67 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +12 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 220,799 cells (laid out unit by unit) | `make timing` |
+| Worst slack at the layout point | 0 ps | +323 ps before buffering (walker; reset input +489 ps), +17 ps by the layout estimate | `make timing` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | not run on release 1.3 (listed in `dv/known_issues.txt`); release 1.2: every unit met, setup at least +295.1 ps, hold at least +15.7 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | not run on release 1.3; release 1.2: every chain fits, the longest 2,289.1 ps | `make pnr` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +269 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +197 ps before buffering; every unit meets, the tightest the L1 TLB (+157 ps), and the whole design meets by 6 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
-| Index lanes alone, 8 and 16 cores | 0 ps | +534 ps and +459 ps before buffering, +451 ps and +487 ps by the layout estimate (release 1.1 run; the lanes' RTL is unchanged since) | `make timing-lane` |
-| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,414 ps and 1,413 ps (release 1.1 run; the lanes' RTL is unchanged since) | `make timing-lane` |
+| Index lanes alone, 8 and 16 cores | 0 ps | +537 ps and +472 ps before buffering, +423 ps and +519 ps by the layout estimate | `make timing-lane` |
+| Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,380 ps and 1,433 ps (release 1.2: 1,414 ps and 1,413 ps) | `make timing-lane` |
 
 The throughput and latency figures come from the top-level harness
 (`make test`, logs in `build/test/top/`), and the coverage figures from the same
@@ -190,54 +203,62 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Sixteen cores | Worst path at the default size (start to end, depth) |
 |---|---|---|---|---|
-| reset input | -164 | +441 | -206 | `rst` to `g_l1.u_l1tlb.hold_reg`, 44 |
-| `gcr_top` (output ports) | +783 | +972 | +824 | `s_xlat_domain` to `s_xlat_ready`, 18 |
-| `gcr_idx` | +1,864 | +1,626 | +1,763 | `s_entropy_valid` to `u_idx.shadow_reg`, 4 |
-| `gcr_arb` | +356 | +1,281 | +248 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 41 |
-| `gcr_l1tlb` | +12 | +444 | +157 | `u_arb.g_return.mshr_reg` to `g_l1.u_l1tlb.u_cam.referenced_reg`, 43 |
-| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,462 | +1,695 | +1,549 | `u_sdn.bc_domain_valid_reg` to `u_l2tlb.sp_wr_mask_reg`, 22 |
-| `gcr_l2bank` | +214 | +539 | +196 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 33 |
-| `gcr_l2sp` | +560 | +1,182 | +739 | `u_l2tlb.sp_wr_size_reg` to `u_l2tlb.u_sp.entry_reg`, 32 |
-| `gcr_walloc` | +350 | +979 | +704 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 26 |
+| reset input | -67 | +489 | -176 | `rst` to `u_arb.g_grant.mshr_last_reg`, 40 |
+| `gcr_top` (output ports) | +908 | +939 | +729 | `s_xlat_domain` to `s_xlat_ready`, 15 |
+| `gcr_idx` | +1,498 | +1,837 | +1,709 | `s_entropy_valid` to `u_idx.key_reg`, 8 |
+| `gcr_arb` | +406 | +1,005 | +296 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 38 |
+| `gcr_l1tlb` | +151 | +473 | +201 | `g_l1.u_l1tlb.mshr_domain_reg` to `g_l1.u_l1tlb.u_cam.referenced_reg`, 38 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,446 | +1,488 | +1,159 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_l2tlb.sp_wr_domain_reg`, 21 |
+| `gcr_l2bank` | +147 | +532 | +177 | `u_l2tlb.g_bank.u_bank.s2_set_reg` to `u_l2tlb.g_bank.u_bank.s3_way_reg`, 34 |
+| `gcr_l2sp` | +212 | +947 | +648 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 26 |
+| `gcr_walloc` | +710 | +676 | +869 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 28 |
 | `gcr_walkers` | none | none | none | no end point of its own |
-| `gcr_walk` | +216 | +708 | +170 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.gleaf_pte_reg`, 24 |
-| `gcr_pwc` | +285 | +1,328 | +336 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_spwc.ins_ptr_reg`, 24 |
-| `gcr_axi` | +1,156 | +1,366 | +1,003 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.u_aw_rr.above_reg`, 17 |
-| `gcr_sdn` | +690 | +911 | +648 | `u_sdn.u_ops.gen_domain_reg` to `u_sdn.u_ops.stage_set_reg`, 32 |
-| `gcr_csr` | +1,163 | +1,110 | +1,022 | `s_apb_paddr` to `u_csr.rdata_reg`, 22 |
-| `gcr_ctpace` | +341 | +576 | +546 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 33 |
-| index lane | +187 | +444 | +197 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 41 |
+| `gcr_walk` | +190 | +323 | +97 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.u_pos.gpa_reg`, 31 |
+| `gcr_pwc` | +353 | +1,453 | +373 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_gpwc.ins_ptr_reg`, 22 |
+| `gcr_axi` | +1,088 | +1,721 | +1,155 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.wdata_reg`, 17 |
+| `gcr_sdn` | +682 | +801 | +470 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 32 |
+| `gcr_csr` | +1,230 | +1,461 | +1,046 | `s_apb_paddr` to `u_csr.rdata_reg`, 18 |
+| `gcr_ctpace` | +253 | +667 | +522 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 29 |
+| index lane | +269 | +473 | +248 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 32 |
 
 The table is from one `make timing TIMING_POINTS="default layout cores16"` run of the
-release 1.2 RTL. Every unit meets 320 MHz before buffering at all three points. The
-reset input misses by 164 ps at the default size and 206 ps at sixteen cores (release
-1.1: 302 ps and 217 ps, release 1.0: 80 ps and 136 ps), which is left to the reset
-tree that layout builds and listed in `dv/known_issues.txt`. The layout estimate meets
-the clock with 10 ps to spare at the default size, 8 ps at the layout point and 6 ps
-at sixteen cores. The default size is 1,218,816 cells with 186,269 registers (release
-1.1: 1,209,444), because of the walkers' A/D update steps, the write channels and the
-private-walk fields that the L2 requests, miss tables and walk requests carry.
+release 1.3 RTL. Every unit meets 320 MHz before buffering at all three points. The
+reset input misses by 67 ps at the default size and 176 ps at sixteen cores
+(release 1.2: 164 ps and 206 ps), which is left to the reset tree that layout builds and
+listed in `dv/known_issues.txt`. The layout estimate meets the clock with 12 ps to spare
+at the default size, 17 ps at the layout point and 13 ps at sixteen cores. The
+default size is 1,342,594 cells with 199,309 registers (release 1.2: 1,218,816 and
+186,269), because every tag, context and fence compare carries the 47-bit page number,
+the L1 CAM, the superpage array and the fence compares gained a size segment, the miss
+table compares both modes and roots, and the set-array word is 139 bits a way.
 
-Several unit figures are smaller than in release 1.1, which `dv/known_issues.txt`
-lists: the L1 TLB at the default size (+12 ps, was +177 ps), whose worst path now runs
-from the arbiter's return register through the response check, which gained the A/D
-decision of each stage, into the CAM's replacement marks; the walker (+216 ps, was
-+1,254 ps), whose worst path runs from its state into the register that keeps the
-G-stage leaf of the page of the current first-stage PTE; and the bank, the walker
-allocator and the superpage array, which changed little. The synthesis tool trades
-slack for area once a path meets, so these figures are not the limits of the paths.
+The L1 TLB meets by 151 ps at the default size (release 1.2: 12 ps): each entry keeps
+the compare mask of its size, worked out when it is filled, so the lookup no longer
+decodes the size. Several unit figures are smaller than in release 1.2, which
+`dv/known_issues.txt` lists with their reasons: at the default size the bank (+147 ps,
+was +214 ps), the superpage array (+212 ps, was +560 ps), the walker (+190 ps, was
++216 ps), the pacing unit (+253 ps, was +341 ps) and the index unit, the L2's own
+logic, the AXI master and the shootdown unit by less, and at the layout point the
+walker (+323 ps, was +708 ps), the superpage array, the allocator, the arbiter and the
+shootdown unit, and at sixteen cores the walker (+97 ps, was +170 ps), the shootdown
+unit (+470 ps, was +648 ps) and the L2's fill arbiter. The wider compares sit on the bank's and the superpage array's worst
+paths, and the walker's worst path runs from its state into the GPA register of
+`gcr_walk_pos`. The synthesis tool trades slack for area once a path meets, so these
+figures are not the limits of the paths.
 
 The index lane runs from the core request fields through the key table choice, the
 two keyed rounds and the fold into the bank, set and key generation registers of the
 L1 MSHRs. In the first release 1.1 build it missed by 93 ps at the default size,
 because synthesis had joined the kept per-group domain decodes into one net that
 drove the whole key. Every key group, and the second round's permute key, now has a
-domain decode of its own that synthesis keeps apart, and the lane meets by 187 ps,
-444 ps and 197 ps in the release 1.2 run (296 ps, 431 ps and 268 ps in release 1.1). Its slack has moved by up to 220 ps between builds with its RTL
-unchanged (`dv/known_issues.txt`). Built alone, the lanes meet 320 MHz before
-buffering by 534 ps at eight cores and 459 ps at sixteen, and with the period left
-free the synthesis tool builds them for 1,414 ps and 1,413 ps (`make timing-lane`,
-release 1.0: 1,340 ps and 1,375 ps, as the decode copies cost speed in that build).
+domain decode of its own that synthesis keeps apart, and the lane meets by 269 ps,
+473 ps and 248 ps in the release 1.3 run (187 ps, 444 ps and 197 ps in release 1.2). Its
+slack has moved by up to 220 ps between builds with its RTL unchanged
+(`dv/known_issues.txt`). Built alone on the release 1.3 RTL, whose lane takes the
+47-bit page number into the same 64-bit state, the lanes meet 320 MHz before
+buffering by 537 ps at eight cores and 472 ps at sixteen, and with the period left
+free the synthesis tool builds them for 1,380 ps and 1,433 ps (`make timing-lane`,
+release 1.1: 1,414 ps and 1,413 ps).
 
 The L1 CAM's fill into the replacement marks was the tightest L1 path in release 1.0
 (+12 ps at sixteen cores), and the fill rule for overlapping page sizes took it to
