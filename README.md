@@ -100,15 +100,19 @@ made after the release's RTL and mutant table (`bash .ci/run` with an empty HOME
 this 8-core machine while synthesis, layout and other test runs shared it, and the run
 was stopped before its end. By then lint, the structural check and all 13 proofs had
 passed, every unit testbench but the register file's on both seeds, the model
-self-test, the Spike cross-check (7,274 probes, Sv57 included) and 207 of 211
-top-level results at the minimum and default points had passed, and the mutation run
+self-test, the Spike cross-check (7,274 probes, Sv57 included) and 235 of 241
+top-level results (121 at the minimum point, 115 at the default point and 5 at the
+maximum point) had passed, with `fence_r10_all_cores` known, and the mutation run
 had killed, proved or waived every row but m85 and the six register-file rows, which
 did not run because their testbench failed. The failures were all settled afterwards
 and the settled tests rerun alone: `idle_ports` and the register-file testbench
 still expected release 1.2 in `VERSION`, `random_init` required a request to a
-256 TiB page from a run too short to be sure of one, and the walker testbench gained
-a G-stage root at the top of the physical space, which kills m85. The mixed and
-maximum points and the coverage gate had not run; the coverage figures below are
+256 TiB page from a run too short to be sure of one, `detach_vsatp` at the default
+point ran out of its own test VAs at 60 rounds and runs 40 there, and the walker testbench gained
+a G-stage root at the top of the physical space, which kills m85. The mixed point,
+most of the maximum point and the coverage gate had not run (the new tests were run
+alone at the mixed point and the new maximum-point tests at that point, on that run's
+models, and passed); the coverage figures below are
 those of the release 1.2 run. The release 1.2 run took 3,955 s.
 
 | Target | What it does |
@@ -158,7 +162,7 @@ and `make mutants` report those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included, with the A/D enables set in the mix, and with Sv57 walks in the mix | `make test` (top/default/perf_l2_latency, napot_perf, svadu_perf, sv57_perf) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397 (default, release 1.2 run), 3.458 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix, 3.426 with Sv57 walks in the mix (release 1.3) | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf, sv57_perf) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397 (default, release 1.3 and release 1.2 runs), 3.458 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix, 3.426 with Sv57 walks in the mix (release 1.3) | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf, sv57_perf) |
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | Fence that meets an A/D write on the bus, default size (design review A4) | none: done waits for the write's B response, so the 32- and 80-cycle targets apply to fences that meet reading walks only | 503 cycles with B held up to 500 cycles after acceptance, done always after B (listed in `dv/known_issues.txt`) | `make test` (top/default/svadu_fence_write) |
@@ -280,7 +284,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-206,226 cells as one block (release 1.1: 193,235), far above the 40,000 of a whole-block layout, so it is
+220,799 cells as one block in release 1.3 (release 1.2: 206,226), far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
@@ -394,7 +398,7 @@ walker allocator compared at their pins. `make pnr` then runs `make gate` on the
 layout point's synthesized netlist, and both of its checks passed. With 3 units at
 once on 1 core each, `make pnr` took 32 minutes on this 8-core machine, which test,
 mutation and proof runs shared. Every row and chain above is from one `make pnr` run
-of the release 1.2 RTL, which laid out all ten units, and `make gate` ran on the
+of the release 1.2 RTL, which laid out all ten units (no layout of the release 1.3 RTL has been run, see `dv/known_issues.txt`), and `make gate` ran on the
 netlist of that RTL.
 
 ## Layout of the repository
