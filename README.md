@@ -110,9 +110,10 @@ still expected release 1.2 in `VERSION`, `random_init` required a request to a
 256 TiB page from a run too short to be sure of one, `detach_vsatp` at the default
 point ran out of its own test VAs at 60 rounds and runs 40 there, and the walker testbench gained
 a G-stage root at the top of the physical space, which kills m85. The mixed point,
-most of the maximum point and the coverage gate had not run (the new tests were run
-alone at the mixed point and the new maximum-point tests at that point, on that run's
-models, and passed); the coverage figures below are
+most of the maximum point and the coverage gate had not run; on that run's models,
+`detach_satp`, `detach_vsatp`, `detach_hgatp`, `sv57_two_stage`, `ct_spread_modes`,
+`vs_random_modes` and `fence_fresh_fill` were run alone at the mixed point and
+`sv57_two_stage`, `sv57_svadu` and `gpa_wide` at the maximum point, and passed; the coverage figures below are
 those of the release 1.2 run. The release 1.2 run took 3,955 s.
 
 | Target | What it does |
