@@ -624,8 +624,8 @@ Detach adds no cycle to a fence and no term to ``done``. A detached walk
 still counts towards the walk hold, and a discarded response of a detached
 MSHR towards the discard hold, exactly as before.
 
-``FEATURES`` has bit 2 set for Sv57 and Sv57x4. ``VERSION`` reads release 1.3
-once the release is complete.
+``FEATURES`` has bit 2 set for Sv57 and Sv57x4, and ``VERSION`` reads release
+1.3.
 
 RAMs
 ----
@@ -925,10 +925,23 @@ a bus error is taken as first stage in a walk of kind S and as G stage in a
 walk of kind G.
 
 The table lists every cover point and the top-level tests at the default point
-that hit it in the last ``make coverage`` run. The points added in release 1.3
-(256 TiB pages and detach) name instead the tests whose own coverage data at the
-default point hit them, in runs of single tests, because no ``make coverage`` run
-of release 1.3 has finished.
+that hit it in the last ``make coverage`` run, which was of release 1.2. The
+points added in release 1.3 (256 TiB pages and detach), and
+``c_fence_write_issue``, which that run did not hit, name instead the tests
+whose own coverage data at the default point hit them, in runs of single tests,
+because no ``make coverage`` run of release 1.3 has finished.
+
+The mode pairs of release 1.3 have no cover point. Each of them is walked by
+sv57_two_stage, which translates through a leaf at every level of both stages
+in the nine pairs of Sv39, Sv48 and Sv57 over Sv39x4, Sv48x4 and Sv57x4, and in
+Sv57 over Bare and kind G under Sv57x4, and checks every response against the
+reference model. sv57_single does the same for Sv57 alone. ct_spread_modes
+walks the three single-stage modes, the nine pairs and kind G under Sv57x4 in
+constant-time mode. vs_random_modes draws the pairs at random under random
+traffic, and fails unless one of its address spaces uses Sv57, one uses
+Sv57x4 and a request reaches a 256 TiB leaf. A G-stage leaf at level 4 inside
+a two-stage walk has no cover point either, because ``c_leaf_256t_g`` counts
+walks of kind G only. The level-4 G-stage leaves of sv57_two_stage reach it.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1575,7 +1588,7 @@ of release 1.3 has finished.
      - ``sv57_single`` ``sv57_two_stage`` ``fence_random`` ``detach_random``
    * - 256 TiB pages
      - ``c_leaf_256t_g`` (gcr_walk)
-     - a walk ends with a G-stage leaf at level 4
+     - a walk of kind G ends with a leaf at level 4
      - ``sv57_two_stage``
    * - 256 TiB pages
      - ``c_l1_hit_256t`` (gcr_l1tlb)

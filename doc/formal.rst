@@ -15,12 +15,15 @@ cycle. Where the unit relies on a neighbour, the wrapper assumes only what the
 interface specification or the architecture document requires of that
 neighbour, and a comment beside each assumption names the rule. Parts of a
 unit that a property does not depend on may be left free (their outputs take
-any value in every cycle), which only adds behaviour. Run times are wall-clock
-seconds per job as ``make -j2 formal`` reported them, two jobs at a time on a
-shared machine, in a run of all twelve jobs of release 1.2 that took 297 seconds; the ``miss_detach`` time is from its first run alone. In that run
-``walk_ad`` failed on the fault described under Hardware A/D update, and its time
-is from the later run of every job inside the full CI targets, where all twelve
-passed.
+any value in every cycle), which only adds behaviour.
+
+All thirteen jobs passed on the release 1.3 RTL in one run of the CI targets.
+The run times in the tables are older. They are wall-clock seconds per job as
+``make -j2 formal`` reported them, two jobs at a time on a shared machine, in
+a run of the twelve jobs of release 1.2 that took 297 seconds. In that run ``walk_ad`` failed on the fault described under Hardware
+A/D update, and its time is from the later run of every job inside the full CI
+targets, where all twelve passed. The ``miss_detach`` time is from its first
+run, alone.
 
 With the Yosys of this release, a job whose ``abc pdr`` engine finds a
 counterexample ends with ``DONE (FAIL, rc=2)`` and writes its trace to
@@ -58,7 +61,7 @@ Arbitration, partitioning, pacing and the AXI master
      - pass
    * - A fill's victim is a free or own way of the domain's mask, a free way first, and an empty mask gives no victim
      - ``gcr_repl``
-     - ``L2_WAYS`` 4, 8 and 16
+     - ``L2_WAYS`` 8
      - complete (combinational, one step)
      - 29
      - pass
@@ -175,7 +178,7 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - pass
    * - A detached miss-table entry joins nothing and is joined by nothing: a miss that is detached (by its request's detach flag or by a matching fence in its cycle) never joins, no miss joins an entry already detached, a fence detaches every queued or walking entry whose context it matches and the mark stays until the entry is freed, and a detached queued entry's walk request carries the detach flag
      - ``miss_detach``
-     - ``gcr_l2mt`` of one bank with ``NCORES`` 2 (8 sources), ``NDOMAINS`` 2; misses, fills and fence broadcasts free
+     - ``gcr_l2mt`` of one bank with ``NCORES`` 1 (4 sources), ``NDOMAINS`` 2; misses, fills and fence broadcasts free
      - bounded, depth 12 (smtbmc)
      - 260
      - pass
@@ -187,7 +190,7 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - pass
    * - No two valid entries of an L1 CAM match one lookup, whatever the lookups, fills of every page size (64 KiB included), fences and domain flushes
      - ``l1cam``
-     - ``gcr_l1cam`` with ``L1_ENTRIES`` 4, ``NDOMAINS`` 2; every input free, fill sizes limited to the five codes of the size encoding
+     - ``gcr_l1cam`` with ``L1_ENTRIES`` 4, ``NDOMAINS`` 2; every input free, fill sizes limited to the six codes of the size encoding
      - k-induction, depth 5 (smtbmc)
      - 8
      - pass
@@ -222,7 +225,9 @@ carries.
 
 The detach check is bounded at depth 12, enough for a miss to allocate, be
 detached by a fence while queued or walking and meet later misses of its own
-context. A copy of the miss table that lets a miss join a detached entry fails
+context. Its contexts vary in two page bits, the kind (S or VS), one ASID bit,
+one domain bit and one root bit, and the VMID is zero in every context and
+fence. A copy of the miss table that lets a miss join a detached entry fails
 it at step 4.
 
 The completion bound is a bounded proof. Depth 28 covers every fence accepted

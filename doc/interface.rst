@@ -5,10 +5,8 @@ Goldcrest-TLB translates RV64 virtual addresses for 2 to 16 cores. Each core
 has a translate port and a fence port. Page-table reads leave through one AXI4
 read master, policy is set through an APB4 slave, and keys for the L2 index
 arrive on an entropy port. This document defines everything that is visible at
-these ports: the port signals, the handshakes, the translation results, the
-timing that the tests measure, the keyed index function, fences, the registers,
-and the outcome wherever two requests meet on one address or resource.
-Unless stated otherwise, a value named here is exact and a test may check it.
+these ports. Unless stated otherwise, a value named here is exact and a test
+may check it.
 
 The block has one clock (``clk``) and one synchronous, active-high reset
 (``rst``). There are no clock domain crossings.

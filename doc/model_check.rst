@@ -933,20 +933,32 @@ Directed tests
 ~~~~~~~~~~~~~~
 
 The top-level tests detach_satp, detach_vsatp and detach_hgatp run X1 to X4
-for a change of satp (kind S), vsatp (kind VS) and hgatp (kinds VS and G),
-each from a mode of release 1.2 to Sv57 or Sv57x4 at a new root, with the
-fence (SFENCE.VMA with the ASID, HFENCE.VVMA or HFENCE.GVMA with the VMID)
-accepted while a walk is in flight, a miss is queued and an MSHR of the old
-context is outstanding. Expected: every request accepted before the fence is
-answered with the translation of the context it carried, and after ``done``
-every request is translated through the new root and no structure holds an
-old-context entry. detach_random repeats this with random cycles and modes.
-For X4 the old-context request of a marked MSHR must also be caught at each
-place it can be in A+1: offered to the bank grant, waiting in the bank input
-register behind the fence's probes or scan, and in S1 to S3. X5 needs a test
-of its own: a re-send of the old context whose walk starts
-after a new-context walk of the same page has inserted its pointers. Expected:
-the re-send's PTE reads on AXI start at the old root.
+for a change of satp (kind S), vsatp (kind VS) and hgatp (kinds VS and G).
+Each takes five switches to a new root in turn, among them one to a wider
+mode, one to a narrower mode and one in the same mode, and three of the five
+have Sv57 or Sv57x4 on at least one side. detach_vsatp and detach_hgatp also
+vary the mode of the other stage, and detach_hgatp alternates kind G with
+two-stage walks. The fence (SFENCE.VMA, HFENCE.VVMA with the VMID, or
+HFENCE.GVMA, with and without the ASID or VMID filter and ``domain_only``) is
+swept over the cycles of the old-context walks and over the cycles after a
+leaf's data beat. A test fails unless some fence met a walk of the old context
+in flight, a queued miss of it, and a marked MSHR that re-sent its lookup.
+Expected: every request accepted before the fence is answered with the
+translation of the context it carried, and after ``done`` every request is
+translated through the new tables. The old tables are overwritten once the
+fence is done, and the old, new and overwritten leaves each give another PA,
+and another fault for some access. detach_random repeats this under random
+traffic with Sv39, Sv48 and Sv57 spaces of one ASID.
+
+The places where the old-context request of a marked MSHR can be in A+1
+(waiting for its grant, granted in the mark cycle, in the bank input register
+behind the fence's probes or scan, and in S1 to S3) each have a cover point
+(Goldcrest-TLB microarchitecture, Test plan). No top-level test places X5.
+The walker testbench checks that a detached walk, by its request or by a
+fence, answers with the translation of its own context and inserts nothing
+into the walk caches, and the walker checker asserts that no insert leaves a
+detached walk. That a detached walk makes no walk-cache lookup is checked by
+no assertion or test.
 
 Runs
 ~~~~

@@ -691,6 +691,34 @@ that fault was killed.
        ``prove.py`` would need masks and invariants for each of the walker's
        registers without reset, because its miter starts the two copies apart.
 
+The rows of release 1.3 are m80 to m97. In the run of the CI targets of
+release 1.3 from a fresh clone, every row of the table was killed, proved or waived except m85 and the six register-file rows
+(m33, m34, m39, m40, m73 and m78). The register-file rows did not run, because
+the register-file testbench failed on the unchanged copy, whose read model
+still expected release 1.2 in ``VERSION``. m85 leaves the top bit of the
+G-stage root PPN out of the root PTE address, and no G-stage root of the walker
+testbench had that bit set. The walker testbench now places the second
+guest's G-stage tables at the top of the physical space, so that every bit of
+the root PPN reaches a PTE address. After these two testbench changes, m85 and
+the six register-file rows were run on their own and killed. m03 and m27 stay
+proved equivalent and m41 stays waived, so one waiver is in use.
+
+.. list-table:: Rows of release 1.3 by unit (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Not killed
+   * - ``walk``
+     - 16
+     - 16
+     - none (m85 after the testbench change)
+   * - ``l1tlb``
+     - 2
+     - 2
+     - none
+
 Equivalence proofs
 ------------------
 
