@@ -25,5 +25,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# the walker allocator has more pins than every second track of its die's edge holds, so
+# they take every track rather than growing the die and its port wires
+ifeq ($(DESIGN_NAME),gcr_walloc)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # sign-off figures of each corner, read by the layout report
 export POST_FINAL_REPORT_TCL = $(GCR_ROOT)/syn/signoff.tcl
