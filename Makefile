@@ -145,6 +145,12 @@ MAX_TESTS     += sv57_single sv57_two_stage sv57_svadu gpa_wide
 HARNESS_ARGS_max_sv57_two_stage ?= +requests=1
 HARNESS_ARGS_max_sv57_single ?= +requests=2
 
+# a translation answered by the L2 is in the L1 and the L2 afterwards, for every size, kind and domain
+HARNESS_TESTS += l1_refill l2_refill
+MAX_TESTS     += l1_refill l2_refill
+HARNESS_ARGS_max_l1_refill ?= +domains=4
+HARNESS_ARGS_max_l2_refill ?= +domains=4
+
 # old contexts after a fence, random traffic over every mode pair, and fences around A/D writes
 HARNESS_TESTS += detach_satp detach_vsatp detach_hgatp detach_random vs_random_modes svadu_fence_issue \
   fence_last_read_ad
