@@ -929,19 +929,32 @@ that hit it in the last ``make coverage`` run, which was of release 1.2. The
 points added in release 1.3 (256 TiB pages and detach), and
 ``c_fence_write_issue``, which that run did not hit, name instead the tests
 whose own coverage data at the default point hit them, in runs of single tests,
-because no ``make coverage`` run of release 1.3 has finished.
+because no ``make coverage`` run of release 1.3 has finished. The points of
+the translation modes, of level-4 leaves by stage and of walkers and MSHRs
+detached by a fence were run only with sv57_single, sv57_two_stage, gpa_wide,
+ct_spread_modes, vs_random_modes and the four detach tests, so other tests may
+hit them as well.
 
-The mode pairs of release 1.3 have no cover point. Each of them is walked by
-sv57_two_stage, which translates through a leaf at every level of both stages
-in the nine pairs of Sv39, Sv48 and Sv57 over Sv39x4, Sv48x4 and Sv57x4, and in
-Sv57 over Bare and kind G under Sv57x4, and checks every response against the
-reference model. sv57_single does the same for Sv57 alone. ct_spread_modes
-walks the three single-stage modes, the nine pairs and kind G under Sv57x4 in
-constant-time mode. vs_random_modes draws the pairs at random under random
+A walk counts towards a mode when it ends with a translation other than a
+retry. The mode is read from the walk request: the satp mode for kind S, the
+hgatp mode for kind G, and both for a two-stage walk. A VS walk over Bare
+counts towards no mode. sv57_two_stage translates through a leaf at every level
+of both stages in the nine pairs of Sv39, Sv48 and Sv57 over Sv39x4, Sv48x4 and
+Sv57x4, and in Sv57 over Bare and kind G under Sv57x4, and checks every
+response against the reference model. sv57_single does the same for Sv57
+alone. ct_spread_modes walks the three single-stage modes, the nine pairs and
+kind G under Sv57x4 in constant-time mode, and detach_hgatp walks kind G under
+all three G-stage modes. vs_random_modes draws the pairs at random under random
 traffic, and fails unless one of its address spaces uses Sv57, one uses
-Sv57x4 and a request reaches a 256 TiB leaf. A G-stage leaf at level 4 inside
-a two-stage walk has no cover point either, because ``c_leaf_256t_g`` counts
-walks of kind G only. The level-4 G-stage leaves of sv57_two_stage reach it.
+Sv57x4 and a request reaches a 256 TiB leaf.
+
+A level-4 G-stage leaf inside a two-stage walk is counted apart from
+``c_leaf_256t_g``, which counts walks of kind G only: once for the final GPA
+and once for the page of a VS PTE. No test reaches the second
+(``c_leaf_256t_g_table``), because the testbench maps the VS table pages of
+every guest with 4 KiB G-stage leaves, so ``make coverage`` fails on it. It
+needs a guest in sv57_two_stage whose table pages lie under a level-4 Sv57x4
+leaf.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1582,14 +1595,90 @@ walks of kind G only. The level-4 G-stage leaves of sv57_two_stage reach it.
      - ``c_fence_write_issue`` (gcr_walk)
      - a fence marks a walker in the cycle that the address of its A/D write is taken
      - ``svadu_fence_issue``
+   * - translation modes
+     - ``c_mode_sv39`` (gcr_walk)
+     - a walk of kind S under Sv39 ends with a translation
+     - ``ct_spread_modes`` ``detach_random`` ``detach_satp``
+   * - translation modes
+     - ``c_mode_sv48`` (gcr_walk)
+     - a walk of kind S under Sv48 ends with a translation
+     - ``ct_spread_modes`` ``detach_random`` ``detach_satp``
+   * - translation modes
+     - ``c_mode_sv57`` (gcr_walk)
+     - a walk of kind S under Sv57 ends with a translation
+     - ``ct_spread_modes`` ``detach_random`` ``detach_satp`` ``sv57_single``
+   * - translation modes
+     - ``c_mode_sv39x4`` (gcr_walk)
+     - a walk of kind G under Sv39x4 ends with a translation
+     - ``detach_hgatp``
+   * - translation modes
+     - ``c_mode_sv48x4`` (gcr_walk)
+     - a walk of kind G under Sv48x4 ends with a translation
+     - ``detach_hgatp``
+   * - translation modes
+     - ``c_mode_sv57x4`` (gcr_walk)
+     - a walk of kind G under Sv57x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``gpa_wide`` ``sv57_two_stage``
+   * - translation modes
+     - ``c_mode_sv39_sv39x4`` (gcr_walk)
+     - a two-stage walk of Sv39 over Sv39x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage``
+   * - translation modes
+     - ``c_mode_sv39_sv48x4`` (gcr_walk)
+     - a two-stage walk of Sv39 over Sv48x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage``
+   * - translation modes
+     - ``c_mode_sv39_sv57x4`` (gcr_walk)
+     - a two-stage walk of Sv39 over Sv57x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``gpa_wide`` ``sv57_two_stage`` ``vs_random_modes``
+   * - translation modes
+     - ``c_mode_sv48_sv39x4`` (gcr_walk)
+     - a two-stage walk of Sv48 over Sv39x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage`` ``vs_random_modes``
+   * - translation modes
+     - ``c_mode_sv48_sv48x4`` (gcr_walk)
+     - a two-stage walk of Sv48 over Sv48x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage`` ``vs_random_modes``
+   * - translation modes
+     - ``c_mode_sv48_sv57x4`` (gcr_walk)
+     - a two-stage walk of Sv48 over Sv57x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage``
+   * - translation modes
+     - ``c_mode_sv57_sv39x4`` (gcr_walk)
+     - a two-stage walk of Sv57 over Sv39x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage`` ``vs_random_modes``
+   * - translation modes
+     - ``c_mode_sv57_sv48x4`` (gcr_walk)
+     - a two-stage walk of Sv57 over Sv48x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``sv57_two_stage`` ``vs_random_modes``
+   * - translation modes
+     - ``c_mode_sv57_sv57x4`` (gcr_walk)
+     - a two-stage walk of Sv57 over Sv57x4 ends with a translation
+     - ``ct_spread_modes`` ``detach_hgatp`` ``detach_vsatp`` ``gpa_wide`` ``sv57_two_stage`` ``vs_random_modes``
    * - 256 TiB pages
      - ``c_leaf_256t_first`` (gcr_walk)
      - a walk ends with a first-stage leaf at level 4
-     - ``sv57_single`` ``sv57_two_stage`` ``fence_random`` ``detach_random``
+     - ``sv57_single`` ``sv57_two_stage`` ``fence_random`` ``detach_random`` ``vs_random_modes``
    * - 256 TiB pages
      - ``c_leaf_256t_g`` (gcr_walk)
      - a walk of kind G ends with a leaf at level 4
      - ``sv57_two_stage``
+   * - 256 TiB pages
+     - ``c_leaf_256t_s`` (gcr_walk)
+     - a walk of kind S ends with a translation through a leaf at level 4
+     - ``detach_random`` ``sv57_single``
+   * - 256 TiB pages
+     - ``c_leaf_256t_vs`` (gcr_walk)
+     - a two-stage walk ends with a translation through a VS leaf at level 4
+     - ``sv57_two_stage`` ``vs_random_modes``
+   * - 256 TiB pages
+     - ``c_leaf_256t_g_final`` (gcr_walk)
+     - a two-stage walk ends with a translation through a G-stage leaf at level 4 for its final GPA
+     - ``sv57_two_stage`` ``vs_random_modes``
+   * - 256 TiB pages
+     - ``c_leaf_256t_g_table`` (gcr_walk)
+     - a two-stage walk ends with a translation after reading a VS PTE through a G-stage leaf at level 4
+     - none
    * - 256 TiB pages
      - ``c_l1_hit_256t`` (gcr_l1tlb)
      - an L1 lookup hits an entry of 256 TiB
@@ -1598,6 +1687,14 @@ walks of kind G only. The level-4 G-stage leaves of sv57_two_stage reach it.
      - ``c_detach_answer`` (gcr_walk)
      - a detached walk hands its result to the L2
      - ``detach_satp`` ``detach_vsatp`` ``detach_hgatp`` ``detach_random`` ``fence_random`` ``fence_last_read_ad`` ``svadu_fence_issue`` ``sv57_perf``
+   * - detach
+     - ``c_detach_walker_mark`` (gcr_walk)
+     - a fence marks a walker that is not yet detached
+     - ``detach_satp`` ``detach_vsatp`` ``detach_hgatp`` ``detach_random``
+   * - detach
+     - ``c_detach_walker_take`` (gcr_walk)
+     - a walker takes a request of the fence's context in the fence cycle
+     - ``detach_satp`` ``detach_vsatp`` ``detach_hgatp`` ``detach_random``
    * - detach
      - ``c_detach_queued_entry`` (gcr_l2bank)
      - a fence detaches a queued miss-table entry
@@ -1646,6 +1743,10 @@ walks of kind G only. The level-4 G-stage leaves of sv57_two_stage reach it.
      - ``c_l1_detach_grant_at_mark`` (gcr_l1tlb)
      - a request is granted in the cycle in which a fence marks its MSHR
      - ``detach_satp`` ``fence_fresh_fill``
+   * - detach
+     - ``c_l1_detach_sent`` (gcr_l1tlb)
+     - a fence detaches an MSHR whose request has left for the L2
+     - ``detach_satp`` ``detach_vsatp`` ``detach_hgatp`` ``detach_random``
    * - fault-queue overflow
      - ``c_fault_queue_full`` (gcr_csr_fq)
      - the fault queue holds 16 records

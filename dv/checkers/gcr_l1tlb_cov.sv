@@ -59,6 +59,7 @@ module gcr_l1tlb_cov #(
     input wire detached_answer,
     input wire detached_response,
     input wire [`GCR_MSHRS-1:0] detach_waiting,
+    input wire [`GCR_MSHRS-1:0] detach_sent,
 
     // private-on-miss requests sent
     input wire [             `GCR_MSHRS-1:0] l2req_sent,
@@ -188,6 +189,9 @@ module gcr_l1tlb_cov #(
   c_l1_detach_grant_at_mark : cover property (@(posedge clk) disable iff (rst)
     |(detach_waiting & l2req_sent));
 
+  // a fence detaches an mshr whose request has gone to the l2
+  c_l1_detach_sent : cover property (@(posedge clk) disable iff (rst) |detach_sent);
+
   c_l1_fence_64k_other_page :
   cover property (@(posedge clk) disable iff (rst)
     flush_fence_valid && flush_fence[`GCR_FENCE_AV] && fence_other_page);
@@ -240,6 +244,7 @@ bind gcr_l1tlb gcr_l1tlb_cov #(
     .detached_answer    (rsp_accept & mshr_detach_reg[rsp_index]),
     .detached_response  (rsp_accept & s_l2rsp[`GCR_L2RSP_DETACH]),
     .detach_waiting     (mshr_sending & fence_mark & ~mshr_sent_detach_reg),
+    .detach_sent        (mshr_busy & ~mshr_sending & fence_mark & ~mshr_detach_reg),
     .l2req_sent         (m_l2req_valid & m_l2req_ready),
     .l2req              (m_l2req)
 );

@@ -529,7 +529,7 @@ module gcr_walk_chk #(
 
   // A walk is detached by the detach bit of its request, by a matching fence in the cycle
   // that it is taken, or by a fence that marks it, and stays so until the walker takes the
-  // next request. It answers, but inserts nothing.
+  // next request. It answers, but looks up and inserts nothing.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_PACC_W-1:0] req_pacc = s_walk_req[`GCR_WREQ_PACC];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -571,6 +571,10 @@ module gcr_walk_chk #(
   a_detach_no_insert :
   assert property (@(posedge clk) disable iff (rst)
     detach_expect |-> !m_sins_valid && !m_gins_valid);
+
+  a_detach_no_lookup :
+  assert property (@(posedge clk) disable iff (rst)
+    detach_expect |-> !m_slook_valid && !m_glook_valid);
 
 endmodule
 

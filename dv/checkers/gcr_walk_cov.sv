@@ -6,6 +6,9 @@ module gcr_walk_cov (
 
     input wire                    s_walk_valid,
     input wire                    s_walk_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`GCR_WREQ_W-1:0]  s_walk_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                    m_wres_valid,
     input wire                    m_wres_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -38,6 +41,9 @@ module gcr_walk_cov (
     input wire                    read_pad,
     input wire                    restart,
     input wire                    gbare,
+    input wire                    fence_hit,
+    input wire                    detach,
+    input wire                    req_fence_match,
     input wire                    flush_fence_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`GCR_FENCE_W-1:0] flush_fence
@@ -339,6 +345,84 @@ module gcr_walk_cov (
   cover property (@(posedge clk) disable iff (rst)
     m_wres_valid && m_wres_ready && m_wres[`GCR_WRES_DETACH]);
 
+  // modes of a finished walk, taken from its request: one stage, kind g, and each pair
+  logic [`GCR_MODE_W-1:0] s1_mode_reg;
+  logic [`GCR_MODE_W-1:0] g_mode_reg;
+
+  always @(posedge clk) begin
+    if (s_walk_valid && s_walk_ready) begin
+      s1_mode_reg <= s_walk_req[`GCR_CTX_S1MODE];
+      g_mode_reg  <= s_walk_req[`GCR_CTX_GMODE];
+    end
+  end
+
+  wire walked = translated && !uretry;
+  wire walked_s = walked && m_ctx_kind == `GCR_KIND_S;
+  wire walked_g = walked && m_ctx_kind == `GCR_KIND_G;
+  wire walked_vs = walked && m_ctx_kind == `GCR_KIND_VS && g_mode_reg != `GCR_MODE_BARE;
+  wire s1_sv39 = s1_mode_reg == `GCR_MODE_SV39;
+  wire s1_sv48 = s1_mode_reg == `GCR_MODE_SV48;
+  wire s1_sv57 = s1_mode_reg == `GCR_MODE_SV57;
+  wire g_sv39x4 = g_mode_reg == `GCR_MODE_SV39;
+  wire g_sv48x4 = g_mode_reg == `GCR_MODE_SV48;
+  wire g_sv57x4 = g_mode_reg == `GCR_MODE_SV57;
+
+  c_mode_sv39 : cover property (@(posedge clk) disable iff (rst) walked_s && s1_sv39);
+  c_mode_sv48 : cover property (@(posedge clk) disable iff (rst) walked_s && s1_sv48);
+  c_mode_sv57 : cover property (@(posedge clk) disable iff (rst) walked_s && s1_sv57);
+  c_mode_sv39x4 : cover property (@(posedge clk) disable iff (rst) walked_g && g_sv39x4);
+  c_mode_sv48x4 : cover property (@(posedge clk) disable iff (rst) walked_g && g_sv48x4);
+  c_mode_sv57x4 : cover property (@(posedge clk) disable iff (rst) walked_g && g_sv57x4);
+  c_mode_sv39_sv39x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv39 && g_sv39x4);
+  c_mode_sv39_sv48x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv39 && g_sv48x4);
+  c_mode_sv39_sv57x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv39 && g_sv57x4);
+  c_mode_sv48_sv39x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv48 && g_sv39x4);
+  c_mode_sv48_sv48x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv48 && g_sv48x4);
+  c_mode_sv48_sv57x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv48 && g_sv57x4);
+  c_mode_sv57_sv39x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv57 && g_sv39x4);
+  c_mode_sv57_sv48x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv57 && g_sv48x4);
+  c_mode_sv57_sv57x4 :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1_sv57 && g_sv57x4);
+
+  // level-4 leaves by stage: single stage, the vs stage, the final g-stage leaf and the
+  // g-stage leaf of a vs pte page
+  localparam logic [`GCR_LEVEL_W-1:0] LEVEL_4 = `GCR_LEVEL_W'(4);
+  logic g_table_256t_reg;
+
+  always @(posedge clk) begin
+    if (rst || restart) begin
+      g_table_256t_reg <= 1'b0;
+    end else if (r_leaf && read_gstage && !read_final && read_level == LEVEL_4) begin
+      g_table_256t_reg <= 1'b1;
+    end
+  end
+
+  c_leaf_256t_s :
+  cover property (@(posedge clk) disable iff (rst) walked_s && s1size == `GCR_SIZE_256T);
+  c_leaf_256t_vs :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && s1size == `GCR_SIZE_256T);
+  c_leaf_256t_g_final :
+  cover property (@(posedge clk) disable iff (rst)
+    walked_vs && !g_napot_reg && g_level_reg == LEVEL_4);
+  c_leaf_256t_g_table :
+  cover property (@(posedge clk) disable iff (rst) walked_vs && g_table_256t_reg);
+
+  // walkers detached by a fence: a mark of a walk in progress, and a request of the fenced
+  // context taken in the fence cycle
+  c_detach_walker_mark :
+  cover property (@(posedge clk) disable iff (rst) fence_hit && !detach);
+  c_detach_walker_take :
+  cover property (@(posedge clk) disable iff (rst)
+    s_walk_valid && s_walk_ready && flush_fence_valid && req_fence_match);
+
   c_fence_before_fill :
   cover property (@(posedge clk) disable iff (rst)
     m_wres_valid && flush_fence_valid && fence_kind_match && fence_asid_match && fence_vmid_match
@@ -351,6 +435,7 @@ bind gcr_walk gcr_walk_cov u_walk_cov (
     .rst              (rst),
     .s_walk_valid     (s_walk_valid),
     .s_walk_ready     (s_walk_ready),
+    .s_walk_req       (s_walk_req),
     .m_wres_valid     (m_wres_valid),
     .m_wres_ready     (m_wres_ready),
     .m_wres           (m_wres),
@@ -381,6 +466,9 @@ bind gcr_walk gcr_walk_cov u_walk_cov (
     .read_pad         (phase == PH_PAD),
     .restart          (state_reg == ST_START),
     .gbare            (g_bare),
+    .fence_hit        (fence_hit),
+    .detach           (detach_reg),
+    .req_fence_match  (req_fence_match),
     .flush_fence_valid(flush_fence_valid),
     .flush_fence      (flush_fence)
 );
