@@ -227,8 +227,9 @@ The detach check is bounded at depth 12, enough for a miss to allocate, be
 detached by a fence while queued or walking and meet later misses of its own
 context. Its contexts vary in two page bits, the kind (S or VS), one ASID bit,
 one domain bit and one root bit, and the VMID is zero in every context and
-fence. A copy of the miss table that lets a miss join a detached entry fails
-it at step 4.
+fence. A copy of the miss table whose match lets a miss join a detached entry
+fails the job at step 4, on the check that no miss joins an entry detached
+before it.
 
 The completion bound is a bounded proof. Depth 28 covers every fence accepted
 in the first six cycles after reset, with both cores fencing and every type
