@@ -176,13 +176,13 @@ and `make mutants` report those tests as known rather than failed.
 | Test-plan cover points hit | every one | release 1.2 run: 169 of 170 (`c_fence_write_issue` not hit); release 1.3 adds 16 points (256 TiB pages and detach) and reaches `c_fence_write_issue` with `svadu_fence_issue`, each seen hit in the default-point coverage data of single test runs but `c_l1_hit_256t` (listed in `dv/known_issues.txt`); no `make coverage` run of release 1.3 has finished | `make coverage` |
 | Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 13 of 13 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) added (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 80 rows: every row killed by its test but m03 and m27, proved equivalent, and m41, waived (m85 and the six register-file rows in runs of their own after the test fixes) | `make mutants` |
-| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | not run on release 1.3; both passed on release 1.2 | `make gate` (run by `make pnr`) |
+| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,342,594 cells, 199,309 registers | `make timing` |
 | Worst slack at the default size, 320 MHz | 0 ps | +147 ps before buffering (bank; the reset input, -67 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +12 ps by the layout estimate | `make timing` |
 | Cells at the layout point | 40,000 for a whole-block layout | 220,799 cells (laid out unit by unit) | `make timing` |
 | Worst slack at the layout point | 0 ps | +323 ps before buffering (walker; reset input +489 ps), +17 ps by the layout estimate | `make timing` |
-| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | not run on release 1.3 (listed in `dv/known_issues.txt`); release 1.2: every unit met, setup at least +295.1 ps, hold at least +15.7 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | not run on release 1.3; release 1.2: every chain fits, the longest 2,289.1 ps | `make pnr` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets, setup at least +324.9 ps, hold at least +18.1 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,209.4 ps | `make pnr` |
 | Index lane slack from the core port, 8 cores (default size) | 0 ps | +269 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
 | Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +197 ps before buffering; every unit meets, the tightest the L1 TLB (+157 ps), and the whole design meets by 6 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +537 ps and +472 ps before buffering, +423 ps and +519 ps by the layout estimate | `make timing-lane` |
@@ -338,16 +338,16 @@ of two or more pins that have wires.
 
 | Unit | Copies | Cells | Macros | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `idx` | 1 | 8,355 | 0 | 937.0 | +295.1 | +34.4 | +1,114.9 | +32.9 | 0 | 8,161 of 8,161 | proved |
-| `arb` | 1 | 17,934 | 0 | 1,860.3 | +786.4 | +33.9 | +1,348.6 | +25.5 | 0 | 18,944 of 18,944 | proved |
-| `sdn` | 1 | 3,195 | 0 | 377.8 | +1,558.6 | +17.3 | +1,730.8 | +30.3 | 0 | 3,150 of 3,150 | proved |
-| `l1tlb` | 4 | 15,257 | 0 | 1,871.6 | +1,078.1 | +30.6 | +1,491.1 | +25.3 | 0 | 15,095 of 15,095 | proved |
-| `l2tlb` (own logic) | 1 | 3,562 | 0 | 250.1 | +1,392.8 | +15.7 | +1,638.4 | +28.8 | 0 | 2,784 of 2,784 | proved |
-| `l2bank` | 4 | 26,505 | 12 | 3,871.9 | +1,236.3 | +40.7 | +1,567.4 | +33.9 | 0 | 25,759 of 25,759 | proved |
-| `l2sp` | 1 | 26,754 | 0 | 3,232.7 | +940.5 | +36.8 | +1,433.3 | +33.1 | 0 | 26,164 of 26,164 | proved |
-| `walloc` | 1 | 20,935 | 0 | 1,682.7 | +529.8 | +60.6 | +1,223.3 | +35.4 | 0 | 23,667 of 23,667 | proved |
-| `walkers` | 1 | 23,968 | 0 | 3,134.4 | +1,269.0 | +36.8 | +1,586.8 | +25.8 | 0 | 23,388 of 23,388 | proved |
-| `csr` | 1 | 18,488 | 0 | 2,339.8 | +1,755.9 | +40.1 | +1,818.4 | +29.6 | 0 | 18,433 of 18,433 | proved |
+| `idx` | 1 | 8,381 | 0 | 943.1 | +324.9 | +36.6 | +1,124.9 | +35.8 | 0 | 8,214 of 8,214 | proved |
+| `arb` | 1 | 19,048 | 0 | 1,967.8 | +741.5 | +22.9 | +1,328.9 | +21.1 | 0 | 20,186 of 20,186 | proved |
+| `sdn` | 1 | 3,405 | 0 | 403.0 | +1,554.8 | +18.1 | +1,728.6 | +29.8 | 0 | 3,370 of 3,370 | proved |
+| `l1tlb` | 4 | 16,469 | 0 | 2,037.9 | +944.9 | +38.4 | +1,431.6 | +34.0 | 0 | 16,299 of 16,299 | proved |
+| `l2tlb` (own logic) | 1 | 4,078 | 0 | 289.0 | +1,450.2 | +33.3 | +1,662.4 | +31.8 | 0 | 3,300 of 3,300 | proved |
+| `l2bank` | 4 | 30,079 | 12 | 4,283.7 | +1,221.8 | +54.7 | +1,559.0 | +33.9 | 0 | 29,344 of 29,344 | proved |
+| `l2sp` | 1 | 28,938 | 0 | 3,515.6 | +904.6 | +44.0 | +1,410.8 | +34.8 | 0 | 28,358 of 28,358 | proved |
+| `walloc` | 1 | 16,511 | 0 | 1,372.8 | +987.7 | +58.6 | +1,444.2 | +34.9 | 0 | 20,305 of 20,305 | proved |
+| `walkers` | 1 | 26,216 | 0 | 3,417.9 | +1,299.4 | +40.3 | +1,600.4 | +26.0 | 0 | 25,607 of 25,607 | proved |
+| `csr` | 1 | 19,809 | 0 | 2,529.4 | +1,764.2 | +34.2 | +1,819.7 | +33.3 | 0 | 19,780 of 19,780 | proved |
 
 The worst port path times of each unit at the slow corner, in ps, from the same run
 (the input time runs from the input port to the capturing register and includes its
@@ -355,52 +355,53 @@ setup time, the output time from the clock to the output port):
 
 | Unit | Input to register | Register to output | Input to output |
 |---|---|---|---|
-| `idx` | 700.8 | 1,839.6 | 1,579.9 |
-| `arb` | 1,644.6 | 1,092.2 | 1,088.6 |
-| `sdn` | 875.8 | 684.5 | 316.4 |
-| `l1tlb` | 1,359.9 | 1,226.5 | 796.9 |
-| `l2tlb` (own logic) | 700.4 | 547.5 | 482.2 |
-| `l2bank` | 1,156.1 | 1,111.7 | 638.7 |
-| `l2sp` | 1,409.7 | 1,211.9 | 934.5 |
-| `walloc` | 1,396.8 | 1,647.8 | 1,345.2 |
-| `walkers` | 1,051.2 | 880.5 | 606.0 |
-| `csr` | 707.2 | 458.0 | 113.9 |
+| `idx` | 620.1 | 1,878.4 | 1,550.1 |
+| `arb` | 1,425.7 | 1,111.5 | 1,133.5 |
+| `sdn` | 816.4 | 711.9 | 320.2 |
+| `l1tlb` | 1,355.1 | 1,206.4 | 930.1 |
+| `l2tlb` (own logic) | 634.5 | 562.8 | 424.8 |
+| `l2bank` | 1,073.5 | 1,249.7 | 653.2 |
+| `l2sp` | 1,398.8 | 1,180.7 | 970.4 |
+| `walloc` | 927.8 | 1,351.1 | 887.3 |
+| `walkers` | 1,112.6 | 865.8 | 575.6 |
+| `csr` | 699.2 | 482.3 | 110.8 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
-7,940 unit inputs, and the longest takes 2,289.1 ps, which leaves 835.9 ps for the
+8,563 unit inputs, and the longest takes 2,209.4 ps, which leaves 915.6 ps for the
 wires and the clock skew between the units that it does not count. The table gives the
 longest chain from a register of each unit, with its port path times in ps.
 
 | From (register to output) | Through (input to output) | To (input to register) | Chain |
 |---|---|---|---|
-| `l2bank` `fill_ready` 733.8 | `l2tlb` to `fill_valid` 459.3, `l2bank` to `s_req_ready` 147.0, `arb` to `s_l2req_ready` 754.1 | `l1tlb` `m_l2req_ready` 194.9 | 2,289.1 |
-| `sdn` `mop_valid` 451.0 | `l2bank` to `fill_ready` 147.1, `l2tlb` to `fill_valid` 458.7, `l2bank` to `s_req_ready` 147.0, `arb` to `s_l2req_ready` 754.1 | `l1tlb` `m_l2req_ready` 194.9 | 2,152.8 |
-| `walkers` `m_wres_valid` 607.8 | `l2tlb` to `fill_valid` 343.9, `l2bank` to `s_req_ready` 147.0, `arb` to `s_l2req_ready` 754.1 | `l1tlb` `m_l2req_ready` 194.9 | 2,047.7 |
-| `l1tlb` `m_l2req` 361.7 | none | `arb` `s_l2req` 1,637.5 | 1,999.2 |
-| `idx` `lane_set` 1,839.6 | none | `l1tlb` `s_req_set` 67.4 | 1,907.0 |
-| `walloc` `grant_entry` 1,647.8 | none | `l2bank` `walk_grant_entry` 175.2 | 1,823.0 |
-| `arb` `m_bank_req` 279.3 | `l2bank` to `sp_cmp_vmid` 96.1 | `l2sp` `cmp_vmid` 1,337.0 | 1,712.4 |
-| `l2tlb` `wr_domain` 359.0 | none | `l2sp` `wr_domain` 1,343.6 | 1,702.6 |
-| `l2sp` `wr_full` 1,177.7 | `l2tlb` to `stat_drop_domain` 203.8 | `csr` `stat_drop_domain` 31.7 | 1,413.2 |
-| `csr` `quota` 299.9 | none | `l1tlb` `quota` 916.8 | 1,216.7 |
+| `l2bank` `fill_ready` 730.6 | `l2tlb` to `fill_valid` 373.9, `l2bank` to `s_req_ready` 162.6, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 2,209.4 |
+| `sdn` `mop_valid` 439.1 | `l2bank` to `fill_ready` 135.6, `l2tlb` to `fill_valid` 373.8, `l2bank` to `s_req_ready` 162.6, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 2,053.4 |
+| `walkers` `m_wres_valid` 625.6 | `l2tlb` to `fill_valid` 252.9, `l2bank` to `s_req_ready` 162.6, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 1,983.4 |
+| `idx` `lane_bank` 1,878.4 | none | `l1tlb` `s_req_bank` 37.9 | 1,916.3 |
+| `walloc` `m_walk_req` 1,348.1 | none | `walkers` `s_walk_req` 549.0 | 1,897.1 |
+| `l1tlb` `m_rsp_release` 781.4 | `arb` to `s_l1rsp_ready` 394.2 | `l1tlb` `m_rsp_ready` 696.7 | 1,872.3 |
+| `arb` `m_bank_req` 330.2 | `l2bank` to `sp_cmp_asid` 97.5 | `l2sp` `cmp_asid` 1,265.1 | 1,692.8 |
+| `l2tlb` `wr_entry` 258.3 | none | `l2sp` `wr_entry` 1,398.8 | 1,657.1 |
+| `l2sp` `wr_full` 1,131.7 | `l2tlb` to `stat_drop_domain` 208.7 | `csr` `stat_drop_domain` 27.4 | 1,367.8 |
+| `csr` `ct_deadline` 306.6 | none | `l1tlb` `ct_deadline` 957.9 | 1,264.5 |
 
-The granted entry of the walker allocator is among the latest outputs of any unit,
-but it drives only the walk grant inputs of the banks, which reach a register in
-175.2 ps. Each L2 bank holds its 32 x 508-bit set array in twelve 32 x 46 macros, as
-in release 1.0, because the NAPOT flag is a flop beside the array and hardware A/D
-update changes no stored field.
+Each L2 bank holds its 32 x 552-bit set array (four ways of 138 bits) in twelve
+32 x 46 macros with no bit unused, as the 508-bit word of release 1.2 did.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
-index unit at the slow corner (+295.1 ps) and the smallest hold slack that of the
-L2's own logic at the slow corner (+15.7 ps). The equivalence checker proved every
+index unit at the slow corner (+324.9 ps) and the smallest hold slack that of the
+shootdown unit at the slow corner (+18.1 ps). The equivalence checker proved every
 routed netlist in mode replace with registers free (not paired one to one), the RTL's
 unknown values not taken as don't-cares, and the L2's banks, superpage array and
 walker allocator compared at their pins. `make pnr` then runs `make gate` on the whole
-layout point's synthesized netlist, and both of its checks passed. With 3 units at
-once on 1 core each, `make pnr` took 32 minutes on this 8-core machine, which test,
-mutation and proof runs shared. Every row and chain above is from one `make pnr` run
-of the release 1.2 RTL, which laid out all ten units (no layout of the release 1.3 RTL has been run, see `dv/known_issues.txt`), and `make gate` ran on the
-netlist of that RTL.
+layout point's synthesized netlist, and both of its checks passed. Every row and chain
+above is from one `make pnr` run of the release 1.3 RTL, with 3 units at once on 1 core
+each, which took 6.4 minutes on this 8-core machine because it reused the unit
+syntheses of an earlier run of the same RTL (8.0 minutes for the syntheses and nine of
+the layouts). In that earlier run the walker allocator's 6,549 pins did not fit the
+edge of its die with a pin on every second track, so its pins are now placed on every
+track (`syn/config.mk`). Cells and area grew in every unit but the walker allocator,
+with the 47-bit page numbers and the wider entries and contexts, and several slacks and
+port path times are smaller than in release 1.2, which `dv/known_issues.txt` lists.
 
 ## Layout of the repository
 
