@@ -61,6 +61,8 @@ module gcr_l1tlb_chk #(
   input logic                                m_rsp_blocked,
   input logic                                flush_fence_valid,
   input logic [`GCR_FENCE_W-1:0]             flush_fence,
+  input logic                                flush_domain_valid,
+  input logic [NDOMAINS-1:0]                 flush_domains,
   input logic                                fence_drain,
   input logic                                fence_hold,
   input logic                                fault_valid,
@@ -619,6 +621,31 @@ module gcr_l1tlb_chk #(
   detached_not_filled: assert property (@(posedge clk) disable iff (rst)
     fill_valid |-> !detached[s_l2rsp_mshr] && !s_l2rsp[`GCR_L2RSP_DETACH]);
 
+  // A response that answers a request that is not detached, with a translation that does
+  // not fault, is filled unless its domain has a zero quota, is flushed in that cycle, or
+  // holds no entry and finds no free one under its quota.
+  logic rsp_taken;
+  logic fill_room;
+  logic fill_domain_flushed;
+  logic fill_expected;
+
+  always_comb begin
+    fill_domain_flushed = 1'b0;
+    for (int d = 0; d < NDOMAINS; d++) begin
+      if (fill_domain == d[TAG_W-1:0] && flush_domains[d]) fill_domain_flushed = 1'b1;
+    end
+  end
+
+  assign rsp_taken = s_l2rsp_valid && !s_l2rsp[`GCR_L2RSP_RETRY] && !mshr_resend[s_l2rsp_mshr];
+  assign fill_room = fill_domain_count != '0
+                   || (!(&entry_valid) && fill_domain_count < fill_domain_quota);
+  assign fill_expected = rsp_taken && !detached[s_l2rsp_mshr] && !s_l2rsp[`GCR_L2RSP_DETACH]
+                       && !rsp_word[`GCR_XRSP_FAULT] && fill_domain_quota != '0
+                       && !(flush_domain_valid && fill_domain_flushed) && fill_room;
+
+  fill_written: assert property (@(posedge clk) disable iff (rst)
+    fill_expected |-> fill_target != '0);
+
   for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_detach
     // only the detach, forced and private bits are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -702,6 +729,8 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .m_rsp_blocked    (m_rsp_blocked),
   .flush_fence_valid(flush_fence_valid),
   .flush_fence      (flush_fence),
+  .flush_domain_valid(flush_domain_valid),
+  .flush_domains    (flush_domains),
   .fence_drain      (fence_drain),
   .fence_hold       (fence_hold),
   .fault_valid      (fault_valid),
