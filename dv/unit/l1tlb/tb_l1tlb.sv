@@ -4137,6 +4137,29 @@ module tb_l1tlb #(
       napot_expect(c, in_range_of(base), 1, 0, "256 TiB entry cleared by a 4 KiB fill");
     end
     world_private.delete();
+
+    // A domain that holds no entry is not cached in an l1 full of another domain's entries,
+    // and is cached once a lowered quota has flushed the other domain.
+    flush_all();
+    c = context_of(`GCR_KIND_S, 4'(1 % NDOMAINS), 1, 0);
+    c.s1mode = `GCR_MODE_SV57;
+    base = {3'b000, 8'h43, 36'(rnd64())};
+    fill_pages(context_of(`GCR_KIND_S, 0, 1, 0), 47'h6000, L1_ENTRIES);
+    napot_fill(c, base, `GCR_SIZE_256T, `GCR_SIZE_256T, x);
+    napot_fill(c, base, `GCR_SIZE_256T, `GCR_SIZE_256T, x);
+    napot_expect(context_of(`GCR_KIND_S, 0, 1, 0), 47'h6000, L1_ENTRIES, L1_ENTRIES,
+                 "full l1 of another domain after two 256 TiB fills");
+    @(negedge clk);
+    quota_value[0] = 7'(L1_ENTRIES / 2);
+    sched_flush_cycle = cycle + 1;
+    sched_flush = '0;
+    sched_flush[0] = 1'b1;
+    wait_cycles(2);
+    napot_fill(c, base, `GCR_SIZE_256T, `GCR_SIZE_256T, x);
+    for (int k = 0; k < 4; k++) begin
+      probe_256t(c, in_range_of(base), x, 1, "256 TiB entry after the other domain's quota was lowered");
+    end
+    set_quota_all(L1_ENTRIES);
   endtask
 
   // The whole gpa of a guest-page fault: from the walk's page number and the request offset,
