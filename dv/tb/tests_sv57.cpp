@@ -266,7 +266,14 @@ GCR_TEST(sv57_single, "Sv57 single stage: loads, stores and fetches on 4K to 256
   h.drain(400000);
   if (wide == 0) h.fail("stimulus: no translated VA had bits 56:47 beyond the Sv48 range");
 
-  // one core alone, one request at a time, so the second load of a 256 TiB page hits its L1 entry
+  // one core alone, one request at a time, so the second load of a 256 TiB page hits its L1 entry.
+  // the reset quotas let the first domain take every entry of core 0's data TLB, and a domain that
+  // holds none is not cached, so both domains get half of each L1 first
+  Registers r(h);
+  for (uint32_t domain = 0; domain < 2; domain++) {
+    r.set_l1_quota(domain % Point::ndomains, (uint32_t)std::max(1, Point::l1_entries / 2));
+  }
+  h.run(32);
   for (const auto& page : largest) {
     for (int k = 0; k < 2; k++) {
       uint64_t address = page.second.first + ((h.random() & (span(4) - 1)) & ~7ull);
