@@ -746,7 +746,11 @@ L1 quota
   d has none it is not cached. Replacement state for d changes only with d's
   own accesses. A quota of zero means the domain never fills, even while it
   still holds entries. Writing a lower quota flushes that domain's entries
-  from every L1 TLB in one cycle.
+  from every L1 TLB in one cycle. A quota bounds a domain's entries but
+  reserves none. Under the reset quotas one domain can hold every entry of
+  an L1 TLB, and another domain that holds none there is then not cached in
+  it. Quotas that add up to at most ``L1_ENTRIES`` give every domain its own
+  share.
 L2 way mask
   Each domain has a way mask of ``L2_WAYS`` bits (reset value all ones). A fill
   may use a way in its domain's mask that is invalid or holds an entry of the
