@@ -139,9 +139,10 @@ MAX_TESTS     += svadu_modes svadu_zero svadu_coalesce svadu_retry svadu_fence_w
 HARNESS_ARGS_max_svadu_coalesce ?= +rounds=4
 HARNESS_ARGS_max_svadu_fence_write ?= +fences=8
 
-# sv57 and sv57x4: every mode pair and leaf size, whole guest-page fault GPAs, constant time and targets
-HARNESS_TESTS += sv57_single sv57_two_stage sv57_svadu gpa_wide ct_spread_modes sv57_perf
-MAX_TESTS     += sv57_single sv57_two_stage sv57_svadu gpa_wide
+# sv57 and sv57x4: every mode pair and leaf size, whole guest-page fault GPAs, VS tables under
+# 256 TiB and 512 GiB G leaves, constant time and targets
+HARNESS_TESTS += sv57_single sv57_two_stage sv57_svadu gpa_wide sv57_g_tables ct_spread_modes sv57_perf
+MAX_TESTS     += sv57_single sv57_two_stage sv57_svadu gpa_wide sv57_g_tables
 HARNESS_ARGS_max_sv57_two_stage ?= +requests=1
 HARNESS_ARGS_max_sv57_single ?= +requests=2
 

@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <utility>
 #include <vector>
@@ -974,4 +976,360 @@ GCR_TEST(gpa_wide, "guest-page faults with GPA bits 58:50 set under Sv57x4 (kind
   r.settle();
   for (int d = 0; d < Point::ndomains; d++) r.expect(reg_count(d, kCountWalkFault), "WFAULT");
   check.finish("gpa_wide");
+}
+
+// sv57_g_tables
+
+namespace {
+
+// a G leaf over guest memory that holds VS table pages
+struct TableRegion {
+  uint64_t gpa = 0;
+  int level = 0;
+  uint64_t host = 0;
+  uint64_t flags = 0;
+  uint64_t slot = 0;  // host address of the G leaf
+  std::set<uint64_t> pages;
+  bool walked = false;
+  bool faulted = false;
+};
+
+struct TableSpace {
+  Context context;
+  std::string name;
+  int pair = 0;
+  int role = 0;
+  std::vector<TableRegion> regions;
+  std::vector<int> region_of_level;
+  std::map<uint64_t, int> region_of_page;            // guest table ppn -> region
+  std::set<uint64_t> read_pages;                     // table pages a translation must read
+  std::vector<std::pair<uint64_t, uint64_t>> taken;  // guest ranges in use
+};
+
+// a VS leaf over a G leaf: the VA of the G leaf's first byte, its GPA and host page
+struct GuestPage {
+  uint64_t va = 0;
+  uint64_t gpa = 0;
+  uint64_t host = 0;
+  int vs_level = 0;
+  int g_level = 0;
+  uint64_t g_flags = 0;
+  uint64_t reach = 0;
+  std::string name;
+};
+
+enum TableRole { kOneLeaf, kLeafPerLevel, kNoA, kNoU, kXOnly, kWxNoR, kRoles };
+
+const char* const kRoleNames[] = {"one leaf over every table", "a leaf per VS level", "A=0 leaf",
+                                  "U=0 leaf", "X-only leaf", "W and X without R leaf"};
+
+bool leaf_usable(uint64_t flags) {
+  bool reserved = (flags & kPteW) && !(flags & kPteR);
+  return (flags & kPteV) && !reserved && (flags & kPteU) && (flags & kPteA);
+}
+
+// a G leaf may serve the implicit read of a VS PTE
+bool implicit_allowed(uint64_t flags, bool gmxr) {
+  return leaf_usable(flags) && ((flags & kPteR) || ((flags & kPteX) && gmxr));
+}
+
+bool final_allowed(uint64_t flags, int access, bool gmxr) {
+  if (!leaf_usable(flags)) return false;
+  switch (access) {
+    case kFetch:
+    case kHlvx: return flags & kPteX;
+    case kLoad: return (flags & kPteR) || ((flags & kPteX) && gmxr);
+    default: return (flags & kPteW) && (flags & kPteD);
+  }
+}
+
+// a VS PTE holds a 44-bit PPN, so tables and data stay below 2^56
+int guest_bits(const TableSpace& space) { return std::min(gpa_bits(space.context.gmode), 56); }
+
+uint64_t take_guest(Harness& h, TableSpace& space, int level) {
+  uint64_t bytes = span(level);
+  for (int tries = 0; tries < 100000; tries++) {
+    uint64_t first = (h.random() & low_bits(guest_bits(space))) & ~(bytes - 1);
+    uint64_t last = first + bytes - 1;
+    bool clash = false;
+    for (const auto& range : space.taken) clash = clash || (first <= range.second && range.first <= last);
+    if (clash) continue;
+    space.taken.push_back({first, last});
+    return first;
+  }
+  h.fail("%s: no free guest range at level %d", space.name.c_str(), level);
+  return 0;
+}
+
+uint64_t host_page(Harness& h, World& world, int level) {
+  uint64_t ppn = world.fresh_ppn(level);
+  if (ppn + (span(level) >> 12) > (1ull << 44)) h.fail("stimulus: host page %s past 56 bits", hex(ppn).c_str());
+  return ppn;
+}
+
+int add_region(Harness& h, World& world, TableSpace& space, int level, uint64_t flags) {
+  TableRegion region;
+  region.level = level;
+  region.gpa = take_guest(h, space, level);
+  region.host = host_page(h, world, level);
+  region.flags = flags;
+  region.slot = h.tables.map_exact(space.context.g, region.gpa, level, region.host, flags);
+  space.regions.push_back(region);
+  return (int)space.regions.size() - 1;
+}
+
+// a fresh page for the PTEs of a VS level, inside the G leaf of that level
+uint64_t table_page(Harness& h, TableSpace& space, int level) {
+  int index = space.region_of_level[level];
+  TableRegion& region = space.regions[index];
+  uint64_t pages = span(region.level) >> 12;
+  uint64_t page = h.random() % pages;
+  while (region.pages.count(page)) page = h.random() % pages;
+  region.pages.insert(page);
+  h.memory.claim_table_page(region.host + page);
+  uint64_t gppn = (region.gpa >> 12) + page;
+  space.region_of_page[gppn] = index;
+  return gppn;
+}
+
+uint64_t table_host(const TableSpace& space, uint64_t gpa) {
+  const TableRegion& region = space.regions[space.region_of_page.at(gpa >> 12)];
+  return (region.host << 12) + (gpa - region.gpa);
+}
+
+// guest address of the VS PTE at `level` for `va`, making the tables above it
+uint64_t vs_slot(Harness& h, TableSpace& space, uint64_t va, int level) {
+  const Space& vs = space.context.s1;
+  uint64_t table = vs.root;
+  for (int current = vs.levels() - 1;; current--) {
+    uint64_t slot = (table << 12) + TableBuilder::index(vs, va, current) * 8;
+    if (current == level) return slot;
+    uint64_t host = table_host(space, slot);
+    uint64_t pte = h.memory.read(host);
+    if (!(pte & kPteV)) {
+      pte = make_pte(table_page(h, space, current - 1), kPteV);
+      h.memory.write(host, pte);
+    } else if (pte & (kPteR | kPteX)) {
+      h.fail("%s: a VS leaf at level %d blocks %s", space.name.c_str(), current, hex(va).c_str());
+      return slot;
+    }
+    table = pte_ppn(pte);
+  }
+}
+
+void vs_map(Harness& h, TableSpace& space, uint64_t va, int level, uint64_t gppn) {
+  h.memory.write(table_host(space, vs_slot(h, space, va, level)), make_pte(gppn, kGood | kRwx | kPteU));
+}
+
+std::string page_name(const GuestPage& page, const char* where) {
+  return "vs level " + std::to_string(page.vs_level) + " over g level " + std::to_string(page.g_level) + where;
+}
+
+// a VS leaf over a G leaf of data outside the table regions
+GuestPage data_page(Harness& h, World& world, Addresses& addresses, TableSpace& space, int vs_level,
+                    int g_level) {
+  GuestPage page;
+  page.vs_level = vs_level;
+  page.g_level = g_level;
+  page.g_flags = kGuestLeaf;
+  page.gpa = take_guest(h, space, g_level);
+  page.host = host_page(h, world, g_level);
+  h.tables.map_exact(space.context.g, page.gpa, g_level, page.host, kGuestLeaf);
+  uint64_t base = page.gpa & ~(span(vs_level) - 1);
+  uint64_t va = addresses.page(space.context, vs_level);
+  vs_map(h, space, va, vs_level, base >> 12);
+  page.va = va + (page.gpa - base);
+  page.reach = span(std::min(vs_level, g_level));
+  page.name = page_name(page, "");
+  return page;
+}
+
+// a VS leaf into a table region, whose G leaf then also maps the final GPA
+GuestPage region_page(Harness& h, Addresses& addresses, TableSpace& space, int index, int vs_level) {
+  const TableRegion& region = space.regions[index];
+  GuestPage page;
+  page.vs_level = vs_level;
+  page.g_level = region.level;
+  page.g_flags = region.flags;
+  page.host = region.host;
+  page.gpa = region.gpa + ((h.random() & low_bits(12 + 9 * region.level)) & ~(span(vs_level) - 1));
+  page.va = addresses.page(space.context, vs_level);
+  vs_map(h, space, page.va, vs_level, page.gpa >> 12);
+  page.reach = span(vs_level);
+  page.name = page_name(page, ", the leaf of the tables");
+  return page;
+}
+
+}  // namespace
+
+GCR_TEST(sv57_g_tables, "VS walks whose table pages (root, intermediate, leaf level) are mapped by 256 TiB and 512 GiB G leaves, Sv39, Sv48 and Sv57 over Sv57x4 and Sv48x4, data pages of several sizes, implicit-read permissions with and without gmxr, A=0 and U=0 faults") {
+  start(h);
+  quick_memory(h);
+  h.watchdog = 200000;
+  World world(h);
+  Addresses addresses(h, world);
+  Checker check(h);
+  int per_page = (int)plusarg_number("requests", 3);
+  const int vs_modes[] = {kModeSv39, kModeSv48, kSv57};
+  const int g_modes[] = {kSv57, kModeSv48};
+  const uint64_t good_flags[] = {kGood | kPteR | kPteW | kPteU, kPteV | kPteA | kPteR | kPteU,
+                                 kGood | kPteR | kPteU, kGuestLeaf};
+  const uint64_t bad_flags[] = {kPteV | kPteD | kPteR | kPteW | kPteU, kGood | kPteR | kPteW,
+                                kGood | kPteX | kPteU, kGood | kPteW | kPteX | kPteU};
+  std::deque<TableSpace> spaces;
+  std::vector<std::pair<TableSpace*, std::vector<GuestPage>>> built;
+  uint32_t domain = 0;
+  int pair = 0;
+
+  // address spaces: tables under one or more big G leaves, with data pages of several sizes
+  for (int g_mode : g_modes) {
+    int top = levels_of(g_mode) - 1;
+    for (int vs_mode : vs_modes) {
+      int levels = levels_of(vs_mode);
+      std::string pair_name = std::string(mode_name(vs_mode, false)) + " over " + mode_name(g_mode, true);
+      for (int role = 0; role < kRoles; role++) {
+        spaces.emplace_back();
+        TableSpace& space = spaces.back();
+        space.context = world.guest(domain++ % Point::ndomains, kModeBare, g_mode);
+        space.context.s1mode = vs_mode;
+        space.context.s1.mode = vs_mode;
+        space.context.s1.g_stage = false;
+        space.context.asid = (0x135 * (uint32_t)spaces.size()) & 0xffff;
+        space.name = pair_name + ", " + kRoleNames[role];
+        space.pair = pair;
+        space.role = role;
+        space.region_of_level.assign(levels, 0);
+        int bad_level = (pair + role) % levels;
+        if (role == kOneLeaf) {
+          add_region(h, world, space, top, good_flags[h.random() % 4]);
+        } else if (role == kLeafPerLevel) {
+          for (int level = 0; level < levels; level++) {
+            int leaf = top == 4 && (level + pair) % 2 ? 3 : top;
+            space.region_of_level[level] = add_region(h, world, space, leaf, good_flags[h.random() % 4]);
+          }
+        } else {
+          add_region(h, world, space, top, good_flags[h.random() % 4]);
+          space.region_of_level[bad_level] = add_region(h, world, space, top, bad_flags[role - kNoA]);
+        }
+        space.context.s1.root = table_page(h, space, levels - 1);
+
+        std::vector<std::pair<int, int>> sizes = {{0, 0}, {1, 1}, {levels - 1, top}};
+        if (role <= kLeafPerLevel) {
+          sizes.insert(sizes.end(), {{0, top}, {levels - 1, 0}, {2, 3}});
+        }
+        std::vector<GuestPage> pages;
+        for (const auto& size : sizes) pages.push_back(data_page(h, world, addresses, space, size.first, size.second));
+        if (role <= kLeafPerLevel) {
+          int index = space.region_of_level[h.random() % levels];
+          int vs_level = (int)(h.random() % (std::min(levels - 1, space.regions[index].level) + 1));
+          pages.push_back(region_page(h, addresses, space, index, vs_level));
+        }
+        if (role >= kNoA) {
+          h.note("%s: level %d tables under the G leaf at %s", space.name.c_str(), bad_level,
+                 hex(space.regions[space.region_of_level[bad_level]].slot).c_str());
+        }
+        built.push_back({&space, pages});
+      }
+      pair++;
+    }
+  }
+
+  // requests, each expected result worked out from the tables as built
+  std::map<std::pair<int, int>, int> through_top;  // (pair, VS level) -> translations
+  std::map<int, int> role_faults;
+  int translations = 0, faults = 0, x_only = 0;
+  for (auto& [space_pointer, pages] : built) {
+    TableSpace& space = *space_pointer;
+    int levels = levels_of(space.context.s1mode);
+    int top = levels_of(space.context.gmode) - 1;
+    for (size_t p = 0; p < pages.size(); p++) {
+      const GuestPage& page = pages[p];
+      int count = space.role == kXOnly ? per_page + 1 : per_page;
+      for (int n = 0; n < count; n++) {
+        uint64_t offset = n == 0 ? 0 : (h.random() & (page.reach - 1)) & ~7ull;
+        RequestBits bits;
+        bits.access = (int)((n + p) % 4);
+        bits.priv = kPrivU;
+        bits.gmxr = space.role == kXOnly ? (n & 1) : (h.random() & 1);
+        Request request = make_request(space.context, page.va + offset, bits);
+        std::string what = space.name + ", " + page.name;
+        uint64_t fault_gpa = 0;
+        int fault_level = -1;
+        std::vector<std::pair<int, uint64_t>> read;
+        for (int level = levels - 1; level >= page.vs_level; level--) {
+          uint64_t slot = vs_slot(h, space, request.va, level);
+          int index = space.region_of_page.at(slot >> 12);
+          if (!implicit_allowed(space.regions[index].flags, bits.gmxr)) {
+            space.regions[index].faulted = true;
+            fault_gpa = slot;
+            fault_level = level;
+            break;
+          }
+          read.push_back({index, slot >> 12});
+        }
+        if (fault_level >= 0) {
+          check.faulting(any_core(h), request, kGuestPageFault, fault_gpa, true,
+                         what + ", implicit read at VS level " + std::to_string(fault_level));
+          role_faults[space.role]++;
+          faults++;
+          continue;
+        }
+        uint64_t gpa = page.gpa + offset;
+        if (!final_allowed(page.g_flags, bits.access, bits.gmxr)) {
+          check.faulting(any_core(h), request, kGuestPageFault, gpa, false, what + ", final G leaf denies");
+          faults++;
+          continue;
+        }
+        check.translate(any_core(h), request, leaf_pa(page.host, page.g_level, gpa), what);
+        translations++;
+        for (size_t k = 0; k < read.size(); k++) {
+          TableRegion& region = space.regions[read[k].first];
+          region.walked = true;
+          if (!(region.flags & kPteR)) x_only++;
+          space.read_pages.insert(read[k].second);
+          if (region.level == top) through_top[{space.pair, levels - 1 - (int)k}]++;
+        }
+      }
+    }
+  }
+  h.drain(2000000);
+  check.finish("sv57_g_tables");
+
+  // the walker read every G leaf a case depends on, and the table pages through them
+  for (const TableSpace& space : spaces) {
+    for (const TableRegion& region : space.regions) {
+      if ((region.walked || region.faulted) && h.axi.reads_of(region.slot) == 0) {
+        h.fail("%s: the level %d G leaf at %s was never read", space.name.c_str(), region.level,
+               hex(region.slot).c_str());
+      }
+    }
+    for (uint64_t gppn : space.read_pages) {
+      uint64_t first = table_host(space, gppn << 12);
+      auto it = h.axi.reads_at.lower_bound(first);
+      if (it == h.axi.reads_at.end() || it->first >= first + kPageBytes) {
+        h.fail("%s: no read of the table page at GPA %s (host %s)", space.name.c_str(), hex(gppn << 12).c_str(),
+               hex(first).c_str());
+      }
+    }
+  }
+
+  // stimulus: every VS level under a top-level G leaf in every pair, and every fault role
+  for (int p = 0; p < pair; p++) {
+    int vs_mode = vs_modes[p % 3];
+    for (int level = 0; level < levels_of(vs_mode); level++) {
+      if (through_top[{p, level}] == 0) {
+        h.fail("stimulus: %s over %s: no translation read a VS level %d table through a %s G leaf",
+               mode_name(vs_mode, false), mode_name(g_modes[p / 3], true), level,
+               g_modes[p / 3] == kSv57 ? "256 TiB" : "512 GiB");
+      }
+    }
+  }
+  for (int role = kNoA; role < kRoles; role++) {
+    if (role_faults[role] == 0) h.fail("stimulus: no implicit fault under a %s", kRoleNames[role]);
+  }
+  if (x_only == 0) h.fail("stimulus: no translation read a VS table through an X-only leaf with gmxr");
+  h.note("%zu address spaces, %d translations (%d VS table reads through X-only leaves), %d faults expected "
+         "(implicit: A=0 %d, U=0 %d, X-only %d, W and X %d)",
+         spaces.size(), translations, x_only, faults, role_faults[kNoA], role_faults[kNoU], role_faults[kXOnly],
+         role_faults[kWxNoR]);
 }
