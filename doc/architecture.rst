@@ -950,11 +950,10 @@ Sv57x4 and a request reaches a 256 TiB leaf.
 
 A level-4 G-stage leaf inside a two-stage walk is counted apart from
 ``c_leaf_256t_g``, which counts walks of kind G only: once for the final GPA
-and once for the page of a VS PTE. No test reaches the second
-(``c_leaf_256t_g_table``), because the testbench maps the VS table pages of
-every guest with 4 KiB G-stage leaves, so ``make coverage`` fails on it. It
-needs a guest in sv57_two_stage whose table pages lie under a level-4 Sv57x4
-leaf.
+and once for the page of a VS PTE. The table builder maps the VS table pages of
+every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
+(``c_leaf_256t_g_table``), with guests whose table pages lie under 256 TiB and
+512 GiB G-stage leaves.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -1678,11 +1677,11 @@ leaf.
    * - 256 TiB pages
      - ``c_leaf_256t_g_table`` (gcr_walk)
      - a two-stage walk ends with a translation after reading a VS PTE through a G-stage leaf at level 4
-     - none
+     - ``sv57_g_tables
    * - 256 TiB pages
      - ``c_l1_hit_256t`` (gcr_l1tlb)
      - an L1 lookup hits an entry of 256 TiB
-     - ``sv57_single`` at the minimum point only; listed in ``dv/known_issues.txt``
+     - ``sv57_single`` ``l1_refill`` ``l2_refill``
    * - detach
      - ``c_detach_answer`` (gcr_walk)
      - a detached walk hands its result to the L2
