@@ -700,8 +700,9 @@ G-stage root PPN out of the root PTE address, and no G-stage root of the walker
 testbench had that bit set. The walker testbench now places the second
 guest's G-stage tables at the top of the physical space, so that every bit of
 the root PPN reaches a PTE address. After these two testbench changes, m85 and
-the six register-file rows were run on their own and killed. m03 and m27 stay
-proved equivalent and m41 stays waived, so one waiver is in use.
+the six register-file rows were run on their own and killed. In the last run of
+the CI targets of release 1.3, from a fresh clone, every row was killed but m03
+and m27, proved equivalent, and m41, waived, so one waiver is in use.
 
 .. list-table:: Rows of release 1.3 by unit (deliberate test bugs, never part of the product)
    :header-rows: 1

@@ -95,26 +95,14 @@ corruption or hang.
 `bash .ci/run` installs what the build needs and runs lint, the structural
 check, the mutation run, the tests, the coverage gate and the proofs in one
 `make -k` call, so that they share the cores. The test command is `make test`.
-For release 1.3, the `.ci/run` targets were started from a fresh clone of a commit
-made after the release's RTL and mutant table (`bash .ci/run` with an empty HOME), on
-this 8-core machine while synthesis, layout and other test runs shared it, and the run
-was stopped before its end. By then lint, the structural check and all 13 proofs had
-passed, every unit testbench but the register file's on both seeds, the model
-self-test, the Spike cross-check (7,274 probes, Sv57 included) and 235 of 241
-top-level results (121 at the minimum point, 115 at the default point and 5 at the
-maximum point) had passed, with `fence_r10_all_cores` known, and the mutation run
-had killed, proved or waived every row but m85 and the six register-file rows, which
-did not run because their testbench failed. The failures were all settled afterwards
-and the settled tests rerun alone: `idle_ports` and the register-file testbench
-still expected release 1.2 in `VERSION`, `random_init` required a request to a
-256 TiB page from a run too short to be sure of one, `detach_vsatp` at the default
-point ran out of its own test VAs at 60 rounds and runs 40 there, and the walker testbench gained
-a G-stage root at the top of the physical space, which kills m85. The mixed point,
-most of the maximum point and the coverage gate had not run; on that run's models,
-`detach_satp`, `detach_vsatp`, `detach_hgatp`, `sv57_two_stage`, `ct_spread_modes`,
-`vs_random_modes` and `fence_fresh_fill` were run alone at the mixed point and
-`sv57_two_stage`, `sv57_svadu` and `gpa_wide` at the maximum point, and passed; the coverage figures below are
-those of the release 1.2 run. The release 1.2 run took 3,955 s.
+For release 1.3, `bash .ci/run` was run with an empty HOME on a fresh clone of
+the last commit that changes a test, the RTL, a checker or the Makefile (later commits
+change documents and the known-issues text only), on this 8-core machine, and passed
+in 2,817 s: lint and the structural check at every point, 430 tests passed and 1
+known (`fence_r10_all_cores` at the default point), 13 of 13 proofs, 81 mutant
+results and the coverage gate. The 430 are the model self-test, 20 unit testbench
+runs, the Spike cross-check (Sv57 included), and 124 top-level tests at each of the
+minimum, default and mixed points and 37 at the maximum point.
 
 | Target | What it does |
 |---|---|
@@ -163,19 +151,19 @@ and `make mutants` report those tests as known rather than failed.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | L2 hit latency after the L1 miss, default size | 6 cycles | 6 cycles, NAPOT pages included, with the A/D enables set in the mix, and with Sv57 walks in the mix | `make test` (top/default/perf_l2_latency, napot_perf, svadu_perf, sv57_perf) |
-| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397 (default, release 1.3 and release 1.2 runs), 3.458 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix, 3.426 with Sv57 walks in the mix (release 1.3) | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf, sv57_perf) |
+| L2 lookups per cycle, eight cores, random L2-resident pages | at least 3.2 | 3.397, 3.442 with NAPOT pages in the mix, 3.421 with the A/D enables set in the mix, 3.426 with Sv57 walks in the mix | `make test` (top/default/perf_l2_throughput, napot_perf, svadu_perf, sv57_perf) |
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
-| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
+| ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached and with Sv57 walks in the mix, 69 cycles with the A/D enables set in the mix (svadu_perf) and 68 with an A/D write placed on the bus (svadu_fence_write) | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | Fence that meets an A/D write on the bus, default size (design review A4) | none: done waits for the write's B response, so the 32- and 80-cycle targets apply to fences that meet reading walks only | 503 cycles with B held up to 500 cycles after acceptance, done always after B (listed in `dv/known_issues.txt`) | `make test` (top/default/svadu_fence_write) |
-| Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 96 cycles (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
+| Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 94 cycles in the release 1.3 run (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
-| Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min and mixed; at the default point 23 of the 26 passes were checked (spread 0) in a run stopped before its end | `make test` (top/*/ct_spread_modes) |
+| Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min, default and mixed (194 paced walks at the default point) | `make test` (top/*/ct_spread_modes) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | release 1.2 run: 93.2% lines (565 of 606), 97.6% branches (656 of 672), no exclusions; not yet measured on release 1.3 | `make coverage` |
-| Test-plan cover points hit | every one | release 1.2 run: 169 of 170 (`c_fence_write_issue` not hit); release 1.3 adds 16 points (256 TiB pages and detach) and reaches `c_fence_write_issue` with `svadu_fence_issue`, each seen hit in the default-point coverage data of single test runs but `c_l1_hit_256t` (listed in `dv/known_issues.txt`); no `make coverage` run of release 1.3 has finished | `make coverage` |
-| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 13 of 13 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) added (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
-| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 80 rows: every row killed by its test but m03 and m27, proved equivalent, and m41, waived (m85 and the six register-file rows in runs of their own after the test fixes) | `make mutants` |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 94.1% lines (633 of 673), 97.7% branches (682 of 698), over 125 runs, no exclusions | `make coverage` |
+| Test-plan cover points hit | every one | 208 of 208, including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
+| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 13 of 13 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
+| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 80 rows (81 results with the check of the waiver count): every row killed by its test but m03 and m27, proved equivalent, and m41, waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,342,594 cells, 199,309 registers | `make timing` |
 | Worst slack at the default size, 320 MHz | 0 ps | +147 ps before buffering (bank; the reset input, -67 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +12 ps by the layout estimate | `make timing` |
