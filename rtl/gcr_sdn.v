@@ -12,6 +12,9 @@ module gcr_sdn #(
     input  wire [             NCORES-1:0] s_fence_valid,
     output wire [             NCORES-1:0] s_fence_ready,
     input  wire [           NCORES*2-1:0] s_fence_type,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [           NCORES*2-1:0] s_fence_op,
+    /* verilator lint_on UNUSEDSIGNAL */
     // only the page number bits 58:12 of the address are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  NCORES*`GCR_VA_W-1:0] s_fence_addr,

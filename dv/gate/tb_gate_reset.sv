@@ -65,6 +65,7 @@ module tb_gate_reset;
     .s_fence_valid({NCORES{1'b0}}),
     .s_fence_ready(s_fence_ready),
     .s_fence_type({NCORES*2{1'b0}}),
+    .s_fence_op({NCORES*2{1'b0}}),
     .s_fence_addr({NCORES*`GCR_VA_W{1'b0}}),
     .s_fence_addr_valid({NCORES{1'b0}}),
     .s_fence_asid({NCORES*`GCR_ASID_W{1'b0}}),

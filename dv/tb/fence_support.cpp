@@ -30,9 +30,10 @@ FenceRequest fence_for(const Context& context, uint64_t va, const FenceFilter& f
 
 std::string describe(const FenceRequest& fence) {
   static const char* names[4] = {"sfence.vma", "hfence.vvma", "hfence.gvma", "type3"};
+  static const char* ops[4] = {"", "inval ", "order ", "op3 "};
   char text[200];
-  std::snprintf(text, sizeof(text), "%s addr=%s%llx asid=%s%x vmid=%s%x dom=%u%s",
-                names[fence.type & 3], fence.address_valid ? "" : "-",
+  std::snprintf(text, sizeof(text), "%s%s addr=%s%llx asid=%s%x vmid=%s%x dom=%u%s",
+                ops[fence.op & 3], names[fence.type & 3], fence.address_valid ? "" : "-",
                 (unsigned long long)fence.address, fence.asid_valid ? "" : "-", fence.asid,
                 fence.vmid_valid ? "" : "-", fence.vmid, fence.domain,
                 fence.domain_only ? " only" : "");
@@ -200,6 +201,7 @@ void restart(Harness& h) {
 void ReadyWatch::sample(Harness& h) {
   bool backlog = last_broadcast >= h.now;
   for (; seen < h.fence_log.size(); seen++) {
+    if (h.fence_log[seen].request.op == kOpOrder) continue;
     uint64_t accept = h.fence_log[seen].accept;
     last_broadcast = std::max(accept + 1, last_broadcast + 1);
     backlog = backlog || accept < h.now;
@@ -207,7 +209,8 @@ void ReadyWatch::sample(Harness& h) {
   if (backlog) return;
   for (int c = 0; c < Point::ncores; c++) {
     const FencePort& port = h.fence_ports[c];
-    if (port.presenting && port.outstanding < 0 && !get_bits(h.top->s_fence_ready, c, 1)) {
+    if (port.presenting && port.outstanding < 0 && port.invals.empty() &&
+        !get_bits(h.top->s_fence_ready, c, 1)) {
       if (first_refusal == ~0ull) first_refusal = h.now;
       refusals++;
     }

@@ -140,6 +140,7 @@ int Harness::submit_fence(int core, const FenceRequest& request, uint64_t not_be
 bool Harness::fences_idle() const {
   for (const FencePort& port : fence_ports) {
     if (port.presenting || !port.queue.empty() || port.outstanding >= 0) return false;
+    if (!port.invals.empty()) return false;
   }
   return true;
 }
@@ -239,6 +240,7 @@ void Harness::step() {
     entropy.word_cycle.clear();
     for (FencePort& port : fence_ports) {
       port.outstanding = -1;
+      port.invals.clear();
       port.presenting = false;
       port.done_waiting = false;
     }
@@ -328,6 +330,7 @@ void Harness::drive() {
     const FenceRequest& f = port.current;
     put_bits(top->s_fence_valid, c, 1, port.presenting ? 1 : 0);
     put_bits(top->s_fence_type, c * 2, 2, f.type);
+    put_bits(top->s_fence_op, c * 2, 2, f.op);
     put_bits(top->s_fence_addr, c * kVaW, kVaW, f.address);
     put_bits(top->s_fence_addr_valid, c, 1, f.address_valid);
     put_bits(top->s_fence_asid, c * kAsidW, kAsidW, f.asid);
@@ -559,8 +562,14 @@ void Harness::sample() {
       } else {
         FenceRecord& record = fence_log[port.outstanding];
         if (record.raised == ~0ull) record.raised = now;
+        for (int inval : port.invals) {
+          fence_log[inval].completed_by = port.outstanding;
+          if (fence_log[inval].raised == ~0ull) fence_log[inval].raised = now;
+        }
         if (port.done_ready) {
           record.done = now;
+          for (int inval : port.invals) fence_log[inval].done = now;
+          port.invals.clear();
           port.outstanding = -1;
           port.done_count++;
         } else {
@@ -569,20 +578,26 @@ void Harness::sample() {
       }
     }
     if (port.presenting && ready) {
-      // a core holds at most one fence, so a port with one outstanding never presents
+      // a port with a FENCE or ORDER waiting for done never presents
       FenceRecord record;
       record.request = port.current;
       record.core = c;
       record.id = port.current_id;
       record.accept = now;
       fence_log.push_back(record);
-      port.outstanding = (int)fence_log.size() - 1;
+      int index = (int)fence_log.size() - 1;
+      if (port.current.op == kOpInval) {
+        port.invals.push_back(index);
+        port.inval_count++;
+      } else {
+        port.outstanding = index;
+        port.accepted_count++;
+      }
       if (port.current_id >= 0 && port.current_id < (int)fence_index_.size()) {
-        fence_index_[port.current_id] = port.outstanding;
+        fence_index_[port.current_id] = index;
       }
       port.current_id = -1;
       port.presenting = false;
-      port.accepted_count++;
     }
   }
 }
@@ -1177,6 +1192,7 @@ int Harness::covered(int scope, uint64_t written, uint64_t respond, const ReadVa
   uint64_t address = request && write.kind != kKindG ? request->va : write.first;
   int effect = kFenceKeeps;
   for (const FenceRecord& fence : fence_log) {
+    if (fence.request.op == kOpOrder) continue;
     if (fence.accept < written || fence.raised == ~0ull || fence.raised >= respond) continue;
     int one = fence_covers(fence, write, napot, address);
     if (one == kFenceRetires) return kFenceRetires;

@@ -209,7 +209,12 @@ struct ApbPort {
   bool pslverr = false;
 };
 
+// fence port operation: an INVAL gets no done of its own and is complete for
+// the model at the done of its core's next FENCE or ORDER; code 3 acts as FENCE
+enum FenceOp { kOpFence = 0, kOpInval = 1, kOpOrder = 2, kOpReserved = 3 };
+
 struct FenceRequest {
+  int op = kOpFence;
   int type = 0;
   uint64_t address = 0;
   bool address_valid = false;
@@ -226,8 +231,11 @@ struct FenceRecord {
   int core = 0;
   int id = -1;
   uint64_t accept = 0;
-  uint64_t raised = ~0ull;  // first cycle of done valid
+  // first cycle of done valid, and the cycle done was taken; for an INVAL,
+  // those of the FENCE or ORDER of its core that completes it
+  uint64_t raised = ~0ull;
   uint64_t done = ~0ull;
+  int completed_by = -1;  // INVAL: fence log index of that FENCE or ORDER
 };
 
 struct PlannedFence {
@@ -241,14 +249,17 @@ struct FencePort {
   FenceRequest current;
   int current_id = -1;
   bool done_ready = true;
-  int outstanding = -1;  // fence log index
+  int outstanding = -1;  // fence log index of the FENCE or ORDER waiting for done
+  // INVALs accepted since the last FENCE or ORDER, which its done completes
+  std::vector<int> invals;
   // driver: next fences, presented one at a time after the previous done
   std::deque<PlannedFence> queue;
   Readiness done_readiness = Readiness::Always;
   double done_probability = 0.5;
   bool done_waiting = false;  // done valid seen and not yet taken
-  uint64_t accepted_count = 0;
+  uint64_t accepted_count = 0;  // FENCE and ORDER (and code 3), each with a done
   uint64_t done_count = 0;
+  uint64_t inval_count = 0;
 };
 
 // which translations a table write can change, for the old-or-new rule

@@ -93,6 +93,12 @@
 `define GCR_FENCE_VVMA   2'd1
 `define GCR_FENCE_GVMA   2'd2
 
+// fence operation, and the fence slots that each core has
+`define GCR_FOP_FENCE    2'd0
+`define GCR_FOP_INVAL    2'd1
+`define GCR_FOP_ORDER    2'd2
+`define GCR_FENCE_SLOTS  2
+
 // exception codes
 `define GCR_CAUSE_FETCH_AF  5'd1
 `define GCR_CAUSE_LOAD_AF   5'd5

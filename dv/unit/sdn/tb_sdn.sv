@@ -45,6 +45,7 @@ module sdn_env #(
   logic [           NCORES-1:0] s_fence_valid;
   logic [           NCORES-1:0] s_fence_ready;
   logic [         NCORES*2-1:0] s_fence_type;
+  logic [         NCORES*2-1:0] s_fence_op;
   logic [      NCORES*VA_W-1:0] s_fence_addr;
   logic [           NCORES-1:0] s_fence_addr_valid;
   logic [    NCORES*ASID_W-1:0] s_fence_asid;
@@ -97,6 +98,7 @@ module sdn_env #(
       .s_fence_valid      (s_fence_valid),
       .s_fence_ready      (s_fence_ready),
       .s_fence_type       (s_fence_type),
+      .s_fence_op         (s_fence_op),
       .s_fence_addr       (s_fence_addr),
       .s_fence_addr_valid (s_fence_addr_valid),
       .s_fence_asid       (s_fence_asid),
@@ -599,6 +601,7 @@ module sdn_env #(
     done = 1'b0;
     quiesce = 1'b0;
     s_fence_type = '0;
+    s_fence_op = '0;
     s_fence_addr = '0;
     s_fence_addr_valid = '0;
     s_fence_asid = '0;
