@@ -209,11 +209,15 @@ Fence
    * - ``s_fence_valid``, ``s_fence_ready``
      - 1, 1
      - in, out
-     - fence request handshake; one fence outstanding per core
+     - fence request handshake; two slots per core (see Fences)
+   * - ``s_fence_op``
+     - 2
+     - in
+     - 0 FENCE, 1 INVAL, 2 ORDER (3 is reserved and acts as FENCE); an ORDER ignores the type, address and filters below
    * - ``s_fence_type``
      - 2
      - in
-     - 0 SFENCE.VMA, 1 HFENCE.VVMA, 2 HFENCE.GVMA (3 is reserved and treated as 2)
+     - 0 SFENCE.VMA or SINVAL.VMA, 1 HFENCE.VVMA or HINVAL.VVMA, 2 HFENCE.GVMA or HINVAL.GVMA (3 is reserved and treated as 2)
    * - ``s_fence_addr``, ``s_fence_addr_valid``
      - 64, 1
      - in
@@ -237,7 +241,7 @@ Fence
    * - ``s_fence_done_valid``, ``s_fence_done_ready``
      - 1, 1
      - out, in
-     - completion handshake of the core's outstanding fence
+     - completion handshake of the core's FENCE or ORDER; an INVAL has none
 
 AXI4 master
 ~~~~~~~~~~~
@@ -349,7 +353,7 @@ different L1 TLBs, but it never depends on ``s_xlat_valid``.
 
 While ``rst`` is high every ready and valid output of the block is low
 (``s_apb_pready`` included), and no transfer is accepted. Reset clears every
-L1 and L2 entry, MSHR, miss table, walker, walk cache, fence and key. The
+L1 and L2 entry, MSHR, miss table, walker, walk cache, fence slot and key. The
 contents of the L2 set RAM are not reset, so the first cycle after reset must
 work from arbitrary RAM contents. Outstanding AXI reads and writes are abandoned,
 so the AXI slave must be reset together with the block.
@@ -772,32 +776,117 @@ No fill of any structure ever evicts another domain's entry.
 Fences
 ------
 
-A core sends at most one fence at a time and receives ``done`` for it. Fences
-from different cores are applied in the order they are accepted (cores in
-increasing index order within one cycle). When ``done`` is raised, every
-translation that a core receives afterwards reflects the page tables as they
-were when the fence was accepted or later: no translation returned after
-``done`` uses a PTE matching the fence that was read before the fence was
-accepted. Nor is anything filled into an L1, the set array, the superpage
-array or a walk cache after ``done`` that was walked for a request whose
-context the fence matches (see Latency and progress) and that was accepted
-in an earlier cycle than the fence.
+A core sends fence operations on its fence port, and ``s_fence_op`` selects
+the operation.
 
-``s_fence_ready`` of a core is high while that core has no fence outstanding,
-no progress hold is in effect (see Latency and progress), and no fence or
-domain flush accepted in an earlier cycle still waits for its broadcast. A
-fence is outstanding from its acceptance until its ``done`` is taken, so the
-core's next fence can be accepted in the cycle after that. ``done`` stays
-valid until it is taken. Fence type 3 is treated as HFENCE.GVMA, HFENCE.GVMA
-ignores the ASID filter and SFENCE.VMA ignores the VMID filter.
+.. list-table::
+   :header-rows: 1
 
-Each fence is broadcast once to every TLB structure, one fence per cycle, in
-the order of application. The first fence accepted in cycle A is broadcast in
-cycle A+1 and the k-th fence accepted in A in cycle A+k. The rules under
-Latency and progress are written for a fence broadcast in A+1. A fence
-broadcast later obeys them with the cycle before its broadcast in place of A,
-which can only widen what it removes. Fences never wait for each other's
-completion.
+   * - Code
+     - Operation
+     - Instructions
+     - Takes a slot
+     - ``done``
+   * - 0
+     - FENCE
+     - SFENCE.VMA, HFENCE.VVMA, HFENCE.GVMA
+     - yes
+     - once the FENCE and every operation that its core sent before it are complete
+   * - 1
+     - INVAL
+     - SINVAL.VMA, HINVAL.VVMA, HINVAL.GVMA
+     - yes
+     - none; the slot is freed when the INVAL is complete
+   * - 2
+     - ORDER
+     - SFENCE.INVAL.IR
+     - no
+     - once every INVAL that its core sent before it is complete
+   * - 3
+     - reserved, acts as FENCE
+     - 
+     - yes
+     - as FENCE
+
+A FENCE is the fence of release 1.3, with the same semantics, timing and
+targets. An INVAL carries the type, address and filters of a FENCE and removes
+exactly what a FENCE of that type and filters removes, but its core does not
+wait for it. An ORDER ignores the type, address and filters. SFENCE.W.INVAL
+does not reach the block, because the core orders its own stores before the
+INVALs that it sends. In this document an operation is a FENCE or an INVAL.
+The tables under Matching name the FENCE instructions, and an INVAL of the
+same type is applied in the same way.
+
+Acceptance
+~~~~~~~~~~
+
+Each core has two fence slots. A FENCE or an INVAL takes a free slot when it
+is accepted. ``s_fence_ready`` of a core is high while all of the following
+hold:
+
+* the core has a free slot;
+* no FENCE or ORDER of the core is outstanding;
+* no progress hold is in effect (see Latency and progress);
+* no operation or domain flush accepted in an earlier cycle still waits for
+  its broadcast.
+
+Ready does not depend on the operation offered, so an ORDER, which takes no
+slot, is also accepted only while a slot is free. A FENCE or an ORDER is
+outstanding from its acceptance until its ``done`` is taken, so the core's
+next operation can be accepted in the cycle after that. ``done`` stays valid
+until it is taken. An INVAL frees its slot when it is complete, and a FENCE
+when its ``done`` is taken. A core therefore has at most two INVALs in flight
+and at most one FENCE or ORDER waiting for ``done``. Type 3 is treated as
+HFENCE.GVMA (or HINVAL.GVMA), the GVMA types ignore the ASID filter and the
+SFENCE.VMA and SINVAL.VMA types ignore the VMID filter.
+
+Order and broadcast
+~~~~~~~~~~~~~~~~~~~
+
+Operations from all cores are applied in the order in which they are
+accepted, cores in increasing index order within one cycle. Each operation is
+broadcast once to every TLB structure, one operation per cycle, in the order
+of application. The first operation accepted in cycle A is broadcast in cycle
+A+1 and the k-th operation accepted in A in cycle A+k. An ORDER is never
+broadcast. The rules under Latency and progress are written for an operation
+broadcast in A+1. An operation broadcast later obeys them with the cycle before
+its broadcast in place of A, which can only widen what it removes.
+
+Everything that a FENCE does in A+1 and after it, an INVAL does in the same way
+in its own slot. An operation's completion does not wait for the slots of
+other cores, except for the A/D write wait under Latency and progress, and the
+``done`` of a FENCE or ORDER waits only for the earlier operations of its own
+core.
+
+Completion and done
+~~~~~~~~~~~~~~~~~~~
+
+An operation is complete when the completion rule under Latency and progress
+holds for it: its probes or its scan pass are finished, the fills that entered
+the bank pipelines before it have been checked against it, no L1 holds a
+matching response undelivered, and no walker that any operation has marked
+has an A/D write outstanding.
+
+The ``done`` of a FENCE is raised in the cycle in which the FENCE and every
+operation that its core sent before it are complete, or at the latest in the
+cycle after. A FENCE without an earlier operation of its core in flight raises
+``done`` in the cycle in which it is complete, as in release 1.3. The
+``done`` of an ORDER accepted in cycle A is raised no earlier than A+1 and no
+later than the later of A+2 and the cycle after the last INVAL that its core
+sent before it is complete.
+
+When the ``done`` of a FENCE or ORDER is raised, the following holds for the
+FENCE itself and for every INVAL that its core sent before it. For such an
+operation accepted in cycle A, every translation that a core receives after
+the ``done`` reflects the page tables as they were in cycle A or later: no
+translation returned after the ``done`` uses a PTE matching the operation that
+was read before the operation was accepted. Nor is anything filled into an
+L1, the set array, the superpage array or a walk cache after the ``done`` that
+was walked for a request whose context the operation matches (see Latency and
+progress) and that was accepted in an earlier cycle than the operation. Between the acceptance of an INVAL and that
+``done``, a translation of a page that the INVAL removes may be the old or the
+new one. For a FENCE with no INVAL before it this is the guarantee of release
+1.3.
 
 Matching
 ~~~~~~~~
@@ -822,8 +911,8 @@ NAPOT PTE covers its own 4 KiB page only. That is enough because every page
 of a NAPOT range has a PTE of its own, which software fences when it changes
 it.
 
-With ``domain_only`` set, only entries of the issuing domain are removed. A
-fence whose ``s_fence_domain`` is at or above ``NDOMAINS`` is accepted and
+With ``domain_only`` set, only entries of the issuing domain are removed. An
+operation whose ``s_fence_domain`` is at or above ``NDOMAINS`` is accepted and
 completes like any other, but with ``domain_only`` set it removes nothing, and
 it adds to no ``FENCE`` counter.
 Entries may be removed beyond these rules (walk caches, and VS entries under
@@ -836,7 +925,7 @@ the same ASID and VMID that was started before satp, vsatp or hgatp was
 changed. Access type, privilege, SUM, MXR and the A/D enables are not
 compared, because each waiter checks its own request against the result.
 
-The L2 set array applies a fence as follows.
+The L2 set array applies an operation as follows.
 
 .. list-table::
    :header-rows: 1
@@ -865,123 +954,165 @@ The L2 set array applies a fence as follows.
 A 64 KiB translation is kept in the set array as the one 4 KiB page that was
 walked, at that page's set, and marked NAPOT. A lookup of that page that hits
 it returns the whole 64 KiB page. Because a marked entry stands for sixteen
-pages whose sets differ, every fence with an address also clears, in its
+pages whose sets differ, every operation with an address also clears, in its
 broadcast cycle, every marked entry of the kind that it probes or clears: kind
 S for SFENCE.VMA, kind VS for HFENCE.VVMA and kind G for HFENCE.GVMA, of the
 issuing domain only when ``domain_only`` is set, whatever their ASID and VMID.
 This removes more than the matching rules require and adds no cycle to the
-fence. Translations of 2 MiB and larger are kept in the superpage array, never
-in the set array. A fill that is checked against a fence's filter is checked
-under its own effective size, 64 KiB included.
+operation. Translations of 2 MiB and larger are kept in the superpage array,
+never in the set array. A fill that is checked against an operation's filter
+is checked under its own effective size, 64 KiB included.
 
-An address fence probes one set in each domain whose key is valid when its
+An address operation probes one set in each domain whose key is valid when its
 probes are placed, or in the issuing domain only. A domain without a valid key
 holds no L2 entry. Probes are placed at one domain per cycle, and the address
-fences of several cores place theirs one fence after another in broadcast
-order. A scan reads one set per cycle in every bank. A fence that needs a scan
-joins it in its broadcast cycle and is finished when every bank has read each
-of its sets once after that, so the fences of several cores share one pass.
-One-cycle clears act in the broadcast cycle. The superpage array removes the
-entries that the fence matches in the broadcast cycle, whatever the fence
-type.
+operations of one or several cores place theirs one operation after another in
+broadcast order. A scan reads one set per cycle in every bank. An operation
+that needs a scan joins it in its broadcast cycle and is finished when every
+bank has read each of its sets once after that, so the operations of one or
+several cores share one pass. One-cycle clears act in the broadcast cycle. The
+superpage array removes the entries that the operation matches in the
+broadcast cycle, whatever its type.
 
 Domain flushes (a way-mask write, a lowered quota, a rekey) are broadcast in
-the same order as fences, never in the same cycle as one. Each removes every
-entry of its domains from the L1s, the L2 set array, the superpage array and
-the walk caches in its broadcast cycle and marks no walk stale. A rekey
+the same order as operations, never in the same cycle as one. Each removes
+every entry of its domains from the L1s, the L2 set array, the superpage array
+and the walk caches in its broadcast cycle and marks no walk stale. A rekey
 switches to the new key in the cycle of its flush.
 
 Latency and progress
 ~~~~~~~~~~~~~~~~~~~~
 
-At the default size an address fence completes within 32 cycles and an ASID-
-or VMID-wide fence within 80 cycles of acceptance, with six walks in flight.
-Accepted fences start at once and walks in flight are not waited for. A walk
-whose context (kind, ASID, VMID, domain) matches a fence restarts detached,
-and nothing it read before the fence is filled or returned.
+Accepted operations start at once, and walks in flight are not waited for. A
+walk whose context (kind, ASID, VMID, domain) matches an operation restarts
+detached, and nothing it read before the operation is filled or returned. The
+figures below are for the default size with six walks in flight, of contexts
+that the INVALs of a batch do not match. Each is measured by ``make test`` in
+the test named.
 
-For a fence accepted in cycle A, the following hold. They were settled by the
-model checks described in the model-checking document.
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Figure
+     - Test
+   * - a FENCE alone, with an address
+     - ``done`` within 32 cycles of acceptance
+     - fence_latency
+   * - a FENCE alone, ASID- or VMID-wide
+     - ``done`` within 80 cycles of acceptance
+     - fence_latency
+   * - eight address INVALs of one core, each sent as soon as the port takes it, then an ORDER
+     - the ORDER's ``done`` within 8 x 16 + 16 = 144 cycles of the first INVAL's acceptance
+     - svinval_perf
+   * - eight ASID-wide INVALs of one core, then an ORDER
+     - the ORDER's ``done`` within 4 x 80 = 320 cycles of the first INVAL's acceptance, because two INVALs share each scan pass
+     - svinval_perf
+   * - an ORDER with no INVAL in flight
+     - ``done`` within 2 cycles of acceptance
+     - svinval_perf
+   * - one core keeping both slots full of address INVALs while another core sends an address FENCE
+     - the FENCE's ``done`` within 32 + 2 x 16 = 64 cycles of its acceptance
+     - svinval_v4
+   * - one core keeping both slots full of address INVALs while another core sends an ASID-wide FENCE
+     - the FENCE's ``done`` within 2 x 64 + 16 = 144 cycles of its acceptance
+     - svinval_v4
+
+Walks that an operation matches, and A/D writes in flight, add the time given
+below.
+
+For an operation accepted in cycle A, the following hold. They were settled by
+the model checks described in the model-checking document.
 
 * A PTE read whose data returns in cycle A or earlier counts as read before
-  the fence. Every stale mark acts in cycle A+1 on the state at the start of
-  that cycle.
+  the operation. Every stale mark acts in cycle A+1 on the state at the start
+  of that cycle.
 * MSHRs busy at the start of A+1 whose context matches are marked stale. An
   MSHR allocated in A+1 is not marked. A marked MSHR discards a response that
-  came from an L2 hit or from a walk that began before the fence, and accepts
-  a response from a fill that entered the bank pipeline after A+1. A fill
-  enters the bank pipeline in the cycle in which its walk result is taken
+  came from an L2 hit or from a walk that began before the operation, and
+  accepts a response from a fill that entered the bank pipeline after A+1. A
+  fill enters the bank pipeline in the cycle in which its walk result is taken
   into S1 of its bank, so a fill taken in A+1 or earlier is discarded and one
-  taken in A+2 or later is accepted. A walk that the fence marks cannot hand
-  its result to a bank after A+1, so a fill taken after A+1 comes from a walk
-  that began, or restarted, after the fence. Every waiter of one fill is
-  judged alike, each against the marks of its own MSHR, and an MSHR marked
-  again by a later fence takes the A+1 of that fence. An accepted response
-  answers the request. A discarded response is re-sent, which is a further
-  L2 lookup of the request (counted by ``LOOKUP``), and it counts towards the
-  request hold below.
-* In A+1 the fence also detaches the work that it finds in flight for a
+  taken in A+2 or later is accepted. A walk that the operation marks cannot
+  hand its result to a bank after A+1, so a fill taken after A+1 comes from a
+  walk that began, or restarted, after the operation. Every waiter of one
+  fill is judged alike, each against the marks of its own MSHR, and an MSHR
+  marked again by a later operation takes the A+1 of that operation. An
+  accepted response answers the request. A discarded response is re-sent,
+  which is a further L2 lookup of the request (counted by ``LOOKUP``), and it
+  counts towards the request hold below.
+* In A+1 the operation also detaches the work that it finds in flight for a
   context that it matches (kind, ASID, VMID and domain, as for walks),
-  whatever the address. Detached are every walker that the fence marks,
+  whatever the address. Detached are every walker that the operation marks,
   every queued miss-table entry of that context, every lookup of that context
-  inside a bank pipeline, and every MSHR that the fence marks. Detached work
-  answers its own waiters with a correct translation of the context that each
-  request carried, under the accept and discard rules above. It fills nothing
-  (no L1, set array, superpage array or walk cache), joins no pending walk,
-  and no lookup joins it. A detached walk uses no walk-cache entry and reads
-  every level from its own root, so it reads only the tables of its own
+  inside a bank pipeline, and every MSHR that the operation marks. Detached
+  work answers its own waiters with a correct translation of the context that
+  each request carried, under the accept and discard rules above. It fills
+  nothing (no L1, set array, superpage array or walk cache), joins no pending
+  walk, and no lookup joins it. A detached walk uses no walk-cache entry and
+  reads every level from its own root, so it reads only the tables of its own
   context. A lookup that was detached in the bank pipeline and misses takes a
   detached miss-table entry of its own. A re-send from a detached MSHR is
   detached too: it never hits the L2, walks privately as a forced walk, and
   its response is never filled. An MSHR stays detached until its request has
   been answered.
-* A response held in an L1 (hit slot or return buffer) that matches the fence
-  leaves the core port before ``done``, including a hit taken in A+1. A core
-  that holds its response channel therefore delays ``done``.
-* Walk-cache lookups in A+1 miss, and the fence cancels the pending walk-cache
-  inserts of every matching walker, busy or idle. A restarted walk looks up
-  the walk cache again as a new walk.
-* From A+1, lookups in every bank wait until every probe of the fence is
-  placed, and probes and scan reads take S1 ahead of fills and lookups. A set
-  hit is checked against the entry valid flops as they stand in S3. Every
-  fill that writes the set array or the superpage array between A+1 and
-  ``done`` is checked against the filter of every fence in that window and is
-  not written if one matches. Its response is delivered.
-* ``done`` is raised in the cycle after the last of these: the last probe or
-  scan read of the fence is in S3, where it clears; the cycle A+3, by which
-  every fill that entered S1 up to A+1 has been checked against the fence (the
-  superpage array writes a fill one cycle after that check); and a cycle from
-  A+3 on in which no L1 holds a matching response undelivered (the responses
-  above); and a cycle from A+2 on in which no walker that a fence has marked
-  has an A/D write outstanding.
-  A fence that only clears is therefore done in A+4.
+* A response held in an L1 (hit slot or return buffer) that matches the
+  operation leaves the core port before the operation is complete, including
+  a hit taken in A+1. A core that holds its response channel therefore delays
+  the completion, and with it every ``done`` that waits for the operation.
+* Walk-cache lookups in A+1 miss, and the operation cancels the pending
+  walk-cache inserts of every matching walker, busy or idle. A restarted walk
+  looks up the walk cache again as a new walk.
+* From A+1, lookups in every bank wait until every probe of the operation is
+  placed, and probes and scan reads take S1 ahead of fills and lookups. While
+  the scan of a bank has members, probes and scan reads take that bank's S1
+  in turn whenever both are offered. Otherwise probes go first, so an
+  operation that probes alone is not slowed. A set hit is checked against the
+  entry valid flops as they stand in S3. Every fill that writes the set array
+  or the superpage array between A+1 and the operation's completion is checked
+  against the filter of every operation in that window and is not written if
+  one matches. Its response is delivered.
+* The operation is complete in the cycle after the first cycle from A+3 on in
+  which all of the following hold: its last probe or scan read is in S3, where
+  it clears, or has passed it; every fill that entered S1 up to A+1 has been
+  checked against the operation, which is so from A+3 (the superpage array
+  writes a fill one cycle after that check); in that cycle or an earlier one
+  from A+3 on, no L1 held a matching response undelivered (the responses
+  above); and in that cycle no walker that any operation has marked has an A/D
+  write outstanding. An operation that only clears is therefore complete in
+  A+4, and a FENCE that only clears raises ``done`` in A+4.
 * A marked walk issues no further exclusive read or write. An A/D write that
-  it issued before the mark is not abandoned: ``done`` waits for that write's
-  B response, and the walk restarts after it. The exclusive monitor guards
-  only the PTE being written, so without this wait a write could land after
-  ``done`` of a fence that had removed the mapping of that page-table page
-  (HFENCE.GVMA write-protecting a guest page-table page, or a page-table page
-  unlinked and copied behind SFENCE.VMA). A fence that meets a write in flight
-  therefore completes up to one write latency of the slave later, and the 32-
-  and 80-cycle figures hold for fences that meet only reading walks. An
-  update that is abandoned and retried is neither a restart nor a discard, so
-  no fence waits on it.
+  it issued before the mark is not abandoned: no operation is complete while
+  that write waits for its B response, whichever operation marked the walk
+  and whenever, and the walk restarts after the response. The wait covers
+  every marked walker, not only those that the operation marked itself,
+  because an operation that finds a walker already marked by another
+  operation does not mark it again. The exclusive monitor guards only the PTE
+  being written, so without this wait a write could land after the ``done``
+  of a FENCE or ORDER whose operations had removed the mapping of that
+  page-table page (HFENCE.GVMA write-protecting a guest page-table page, or a
+  page-table page unlinked and copied behind SFENCE.VMA). An operation that
+  meets a write in flight therefore completes up to one write latency of the
+  slave later, and the figures hold for operations that meet only reading
+  walks. An update that is abandoned and retried is neither a restart nor a
+  discard, so no operation waits on it.
 
 A walk is in flight from the cycle after a walker takes it up to the cycle
-before the one in which it hands its result to the L2. A fence broadcast in
-cycle B restarts a walk that is in flight in B and whose context matches,
+before the one in which it hands its result to the L2. An operation broadcast
+in cycle B restarts a walk that is in flight in B and whose context matches,
 unless an earlier restart of that walk is still pending. The restart counts in
 B, whether or not the walk has read memory since it last began. It is pending
 until the walk begins again, which is in B+2, or, when the walk has a PTE read
 outstanding in B, in the second cycle after the data beat of that read. A read
 is outstanding in B when the first cycle in which ``m_axi_arvalid`` is high
 for it is B+1 or earlier and its data beat comes in B or later. From B+1 until
-it begins again the walk issues no read and no walk-cache lookup, and a fence
-broadcast in that time adds no restart. Restarts are counted per walk from the
-cycle a walker takes it.
+it begins again the walk issues no read and no walk-cache lookup, and an
+operation broadcast in that time adds no restart. Restarts are counted per
+walk from the cycle a walker takes it.
 
-Three holds bound the work lost to a stream of fences. While any of them is in
-effect, ``s_fence_ready`` is low for every core.
+Three holds bound the work lost to a stream of operations. While any of them
+is in effect, ``s_fence_ready`` is low for every core, whatever the operation
+offered.
 
 * Walk hold. When the second restart of a walk counts in cycle B, the fence
   ports are closed from B+1 up to and including the cycle in which that walk
@@ -995,40 +1126,66 @@ effect, ``s_fence_ready`` is low for every core.
   another master that keeps writing a PTE cannot keep the fence ports closed.
 * Lookup-starvation hold. A bank counts the consecutive cycles in which a
   lookup or fill waits at its input while a probe or scan read is offered to
-  its S1 or probes of a fence are still to be placed. Every other cycle,
+  its S1 or probes of an operation are still to be placed. Every other cycle,
   including the one in which the lookup or fill enters S1, clears the count.
   With ``S = L2_ENTRIES / (4 * L2_WAYS)`` sets per bank and W the first
   counted cycle, the fence ports are closed from W+2S up to and including the
   cycle in which the lookup or fill enters S1.
 
-No fence is accepted while a hold is in effect, so at most ``NCORES`` fences
-are broadcast after the last cycle before a hold closes the ports. A walk
-therefore takes at most ``NCORES + 3`` attempts, and a request has at most
-``NCORES + 2`` responses discarded between two abandoned updates.
+No operation is accepted while a hold is in effect, and an acceptance still
+waits until every earlier one has been broadcast, so at most ``NCORES``
+operations are broadcast after the last cycle before a hold closes the ports.
+An ORDER is not broadcast and restarts and discards nothing. A walk therefore
+still takes at most ``NCORES + 3`` attempts, and a request has at most
+``NCORES + 2`` responses discarded between two abandoned updates, as in
+release 1.3. The operations already accepted when a hold closes the ports are
+more than in release 1.3: up to ``2 * NCORES``, two for each core. The bounds
+below that count this work (``Tf`` and the terms built on it) are restated for
+two slots per core.
 
 The ports show the cycles in which a walker takes a walk and hands its result
 over only within bounds. For one walk, with no other walk in flight and no
 other hold in effect, the walk hold is therefore checked at the ports as
 follows.
 
-* The ports do not close before the cycle after the later of two fences of
-  the walk's context that are broadcast at least two cycles apart and after
+* The ports do not close before the cycle after the later of two operations
+  of the walk's context that are broadcast at least two cycles apart and after
   the request was accepted.
-* Counting restarts by the rule above only for fences broadcast from the
-  first cycle in which ``m_axi_arvalid`` is high for the walk's first read, the
-  ports are closed no later than the cycle after the second restart so
+* Counting restarts by the rule above only for operations broadcast from the
+  first cycle in which ``m_axi_arvalid`` is high for the walk's first read,
+  the ports are closed no later than the cycle after the second restart so
   counted.
 * Once closed, the ports stay closed at least through the third cycle after
   the data beat of the walk's last read, and are open again by the first
   cycle in which the response of the request is valid at its core port.
 
+A batch of INVALs that matches walks in flight restarts them, and a walk's
+second restart closes the fence ports until that walk hands its result over,
+which also keeps the core's next INVAL and its ORDER out. Each walk in flight
+at the first broadcast of the batch is restarted by the first INVAL that
+matches it and begins again within ``Tr`` cycles (terms below). It can be
+restarted a second time only during the attempt that follows, of ``N``
+reads, and its walk hold then ends after at most one outstanding read,
+one more attempt and the wait of its result at its bank. Every walk hold
+caused by these walks therefore ends within ``2 * (N + 1) * Tr + Tf`` cycles
+of the batch's first broadcast, with ``N`` the largest read count of the
+matched walks' modes, and the ``done`` of the batch's ORDER or FENCE comes at
+most that many cycles later than it would without those walks. This is less
+than ``Tw(N) + Tf``, one walk with every restart it can take and the wait of
+its result. The bound holds
+while no other core sends operations and no request of a context that the
+batch matches is accepted during the batch. With other cores' operations the
+result's wait at its bank is bounded by ``Tb`` instead of ``Tf``, and a walk
+started for a request accepted during the batch can add a walk hold of its
+own. The bound is checked by ``make test`` in svinval_v1.
+
 A lookup waits at a bank from cycle 1 of its request at the earliest, and the
-bank only waits for probes and scan reads of fences that have been broadcast
-and are not yet done. The lookup-starvation hold can therefore close the fence
-ports in cycle X only while a translate request accepted before X-2S is
-unanswered, and only if in each cycle from X-2S to X-1 some fence that probes
-or scans the set array (see the set-array table) has been broadcast and has
-not yet raised ``done``.
+bank only waits for probes and scan reads of operations that have been
+broadcast and are not yet complete. The lookup-starvation hold can therefore
+close the fence ports in cycle X only while a translate request accepted
+before X-2S is unanswered, and only if in each cycle from X-2S to X-1 some
+operation that probes or scans the set array (see the set-array table) has
+been broadcast and is not yet complete.
 
 The response time of a request is bounded by ``T``, or by ``TR`` when the miss
 table answers its L2 requests with a retry. Both are built from the symbols
@@ -1063,9 +1220,12 @@ and 32 are the miss entries of a bank and of the four banks.
    * - ``Tw(N)``
      - ``(NCORES + 3) * N * Tr``
      - one walk with every restart it can take
+   * - ``Tf``
+     - ``4 * S + NCORES * (2 * NDOMAINS + 3) + 16``
+     - one lookup or fill at a bank input behind fence work: 2S counted cycles until the lookup-starvation hold closes the ports, then the probes of the up to ``2 * NCORES`` operations accepted by then (``2 * NCORES * (NDOMAINS + 1)`` cycles of placement), up to ``NCORES`` broadcasts after the last open cycle, and a scan pass whose reads alternate with probes (2S)
    * - ``Tb``
-     - ``(4 * NCORES + NWALKERS) * (3 * S + NCORES * (NDOMAINS + 1) + 16)``
-     - one lookup or fill at a bank input, behind every lookup and fill ahead of it, each of which can wait 2S cycles for the lookup-starvation hold and then for the probes and scans of the fences already accepted
+     - ``(4 * NCORES + NWALKERS) * Tf``
+     - one lookup or fill at a bank input, behind every lookup and fill ahead of it, each of which can wait ``Tf``
    * - ``Tq``
      - ``ceil(32 * NDOMAINS / NWALKERS) * (Tw(Nmax) + Tb + 4)``
      - waiting for a walker, because walkers are given out by round robin over domains, then banks, then miss entries, so at most ``32 * NDOMAINS - 1`` walks start ahead of a queued one
@@ -1085,6 +1245,22 @@ and 32 are the miss entries of a bank and of the four banks.
      - ``(NCORES + 3) * (2 * Tb + Tq + Tw(N) + Tm + 24)``
      - ``T`` with each L2 request also waiting ``Tm`` after a retry
 
+In release 1.3, with one fence per core, the wait behind fence work was
+``3 * S + NCORES * (NDOMAINS + 1) + 16``, and ``Tb`` was ``(4 * NCORES +
+NWALKERS)`` times that. Two slots per core double the operations that can be
+accepted when the ports close, and the alternation of probes and scan reads
+lets a scan pass take up to 2S cycles of S1 while probes are placed. At the
+default size (``NCORES`` 8, ``NDOMAINS`` 16, ``NWALKERS`` 6, ``L2_ENTRIES``
+2048, ``L2_WAYS`` 8, so S = 64), ``Tf`` grows from 344 to 552 cycles and
+``Tb`` from 13,072 to 20,976 cycles. ``Tq``, ``T``, ``Tres``, ``Te``, ``Tm``
+and ``TR`` keep their form and take the new ``Tb``.
+
+A lookup that is taken into a bank's input register enters S1 within ``Tf``
+cycles, unless a fill enters that bank's S1 first, whatever the operations
+that every core keeps in its slots. This is 552 cycles at the default size,
+and ``make test`` checks it in svinval_v5 with every core keeping both slots
+full.
+
 A lookup that finds its bank's miss table full is answered with a retry, and
 its MSHR is recorded at that bank. Whenever an entry of the bank frees while
 MSHRs are recorded, the entry is reserved for one of them in that cycle or the
@@ -1098,8 +1274,8 @@ no MSHR is recorded. The reservation holds until that MSHR's lookup reaches
 the bank again. If the lookup then hits, or joins a pending walk of the same
 page, the reservation passes on as if the entry had freed.
 
-Under any stream of fences, a request whose core takes each response in the
-cycle it is offered is answered within ``TR`` cycles of its acceptance, and
+Under any stream of operations, a request whose core takes each response in
+the cycle it is offered is answered within ``TR`` cycles of its acceptance, and
 within ``T`` when the miss table never answers its L2 requests with a retry.
 A retry cannot happen while ``4 * NCORES`` (the MSHRs of every L1) is at most
 8. Only the MSHRs that hold requests of the same domain can take turns ahead
@@ -1124,12 +1300,15 @@ other master writes the request's PTEs. A request whose PTE another master
 changes between each exclusive read and write is walked again after every
 abandoned update and has no bound, but it holds no walker while it waits, so
 the bounds of other requests (with ``Nmax`` counting the exclusive pairs of the
-updates in flight) and of fences still hold.
+updates in flight) and of operations still hold.
 
-A fence that is outstanding when ``rst`` is asserted is abandoned, and no
-``done`` is raised for it. A fence presented in the first cycle after reset is
-accepted in that cycle. Reset clears every valid flop and key, so it has
-nothing to probe and is done in A+4 unless it needs a scan.
+Reset abandons every operation and ORDER in flight. INVALs in flight are
+dropped with their slots, and no ``done`` is raised for a FENCE or ORDER
+outstanding when ``rst`` is asserted. An operation or ORDER presented in the
+first cycle after reset is accepted in that cycle. Reset clears every valid
+flop and key, so an operation then has nothing to probe and is complete in
+A+4 unless it needs a scan (a FENCE raises ``done`` in A+4), and an ORDER
+raises ``done`` within two cycles, because no INVAL is in flight.
 
 Constant-time mode
 ------------------
@@ -1194,6 +1373,19 @@ least ``(n + 2p) L + Q`` gives a response time that varies by zero cycles
 across A/D states as across walk-cache hit patterns. A pair repeated because
 another master wrote the PTE can overrun, and is counted.
 
+``Q`` covers the wait for a walker and the waits of the request's lookup and
+of its fill at their bank. Fence work enters the budget at the bank: while
+operations of other domains that probe or scan the set array run, the lookup
+and the fill can each wait up to ``Tf`` at the bank's input (see Latency and
+progress), so ``Q`` then includes a fence allowance of ``2 * Tf``. The
+allowance assumes that no other lookup or fill is ahead of them at the bank.
+Each one ahead adds its own wait, up to ``Tb`` in all. With one fence per
+core, as in release 1.3, the allowance was ``2 * (3 * S + NCORES * (NDOMAINS
++ 1) + 16)``, 688 cycles at the default size. With two slots per core it is
+``2 * (4 * S + NCORES * (2 * NDOMAINS + 3) + 16)``, 1,104 cycles at the
+default size. An operation of another domain that matches the request's
+context restarts its walk, and the response then overruns.
+
 The core port is arranged so that a release always finds it free:
 
 * the request channel of the core is not ready in the cycle before a
@@ -1216,13 +1408,13 @@ With ``D`` of 0 or 1 every paced response is an overrun.
 
 A paced request keeps its place among the three misses and undelivered
 responses of its L1 until its response has been taken, so while one waits
-for its release the L1 has at most one further miss outstanding. A fence
-whose context (kind, ASID, VMID, domain, as for requests in flight) matches
-a response still waiting for its release marks it stale: the request is
-re-sent with its original release cycle, and that discard counts towards the
-request hold of the Latency and progress section. A release that has already
-been offered is not marked; it belongs to the responses that leave the core
-port before ``done``.
+for its release the L1 has at most one further miss outstanding. An
+operation (FENCE or INVAL) whose context (kind, ASID, VMID, domain, as for
+requests in flight) matches a response still waiting for its release marks
+it stale: the request is re-sent with its original release cycle, and that
+discard counts towards the request hold of the Latency and progress section.
+A release that has already been offered is not marked; it belongs to the
+responses that leave the core port before the operation is complete.
 
 Registers
 ---------
@@ -1319,13 +1511,13 @@ Map
    * - 0x030
      - ``VERSION``
      - RO
-     - 0x00000103
-     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.3
+     - 0x00000104
+     - [7:0] ``MINOR``, [15:8] ``MAJOR``: release 1.4
    * - 0x034
      - ``FEATURES``
      - RO
-     - 0x00000007
-     - [0] ``SVNAPOT``: Svnapot built, [1] ``SVADU``: hardware A/D update built, [2] ``SV57``: Sv57 and Sv57x4 built
+     - 0x0000000F
+     - [0] ``SVNAPOT``: Svnapot built, [1] ``SVADU``: hardware A/D update built, [2] ``SV57``: Sv57 and Sv57x4 built, [3] ``SVINVAL``: Svinval built
    * - 0x040
      - ``KEY_STATUS``
      - RO
@@ -1379,8 +1571,8 @@ L1 TLB, the L2 set array, the superpage array and both walk caches:
   ``L1_ENTRIES`` if that is smaller) is below the effective quota it replaces.
 
 A requested flush is presented to the shootdown unit in the cycle after the
-write and is applied in a later cycle, never together with a fence
-broadcast. While one flush waits to be taken, new requests are collected
+write and is applied in a later cycle, never together with the broadcast
+of an operation. While one flush waits to be taken, new requests are collected
 into the next one, except that a request for a domain that the waiting flush
 already covers adds nothing. APB never waits for a flush.
 
@@ -1461,7 +1653,7 @@ nothing else does.
      - 4
    * - 2
      - ``WALK``
-     - walks started by a walker (restarts after a fence do not count)
+     - walks started by a walker (restarts after an operation do not count)
      - ``NWALKERS``
    * - 3
      - ``PTE``
@@ -1485,7 +1677,7 @@ nothing else does.
      - ``2*NCORES``
    * - 8
      - ``FENCE``
-     - fences accepted on the fence ports, by ``s_fence_domain``
+     - FENCE and INVAL operations accepted on the fence ports, by ``s_fence_domain`` (an ORDER is not counted)
      - ``NCORES``
    * - 9
      - ``ADWRITE``
@@ -1534,8 +1726,8 @@ Where requests meet
      - Each request gets the translation or fault that it would get alone, with A (and D for a store) set in memory before its response. The number of writes is free, from one to one for each request.
    * - An A/D update and a write of the same PTE by another master
      - The update goes on with the new value if it still passes, otherwise the request is walked again. The block never writes over another master's change.
-   * - A fence and an A/D write in flight
-     - ``done`` follows the write's B response.
+   * - An operation and an A/D write in flight
+     - The operation is complete, and a ``done`` that waits for it is raised, only after the write's B response, whichever operation marked the walker.
    * - Walks of two pages of one NAPOT range, in any order or at once
      - Each page is walked and filled into the L2 on its own. No L1 ever holds two entries that match one lookup; where a fill overlaps an entry of the L1, which of the two the L1 keeps is free.
    * - A NAPOT range whose sixteen PTEs differ
@@ -1546,12 +1738,18 @@ Where requests meet
      - Only that core's L1 TLBs stall; other cores' latency and throughput are unaffected.
    * - Translation racing a fence
      - A translation returned before ``done`` may use the old or the new page tables. After ``done``, only the new.
-   * - A fence accepted between a walk's last PTE read and its fill
+   * - Translation racing an INVAL
+     - Until the ``done`` of the next FENCE or ORDER of the INVAL's core, a translation of a page that the INVAL removes may be the old or the new one. After that ``done``, only the new.
+   * - An operation accepted between a walk's last PTE read and its fill
      - The walk restarts; its old result is neither filled nor returned.
    * - satp, vsatp or hgatp changed in mode or root PPN with the same ASID or VMID, then a fence that matches it, with walks, queued misses and MSHRs of the old context in flight, and no request of the old context accepted from the fence's cycle on
      - Every request accepted before the fence gets a translation of the context that it carried, or the fault of that context, and nothing walked for it is filled. After ``done`` every request gets the new context's translation only: it hits no entry of the old context and joins no walk of it.
-   * - Fences from several cores in one cycle
-     - Applied in core index order; wide fences may share one scan. Each gets its own ``done``.
+   * - Operations from several cores in one cycle
+     - Applied in core index order; wide operations may share one scan. Each FENCE gets its own ``done``.
+   * - INVALs of several cores in flight, and a FENCE or ORDER of one of them
+     - Each operation completes in its own slot. The ``done`` of a FENCE or ORDER waits for the earlier operations of its own core only, and for the A/D writes of every marked walker.
+   * - An ORDER offered while both slots of its core are full
+     - Ready is low until one of the core's INVALs is complete. The ORDER is then accepted and takes no slot.
    * - A rekey with the domain's own lookups in flight
      - Lookups indexed with the old key complete with a correct translation, which is not filled into the L2.
    * - A way mask written during traffic (zero included)
