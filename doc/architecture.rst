@@ -24,7 +24,7 @@ TLB structure, and an APB register file holds the per-domain policy.
     gcr_walkers: NWALKERS x gcr_walk, gcr_pwc, gcr_axi
         |
     AXI4 read master
-    gcr_sdn: fence slots, broadcast, probes, scans, done tracking
+    gcr_sdn: two fence slots per core, broadcast, probes, scans, done tracking
 
 The whole block runs on one 320 MHz clock with one synchronous reset. The
 port-level behaviour is specified in the interface specification; this
@@ -61,7 +61,7 @@ Units
    * - ``gcr_ram``
      - one-port RAM wrapper: flops up to 4,096 bits, ASAP7 SRAM macros above
    * - ``gcr_sdn``
-     - fence ports, one slot per core, broadcast of fences and domain flushes, completion; ``gcr_sdn_ops`` places probes and keeps the scan counts
+     - fence ports, two slots per core and an ORDER flag, broadcast of FENCEs, INVALs and domain flushes, completion and ``done``; ``gcr_sdn_ops`` places probes, keeps the scan counts and the turn bit of each bank
    * - ``gcr_sdn_match``
      - the fence filter against one entry, used by the banks and the superpage array
    * - ``gcr_csr``
@@ -741,18 +741,62 @@ the bits that ``NDOMAINS`` needs, one bit at this point.
 Shootdown
 ---------
 
-``gcr_sdn`` holds one slot per core with the normalized filter of that core's
-fence (type, page number, ASID, VMID, domain, domain-only flag). A slot is
-idle, waits for its broadcast, runs, or shows ``done``. Fences and domain
-flushes leave through one broadcast register, so ``flush_fence_valid`` and
-``flush_domain_valid`` are flops with a single fan-out tree to every L1, the
-walkers, the walk caches, the banks and the superpage array. In cycle A the
-lowest-index fence accepted in A, or the oldest one still waiting, is chosen
-from the port inputs and registered for A+1. The ports take nothing new while
-a fence or domain flush of an earlier cycle waits, which keeps the broadcast
-in acceptance order with one-hot picks only.
+``gcr_sdn`` holds two slots per core, ``2 * NCORES`` in all (``GCR_FENCE_SLOTS``
+in ``gcr_defs.vh``). Slot ``s = core * 2 + k`` is slot ``k`` (0 or 1) of its
+core. A slot keeps the normalized filter of one FENCE or INVAL (type, page
+number, ASID, VMID, domain, domain-only flag) and a flag that tells the two
+apart. An accepted operation takes the lower free slot of its core. Every
+structure that release 1.3 kept per fence is kept per slot: the filters that
+the banks and the superpage array check fills against, the scan membership
+and scan counts of each bank, the probe order of the generator, the settling
+age, the drain flag and the completion.
 
-.. list-table:: Set-array work of a fence
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Next
+   * - idle
+     - free
+     - queued or running when an operation is accepted
+   * - queued
+     - accepted, waiting for its broadcast
+     - running when picked
+   * - running
+     - broadcast, work in progress
+     - idle when an INVAL is complete, done when a FENCE is complete
+   * - done
+     - a complete FENCE
+     - idle when its ``done`` is taken
+
+Each core also has an ORDER flag, set when an ORDER is accepted and cleared
+when its ``done`` is taken. An ORDER takes no slot and is never broadcast. A
+port is ready only while its core has an idle slot, no slot in the done state
+and no ORDER flag, no progress hold is in effect and nothing accepted in an
+earlier cycle waits, whatever the operation offered.
+
+Because nothing is accepted behind a FENCE or an ORDER of the same core until
+its ``done`` is taken, the other slot of the core can only hold an earlier
+INVAL. The done order therefore needs no age bits. A complete FENCE shows
+``done`` once the other slot of its core is idle, and the ORDER flag shows
+``done`` once both slots of its core are idle. An ORDER that finds both slots
+idle raises ``done`` within two cycles of its acceptance. An INVAL returns its
+slot to idle in the cycle in which it is complete, and the port can take the
+next operation in that cycle.
+
+Operations and domain flushes leave through one broadcast register, so
+``flush_fence_valid`` and ``flush_domain_valid`` are flops with a single
+fan-out tree to every L1, the walkers, the walk caches, the banks and the
+superpage array. The L1s, walkers, walk caches and miss tables see an INVAL
+exactly as they see a FENCE and are unchanged from release 1.3. In cycle A the
+lowest-index operation accepted in A, or the oldest one still waiting, is
+chosen from the port inputs and registered for A+1. The ports take nothing new
+while an operation or domain flush of an earlier cycle waits. The queued slots
+then all come from one cycle and at most one per core, so the lowest slot
+index is also the acceptance order and the picks stay one-hot.
+
+.. list-table:: Set-array work of an operation
    :header-rows: 1
 
    * - Work
@@ -771,65 +815,96 @@ in acceptance order with one-hot picks only.
      - every bank, S1 to S3, every way against each joined slot's filter
      - one set per cycle and bank
    * - fill check
-     - every bank in S3, the filled entry against every running slot
-     - every fill while a fence runs
+     - every bank in the stage in which the fill writes, the filled entry against every running slot
+     - every fill while an operation runs
 
 The one-cycle clear of every bank also takes the marked (64 KiB) entries of
-the kind that an address fence probes or clears: kind S for SFENCE.VMA, kind
-VS for HFENCE.VVMA, which already clears fractured VS entries the same way,
-and kind G for HFENCE.GVMA. It honours the domain-only flag and ignores ASID
-and VMID. This adds a term to the clear of each entry flop and no cycle, so the
-address fence latency is unchanged (22 cycles at the default size,
-``make test``, top/default/fence_latency).
+the kind that an address operation probes or clears: kind S for SFENCE.VMA,
+kind VS for HFENCE.VVMA, which already clears fractured VS entries the same
+way, and kind G for HFENCE.GVMA. It honours the domain-only flag and ignores
+ASID and VMID. This adds a term to the clear of each entry flop and no cycle,
+so the address fence latency is unchanged (22 cycles at the default size in
+release 1.3, ``make test``, top/default/fence_latency).
 
-Probes are placed by one generator. It takes the running address fences one
-after another, walks the keyed domains (or the issuing domain) at one per
-cycle through the fence lane of ``gcr_idx``, registers the lane's bank and set
-and pushes them into a four-entry probe queue of that bank. The lane is driven
-from flops and its result is registered, so the 1.9 ns lane sits alone in its
-cycle. The generator stops while any queue holds more than two probes, so the
-queues never overflow. While any probe is still to be placed, every bank holds
-its lookups, because a lookup of a domain not yet probed may be bound for the
-set of that probe.
+Probes are placed by one generator. It takes the running address operations
+one after another in broadcast order, walks the keyed domains (or the issuing
+domain) at one per cycle through the fence lane of ``gcr_idx``, registers the
+lane's bank and set and pushes them into a four-entry probe queue of that
+bank. The lane is driven from flops and its result is registered, so the
+1.9 ns lane sits alone in its cycle. The generator stops while any queue
+holds more than two probes, so the queues never overflow. While any probe is
+still to be placed, every bank holds its lookups, because a lookup of a domain
+not yet probed may be bound for the set of that probe. An operation takes one
+load cycle and one cycle per keyed domain, ``NDOMAINS + 1`` cycles when every
+key is drawn, which is the placement term of the bounds in the interface
+specification.
 
 Each bank has a scan pointer, and each slot a count per bank of the reads it
-still needs, loaded with the sets per bank at the broadcast. A bank with no
-probe queued and a nonzero count issues a scan read at its pointer for every
-slot whose count is not zero and counts those slots down. Banks advance on
-their own, because a fill in flight holds its bank for two cycles. A
-maintenance op carries its slot vector through the bank pipeline. In S2 every
-way is compared against the filters of those slots (``L2_WAYS`` times
-``NCORES`` compares of one ``gcr_sdn_match`` each), and in S3 the matching
-ways' valid flops are cleared. Lookups resolve a set hit against the valid
-flop of the hit way in S3, so a probe that clears in S3 also stops a lookup
-that read the set one cycle behind it.
+still needs, loaded with the sets per bank at the broadcast. A bank with a
+nonzero count issues a scan read at its pointer for every slot whose count is
+not zero and counts those slots down. Banks advance on their own, because a
+fill in flight holds its bank for two cycles. A maintenance op carries its
+slot vector (``2 * NCORES`` bits) through the bank pipeline. In S2 every way
+is compared against the filters of those slots (``L2_WAYS`` times
+``2 * NCORES`` compares of one ``gcr_sdn_match`` each), and in S3 the
+matching ways' valid flops are cleared. Lookups resolve a set hit against the
+valid flop of the hit way in S3, so a probe that clears in S3 also stops a
+lookup that read the set one cycle behind it.
 
-A slot is done when its probes are placed and have passed S2, its scan counts
-are zero, two cycles have passed since its broadcast (so a fill that entered
-S1 in the broadcast cycle has been checked, and has written unless it is a
-superpage fill, which writes a cycle later and only if no fence matches it),
-and the L1s' drain
-indication has been low in one of the cycles since then. ``done`` is raised in
-the next cycle. The fill check uses the filters of every running slot, so a
-fill that overlaps several fences is checked against each of them. Progress
-holds from the L1s and walkers clear every fence-port ready, and so does a
-bank whose lookup or fill has waited behind maintenance ops for two scan passes,
-which a stream of fences joining one scan would otherwise cause.
+In release 1.3 a queued probe always went ahead of a scan read. A core that
+keeps both slots full of address INVALs keeps a probe queued in some bank
+almost every cycle, so that rule could hold a scan back without bound. Each
+bank now has a turn bit. While a probe is queued and the bank's scan has
+members, the two take S1 in turn: the turn passes to the scan when a probe
+issues and back to the probes when a scan read issues. A bank whose scan has
+no members issues its probes back to back, so an operation that only probes
+is not slowed. A scan read that was offered and not taken still stays ahead of
+a probe queued behind it, so an op never changes before the bank takes it.
 
-At the default size with every key drawn and six walks in flight, the
-top-level fence smoke test measured an address fence done 22 cycles after
-acceptance and an ASID-wide fence 67 cycles after it. A fence that only clears
-is done in 4 cycles. A fill in the way adds up to two cycles, and a core that
-holds a matching response adds the time it holds it. The targets hold for a
-fence that runs alone. Fences that run together share the probe generator and
-the bank pipelines. With one fence from each of the eight cores in one cycle
-(``make test``, top/default/fence_r10_all_cores, four rounds of mixed types),
-the address fences were done 9 to 74 cycles after acceptance and the ASID- and
-VMID-wide fences 68 to 96 cycles after it, so the latest of each misses the
-targets of 32 and 80 cycles. The address fences of one cycle place their probes
-one fence after another, one domain per cycle, which adds about 17 cycles for
-each fence ahead (22, 39, 56 and 73 in one round), and the scans wait for those
-probes, because probes go ahead of scan reads.
+A slot's work is finished when its probes are placed and have passed S2, its
+scan counts are zero, two cycles have passed since its broadcast (so a fill that
+entered S1 in the broadcast cycle has been checked, and has written unless it
+is a superpage fill, which writes a cycle later and only if no operation
+matches it), the L1s' drain indication has been low in one of the cycles
+since then, and in the cycle itself no marked walker raises its write wait.
+The slot moves on in the next cycle, in which the interface specification
+calls the operation complete. The write wait is the OR over every
+walker that any operation has marked and whose A/D write is outstanding, not
+only those that the slot's own operation marked. A walker already marked by
+one core's INVAL is not marked again by another core's matching FENCE, so a
+wait narrowed to the slot's own marks would let the write land after that
+FENCE's ``done``. Progress holds from the L1s and walkers clear every
+fence-port ready, and so does a bank whose lookup or fill has waited behind
+maintenance ops for two scan passes, which a stream of operations joining one
+scan would otherwise cause.
+
+Fills are checked against the slot filters in the stage in which they write.
+A set-array fill compares its entry with the filters of every running slot in
+S3, where it writes the set word, and a slot runs from its broadcast cycle, so
+the compare sees an operation broadcast in the write cycle itself. A
+superpage fill is compared in S3 as well and written by ``gcr_l2sp`` a cycle
+later, where the array drops the write if the broadcast of that cycle matches
+it. A compare moved a stage earlier, to shorten the path from the filters,
+would miss an INVAL broadcast between the compare and the write, and the fill
+would then survive the ``done`` of the INVAL's ORDER. The fill check uses the
+filters of every running slot, so a fill that overlaps several operations is
+checked against each of them.
+
+In release 1.3, at the default size with every key drawn and six walks in
+flight, the top-level fence smoke test measured an address fence done 22
+cycles after acceptance and an ASID-wide fence 67 cycles after it. A fence
+that only clears is done in 4 cycles. A fill in the way adds up to two cycles,
+and a core that holds a matching response adds the time it holds it. The
+targets hold for a fence that runs alone. Fences that run together share the
+probe generator and the bank pipelines. With one fence from each of the eight
+cores in one cycle (``make test``, top/default/fence_r10_all_cores, four
+rounds of mixed types), the address fences were done 9 to 74 cycles after
+acceptance and the ASID- and VMID-wide fences 68 to 96 cycles after it, so the
+latest of each misses the targets of 32 and 80 cycles. The address fences of
+one cycle place their probes one fence after another, one domain per cycle,
+which adds about 17 cycles for each fence ahead (22, 39, 56 and 73 in one
+round), and the scans then waited for those probes, because probes went ahead
+of scan reads.
 
 An L1 MSHR marked stale still accepts a fill that entered its bank after the
 mark. Each bank stamps a fill with the count of fence broadcasts before its S1
@@ -841,13 +916,20 @@ discarded. A response spends at most 32 cycles between S1 and the L1 (the
 bank checker bounds its time in the output queue), so the comparison only
 needs half of the count range, and an MSHR whose last mark is 32 broadcasts
 old accepts every fill. The compare of each MSHR is done beside the selection
-by MSHR index, so it adds no depth to the response path.
+by MSHR index, so it adds no depth to the response path. INVALs are counted
+like any other broadcast.
 
-Synthesized alone at the default size on the slow corner, ``gcr_sdn`` (about
-6,300 cells) and ``gcr_l2bank`` (about 54,000 cells with the maintenance
-compares) meet 320 MHz by the synthesis tool's layout estimate. The latest
-path of the bank runs from the running fences' filters through the fill check
-in S3 to the PLRU and valid flops.
+Synthesized alone at the default size on the slow corner in release 1.3,
+``gcr_sdn`` (about 6,300 cells) and ``gcr_l2bank`` (about 54,000 cells with
+the maintenance compares) met 320 MHz by the synthesis tool's layout estimate.
+The latest path of the bank runs from the running fences' filters through the
+fill check in S3 to the PLRU and valid flops. Two slots per core double the
+filters on that path, and the fill check stays in S3 all the same (design
+review document, finding V2).
+
+``FEATURES`` has bit 3 set for Svinval, and ``VERSION`` reads release 1.4.
+An INVAL adds to the ``FENCE`` counter of its issuing domain, and an ORDER to
+none.
 
 Register file
 -------------
@@ -1677,7 +1759,7 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
    * - 256 TiB pages
      - ``c_leaf_256t_g_table`` (gcr_walk)
      - a two-stage walk ends with a translation after reading a VS PTE through a G-stage leaf at level 4
-     - ``sv57_g_tables
+     - ``sv57_g_tables``
    * - 256 TiB pages
      - ``c_l1_hit_256t`` (gcr_l1tlb)
      - an L1 lookup hits an entry of 256 TiB
