@@ -222,3 +222,45 @@ planned, and release 1.3 fixes both.
      - high
      - The miss table compares the whole context (kind, page, ASID, VMID, domain, gmxr, both modes and both root PPNs), so no request joins a walk of another context. In A+1 the fence detaches every walker that it marks, every queued or walking miss-table entry, every bank-pipeline lookup and every request waiting at a bank's input of a context that it matches, and every MSHR that it marks, whose request is detached from the mark cycle on even while it waits for its grant. Detached work answers its own waiters and fills nothing, a detached walk reads every level from its own root without the walk caches, and a re-send from a detached MSHR walks privately and never hits the L2. The interface specification (Fences, Latency and progress) gives the rule.
      - top-level tests detach_satp, detach_vsatp, detach_hgatp and detach_random; Murphi model fence_msg with a context change at the fence (``make model``)
+
+Svinval
+-------
+
+The findings below were raised against the Svinval design of release 1.4
+before its RTL was written, and each is answered in the interface
+specification or the microarchitecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A batch of INVALs that matches walks in flight restarts them, and the second restart of a walk closes the fence ports until that walk hands its result over. The core's next INVAL and its ORDER wait behind that walk hold, so the batch took up to one walk longer than its figure, and the specification gave no bound for it.
+     - medium
+     - The interface specification (Fences, Latency and progress) bounds the stretch. Every walk hold caused by the walks in flight at the batch's first broadcast ends within ``2 * (N + 1) * Tr + Tf`` cycles of that broadcast, which is less than ``Tw(N) + Tf``. The batch figures are given with six walks in flight that the batch does not match.
+     - top-level tests svinval_v1 (a batch of one ASID with matching walks in flight, the ORDER's ``done`` within the bound) and svinval_perf (the batch figures with six non-matching walks in flight)
+   * - V2
+     - The fill compare against the slot filters was moved one stage ahead of the write to shorten the path from the doubled filters. An INVAL broadcast between the compare and the write then missed the fill, and a set-array or superpage entry that the INVAL covers survived the ``done`` of its core's ORDER.
+     - high
+     - Fills are compared against the filters of every running slot in the stage in which they write: S3 for the set array, and S3 for the superpage array together with a check of the broadcast of the following cycle, in which the array writes.
+     - top-level test svinval_fill_sweep (set-array and superpage fills in each stage of the bank pipeline when a covering INVAL is broadcast, swept cycle by cycle, no hit after the ORDER's ``done``); L2 unit testbench (the same sweep at the bank)
+   * - V3
+     - A slot waited only for the A/D writes of the walkers that its own operation had marked. A walker marked by one core's INVAL is not marked again by another core's matching FENCE, so its write, held by the slave, landed after the FENCE's ``done``.
+     - high
+     - Every FENCE and INVAL waits, from its broadcast, for the outstanding A/D writes of every walker that any operation has marked. No operation is complete in a cycle in which such a write is outstanding.
+     - top-level test svinval_v3 (a marked walker's A/D write held by the slave while one core's INVAL and another core's matching FENCE run, the FENCE's ``done`` after the write's B response)
+   * - V4
+     - Address probes took S1 ahead of scan reads, as in release 1.3. A core that keeps both slots full of address INVALs keeps a probe queued almost every cycle, so another core's ASID-wide FENCE waited for its scan pass without bound.
+     - high
+     - While the scan of a bank has members, probes and scan reads take its S1 in turn whenever both are offered, through a turn bit per bank. A bank without scan members issues probes back to back, so an operation that only probes keeps the 32-cycle figure.
+     - top-level test svinval_v4 (one core keeping both slots full of address INVALs while another core's ASID-wide FENCE is done within 144 cycles and an address FENCE within 64; the same with two cores sending address FENCEs back to back)
+   * - V5
+     - Two slots per core double the operations that can be accepted when a hold closes the fence ports, and the alternation lets a scan pass take twice the S1 cycles. The bounds that counted one fence per core (the wait of a lookup behind fence work, ``Tb`` and the response times built on it, the fence allowance of the constant-time budget) no longer held.
+     - high
+     - The interface specification (Latency and progress, Constant-time mode) restates the wait behind fence work as ``Tf = 4 * S + NCORES * (2 * NDOMAINS + 3) + 16`` (552 cycles at the default size, 344 before), ``Tb`` as ``(4 * NCORES + NWALKERS) * Tf`` (20,976 cycles, 13,072 before) and the fence allowance of the constant-time budget as ``2 * Tf`` (1,104 cycles, 688 before).
+     - top-level tests svinval_v5 (every core keeping both slots full while lookups wait, each lookup in S1 within ``Tf`` of reaching its bank) and ct_spread_svinval (paced walks beside another domain's batches, with the deadline at the restated budget)
