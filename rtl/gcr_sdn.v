@@ -9,25 +9,23 @@ module gcr_sdn #(
     input wire rst,
 
     // fence ports
-    input  wire [             NCORES-1:0] s_fence_valid,
-    output wire [             NCORES-1:0] s_fence_ready,
-    input  wire [           NCORES*2-1:0] s_fence_type,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [           NCORES*2-1:0] s_fence_op,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            NCORES-1:0] s_fence_valid,
+    output wire [            NCORES-1:0] s_fence_ready,
+    input  wire [          NCORES*2-1:0] s_fence_type,
+    input  wire [          NCORES*2-1:0] s_fence_op,
     // only the page number bits 58:12 of the address are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  NCORES*`GCR_VA_W-1:0] s_fence_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [             NCORES-1:0] s_fence_addr_valid,
+    input  wire [            NCORES-1:0] s_fence_addr_valid,
     input  wire [NCORES*`GCR_ASID_W-1:0] s_fence_asid,
-    input  wire [             NCORES-1:0] s_fence_asid_valid,
+    input  wire [            NCORES-1:0] s_fence_asid_valid,
     input  wire [NCORES*`GCR_VMID_W-1:0] s_fence_vmid,
-    input  wire [             NCORES-1:0] s_fence_vmid_valid,
+    input  wire [            NCORES-1:0] s_fence_vmid_valid,
     input  wire [ NCORES*`GCR_DOM_W-1:0] s_fence_domain,
-    input  wire [             NCORES-1:0] s_fence_domain_only,
-    output wire [             NCORES-1:0] s_fence_done_valid,
-    input  wire [             NCORES-1:0] s_fence_done_ready,
+    input  wire [            NCORES-1:0] s_fence_domain_only,
+    output wire [            NCORES-1:0] s_fence_done_valid,
+    input  wire [            NCORES-1:0] s_fence_done_ready,
 
     // progress holds, response drain and a/d writes of marked walks
     input wire [2*NCORES-1:0] fence_hold,
@@ -58,26 +56,27 @@ module gcr_sdn #(
     output wire                    flush_domain_valid,
     output wire [    NDOMAINS-1:0] flush_domains,
 
-    // bank maintenance ops and the filters of running fences
-    output wire [       `GCR_NBANKS-1:0] mop_valid,
-    input  wire [       `GCR_NBANKS-1:0] mop_ready,
-    output wire [ `GCR_NBANKS*SET_W-1:0] mop_set,
-    output wire [`GCR_NBANKS*NCORES-1:0] mop_slots,
-    input  wire [`GCR_NBANKS*NCORES-1:0] mop_busy,
-    input  wire [       `GCR_NBANKS-1:0] mop_starve,
-    output wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
-    output wire [             NCORES-1:0] fence_active,
-    output wire                           lookup_block,
+    // bank maintenance ops and the filters of running slots
+    output wire [                         `GCR_NBANKS-1:0] mop_valid,
+    input  wire [                         `GCR_NBANKS-1:0] mop_ready,
+    output wire [                   `GCR_NBANKS*SET_W-1:0] mop_set,
+    output wire [ `GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
+    input  wire [ `GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy,
+    input  wire [                         `GCR_NBANKS-1:0] mop_starve,
+    output wire [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    output wire [             NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
+    output wire                                            lookup_block,
 
-    // fence accepted, per core
+    // fence or invalidation accepted, per core
     output wire [NCORES-1:0] stat_fence
 );
 
   localparam FENCE_W = `GCR_FENCE_W;
   localparam DOM_W = `GCR_DOM_W;
   localparam PAGE_SHIFT = 12;
+  localparam SLOTS = NCORES * `GCR_FENCE_SLOTS;
 
-  // slot states, one slot per core
+  // slot states, two slots per core (slot c*2+k)
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_QUEUED = 2'd1;
   localparam [1:0] ST_RUN = 2'd2;
@@ -86,16 +85,32 @@ module gcr_sdn #(
   // broadcast age at which the drain is sampled and fills started before the broadcast have written
   localparam [1:0] AGE_SETTLED = 2'd2;
 
-  function [NCORES-1:0] lowest_slot;
+  function [SLOTS-1:0] lowest_slot;
+    input [SLOTS-1:0] bits;
+    integer i;
+    reg found;
+    begin
+      lowest_slot = {SLOTS{1'b0}};
+      found = 1'b0;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (bits[i] && !found) begin
+          lowest_slot[i] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [NCORES-1:0] lowest_core;
     input [NCORES-1:0] bits;
     integer i;
     reg found;
     begin
-      lowest_slot = {NCORES{1'b0}};
+      lowest_core = {NCORES{1'b0}};
       found = 1'b0;
       for (i = 0; i < NCORES; i = i + 1) begin
         if (bits[i] && !found) begin
-          lowest_slot[i] = 1'b1;
+          lowest_core[i] = 1'b1;
           found = 1'b1;
         end
       end
@@ -105,6 +120,8 @@ module gcr_sdn #(
   // port requests as filters: type 3 becomes HFENCE.GVMA, HFENCE.VVMA always
   // carries its VMID, and fields a type ignores are cleared
   wire [NCORES*FENCE_W-1:0] port_filters;
+  wire [NCORES-1:0] port_order;
+  wire [NCORES-1:0] port_inval;
 
   genvar c;
   generate
@@ -129,24 +146,32 @@ module gcr_sdn #(
       assign filter[`GCR_FENCE_DOM] = s_fence_domain[c*DOM_W+:DOM_W];
       assign filter[`GCR_FENCE_DONLY] = s_fence_domain_only[c];
       assign port_filters[c*FENCE_W+:FENCE_W] = filter;
+
+      // code 3 is reserved and acts as FENCE
+      assign port_order[c] = (s_fence_op[c*2+:2] == `GCR_FOP_ORDER);
+      assign port_inval[c] = (s_fence_op[c*2+:2] == `GCR_FOP_INVAL);
     end
   endgenerate
 
-  // slot state
-  reg [NCORES*2-1:0] state_reg;
-  reg [NCORES*FENCE_W-1:0] filter_reg;
-  reg [NCORES*2-1:0] age_reg;
-  reg [NCORES-1:0] drained_reg;
-  wire [NCORES-1:0] slot_busy;
+  // slot state; a fence slot shows done, an invalidation slot frees when complete
+  reg [SLOTS*2-1:0] state_reg;
+  reg [SLOTS*FENCE_W-1:0] filter_reg;
+  reg [SLOTS*2-1:0] age_reg;
+  reg [SLOTS-1:0] drained_reg;
+  reg [SLOTS-1:0] fence_reg;
+  wire [SLOTS-1:0] slot_busy;
 
-  reg [NCORES-1:0] idle;
-  reg [NCORES-1:0] queued;
-  reg [NCORES-1:0] running;
-  reg [NCORES-1:0] finished;
+  // an ORDER waits without a slot
+  reg [NCORES-1:0] order_reg;
+
+  reg [SLOTS-1:0] idle;
+  reg [SLOTS-1:0] queued;
+  reg [SLOTS-1:0] running;
+  reg [SLOTS-1:0] finished;
   integer s;
 
   always @* begin
-    for (s = 0; s < NCORES; s = s + 1) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
       idle[s]     = (state_reg[s*2+:2] == ST_IDLE);
       queued[s]   = (state_reg[s*2+:2] == ST_QUEUED);
       running[s]  = (state_reg[s*2+:2] == ST_RUN);
@@ -154,8 +179,25 @@ module gcr_sdn #(
     end
   end
 
-  // broadcast order: fences and domain flushes go out one a cycle in the order
-  // they were accepted, so a port takes a request only when nothing older waits
+  // per core: a free slot, and a FENCE or ORDER waiting for its done
+  reg [NCORES-1:0] core_free;
+  reg [NCORES-1:0] core_waits;
+  reg [NCORES-1:0] core_empty;
+  reg [NCORES-1:0] fence_shown;
+  integer k;
+
+  always @* begin
+    for (k = 0; k < NCORES; k = k + 1) begin
+      core_free[k] = idle[k*2] || idle[k*2+1];
+      core_empty[k] = idle[k*2] && idle[k*2+1];
+      core_waits[k] = order_reg[k] || (fence_reg[k*2] && !idle[k*2]) ||
+          (fence_reg[k*2+1] && !idle[k*2+1]);
+      fence_shown[k] = (finished[k*2] && idle[k*2+1]) || (finished[k*2+1] && idle[k*2]);
+    end
+  end
+
+  // broadcast order: fences, invalidations and domain flushes go out one a cycle in the
+  // order they were accepted, so a port takes a request only when nothing older waits
   reg dq_valid_reg;
   reg [NDOMAINS-1:0] dq_domains_reg;
   reg dq_switch_reg;
@@ -166,26 +208,50 @@ module gcr_sdn #(
   wire switch_taken = dq_switch_reg || bc_switch_reg;
   wire switch_accept = !rst && switch_valid && nothing_waits && !switch_taken;
 
-  assign s_fence_ready = {NCORES{!rst && nothing_waits && !hold}} & idle;
-  assign dflush_ready = !rst && nothing_waits;
+  assign s_fence_ready = {NCORES{!rst && nothing_waits && !hold}} & core_free & ~core_waits;
+  assign dflush_ready  = !rst && nothing_waits;
 
   wire [NCORES-1:0] accepted = s_fence_valid & s_fence_ready;
+  wire [NCORES-1:0] takes_slot = accepted & ~port_order;
   wire dflush_accept = dflush_valid && dflush_ready;
 
-  // choose the next broadcast
-  wire [NCORES-1:0] pick_old = lowest_slot(queued);
-  wire [NCORES-1:0] pick_new = lowest_slot(accepted);
-  wire pick_fence = (|queued) || (!dq_valid_reg && (|accepted));
+  // a core's request takes its lowest idle slot
+  reg [SLOTS-1:0] alloc;
+
+  always @* begin
+    for (k = 0; k < NCORES; k = k + 1) begin
+      alloc[k*2]   = takes_slot[k] && idle[k*2];
+      alloc[k*2+1] = takes_slot[k] && !idle[k*2] && idle[k*2+1];
+    end
+  end
+
+  // choose the next broadcast; queued slots were all accepted in one cycle, one per core,
+  // so the lowest slot is the oldest
+  wire [ SLOTS-1:0] pick_old = lowest_slot(queued);
+  wire [NCORES-1:0] pick_core = lowest_core(takes_slot);
+  reg  [ SLOTS-1:0] pick_new;
+
+  always @* begin
+    for (k = 0; k < NCORES; k = k + 1) begin
+      pick_new[k*2]   = alloc[k*2] && pick_core[k];
+      pick_new[k*2+1] = alloc[k*2+1] && pick_core[k];
+    end
+  end
+
+  wire pick_fence = (|queued) || (!dq_valid_reg && (|takes_slot));
   wire pick_domain = !(|queued) && dq_valid_reg;
-  wire [NCORES-1:0] pick = (|queued) ? pick_old : (dq_valid_reg ? {NCORES{1'b0}} : pick_new);
+  wire [SLOTS-1:0] pick = (|queued) ? pick_old : (dq_valid_reg ? {SLOTS{1'b0}} : pick_new);
   reg [FENCE_W-1:0] pick_filter;
   integer pf;
 
   always @* begin
     pick_filter = {FENCE_W{1'b0}};
-    for (pf = 0; pf < NCORES; pf = pf + 1) begin
+    for (pf = 0; pf < SLOTS; pf = pf + 1) begin
       pick_filter = pick_filter | ({FENCE_W{pick_old[pf] && (|queued)}} &
-          filter_reg[pf*FENCE_W+:FENCE_W]) | ({FENCE_W{pick_new[pf] && !(|queued)}} &
+          filter_reg[pf*FENCE_W+:FENCE_W]);
+    end
+    for (pf = 0; pf < NCORES; pf = pf + 1) begin
+      pick_filter = pick_filter | ({FENCE_W{pick_core[pf] && !(|queued)}} &
           port_filters[pf*FENCE_W+:FENCE_W]);
     end
   end
@@ -242,7 +308,13 @@ module gcr_sdn #(
   assign flush_domains      = bc_domains_reg;
   assign switch_ready       = bc_switch_reg;
 
-  // probes and scans
+  // probes and scans; the per-bank choice is watched by the checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_NBANKS-1:0] bank_probes;
+  wire [`GCR_NBANKS-1:0] bank_scans;
+  wire [`GCR_NBANKS-1:0] mop_probe;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gcr_sdn_ops #(
       .NCORES  (NCORES),
       .NDOMAINS(NDOMAINS),
@@ -267,6 +339,9 @@ module gcr_sdn #(
       .mop_set     (mop_set),
       .mop_slots   (mop_slots),
       .mop_busy    (mop_busy),
+      .mop_probe   (mop_probe),
+      .bank_probes (bank_probes),
+      .bank_scans  (bank_scans),
       .slot_busy   (slot_busy),
       .lookup_block(lookup_block)
   );
@@ -276,37 +351,45 @@ module gcr_sdn #(
   // A walk marked by the broadcast raises its write wait in the broadcast cycle and keeps
   // it up until the B response, so a wait read from the settled age on lets no done pass.
   wire drain_low = !(|fence_drain);
-  reg [NCORES-1:0] settled;
-  reg [NCORES-1:0] complete;
+  reg [SLOTS-1:0] settled;
+  reg [SLOTS-1:0] complete;
 
   always @* begin
-    for (s = 0; s < NCORES; s = s + 1) begin
-      settled[s]  = (age_reg[s*2+:2] == AGE_SETTLED);
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      settled[s] = (age_reg[s*2+:2] == AGE_SETTLED);
       complete[s] = running[s] && settled[s] && !slot_busy[s] && (drained_reg[s] || drain_low) &&
           !walk_write_wait;
     end
   end
 
+  // done of a core: its FENCE is complete and the earlier invalidation in its other slot
+  // has freed, or its ORDER waits with both slots free
+  wire [NCORES-1:0] done_valid = {NCORES{!rst}} & (fence_shown | (order_reg & core_empty));
+  wire [NCORES-1:0] done_taken = done_valid & s_fence_done_ready;
+
   always @(posedge clk) begin
     if (rst) begin
-      state_reg   <= {NCORES{ST_IDLE}};
-      age_reg     <= {(NCORES * 2) {1'b0}};
-      drained_reg <= {NCORES{1'b0}};
+      state_reg   <= {SLOTS{ST_IDLE}};
+      age_reg     <= {(SLOTS * 2) {1'b0}};
+      drained_reg <= {SLOTS{1'b0}};
+      fence_reg   <= {SLOTS{1'b0}};
+      order_reg   <= {NCORES{1'b0}};
     end else begin
-      for (s = 0; s < NCORES; s = s + 1) begin
-        if (accepted[s]) begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (alloc[s]) begin
           state_reg[s*2+:2] <= pick[s] ? ST_RUN : ST_QUEUED;
+          fence_reg[s] <= !port_inval[s/2];
         end else if (queued[s] && pick[s]) begin
           state_reg[s*2+:2] <= ST_RUN;
         end else if (complete[s]) begin
-          state_reg[s*2+:2] <= ST_DONE;
-        end else if (finished[s] && s_fence_done_ready[s]) begin
+          state_reg[s*2+:2] <= fence_reg[s] ? ST_DONE : ST_IDLE;
+        end else if (finished[s] && done_taken[s/2]) begin
           state_reg[s*2+:2] <= ST_IDLE;
         end
 
         if (pick[s]) begin
-          age_reg[s*2+:2]  <= 2'd0;
-          drained_reg[s] <= 1'b0;
+          age_reg[s*2+:2] <= 2'd0;
+          drained_reg[s]  <= 1'b0;
         end else if (running[s]) begin
           if (!settled[s]) begin
             age_reg[s*2+:2] <= age_reg[s*2+:2] + 1'b1;
@@ -315,20 +398,21 @@ module gcr_sdn #(
           end
         end
       end
+      order_reg <= (order_reg & ~done_taken) | (accepted & port_order);
     end
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < NCORES; s = s + 1) begin
-      if (accepted[s]) begin
-        filter_reg[s*FENCE_W+:FENCE_W] <= port_filters[s*FENCE_W+:FENCE_W];
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (alloc[s]) begin
+        filter_reg[s*FENCE_W+:FENCE_W] <= port_filters[(s/2)*FENCE_W+:FENCE_W];
       end
     end
   end
 
-  assign s_fence_done_valid = finished & {NCORES{!rst}};
+  assign s_fence_done_valid = done_valid;
   assign fence_filters = filter_reg;
   assign fence_active = running;
-  assign stat_fence = accepted;
+  assign stat_fence = takes_slot;
 
 endmodule

@@ -350,11 +350,11 @@ module gcr_top #(
   wire [`GCR_NBANKS-1:0]           mop_valid;
   wire [`GCR_NBANKS-1:0]           mop_ready;
   wire [`GCR_NBANKS*SET_W-1:0]     mop_set;
-  wire [`GCR_NBANKS*NCORES-1:0]    mop_slots;
-  wire [`GCR_NBANKS*NCORES-1:0]    mop_busy;
+  wire [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots;
+  wire [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy;
   wire [`GCR_NBANKS-1:0]           mop_starve;
-  wire [NCORES*`GCR_FENCE_W-1:0]   fence_filters;
-  wire [NCORES-1:0]                fence_active;
+  wire [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters;
+  wire [NCORES*`GCR_FENCE_SLOTS-1:0] fence_active;
   wire                             lookup_block;
   wire [NCORES-1:0]                stat_fence;
   wire                             dflush_ready;
