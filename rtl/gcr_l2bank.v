@@ -81,17 +81,18 @@ module gcr_l2bank #(
     input wire [`GCR_EPOCH_W-1:0] fence_epoch,
 
     // maintenance ops: probes and scan reads, each testing the filters of its slots
-    input  wire                                   mop_valid,
-    output wire                                   mop_ready,
+    input  wire                                    mop_valid,
+    output wire                                    mop_ready,
     input  wire [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
-    input  wire [                       NCORES-1:0] mop_slots,
-    output wire [                       NCORES-1:0] mop_busy,
-    output wire                                   mop_starve,
+    input  wire [     NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
+    output wire [     NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy,
+    output wire                                    mop_starve,
 
-    // filters of running fences, which every fill write is checked against
-    input wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
-    input wire [             NCORES-1:0] fence_active,
-    input wire                           lookup_block,
+    // filters of the running fence slots, two per core, which every fill write is
+    // checked against
+    input wire [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    input wire [             NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
+    input wire                                            lookup_block,
 
     // events for the per-domain counters, all of the op in s3
     output wire                  stat_lookup,
@@ -110,6 +111,7 @@ module gcr_l2bank #(
   localparam ENTRY_W = `GCR_L2E_W;
   localparam WORD_W = L2_WAYS * ENTRY_W;
   localparam WAITERS = 4 * NCORES;
+  localparam SLOTS = NCORES * `GCR_FENCE_SLOTS;
   localparam MISS_ENTRIES = `GCR_MISS_ENTRIES;
   localparam MENTRY_W = `GCR_MENTRY_W;
   localparam CTX_W = `GCR_CTX_W;
@@ -223,7 +225,7 @@ module gcr_l2bank #(
   reg [MENTRY_W-1:0] s2_entry_reg;
   reg [XRES_W-1:0] s2_xres_reg;
   reg s2_killed_reg;
-  reg [NCORES-1:0] s2_slots_reg;
+  reg [SLOTS-1:0] s2_slots_reg;
   reg [`GCR_EPOCH_W-1:0] s2_epoch_reg;
 
   reg s3_valid_reg;
@@ -372,7 +374,7 @@ module gcr_l2bank #(
   always @(posedge clk) begin
     if (s1_valid) begin
       s2_op_reg     <= mop_issue ? OP_MAINT : (fill_issue ? OP_FILL : OP_LOOKUP);
-      s2_slots_reg  <= mop_issue ? mop_slots : {NCORES{1'b0}};
+      s2_slots_reg  <= mop_issue ? mop_slots : {SLOTS{1'b0}};
       s2_ctx_reg    <= s1_ctx;
       s2_set_reg    <= s1_set;
       s2_keygen_reg <= s_req[`GCR_L2REQ_KEYGEN];
@@ -444,9 +446,9 @@ module gcr_l2bank #(
       wire [`GCR_S1PERM_W-1:0] s1perm = entry[`GCR_L2E_S1PERM];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [`GCR_SIZE_W-1:0] size = s2_napot_ways[mwy] ? `GCR_SIZE_64K : `GCR_SIZE_4K;
-      wire [NCORES-1:0] slot_match;
+      wire [SLOTS-1:0] slot_match;
 
-      for (msl = 0; msl < NCORES; msl = msl + 1) begin : g_slot
+      for (msl = 0; msl < SLOTS; msl = msl + 1) begin : g_slot
         wire match;
 
         gcr_sdn_match u_match (
@@ -469,7 +471,7 @@ module gcr_l2bank #(
     end
   endgenerate
 
-  assign mop_busy = s2_maint ? s2_slots_reg : {NCORES{1'b0}};
+  assign mop_busy = s2_maint ? s2_slots_reg : {SLOTS{1'b0}};
 
   // hit way and its response
   reg [WAY_W-1:0] s2_hit_way;
@@ -653,12 +655,15 @@ module gcr_l2bank #(
       (s3_xres_reg[`GCR_XRES_S1SIZE] > s3_xres_reg[`GCR_XRES_SIZE]);
   wire new_napot = (s3_xres_reg[`GCR_XRES_SIZE] == `GCR_SIZE_64K);
 
-  // fill write check against every running fence, superpages included
+  // fill write check against every running slot, superpages included
+  // The compare stays in s3, the cycle of the set write and of the superpage write's
+  // offer, because a fence broadcast between an earlier compare and the write would go
+  // unchecked. The superpage array checks its write against the broadcast of its own cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_S1PERM_W-1:0] s3_new_s1perm = s3_xres_reg[`GCR_XRES_S1PERM];
   wire [`GCR_GPERM_W-1:0] s3_new_gperm = s3_xres_reg[`GCR_XRES_GPERM];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [NCORES-1:0] fill_slot_match;
+  wire [SLOTS-1:0] fill_slot_match;
 
   // a leaf with A clear at a stage it has is answered but cached nowhere
   assign fill_unused = (s3_xres_reg[`GCR_XRES_S1VALID] && !s3_new_s1perm[`GCR_S1_A]) ||
@@ -666,7 +671,7 @@ module gcr_l2bank #(
 
   genvar fs;
   generate
-    for (fs = 0; fs < NCORES; fs = fs + 1) begin : g_fill_check
+    for (fs = 0; fs < SLOTS; fs = fs + 1) begin : g_fill_check
       wire match;
 
       gcr_sdn_match u_match (

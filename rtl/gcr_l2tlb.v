@@ -47,16 +47,16 @@ module gcr_l2tlb #(
     input wire                    flush_fence_valid,
     input wire [`GCR_FENCE_W-1:0] flush_fence,
 
-    // maintenance ops per bank, and the filters of running fences
-    input  wire [            `GCR_NBANKS-1:0] mop_valid,
-    output wire [            `GCR_NBANKS-1:0] mop_ready,
+    // maintenance ops per bank, and the filters of the running fence slots, two per core
+    input  wire [                             `GCR_NBANKS-1:0] mop_valid,
+    output wire [                             `GCR_NBANKS-1:0] mop_ready,
     input  wire [`GCR_NBANKS*$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
-    input  wire [     `GCR_NBANKS*NCORES-1:0] mop_slots,
-    output wire [     `GCR_NBANKS*NCORES-1:0] mop_busy,
-    output wire [            `GCR_NBANKS-1:0] mop_starve,
-    input  wire [   NCORES*`GCR_FENCE_W-1:0] fence_filters,
-    input  wire [                 NCORES-1:0] fence_active,
-    input  wire                               lookup_block,
+    input  wire [     `GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
+    output wire [     `GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy,
+    output wire [                             `GCR_NBANKS-1:0] mop_starve,
+    input  wire [    NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    input  wire [                 NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
+    input  wire                                                lookup_block,
 
     // per-bank events for the per-domain counters
     output wire [            `GCR_NBANKS-1:0] stat_lookup,
@@ -76,6 +76,7 @@ module gcr_l2tlb #(
   localparam REQ_W = `GCR_L2REQ_W;
   localparam RSP_W = `GCR_L2RSP_W;
   localparam WAITERS = 4 * NCORES;
+  localparam SLOTS = NCORES * `GCR_FENCE_SLOTS;
   localparam ENTRY_W = `GCR_L2E_W;
   localparam SET_W = $clog2(L2_ENTRIES / L2_WAYS / BANKS);
 
@@ -246,8 +247,8 @@ module gcr_l2tlb #(
           .mop_valid         (mop_valid[b]),
           .mop_ready         (mop_ready[b]),
           .mop_set           (mop_set[b*SET_W+:SET_W]),
-          .mop_slots         (mop_slots[b*NCORES+:NCORES]),
-          .mop_busy          (mop_busy[b*NCORES+:NCORES]),
+          .mop_slots         (mop_slots[b*SLOTS+:SLOTS]),
+          .mop_busy          (mop_busy[b*SLOTS+:SLOTS]),
           .mop_starve        (mop_starve[b]),
           .fence_filters     (fence_filters),
           .fence_active      (fence_active),

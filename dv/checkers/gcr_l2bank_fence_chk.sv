@@ -14,16 +14,16 @@ module gcr_l2bank_fence_chk #(
     input logic                                    mop_valid,
     input logic                                    mop_ready,
     input logic [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
-    input logic [                      NCORES-1:0] mop_slots,
+    input logic [     NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
     input logic                                    lookup_issue,
     input logic                                    fill_issue,
     input logic                                    lookup_block,
     input logic                                    s2_fill,
     input logic                                    s3_fill,
 
-    // running fences and the writes of s3
-    input logic [NCORES*`GCR_FENCE_W-1:0] fence_filters,
-    input logic [             NCORES-1:0] fence_active,
+    // running fence slots and the writes of s3
+    input logic [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    input logic [             NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
     input logic                           set_write,
     input logic                           sp_wr_valid,
     input logic [          `GCR_KIND_W-1:0] write_kind,
@@ -108,11 +108,13 @@ module gcr_l2bank_fence_chk #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
+
   function automatic bit any_fence_matches(
-      logic [NCORES*`GCR_FENCE_W-1:0] filters, logic [NCORES-1:0] active,
+      logic [SLOTS*`GCR_FENCE_W-1:0] filters, logic [SLOTS-1:0] active,
       logic [`GCR_KIND_W-1:0] kind, logic [`GCR_DOM_W-1:0] domain, logic [`GCR_L2E_W-1:0] e,
       logic [`GCR_SIZE_W-1:0] size);
-    for (int k = 0; k < NCORES; k++) begin
+    for (int k = 0; k < SLOTS; k++) begin
       if (active[k] && fence_matches(filters[k*`GCR_FENCE_W+:`GCR_FENCE_W], kind, domain, e, size))
         return 1'b1;
     end

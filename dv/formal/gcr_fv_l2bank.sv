@@ -31,9 +31,9 @@ module gcr_fv_l2bank #(
     input wire [`GCR_FENCE_W-1:0] flush_fence,
     input wire mop_valid,
     input wire [$clog2(L2_ENTRIES/L2_WAYS/4)-1:0] mop_set,
-    input wire [NCORES-1:0] mop_slots,
-    input wire [NCORES*`GCR_FENCE_W-1:0] fence_filters,
-    input wire [NCORES-1:0] fence_active,
+    input wire [NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
+    input wire [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    input wire [NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
     input wire lookup_block
 );
 
@@ -61,7 +61,7 @@ module gcr_fv_l2bank #(
   wire [`GCR_MISS_ENTRIES*`GCR_CTX_W-1:0] walk_ctx;
   wire [`GCR_MISS_ENTRIES-1:0] walk_ct;
   wire mop_ready;
-  wire [NCORES-1:0] mop_busy;
+  wire [NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy;
   wire mop_starve;
   wire stat_lookup;
   wire stat_hit;

@@ -25,6 +25,8 @@ module tb_l2tlb #(
   localparam int NEVER = 32'h7fffffff;
   localparam int SET_W = $clog2(SETS);
   localparam int F_W = `GCR_FENCE_W;
+  // fence slots, core * `GCR_FENCE_SLOTS + k
+  localparam int NSLOTS = NCORES * `GCR_FENCE_SLOTS;
 
   localparam int KIND_S = 0;
   localparam int KIND_VS = 1;
@@ -75,10 +77,10 @@ module tb_l2tlb #(
   logic [BANKS-1:0] mop_valid;
   logic [BANKS-1:0] mop_ready;
   logic [BANKS*SET_W-1:0] mop_set;
-  logic [BANKS*NCORES-1:0] mop_slots;
-  logic [BANKS*NCORES-1:0] mop_busy;
-  logic [NCORES*F_W-1:0] fence_filters;
-  logic [NCORES-1:0] fence_active;
+  logic [BANKS*NSLOTS-1:0] mop_slots;
+  logic [BANKS*NSLOTS-1:0] mop_busy;
+  logic [NSLOTS*F_W-1:0] fence_filters;
+  logic [NSLOTS-1:0] fence_active;
   logic lookup_block;
   logic [BANKS-1:0] stat_lookup;
   logic [BANKS-1:0] stat_hit;
@@ -543,7 +545,7 @@ module tb_l2tlb #(
     bit killed;
     bit maint;
     int mset;
-    logic [NCORES-1:0] slots;
+    logic [NSLOTS-1:0] slots;
     logic [15:0] clear;
     int set_way;
     int set_idx;
@@ -714,7 +716,7 @@ module tb_l2tlb #(
   function automatic bit fill_fenced(input ctx_t c, input xres_t x);
     logic [6:0] p;
     p = x[`GCR_XRES_S1PERM];
-    for (int k = 0; k < NCORES; k++) begin
+    for (int k = 0; k < NSLOTS; k++) begin
       if (fence_active[k] && fence_hit(
               fence_filters[k*F_W+:F_W],
               field_kind(c),
@@ -1027,7 +1029,7 @@ module tb_l2tlb #(
         op = '{default: '0};
         op.maint = 1'b1;
         op.mset = int'(mop_set[b*SET_W+:SET_W]);
-        op.slots = mop_slots[b*NCORES+:NCORES];
+        op.slots = mop_slots[b*NSLOTS+:NSLOTS];
         op.accept = c;
         pipe[b].push_back(op);
         mp_valid[b] = 1'b0;
@@ -1059,7 +1061,7 @@ module tb_l2tlb #(
 
     // s2: set compare, duplicate and victim, and the filters of a maintenance op
     for (int b = 0; b < BANKS; b++) begin
-      logic [NCORES-1:0] busy;
+      logic [NSLOTS-1:0] busy;
       busy = '0;
       for (int i = 0; i < pipe[b].size(); i++) begin
         if (pipe[b][i].accept == c - 1) begin
@@ -1072,7 +1074,7 @@ module tb_l2tlb #(
           if (pipe[b][i].maint) begin
             busy = pipe[b][i].slots;
             for (int w = 0; w < L2_WAYS; w++) begin
-              for (int k = 0; k < NCORES; k++) begin
+              for (int k = 0; k < NSLOTS; k++) begin
                 if (sa[b][pipe[b][i].mset][w].v && pipe[b][i].slots[k] &&
                     fence_hit_way(fence_filters[k*F_W+:F_W], sa[b][pipe[b][i].mset][w]))
                   pipe[b][i].clear[w] = 1'b1;
@@ -1107,8 +1109,8 @@ module tb_l2tlb #(
           end
         end
       end
-      if (mop_busy[b*NCORES+:NCORES] != busy)
-        fail($sformatf("bank %0d op slots in s2 %h, model %h", b, mop_busy[b*NCORES+:NCORES], busy));
+      if (mop_busy[b*NSLOTS+:NSLOTS] != busy)
+        fail($sformatf("bank %0d op slots in s2 %h, model %h", b, mop_busy[b*NSLOTS+:NSLOTS], busy));
     end
 
     // s3
@@ -1639,12 +1641,13 @@ module tb_l2tlb #(
   // stimulus
 
   // fence side: slot filters, and one maintenance op per bank held until taken
-  logic [F_W-1:0] tb_filter[NCORES];
-  bit tb_active[NCORES];
-  int tb_until[NCORES];
+  logic [F_W-1:0] tb_filter[NSLOTS];
+  bit tb_active[NSLOTS];
+  int tb_until[NSLOTS];
+  int tb_last_slot = NSLOTS - 1;
   bit mp_valid[BANKS];
   int mp_set[BANKS];
-  logic [NCORES-1:0] mp_slots[BANKS];
+  logic [NSLOTS-1:0] mp_slots[BANKS];
   bit bc_valid = 1'b0;
   logic [F_W-1:0] bc_filter;
   int fence_pct = 0;
@@ -1678,17 +1681,27 @@ module tb_l2tlb #(
     return make_filter(ftype, c, chance(60), chance(50), chance(60), chance(30));
   endfunction
 
-  // start a fence in a free slot; its broadcast also clears in one cycle
+  // start a fence in a given slot; its broadcast also clears in one cycle
+  function automatic void start_fence_in(input int k, input logic [F_W-1:0] f, input int length,
+                                         input bit bc);
+    tb_filter[k] = f;
+    tb_active[k] = 1'b1;
+    tb_until[k] = cyc + length;
+    tb_last_slot = k;
+    if (bc) begin
+      bc_valid  = 1'b1;
+      bc_filter = f;
+    end
+  endfunction
+
+  // start a fence in the next free slot after the last one started, so that the second
+  // slot of each core takes fences as often as the first
   function automatic int start_fence(input logic [F_W-1:0] f, input int length, input bit bc);
-    for (int k = 0; k < NCORES; k++) begin
+    for (int i = 1; i <= NSLOTS; i++) begin
+      int k;
+      k = (tb_last_slot + i) % NSLOTS;
       if (!tb_active[k]) begin
-        tb_filter[k] = f;
-        tb_active[k] = 1'b1;
-        tb_until[k] = cyc + length;
-        if (bc) begin
-          bc_valid  = 1'b1;
-          bc_filter = f;
-        end
+        start_fence_in(k, f, length, bc);
         return k;
       end
     end
@@ -1697,7 +1710,7 @@ module tb_l2tlb #(
 
   function automatic void fence_drive();
     if (random_mode && !rst && fence_pct > 0) begin
-      for (int k = 0; k < NCORES; k++) if (tb_active[k] && cyc >= tb_until[k]) tb_active[k] = 1'b0;
+      for (int k = 0; k < NSLOTS; k++) if (tb_active[k] && cyc >= tb_until[k]) tb_active[k] = 1'b0;
       if (chance(fence_pct) && !flush_domain_valid) begin
         int bank, set, k;
         logic [F_W-1:0] f;
@@ -1706,13 +1719,13 @@ module tb_l2tlb #(
         if (k >= 0 && !mp_valid[bank] && f[`GCR_FENCE_AV]) begin
           mp_valid[bank] = 1'b1;
           mp_set[bank] = set;
-          mp_slots[bank] = NCORES'(1) << k;
+          mp_slots[bank] = NSLOTS'(1) << k;
         end
       end
       for (int b = 0; b < BANKS; b++) begin
         if (!mp_valid[b] && chance(mop_pct)) begin
-          logic [NCORES-1:0] slots;
-          for (int k = 0; k < NCORES; k++) slots[k] = tb_active[k] && chance(60);
+          logic [NSLOTS-1:0] slots;
+          for (int k = 0; k < NSLOTS; k++) slots[k] = tb_active[k] && chance(60);
           if (slots != '0) begin
             mp_valid[b] = 1'b1;
             mp_set[b] = rnd(SETS);
@@ -1722,7 +1735,7 @@ module tb_l2tlb #(
       end
       lookup_block = chance(block_pct);
     end
-    for (int k = 0; k < NCORES; k++) begin
+    for (int k = 0; k < NSLOTS; k++) begin
       fence_filters[k*F_W+:F_W] = tb_filter[k];
       fence_active[k] = tb_active[k] && !rst;
     end
@@ -1732,7 +1745,7 @@ module tb_l2tlb #(
     for (int b = 0; b < BANKS; b++) begin
       mop_valid[b] = mp_valid[b] && !rst;
       mop_set[b*SET_W+:SET_W] = SET_W'(mp_set[b]);
-      mop_slots[b*NCORES+:NCORES] = mp_slots[b];
+      mop_slots[b*NSLOTS+:NSLOTS] = mp_slots[b];
     end
   endfunction
 
@@ -2396,7 +2409,7 @@ module tb_l2tlb #(
 
   // fences: a probe beside a lookup that read the set before the clear, a
   // fill checked against a running fence, one-cycle clears and a scan
-  task automatic fence_op(input int bank, input int set, input logic [NCORES-1:0] slots);
+  task automatic fence_op(input int bank, input int set, input logic [NSLOTS-1:0] slots);
     mp_valid[bank] = 1'b1;
     mp_set[bank] = set;
     mp_slots[bank] = slots;
@@ -2419,7 +2432,7 @@ module tb_l2tlb #(
     lost = n_hit_lost;
     k = start_fence(make_filter(0, cx, 1'b1, 1'b1, 1'b0, 1'b0), 1000, 1'b1);
     send(2, cx, 1'b0, 1'b0);
-    fence_op(1, 2, NCORES'(1) << k);
+    fence_op(1, 2, NSLOTS'(1) << k);
     wait_source(2, 500);
     if (!ms_rsp[2][`GCR_L2RSP_WALK]) fail("lookup behind the probe hit the cleared entry");
     if (n_hit_lost == lost) fail("the lookup behind the probe did not read the set before the clear");
@@ -2469,7 +2482,7 @@ module tb_l2tlb #(
       for (int b = 0; b < BANKS; b++) begin
         mp_valid[b] = 1'b1;
         mp_set[b] = set;
-        mp_slots[b] = NCORES'(1) << k;
+        mp_slots[b] = NSLOTS'(1) << k;
       end
       while (mp_valid[0] || mp_valid[1] || mp_valid[2] || mp_valid[3]) step(1);
     end
@@ -2561,6 +2574,137 @@ module tb_l2tlb #(
       if (!ms_rsp[21][`GCR_L2RSP_WALK]) fail("superpage written in the cycle of its fence or flush");
       drain("superpage write race lookup");
       regions.delete(regions.size() - 1);
+    end
+  endtask
+
+  // cycles of the last fill entering s1 and set write of each bank, and of the last superpage
+  // write offered and written, for the slot sweep
+  int sweep_s1_cyc[BANKS];
+  int sweep_set_cyc[BANKS];
+  int sweep_offer_cyc;
+  int sweep_sp_cyc;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (dut.fill_valid[b] && dut.fill_ready[b]) sweep_s1_cyc[b] <= cyc;
+      if (obs_set_write[b]) sweep_set_cyc[b] <= cyc;
+    end
+    if (dut.sp_wr_valid) sweep_offer_cyc <= cyc;
+    if (dut.u_sp.wr_written) sweep_sp_cyc <= cyc;
+  end
+
+  // A covering filter turns on in the second slot of a core while the first slot of that core
+  // runs a fence of another domain. The cycle is swept from before the fill enters s1 to after
+  // its write, for set-array and superpage fills, in two modes. With the broadcast, as the
+  // shootdown unit turns a slot on, nothing of the page is written from that cycle on and a
+  // lookup after the fence walks again. The broadcast also detaches the fill's miss entry,
+  // which would hide the fill check in s1 and s2, so the filter also turns on alone, and then
+  // no set write and no superpage write offered by the bank comes from that cycle on.
+  task automatic phase_slot_sweep();
+    localparam int LEAD_FIRST = -2;
+    localparam int LEAD_LAST = 6;
+    localparam int STAGES = 8;
+    localparam int LEADS = LEAD_LAST - LEAD_FIRST + 1;
+    int d, core, k, bank, set, stage, on, lead, salt, last;
+    bit broadcast, superpage, written, stage_seen[2][2][STAGES];
+    string what;
+    ctx_t c, other;
+    logic [F_W-1:0] f;
+    region_t r;
+    $display("[%0d] fills against a filter turned on in the second slot of a core", cyc);
+    drain("slot sweep setup");
+    d = dm(0);
+    other = make_ctx(page_at(0, 0, KIND_S, 0, dm(1), 990), KIND_S, 1, 0, dm(1), 1'b0);
+    for (int m = 0; m < 2; m++)
+    for (int i = 0; i < 2; i++) for (int st = 0; st < STAGES; st++) stage_seen[m][i][st] = 1'b0;
+    for (int round = 0; round < 4 * LEADS; round++) begin
+      broadcast = (round / (2 * LEADS)) == 0;
+      superpage = round % 2;
+      lead = LEAD_FIRST + (round / 2) % LEADS;
+      core = (round / 2) % NCORES;
+      k = core * `GCR_FENCE_SLOTS + 1;
+      salt = 7000 + round;
+      what = $sformatf("%s fill, %s", superpage ? "superpage" : "set-array",
+                       broadcast ? "broadcast" : "filter alone");
+      if (superpage) begin
+        r.dom = d;
+        r.kind = KIND_S;
+        r.vmid = 0;
+        r.size = SIZE_2M;
+        r.base = VPN_W'(mix64(64'(salt))) & 47'h0f_ffff_ffff & ~low_mask(SIZE_2M);
+        regions.push_back(r);
+        c = make_ctx(r.base | VPN_W'(round + 3), KIND_S, 1, 0, d, 1'b0);
+      end else begin
+        c = make_ctx(page_at(round % BANKS, (3 * round) % SETS, KIND_S, 0, d, salt), KIND_S, 1, 0, d,
+                     1'b0);
+      end
+      index_of(c[`GCR_CTX_VPN], KIND_S, 0, d, tb_key_gen[d], bank, set);
+      f = make_filter(0, c, 1'b1, 1'b0, 1'b0, 1'b0);
+      // the first slot of the core runs a fence that does not cover the page
+      start_fence_in(k - 1, make_filter(0, other, 1'b0, 1'b0, 1'b0, 1'b1), 1000, 1'b0);
+      hold_walks = 1'b1;
+      send(20, c, 1'b0, 1'b0);
+      step(20);
+      sweep_set_cyc[bank] = -1;
+      sweep_offer_cyc = -1;
+      sweep_sp_cyc = -1;
+      if (lead < 0) begin
+        on = cyc;
+        start_fence_in(k, f, 1000, broadcast);
+        step(-lead);
+        void'(release_walk(-1));
+        hold_walks = 1'b0;
+      end else begin
+        void'(release_walk(-1));
+        hold_walks = 1'b0;
+        step(lead);
+        on = cyc;
+        start_fence_in(k, f, 1000, broadcast);
+      end
+      // the probe of the fence's set is offered from the cycle after its broadcast
+      if (lead >= 0) step(1);
+      fence_op(bank, set, NSLOTS'(1) << k);
+      wait_source(20, 500);
+      step(4);
+      tb_active[k] = 1'b0;
+      tb_active[k-1] = 1'b0;
+      stage = on - sweep_s1_cyc[bank];
+      if (stage >= 0 && stage < STAGES) stage_seen[broadcast][superpage][stage] = 1'b1;
+      if (superpage) begin
+        written = sweep_sp_cyc >= 0;
+        last = broadcast ? sweep_sp_cyc : sweep_offer_cyc;
+      end else begin
+        written = sweep_set_cyc[bank] >= 0;
+        last = sweep_set_cyc[bank];
+      end
+      $display("  %s: slot %0d on %0d cycles after s1, written %0b", what, k, stage, written);
+      if (last >= on)
+        fail($sformatf("%s: %s in cycle %0d, the filter of slot %0d was on from %0d", what,
+                       (superpage && !broadcast) ? "offered" : "written", last, k, on));
+      drain("slot sweep");
+      if (broadcast) begin
+        lookup_expect(21, c, 1'b1, $sformatf("%s: page after a fence on %0d cycles after s1",
+                                             what, stage));
+      end else begin
+        // a page written before the filter turned on is removed before the next round
+        start_fence_in(k, f, 2, 1'b1);
+        fence_op(bank, set, NSLOTS'(1) << k);
+        step(4);
+        tb_active[k] = 1'b0;
+      end
+      drain("slot sweep lookup");
+      if (superpage) regions.delete(regions.size() - 1);
+    end
+    // s1, s2 and s3 of the fill, and with the broadcast the cycle after s3, in which the array
+    // writes a superpage
+    for (int m = 0; m < 2; m++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int st = 0; st <= 2 + m; st++) begin
+          if (!stage_seen[m][i][st])
+            fail($sformatf("no %s fill met the filter%s in stage %0d",
+                           i ? "superpage" : "set-array", m ? " and broadcast" : "", st));
+        end
+      end
     end
   endtask
 
@@ -2726,11 +2870,11 @@ module tb_l2tlb #(
     f[`GCR_FENCE_VPN] = c[`GCR_CTX_VPN] ^ VPN_W'(10);
     k = start_fence(f, 1000, 1'b0);
     index_of(c[`GCR_CTX_VPN], KIND_S, 0, field_dom(c), tb_key_gen[field_dom(c)], bank, set);
-    fence_op(bank, set, NCORES'(1) << k);
+    fence_op(bank, set, NSLOTS'(1) << k);
     step(4);
     tb_filter[k][`GCR_FENCE_VPN] = cq[`GCR_CTX_VPN] ^ VPN_W'(10);
     index_of(cq[`GCR_CTX_VPN], KIND_S, 0, field_dom(cq), tb_key_gen[field_dom(cq)], bank, set);
-    fence_op(bank, set, NCORES'(1) << k);
+    fence_op(bank, set, NSLOTS'(1) << k);
     step(4);
     tb_active[k] = 1'b0;
     if (n_napot_mop_clear == cleared) fail("probe did not clear the marked entry");
@@ -3430,7 +3574,7 @@ module tb_l2tlb #(
     flush_fence_valid = 1'b0;
     flush_fence = '0;
     lookup_block = 1'b0;
-    for (int k = 0; k < NCORES; k++) begin
+    for (int k = 0; k < NSLOTS; k++) begin
       tb_filter[k] = '0;
       tb_active[k] = 1'b0;
     end
@@ -3451,6 +3595,7 @@ module tb_l2tlb #(
     phase_plru_isolation(1'b1);
     phase_fences();
     phase_sp_write_race();
+    phase_slot_sweep();
     phase_napot();
     phase_private();
     phase_update_retry();
@@ -3530,7 +3675,7 @@ module tb_l2tlb #(
     mop_pct = 0;
     block_pct = 0;
     lookup_block = 1'b0;
-    for (int k = 0; k < NCORES; k++) tb_active[k] = 1'b0;
+    for (int k = 0; k < NSLOTS; k++) tb_active[k] = 1'b0;
     private_pct = 0;
     uretry_pct = 0;
     aclear_pct = 0;
