@@ -89,7 +89,8 @@ module gcr_csr #(
   localparam [31:0] ID_VALUE = 32'h47435442;
   localparam [31:0] VERSION_VALUE = {16'd0, `GCR_VERSION_MAJOR, `GCR_VERSION_MINOR};
   localparam [31:0] FEATURES_VALUE = (32'd1 << `GCR_FEATURE_SVNAPOT) |
-      (32'd1 << `GCR_FEATURE_SVADU) | (32'd1 << `GCR_FEATURE_SV57);
+      (32'd1 << `GCR_FEATURE_SVADU) | (32'd1 << `GCR_FEATURE_SV57) |
+      (32'd1 << `GCR_FEATURE_SVINVAL);
   localparam [5:0] W_ID = 6'd0;
   localparam [5:0] W_PARAM0 = 6'd1;
   localparam [5:0] W_PARAM1 = 6'd2;

@@ -108,18 +108,19 @@ static_assert(GCR_L1_QUOTA_QUOTA_MASK == 0x7fu &&
                   field(~0u, GCR_CT_CTRL_DEADLINE_SHIFT, GCR_CT_CTRL_DEADLINE_MASK) == 0xffffu << 16,
               "policy fields");
 
-// VERSION stays at 1.2 until release 1.3 is complete; FEATURES has Svnapot, Svadu and Sv57
+// release 1.4; FEATURES has Svnapot, Svadu, Sv57 and Svinval
 constexpr uint32_t kVersionMajor = 1;
-constexpr uint32_t kVersionMinor = 3;
+constexpr uint32_t kVersionMinor = 4;
 constexpr uint32_t kVersionValue = field(kVersionMajor, GCR_VERSION_MAJOR_SHIFT, GCR_VERSION_MAJOR_MASK) |
                                    field(kVersionMinor, GCR_VERSION_MINOR_SHIFT, GCR_VERSION_MINOR_MASK);
 constexpr uint32_t kFeaturesValue = field(1, GCR_FEATURES_SVNAPOT_SHIFT, GCR_FEATURES_SVNAPOT_MASK) |
                                     field(1, GCR_FEATURES_SVADU_SHIFT, GCR_FEATURES_SVADU_MASK) |
-                                    field(1, GCR_FEATURES_SV57_SHIFT, GCR_FEATURES_SV57_MASK);
-static_assert(kVersionValue == 0x00000103 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.3");
-static_assert(kFeaturesValue == 0x00000007 && GCR_FEATURES_SVNAPOT == 1u && GCR_FEATURES_SVADU == 2u &&
-                  GCR_FEATURES_SV57 == 4u,
-              "FEATURES: Svnapot in bit 0, Svadu in bit 1, Sv57 in bit 2");
+                                    field(1, GCR_FEATURES_SV57_SHIFT, GCR_FEATURES_SV57_MASK) |
+                                    field(1, GCR_FEATURES_SVINVAL_SHIFT, GCR_FEATURES_SVINVAL_MASK);
+static_assert(kVersionValue == 0x00000104 && kVersionValue == GCR_VERSION_VALUE, "VERSION of release 1.4");
+static_assert(kFeaturesValue == 0x0000000f && GCR_FEATURES_SVNAPOT == 1u && GCR_FEATURES_SVADU == 2u &&
+                  GCR_FEATURES_SV57 == 4u && GCR_FEATURES_SVINVAL == 8u,
+              "FEATURES: Svnapot in bit 0, Svadu in bit 1, Sv57 in bit 2, Svinval in bit 3");
 
 const char* counter_name(int kind);
 

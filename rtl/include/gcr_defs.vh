@@ -315,12 +315,13 @@
 
 // release, read from VERSION
 `define GCR_VERSION_MAJOR 8'd1
-`define GCR_VERSION_MINOR 8'd3
+`define GCR_VERSION_MINOR 8'd4
 
 // features, read from FEATURES
 `define GCR_FEATURE_SVNAPOT 0
 `define GCR_FEATURE_SVADU   1
 `define GCR_FEATURE_SV57    2
-`define GCR_FEATURES_W      3
+`define GCR_FEATURE_SVINVAL 3
+`define GCR_FEATURES_W      4
 
 `endif

@@ -376,8 +376,8 @@ module csr_env #(
     value = '0;
     case (r)
       R_ID: value = 32'h47435442;
-      R_VERSION: value = 32'h00000103;
-      R_FEATURES: value = 32'h00000007;
+      R_VERSION: value = 32'h00000104;
+      R_FEATURES: value = 32'h0000000f;
       R_PARAM0: begin
         value[4:0] = 5'(NCORES);
         value[12:8] = 5'(NDOMAINS);
@@ -660,6 +660,7 @@ module csr_env #(
 
   int event_rate;
   logic ad_burst;
+  int fence_burst;
   logic [NWALKERS*DOM_W-1:0] ad_burst_write_domain;
   logic [NWALKERS*DOM_W-1:0] ad_burst_retry_domain;
   int fault_rate;
@@ -681,6 +682,16 @@ module csr_env #(
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  // The operation that a core's fence port accepts in a cycle of the burst, and its domain.
+  // The shootdown unit raises a core's event for FENCE, INVAL and code 3, never for ORDER.
+  function automatic logic [1:0] burst_op(int c, int cycle);
+    return 2'((c + cycle) % 4);
+  endfunction
+
+  function automatic logic [DOM_W-1:0] burst_domain(int c, int cycle);
+    return ((c + 2 * cycle) % 3 == 0) ? DOM_W'(NDOMAINS - 1) : DOM_W'(0);
   endfunction
 
   always @(negedge clk) begin
@@ -719,6 +730,14 @@ module csr_env #(
     for (int c = 0; c < NCORES; c++) begin
       stat_fence[c] = chance(event_rate / 2);
       stat_fence_domain[c*DOM_W+:DOM_W] = rand_domain();
+    end
+    // fence operations of every core in the cycles that the test counts down
+    if (fence_burst > 0) begin
+      fence_burst--;
+      for (int c = 0; c < NCORES; c++) begin
+        stat_fence[c] = burst_op(c, fence_burst) != `GCR_FOP_ORDER;
+        stat_fence_domain[c*DOM_W+:DOM_W] = burst_domain(c, fence_burst);
+      end
     end
     // one chosen record from l1 0 in place of the random ones
     if (fault_inject) begin
@@ -928,6 +947,7 @@ module csr_env #(
     cov_ad_other_domains = 0;
     cov_gpa_high = 0;
     ad_burst = 1'b0;
+    fence_burst = 0;
     fault_inject = 1'b0;
     fault_inject_rec = '0;
     repeat (3) @(negedge clk);
@@ -940,13 +960,14 @@ module csr_env #(
     transfer(1'b0, A_PARAM1, 0);
     transfer(1'b0, A_PARAM2, 0);
 
-    // release registers are read-only, writes change nothing; version 1.3 with Svnapot,
-    // Svadu and Sv57 built
+    // release registers are read-only, writes change nothing; version 1.4 with Svnapot,
+    // Svadu, Sv57 and Svinval built
     transfer(1'b0, A_VERSION, 0);
-    if (apb_rdata != 32'h00000103 || apb_error) fail($sformatf("VERSION %08x", apb_rdata));
+    if (apb_rdata != 32'h00000104 || apb_error) fail($sformatf("VERSION %08x", apb_rdata));
     transfer(1'b0, A_FEATURES, 0);
-    if (apb_rdata != 32'h00000007 || apb_error) fail($sformatf("FEATURES %08x", apb_rdata));
+    if (apb_rdata != 32'h0000000f || apb_error) fail($sformatf("FEATURES %08x", apb_rdata));
     if (!apb_rdata[2]) fail("FEATURES.SV57 reads zero");
+    if (!apb_rdata[3]) fail("FEATURES.SVINVAL reads zero");
     transfer(1'b1, A_VERSION, 32'h00000100);
     transfer(1'b1, A_FEATURES, '1);
     apb(1'b1, A_FEATURES, 32'd0, 4'h1, 1'b0);
@@ -1089,6 +1110,43 @@ module csr_env #(
         fail($sformatf("ADRETRY of domain 1 moved by %0d, expected %0d",
                        count_after[1][1] - count_before[1][1], NWALKERS - 1));
       end
+    end
+
+    // Every core accepts an operation in each of eight cycles, the four codes in turn. An
+    // INVAL adds to the FENCE counter of its domain like a FENCE, and an ORDER adds nothing.
+    begin
+      localparam int BURST = 8;
+      logic [31:0] count_before[2];
+      logic [31:0] count_after[2];
+      int expected[2];
+      int hi;
+      hi = NDOMAINS - 1;
+      expected[0] = 0;
+      expected[1] = 0;
+      for (int cycle = 0; cycle < BURST; cycle++) begin
+        for (int c = 0; c < NCORES; c++) begin
+          if (burst_op(c, cycle) != `GCR_FOP_ORDER) begin
+            expected[burst_domain(c, cycle) == DOM_W'(hi)]++;
+          end
+        end
+      end
+      transfer(1'b0, a_count(0, `GCR_CNT_FENCE), 0);
+      count_before[0] = apb_rdata;
+      transfer(1'b0, a_count(hi, `GCR_CNT_FENCE), 0);
+      count_before[1] = apb_rdata;
+      fence_burst = BURST;
+      repeat (BURST + 4) @(negedge clk);
+      transfer(1'b0, a_count(0, `GCR_CNT_FENCE), 0);
+      count_after[0] = apb_rdata;
+      transfer(1'b0, a_count(hi, `GCR_CNT_FENCE), 0);
+      count_after[1] = apb_rdata;
+      for (int i = 0; i < 2; i++) begin
+        if (count_after[i] - count_before[i] != 32'(expected[i])) begin
+          fail($sformatf("FENCE of domain %0d moved by %0d over the burst, expected %0d",
+                         i ? hi : 0, count_after[i] - count_before[i], expected[i]));
+        end
+      end
+      if (expected[0] == 0 || expected[1] == 0) fail("fence burst left a domain without events");
     end
 
     // counters 11 to 15 are unmapped
