@@ -5,7 +5,8 @@ module gcr_fv_l2bank_fill_prop #(
     parameter ENTRIES = 8,
     parameter INDEX_W = 3,
     parameter WAY_W = 2,
-    parameter TAG_W = 2
+    parameter TAG_W = 2,
+    parameter SLOTS = 2
 ) (
     input wire clk,
     input wire rst,
@@ -29,7 +30,14 @@ module gcr_fv_l2bank_fill_prop #(
     input wire [INDEX_W-1:0] write_set,
     // a detached walk result as it entered s1, and the detached flag of the filling entry
     input wire fill_in_detached,
-    input wire entry_detached
+    input wire entry_detached,
+    // the running fence slots, and the page, ASID and global bit of the fill in s3
+    input wire [SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    input wire [SLOTS-1:0] fence_active,
+    input wire [`GCR_KIND_W-1:0] s3_kind,
+    input wire [`GCR_VPN_W-1:0] s3_vpn,
+    input wire [`GCR_ASID_W-1:0] s3_asid,
+    input wire s3_global
 );
 
   localparam DOM_W = `GCR_DOM_W;
@@ -97,6 +105,35 @@ module gcr_fv_l2bank_fill_prop #(
     end
   end
 
+  // A running slot whose filter plainly covers the fill in s3 stops both writes: an
+  // SFENCE.VMA of the fill's own page (with its ASID, or none), an SFENCE.VMA without filters,
+  // and an HFENCE.GVMA without filters, each in every domain or in the fill's own.
+  reg [`GCR_FENCE_W-1:0] slot_filter;
+  reg slot_domain_ok;
+  reg slot_covers;
+  reg covered;
+  integer k;
+
+  always @(*) begin
+    covered = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      slot_filter = fence_filters[k*`GCR_FENCE_W+:`GCR_FENCE_W];
+      slot_domain_ok = !slot_filter[`GCR_FENCE_DONLY] || (slot_filter[`GCR_FENCE_DOM] == s3_domain);
+      slot_covers = 1'b0;
+      if (slot_filter[`GCR_FENCE_TYPE] == `GCR_FENCE_SFENCE && s3_kind == `GCR_KIND_S) begin
+        if (!slot_filter[`GCR_FENCE_AV] && !slot_filter[`GCR_FENCE_ASV]) slot_covers = 1'b1;
+        if (slot_filter[`GCR_FENCE_AV] && slot_filter[`GCR_FENCE_VPN] == s3_vpn &&
+            (!slot_filter[`GCR_FENCE_ASV] ||
+             (slot_filter[`GCR_FENCE_ASID] == s3_asid && !s3_global)))
+          slot_covers = 1'b1;
+      end
+      if (slot_filter[1] && (s3_kind == `GCR_KIND_VS || s3_kind == `GCR_KIND_G) &&
+          !slot_filter[`GCR_FENCE_AV] && !slot_filter[`GCR_FENCE_VMV])
+        slot_covers = 1'b1;
+      if (fence_active[k] && slot_domain_ok && slot_covers) covered = 1'b1;
+    end
+  end
+
   reg first = 1'b1;
 
   always @(posedge clk) begin
@@ -134,6 +171,10 @@ module gcr_fv_l2bank_fill_prop #(
       if (s3_fill && (detached_age[1] || entry_detached)) begin
         assert (!set_write && !sp_wr_valid);
       end
+      // a fill that a running slot covers in s3 is written nowhere
+      if (s3_fill && covered) begin
+        assert (!set_write && !sp_wr_valid);
+      end
       // the napot flag marks valid entries only
       assert ((napot_reg & ~valid_reg) == {ENTRIES{1'b0}});
       // the superpage array is offered a fill only with the domain's nonempty mask
@@ -153,7 +194,8 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .ENTRIES(ENTRIES),
     .INDEX_W(INDEX_W),
     .WAY_W  (WAY_W),
-    .TAG_W  (TAG_W)
+    .TAG_W  (TAG_W),
+    .SLOTS  (SLOTS)
 ) u_fill_prop (
     .clk         (clk),
     .rst         (rst),
@@ -175,5 +217,11 @@ bind gcr_l2bank gcr_fv_l2bank_fill_prop #(
     .s2_way_match(way_match),
     .write_set   ({{(INDEX_W - SET_W) {1'b0}}, s3_set_reg}),
     .fill_in_detached(fill_valid && fill_ready && fill_detach),
-    .entry_detached(mt_detached[s3_entry_reg])
+    .entry_detached(mt_detached[s3_entry_reg]),
+    .fence_filters(fence_filters),
+    .fence_active(fence_active),
+    .s3_kind(s3_kind),
+    .s3_vpn(s3_ctx_reg[`GCR_CTX_VPN]),
+    .s3_asid(s3_ctx_reg[`GCR_CTX_ASID]),
+    .s3_global(s3_new_s1perm[`GCR_S1_G])
 );
