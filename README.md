@@ -8,11 +8,12 @@ L2 misses go to a pool of page-table walkers with walk caches that read memory,
 and set A and D bits in it, over one AXI4 master. The RTL is Verilog-2005 with bound SystemVerilog
 checkers.
 
-This is release 1.3, which adds the five-level modes Sv57 and Sv57x4 to release
-1.2 (hardware A/D update, Svadu), release 1.1 (Svnapot, 64 KiB pages) and release
-1.0. The `VERSION` register (offset 0x030) reads 0x00000103, the `FEATURES`
-register (offset 0x034) has bit 0 set for Svnapot, bit 1 for Svadu and bit 2 for
-Sv57 and Sv57x4, and `sw/gcr_regs.h` gives both values.
+This is release 1.4, which adds the Svinval split fences to release 1.3 (the
+five-level modes Sv57 and Sv57x4), release 1.2 (hardware A/D update, Svadu),
+release 1.1 (Svnapot, 64 KiB pages) and release 1.0. The `VERSION` register
+(offset 0x030) reads 0x00000104, the `FEATURES` register (offset 0x034) has bit 0
+set for Svnapot, bit 1 for Svadu, bit 2 for Sv57 and Sv57x4 and bit 3 for
+Svinval, and `sw/gcr_regs.h` gives both values.
 Every feature of the specification is built. The figures that miss a target and the weaknesses that
 remain are listed in `dv/known_issues.txt`. None of them is a known data
 corruption or hang.
@@ -71,6 +72,12 @@ corruption or hang.
   in flight for a context that it matches (walks, queued misses, lookups on their way
   to a bank and MSHRs) is detached: it answers its own requests and fills nothing, so
   no translation walked for an old satp, vsatp or hgatp is cached after the fence.
+- Svinval: the fence port takes an operation beside the fence type, so that a core
+  can send SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA without waiting and then one
+  SFENCE.INVAL.IR, whose done comes once its invalidations are complete. Each core
+  has two fence slots, the invalidations of one core run side by side and share
+  scan passes, and while a scan runs, probes and scan reads take the bank in turn
+  so that a stream of address invalidations cannot hold a wide one back.
 - Constant-time mode per domain: walks issue the full read count for their mode
   and the response leaves the core port exactly at acceptance plus the domain's
   deadline, with overruns counted.
