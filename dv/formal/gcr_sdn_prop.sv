@@ -4,7 +4,8 @@
 // Fence ports of the shootdown unit. Without GCR_SDN_BOUND every input is free and the
 // ownership, order and reset rules are proved. With it, the banks and L1s behave as in
 // steady traffic with no fills and no held responses, and done must follow acceptance
-// within DONE_BOUND cycles.
+// within DONE_BOUND cycles. The cores send FENCE and code 3 only, which use the first slot
+// of each core.
 module gcr_sdn_prop #(
     parameter int NCORES = 2,
     parameter int NDOMAINS = 2,
@@ -17,6 +18,7 @@ module gcr_sdn_prop #(
     input logic [     NCORES-1:0] s_fence_ready,
     input logic [     NCORES-1:0] s_fence_done_valid,
     input logic [     NCORES-1:0] s_fence_done_ready,
+    input logic [   2*NCORES-1:0] s_fence_op,
     input logic [NCORES*`GCR_VA_W-1:0] s_fence_addr,
     input logic [NCORES*`GCR_ASID_W-1:0] s_fence_asid,
     input logic [NCORES*`GCR_VMID_W-1:0] s_fence_vmid,
@@ -26,14 +28,18 @@ module gcr_sdn_prop #(
     input logic [   2*NCORES-1:0] fence_drain,
     input logic [`GCR_NBANKS-1:0] mop_valid,
     input logic [`GCR_NBANKS-1:0] mop_ready,
-    input logic [`GCR_NBANKS*NCORES-1:0] mop_slots,
-    input logic [`GCR_NBANKS*NCORES-1:0] mop_busy,
+    input logic [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
+    input logic [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy,
     input logic [`GCR_NBANKS-1:0] mop_starve,
     input logic                   flush_fence_valid,
 
     // internal state, for the induction only
-    input logic [2*NCORES-1:0] state_reg
+    input logic [2*NCORES*`GCR_FENCE_SLOTS-1:0] state_reg,
+    input logic [  NCORES*`GCR_FENCE_SLOTS-1:0] fence_reg,
+    input logic [                   NCORES-1:0] order_reg
 );
+
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
 
   // every probe of every core's fence placed twice over, a scan pass and the pipeline
   localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
@@ -49,15 +55,21 @@ module gcr_sdn_prop #(
   wire [NCORES-1:0] done_taken = s_fence_done_valid & s_fence_done_ready;
   wire hold = fence_hold != '0 || walk_hold || mop_starve != '0;
 
+  always_comb begin
+    for (int c = 0; c < NCORES; c++) begin
+      assume (s_fence_op[c*2+:2] != `GCR_FOP_INVAL && s_fence_op[c*2+:2] != `GCR_FOP_ORDER);
+    end
+  end
+
 `ifdef GCR_SDN_BOUND
   // Banks take every op at once and hold its slots in s2 for one cycle, as with no fill in
   // flight and room in the output queue, and no L1 holds a response (architecture, L2 banks).
-  logic [`GCR_NBANKS*NCORES-1:0] s2_slots_reg;
+  logic [`GCR_NBANKS*SLOTS-1:0] s2_slots_reg;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < `GCR_NBANKS; b++) begin
-      if (rst) s2_slots_reg[b*NCORES+:NCORES] <= '0;
-      else s2_slots_reg[b*NCORES+:NCORES] <= mop_valid[b] ? mop_slots[b*NCORES+:NCORES] : '0;
+      if (rst) s2_slots_reg[b*SLOTS+:SLOTS] <= '0;
+      else s2_slots_reg[b*SLOTS+:SLOTS] <= mop_valid[b] ? mop_slots[b*SLOTS+:SLOTS] : '0;
     end
   end
 
@@ -128,10 +140,14 @@ module gcr_sdn_prop #(
       end
 `endif
 
-      // induction strengthening: a slot is busy exactly while its fence is outstanding
+      // induction strengthening: the first slot of a core is busy exactly while its fence
+      // is outstanding and holds a FENCE, and the second slot and the ORDER flag stay idle
       for (int c = 0; c < NCORES; c++) begin
-        assert (outstanding_reg[c] == (state_reg[c*2+:2] != 2'd0));
-        assert (s_fence_done_valid[c] == (state_reg[c*2+:2] == 2'd3));
+        assert (outstanding_reg[c] == (state_reg[c*4+:2] != 2'd0));
+        assert (!outstanding_reg[c] || fence_reg[c*2]);
+        assert (s_fence_done_valid[c] == (state_reg[c*4+:2] == 2'd3));
+        assert (state_reg[c*4+2+:2] == 2'd0);
+        assert (!order_reg[c]);
       end
     end
   end
@@ -149,6 +165,7 @@ bind gcr_sdn gcr_sdn_prop #(
     .s_fence_ready     (s_fence_ready),
     .s_fence_done_valid(s_fence_done_valid),
     .s_fence_done_ready(s_fence_done_ready),
+    .s_fence_op        (s_fence_op),
     .s_fence_addr      (s_fence_addr),
     .s_fence_asid      (s_fence_asid),
     .s_fence_vmid      (s_fence_vmid),
@@ -162,5 +179,7 @@ bind gcr_sdn gcr_sdn_prop #(
     .mop_busy          (mop_busy),
     .mop_starve        (mop_starve),
     .flush_fence_valid (flush_fence_valid),
-    .state_reg         (state_reg)
+    .state_reg         (state_reg),
+    .fence_reg         (fence_reg),
+    .order_reg         (order_reg)
 );
