@@ -1,11 +1,14 @@
 `include "gcr_defs.vh"
 
-// one shootdown unit with stub banks and index lane, checked against a model of the fence port
+// One shootdown unit with stub banks and index lane, checked against a model of the fence
+// port. With FIGURES set, the banks take every op at once and the directed cases of the
+// latency figures run instead of the random traffic.
 module sdn_env #(
     parameter int NCORES   = 3,
     parameter int NDOMAINS = 4,
     parameter int SET_W    = 3,
-    parameter int ENV_ID   = 0
+    parameter int ENV_ID   = 0,
+    parameter bit FIGURES  = 1'b0
 ) (
     input  logic        clk,
     input  int unsigned seed,
@@ -14,6 +17,7 @@ module sdn_env #(
 );
 
   localparam int NBANKS = `GCR_NBANKS;
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
   localparam int SETS = 1 << SET_W;
   localparam int FENCE_W = `GCR_FENCE_W;
   localparam int DOM_W = `GCR_DOM_W;
@@ -21,16 +25,22 @@ module sdn_env #(
   localparam int ASID_W = `GCR_ASID_W;
   localparam int VMID_W = `GCR_VMID_W;
   localparam int VPN_W = `GCR_VPN_W;
-  localparam int CYCLES = 6000;
+  localparam int CYCLES = 8000;
   localparam int PHASE = 400;
-  localparam int RESET_AT = 3100;
+  localparam int RESET_AT = 4100;
   localparam int MAX_REPORTS = 20;
 
+  // model slot states
   localparam int ST_IDLE = 0;
   localparam int ST_QUEUED = 1;
   localparam int ST_RUN = 2;
-  localparam int ST_DONE = 3;
+  localparam int ST_SHOWN = 3;
   localparam int ST_TAKEN = 4;
+
+  // ORDER of a core
+  localparam int O_NONE = 0;
+  localparam int O_WAIT = 1;
+  localparam int O_TAKEN = 2;
 
   localparam int K_CLEAR = 0;
   localparam int K_PROBE = 1;
@@ -39,6 +49,11 @@ module sdn_env #(
   localparam int I_FENCE = 0;
   localparam int I_FLUSH = 1;
   localparam int I_SWITCH = 2;
+
+  localparam int OP_FENCE = `GCR_FOP_FENCE;
+  localparam int OP_INVAL = `GCR_FOP_INVAL;
+  localparam int OP_ORDER = `GCR_FOP_ORDER;
+  localparam int OP_RESERVED = 3;
 
   // dut ports
   logic                         rst;
@@ -81,10 +96,10 @@ module sdn_env #(
   logic [           NBANKS-1:0] mop_valid;
   logic [           NBANKS-1:0] mop_ready;
   logic [     NBANKS*SET_W-1:0] mop_set;
-  logic [    NBANKS*NCORES-1:0] mop_slots;
-  logic [    NBANKS*NCORES-1:0] mop_busy;
-  logic [   NCORES*FENCE_W-1:0] fence_filters;
-  logic [           NCORES-1:0] fence_active;
+  logic [     NBANKS*SLOTS-1:0] mop_slots;
+  logic [     NBANKS*SLOTS-1:0] mop_busy;
+  logic [    SLOTS*FENCE_W-1:0] fence_filters;
+  logic [            SLOTS-1:0] fence_active;
   logic                         lookup_block;
   logic [           NCORES-1:0] stat_fence;
 
@@ -162,29 +177,51 @@ module sdn_env #(
   end
 
   // bank stub: an op taken in cycle t is in s1 in t+1, s2 in t+2 and clears in s3 in t+3
-  logic [NBANKS*NCORES-1:0] s1_slots_reg;
-  logic [NBANKS*NCORES-1:0] s2_slots_reg;
+  logic [NBANKS*SLOTS-1:0] s1_slots_reg;
+  logic [NBANKS*SLOTS-1:0] s2_slots_reg;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NBANKS; b++) begin
-      s1_slots_reg[b*NCORES+:NCORES] <= (mop_valid[b] && mop_ready[b] && !rst) ?
-          mop_slots[b*NCORES+:NCORES] : '0;
+      s1_slots_reg[b*SLOTS+:SLOTS] <= (mop_valid[b] && mop_ready[b] && !rst) ?
+          mop_slots[b*SLOTS+:SLOTS] : '0;
     end
     s2_slots_reg <= rst ? '0 : s1_slots_reg;
   end
 
   assign mop_busy = s1_slots_reg | s2_slots_reg;
 
+  // an op offered and not taken keeps its set, and only a scan read may gain slots
+  logic [NBANKS-1:0] offered_reg;
+  logic [NBANKS*SET_W-1:0] offered_set_reg;
+  logic [NBANKS*SLOTS-1:0] offered_slots_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offered_reg <= '0;
+    end else begin
+      for (int b = 0; b < NBANKS; b++) begin
+        if (offered_reg[b] && (!mop_valid[b] || mop_set[b*SET_W+:SET_W] !=
+            offered_set_reg[b*SET_W+:SET_W] || (mop_slots[b*SLOTS+:SLOTS] &
+            offered_slots_reg[b*SLOTS+:SLOTS]) != offered_slots_reg[b*SLOTS+:SLOTS])) begin
+          fail($sformatf("bank %0d op changed before the bank took it", b));
+        end
+      end
+      offered_reg <= mop_valid & ~mop_ready;
+      offered_set_reg <= mop_set;
+      offered_slots_reg <= mop_slots;
+    end
+  end
+
   // walker stub: a walk marked by a broadcast with an a/d write outstanding raises its wait
   // in the broadcast cycle and holds it until the write's response, some cycles later; a
-  // wait may also be left over from an earlier fence
+  // wait may also be left over from an earlier operation
   logic write_mark;
   int   write_left;
 
   assign walk_write_wait = (write_left != 0) || (flush_fence_valid && write_mark);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (rst || FIGURES) begin
       write_mark <= 1'b0;
       write_left <= 0;
     end else begin
@@ -199,46 +236,73 @@ module sdn_env #(
     end
   end
 
-  // model of the fence ports
-  int          st          [NCORES];
-  logic [ 1:0] f_type      [NCORES];
-  logic        f_av        [NCORES];
-  logic [VPN_W-1:0] f_vpn  [NCORES];
-  logic        f_asv       [NCORES];
-  logic [ASID_W-1:0] f_asid[NCORES];
-  logic        f_vmv       [NCORES];
-  logic [VMID_W-1:0] f_vmid[NCORES];
-  logic [DOM_W-1:0] f_dom  [NCORES];
-  logic        f_donly     [NCORES];
-  int          f_kind      [NCORES];
-  int          f_bcast     [NCORES];
-  int          f_left      [NCORES];
-  int          f_last      [NCORES];
-  int          f_drained   [NCORES];
-  int          f_ready     [NCORES];
-  logic        f_held      [NCORES];
-  logic        f_marked    [NCORES];
-  int          f_expect    [NCORES];
-  int          need        [NCORES][NBANKS][SETS];
+  // model of the fence ports, per slot (core c has slots c*2 and c*2+1) and per core
+  int          st          [SLOTS];
+  logic        f_fence     [SLOTS];
+  logic [ 1:0] f_type      [SLOTS];
+  logic        f_av        [SLOTS];
+  logic [VPN_W-1:0] f_vpn  [SLOTS];
+  logic        f_asv       [SLOTS];
+  logic [ASID_W-1:0] f_asid[SLOTS];
+  logic        f_vmv       [SLOTS];
+  logic [VMID_W-1:0] f_vmid[SLOTS];
+  logic [DOM_W-1:0] f_dom  [SLOTS];
+  logic        f_donly     [SLOTS];
+  int          f_kind      [SLOTS];
+  int          f_accept    [SLOTS];
+  int          f_bcast     [SLOTS];
+  int          f_left      [SLOTS];
+  int          f_last      [SLOTS];
+  int          f_drained   [SLOTS];
+  int          f_ready     [SLOTS];
+  logic        f_held      [SLOTS];
+  logic        f_inherited [SLOTS];
+  logic        f_marked    [SLOTS];
+  int          f_expect    [SLOTS];
+  int          need        [SLOTS][NBANKS][SETS];
+  int          ord         [NCORES];
+  int          ord_accept  [NCORES];
+  logic        ord_alone   [NCORES];
+  int          ord_raised  [NCORES];
+  logic        done_before [NCORES];
   int          bank_order  [NBANKS];
+  logic        last_probe  [NBANKS];
+  logic        last_scan_work[NBANKS];
+  int          last_fire   [NBANKS];
   int          q_item      [$];
-  int          q_core      [$];
+  int          q_slot      [$];
   logic [NDOMAINS-1:0] q_domains[$];
   int          bc_item;
-  int          bc_core;
+  int          bc_slot;
   logic [NDOMAINS-1:0] bc_domains;
   logic        switch_taken;
   logic        bc_delayed;
+  logic        last_write_wait;
   int          cycle;
+
+  // what the run reached
   int          fences_done;
+  int          invals_done;
+  int          orders_done;
+  int          reserved_done;
+  int          orders_alone;
+  int          orders_waited;
+  int          fences_waited;
+  int          both_full;
+  int          alternations;
   int          probes_seen;
   int          scans_seen;
   int          write_holds;
   int          write_marked_holds;
+  int          inherited_holds;
   int          wide_pages;
   int          reports;
   logic        quiesce;
   logic        idle_all;
+
+  // accepted requests and raised dones per core, for the figures
+  int          accept_log  [NCORES][$];
+  int          done_log    [NCORES][$];
 
   task automatic fail(string text);
     errors++;
@@ -250,87 +314,115 @@ module sdn_env #(
   endtask
 
   task automatic model_reset();
-    for (int c = 0; c < NCORES; c++) st[c] = ST_IDLE;
-    for (int b = 0; b < NBANKS; b++) bank_order[b] = -1;
+    for (int s = 0; s < SLOTS; s++) st[s] = ST_IDLE;
+    for (int c = 0; c < NCORES; c++) begin
+      ord[c] = O_NONE;
+      done_before[c] = 1'b0;
+    end
+    for (int b = 0; b < NBANKS; b++) begin
+      bank_order[b] = -1;
+      last_probe[b] = 1'b0;
+      last_scan_work[b] = 1'b0;
+      last_fire[b] = -10;
+    end
     q_item.delete();
-    q_core.delete();
+    q_slot.delete();
     q_domains.delete();
     bc_item = -1;
     bc_delayed = 1'b0;
     switch_taken = 1'b0;
   endtask
 
-  // normalized filter of a port request, as the fence table and port rules give it
-  task automatic take_fence(int c);
+  // normalized filter of core c's port request, as the fence table and port rules give it
+  task automatic take_fence(int s, int c);
     logic [1:0] raw;
     raw = s_fence_type[c*2+:2];
-    f_type[c] = raw[1] ? `GCR_FENCE_GVMA : raw;
-    f_av[c] = s_fence_addr_valid[c];
-    f_vpn[c] = s_fence_addr[c*VA_W+12+:47];
-    f_asv[c] = s_fence_asid_valid[c] && f_type[c] != `GCR_FENCE_GVMA;
-    f_asid[c] = s_fence_asid[c*ASID_W+:ASID_W];
-    f_vmv[c] = f_type[c] == `GCR_FENCE_VVMA ||
-        (f_type[c] == `GCR_FENCE_GVMA && s_fence_vmid_valid[c]);
-    f_vmid[c] = s_fence_vmid[c*VMID_W+:VMID_W];
-    f_dom[c] = s_fence_domain[c*DOM_W+:DOM_W];
-    f_donly[c] = s_fence_domain_only[c];
-    case (f_type[c])
-      `GCR_FENCE_SFENCE: f_kind[c] = f_av[c] ? K_PROBE : (f_asv[c] ? K_SCAN : K_CLEAR);
-      `GCR_FENCE_VVMA: f_kind[c] = f_av[c] ? K_PROBE : K_SCAN;
-      default: f_kind[c] = (f_av[c] && f_vmv[c]) ? K_PROBE : (!f_av[c] && f_vmv[c]) ? K_SCAN : K_CLEAR;
+    f_type[s] = raw[1] ? `GCR_FENCE_GVMA : raw;
+    f_av[s] = s_fence_addr_valid[c];
+    f_vpn[s] = s_fence_addr[c*VA_W+12+:47];
+    f_asv[s] = s_fence_asid_valid[c] && f_type[s] != `GCR_FENCE_GVMA;
+    f_asid[s] = s_fence_asid[c*ASID_W+:ASID_W];
+    f_vmv[s] = f_type[s] == `GCR_FENCE_VVMA ||
+        (f_type[s] == `GCR_FENCE_GVMA && s_fence_vmid_valid[c]);
+    f_vmid[s] = s_fence_vmid[c*VMID_W+:VMID_W];
+    f_dom[s] = s_fence_domain[c*DOM_W+:DOM_W];
+    f_donly[s] = s_fence_domain_only[c];
+    case (f_type[s])
+      `GCR_FENCE_SFENCE: f_kind[s] = f_av[s] ? K_PROBE : (f_asv[s] ? K_SCAN : K_CLEAR);
+      `GCR_FENCE_VVMA: f_kind[s] = f_av[s] ? K_PROBE : K_SCAN;
+      default: f_kind[s] = (f_av[s] && f_vmv[s]) ? K_PROBE : (!f_av[s] && f_vmv[s]) ? K_SCAN : K_CLEAR;
     endcase
   endtask
 
-  function automatic string filter_diff(int c, logic [FENCE_W-1:0] filter);
+  function automatic string filter_diff(int s, logic [FENCE_W-1:0] filter);
     string text = "";
-    if (filter[`GCR_FENCE_TYPE] != f_type[c]) text = {text, " type"};
-    if (filter[`GCR_FENCE_AV] != f_av[c]) text = {text, " addr_valid"};
-    if (f_av[c] && filter[`GCR_FENCE_VPN] != f_vpn[c]) text = {text, " vpn"};
-    if (filter[`GCR_FENCE_ASV] != f_asv[c]) text = {text, " asid_valid"};
-    if (f_asv[c] && filter[`GCR_FENCE_ASID] != f_asid[c]) text = {text, " asid"};
-    if (filter[`GCR_FENCE_VMV] != f_vmv[c]) text = {text, " vmid_valid"};
-    if (f_vmv[c] && filter[`GCR_FENCE_VMID] != f_vmid[c]) text = {text, " vmid"};
-    if (filter[`GCR_FENCE_DOM] != f_dom[c]) text = {text, " domain"};
-    if (filter[`GCR_FENCE_DONLY] != f_donly[c]) text = {text, " domain_only"};
+    if (filter[`GCR_FENCE_TYPE] != f_type[s]) text = {text, " type"};
+    if (filter[`GCR_FENCE_AV] != f_av[s]) text = {text, " addr_valid"};
+    if (f_av[s] && filter[`GCR_FENCE_VPN] != f_vpn[s]) text = {text, " vpn"};
+    if (filter[`GCR_FENCE_ASV] != f_asv[s]) text = {text, " asid_valid"};
+    if (f_asv[s] && filter[`GCR_FENCE_ASID] != f_asid[s]) text = {text, " asid"};
+    if (filter[`GCR_FENCE_VMV] != f_vmv[s]) text = {text, " vmid_valid"};
+    if (f_vmv[s] && filter[`GCR_FENCE_VMID] != f_vmid[s]) text = {text, " vmid"};
+    if (filter[`GCR_FENCE_DOM] != f_dom[s]) text = {text, " domain"};
+    if (filter[`GCR_FENCE_DONLY] != f_donly[s]) text = {text, " domain_only"};
     return text;
   endfunction
 
-  // set-array work of a fence at its broadcast
-  task automatic start_fence(int c);
+  // set-array work of an operation at its broadcast
+  task automatic start_fence(int s);
     logic [`GCR_BANK_W+SET_W-1:0] p;
-    f_left[c] = 0;
-    f_last[c] = -1000;
-    f_drained[c] = -1;
-    f_expect[c] = -1;
-    f_held[c] = 1'b0;
-    f_marked[c] = walk_write_wait;
-    for (int b = 0; b < NBANKS; b++) for (int s = 0; s < SETS; s++) need[c][b][s] = 0;
-    if (f_kind[c] == K_PROBE) begin
+    f_left[s] = 0;
+    f_last[s] = -1000;
+    f_drained[s] = -1;
+    f_expect[s] = -1;
+    f_held[s] = 1'b0;
+    f_marked[s] = walk_write_wait;
+    f_inherited[s] = last_write_wait;
+    for (int b = 0; b < NBANKS; b++) for (int x = 0; x < SETS; x++) need[s][b][x] = 0;
+    if (f_kind[s] == K_PROBE) begin
       for (int d = 0; d < NDOMAINS; d++) begin
-        if (key_valid[d] && (!f_donly[c] || int'(f_dom[c]) == d)) begin
-          p = place(f_vpn[c], f_type[c] != `GCR_FENCE_SFENCE, f_vmv[c] ? f_vmid[c] : '0, d);
-          need[c][p[`GCR_BANK_W-1:0]][p[`GCR_BANK_W+:SET_W]]++;
-          f_left[c]++;
+        if (key_valid[d] && (!f_donly[s] || int'(f_dom[s]) == d)) begin
+          p = place(f_vpn[s], f_type[s] != `GCR_FENCE_SFENCE, f_vmv[s] ? f_vmid[s] : '0, d);
+          need[s][p[`GCR_BANK_W-1:0]][p[`GCR_BANK_W+:SET_W]]++;
+          f_left[s]++;
         end
       end
-      if (f_left[c] > 0 && !lookup_block) fail($sformatf("lookups not held in the broadcast cycle of core %0d's probes", c));
-    end else if (f_kind[c] == K_SCAN) begin
-      for (int b = 0; b < NBANKS; b++) for (int s = 0; s < SETS; s++) need[c][b][s] = 1;
-      f_left[c] = NBANKS * SETS;
+      if (f_left[s] > 0 && !lookup_block) fail($sformatf("lookups not held in the broadcast cycle of slot %0d's probes", s));
+    end else if (f_kind[s] == K_SCAN) begin
+      for (int b = 0; b < NBANKS; b++) for (int x = 0; x < SETS; x++) need[s][b][x] = 1;
+      f_left[s] = NBANKS * SETS;
     end
   endtask
+
+  // scan reads or probes still needed at a bank by the running slots
+  function automatic bit work_at(int b, int kind);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (st[s] == ST_RUN && f_kind[s] == kind) begin
+        for (int x = 0; x < SETS; x++) if (need[s][b][x] != 0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // the monitor runs on the values of the cycle that ends at this edge
   always @(posedge clk) begin
     logic [NCORES-1:0] exp_ready;
+    logic [NCORES-1:0] exp_done;
+    logic [NCORES-1:0] exp_stat;
     logic [NCORES-1:0] accepted;
     logic exp_dflush_ready;
     logic nothing_waits;
     logic probes_open;
-    logic [NCORES-1:0] slots;
+    logic [SLOTS-1:0] slots;
+    logic scan_work[NBANKS];
     int probe_slot;
+    int shown;
+    int op;
+    int s;
     string diff;
     logic held;
+    logic free;
+    logic waits;
 
     cycle <= cycle + 1;
     if (rst) begin
@@ -338,7 +430,8 @@ module sdn_env #(
       model_reset();
     end else begin
       // a done taken in the cycle before frees the port in this one
-      for (int c = 0; c < NCORES; c++) if (st[c] == ST_TAKEN) st[c] = ST_IDLE;
+      for (int x = 0; x < SLOTS; x++) if (st[x] == ST_TAKEN) st[x] = ST_IDLE;
+      for (int c = 0; c < NCORES; c++) if (ord[c] == O_TAKEN) ord[c] = O_NONE;
 
       // broadcast of the item chosen in the cycle before. a domain flush has no stated
       // broadcast cycle, so it may go out one cycle later than a fence would
@@ -352,9 +445,9 @@ module sdn_env #(
       if (flush_fence_valid != (bc_item == I_FENCE)) begin
         fail($sformatf("fence broadcast %0d, expected %0d", flush_fence_valid, bc_item == I_FENCE));
       end else if (bc_item == I_FENCE) begin
-        diff = filter_diff(bc_core, flush_fence);
-        if (diff != "") fail($sformatf("broadcast filter of core %0d differs in%s", bc_core, diff));
-        else if (f_av[bc_core] && f_vpn[bc_core][46:38] != 9'd0) wide_pages++;
+        diff = filter_diff(bc_slot, flush_fence);
+        if (diff != "") fail($sformatf("broadcast filter of slot %0d differs in%s", bc_slot, diff));
+        else if (f_av[bc_slot] && f_vpn[bc_slot][46:38] != 9'd0) wide_pages++;
       end
       if (flush_domain_valid != (bc_item == I_FLUSH || bc_item == I_SWITCH)) begin
         fail($sformatf("domain flush broadcast %0d, expected %0d", flush_domain_valid,
@@ -365,105 +458,143 @@ module sdn_env #(
       if (switch_ready != (bc_item == I_SWITCH)) fail("rekey switch not taken with its flush");
       if (bc_item == I_SWITCH) switch_taken = 1'b0;
       if (bc_item == I_FENCE) begin
-        st[bc_core] = ST_RUN;
-        f_bcast[bc_core] = cycle;
-        start_fence(bc_core);
+        st[bc_slot] = ST_RUN;
+        f_bcast[bc_slot] = cycle;
+        start_fence(bc_slot);
       end
       end
 
-      // maintenance ops taken by the banks
+      // maintenance ops taken by the banks. a probe taken while the bank's scan has reads
+      // left must be followed by a scan read, so that probes cannot hold a scan back
+      for (int b = 0; b < NBANKS; b++) scan_work[b] = work_at(b, K_SCAN);
       for (int b = 0; b < NBANKS; b++) begin
         if (mop_valid[b] && mop_ready[b]) begin
-          slots = mop_slots[b*NCORES+:NCORES];
+          slots = mop_slots[b*SLOTS+:SLOTS];
           probe_slot = -1;
           if (slots == '0) fail($sformatf("bank %0d op without a slot", b));
-          for (int c = 0; c < NCORES; c++) begin
-            if (!slots[c]) continue;
-            if (st[c] != ST_RUN || f_kind[c] == K_CLEAR) begin
-              fail($sformatf("bank %0d op for core %0d, which runs no probe or scan", b, c));
-            end else if (need[c][b][mop_set[b*SET_W+:SET_W]] == 0) begin
-              fail($sformatf("bank %0d op at set %0d for core %0d not needed", b,
-                             mop_set[b*SET_W+:SET_W], c));
+          for (int x = 0; x < SLOTS; x++) begin
+            if (!slots[x]) continue;
+            if (st[x] != ST_RUN || f_kind[x] == K_CLEAR) begin
+              fail($sformatf("bank %0d op for slot %0d, which runs no probe or scan", b, x));
+            end else if (need[x][b][mop_set[b*SET_W+:SET_W]] == 0) begin
+              fail($sformatf("bank %0d op at set %0d for slot %0d not needed", b,
+                             mop_set[b*SET_W+:SET_W], x));
             end else begin
-              need[c][b][mop_set[b*SET_W+:SET_W]]--;
-              f_left[c]--;
-              f_last[c] = cycle;
-              if (f_kind[c] == K_PROBE) probe_slot = c;
+              need[x][b][mop_set[b*SET_W+:SET_W]]--;
+              f_left[x]--;
+              f_last[x] = cycle;
+              if (f_kind[x] == K_PROBE) probe_slot = x;
             end
           end
           if (probe_slot >= 0) begin
             probes_seen++;
             if ($countones(slots) != 1) fail($sformatf("bank %0d probe shares an op: %b", b, slots));
             if (f_bcast[probe_slot] < bank_order[b]) begin
-              fail($sformatf("bank %0d probe of core %0d (b %0d) after a later fence's probe (b %0d)", b, probe_slot, f_bcast[probe_slot], bank_order[b]));
+              fail($sformatf("bank %0d probe of slot %0d (b %0d) after a later operation's probe (b %0d)", b, probe_slot, f_bcast[probe_slot], bank_order[b]));
             end
             bank_order[b] = f_bcast[probe_slot];
+            if (last_probe[b] && last_scan_work[b]) begin
+              fail($sformatf("bank %0d took two probes in a row while its scan had reads left", b));
+            end
           end else if (slots != '0) begin
             scans_seen++;
+            if (last_probe[b] && last_fire[b] == cycle - 1 && work_at(b, K_PROBE)) alternations++;
           end
+          last_probe[b] = probe_slot >= 0;
+          last_scan_work[b] = scan_work[b];
+          last_fire[b] = cycle;
         end
       end
 
       // completion: the cycle after the last op clears in s3, the broadcast's A+3 and a
       // drain-low cycle, and after that the first cycle without a write wait
       probes_open = 1'b0;
-      for (int c = 0; c < NCORES; c++) begin
-        if (st[c] == ST_RUN) begin
-          if (f_drained[c] < 0 && cycle >= f_bcast[c] + 2 && fence_drain == '0) f_drained[c] = cycle;
-          if (f_expect[c] < 0 && f_left[c] == 0 && f_drained[c] >= 0) begin
-            f_ready[c] = f_last[c] + 3 > f_bcast[c] + 2 ? f_last[c] + 3 : f_bcast[c] + 2;
-            if (f_drained[c] > f_ready[c]) f_ready[c] = f_drained[c];
-            if (cycle >= f_ready[c]) begin
+      for (int x = 0; x < SLOTS; x++) begin
+        if (st[x] == ST_RUN) begin
+          if (f_drained[x] < 0 && cycle >= f_bcast[x] + 2 && fence_drain == '0) f_drained[x] = cycle;
+          if (f_expect[x] < 0 && f_left[x] == 0 && f_drained[x] >= 0) begin
+            f_ready[x] = f_last[x] + 3 > f_bcast[x] + 2 ? f_last[x] + 3 : f_bcast[x] + 2;
+            if (f_drained[x] > f_ready[x]) f_ready[x] = f_drained[x];
+            if (cycle >= f_ready[x]) begin
               if (walk_write_wait) begin
-                f_held[c] = 1'b1;
+                f_held[x] = 1'b1;
               end else begin
-                f_expect[c] = cycle + 1;
-                if (f_held[c]) write_holds++;
-                if (f_held[c] && f_marked[c]) write_marked_holds++;
+                f_expect[x] = cycle + 1;
+                if (f_held[x]) write_holds++;
+                if (f_held[x] && f_marked[x]) write_marked_holds++;
+                if (f_held[x] && f_inherited[x]) inherited_holds++;
               end
             end
           end
-          if (f_kind[c] == K_PROBE && (f_left[c] > 0 || cycle <= f_bcast[c] + 1)) probes_open = 1'b1;
+          if (f_kind[x] == K_PROBE && (f_left[x] > 0 || cycle <= f_bcast[x] + 1)) probes_open = 1'b1;
         end
       end
       if (lookup_block && !probes_open) fail("lookups held with no probe to place");
 
+      // a complete FENCE shows done, a complete invalidation frees its slot
+      for (int x = 0; x < SLOTS; x++) begin
+        if (st[x] == ST_RUN && f_expect[x] >= 0 && cycle >= f_expect[x]) begin
+          st[x] = f_fence[x] ? ST_SHOWN : ST_IDLE;
+          if (!f_fence[x]) invals_done++;
+        end
+      end
+
+      // done of a core: its FENCE complete with the other slot free, or its ORDER with both
+      // slots free
       for (int c = 0; c < NCORES; c++) begin
-        if (st[c] == ST_RUN && f_expect[c] >= 0 && cycle >= f_expect[c]) begin
-          if (!s_fence_done_valid[c]) fail($sformatf("core %0d done missing b %0d last %0d drained %0d kind %0d", c, f_bcast[c], f_last[c], f_drained[c], f_kind[c]));
-          st[c] = ST_DONE;
-          fences_done++;
-        end else if (st[c] != ST_DONE && s_fence_done_valid[c]) begin
-          fail($sformatf("core %0d done early (expected in cycle %0d, %0d ops left)", c,
-                         f_expect[c], st[c] == ST_RUN ? f_left[c] : -1));
-          if (st[c] == ST_RUN) begin
-            st[c] = ST_DONE;
+        shown = -1;
+        if (st[c*2] == ST_SHOWN) shown = c*2;
+        if (st[c*2+1] == ST_SHOWN) shown = c*2+1;
+        exp_done[c] = (shown >= 0 && st[shown^1] == ST_IDLE) ||
+            (ord[c] == O_WAIT && st[c*2] == ST_IDLE && st[c*2+1] == ST_IDLE);
+        if (shown >= 0 && !exp_done[c] && !f_fence[shown^1]) fences_waited++;
+        if (s_fence_done_valid[c] != exp_done[c]) begin
+          fail($sformatf("core %0d done %0d, expected %0d (slots %0d %0d, order %0d)", c,
+                         s_fence_done_valid[c], exp_done[c], st[c*2], st[c*2+1], ord[c]));
+        end
+        if (exp_done[c] && !done_before[c]) done_log[c].push_back(cycle);
+        done_before[c] = exp_done[c];
+        if (exp_done[c] && shown < 0 && ord_raised[c] < 0) begin
+          ord_raised[c] = cycle;
+          if (cycle > ord_accept[c] + 1) orders_waited++;
+          if (ord_alone[c]) begin
+            orders_alone++;
+            if (cycle > ord_accept[c] + 2) fail($sformatf("core %0d ORDER with nothing in flight done %0d cycles after acceptance", c, cycle - ord_accept[c]));
+          end
+        end
+        if (exp_done[c] && s_fence_done_ready[c]) begin
+          if (shown >= 0) begin
+            st[shown] = ST_TAKEN;
             fences_done++;
+          end else begin
+            ord[c] = O_TAKEN;
+            orders_done++;
           end
         end
-        if (st[c] == ST_DONE) begin
-          if (!s_fence_done_valid[c]) fail($sformatf("core %0d done dropped before it was taken", c));
-          if (s_fence_done_ready[c] || !s_fence_done_valid[c]) st[c] = ST_TAKEN;
+        if (st[c*2] != ST_IDLE && st[c*2+1] != ST_IDLE) both_full++;
+      end
+
+      // a running operation's filter is offered to the fill checks until it is complete
+      for (int x = 0; x < SLOTS; x++) begin
+        if (st[x] == ST_RUN) begin
+          if (!fence_active[x]) fail($sformatf("slot %0d not active while it runs", x));
+          else if (filter_diff(x, fence_filters[x*FENCE_W+:FENCE_W]) != "") begin
+            fail($sformatf("running filter of slot %0d differs in%s", x,
+                           filter_diff(x, fence_filters[x*FENCE_W+:FENCE_W])));
+          end
+        end else if (fence_active[x]) begin
+          fail($sformatf("slot %0d active while it does not run", x));
         end
       end
 
-      // a running fence's filter is offered to the fill checks until its done
-      for (int c = 0; c < NCORES; c++) begin
-        if (st[c] == ST_RUN) begin
-          if (!fence_active[c]) fail($sformatf("core %0d fence not active while it runs", c));
-          else if (filter_diff(c, fence_filters[c*FENCE_W+:FENCE_W]) != "") begin
-            fail($sformatf("running filter of core %0d differs in%s", c,
-                           filter_diff(c, fence_filters[c*FENCE_W+:FENCE_W])));
-          end
-        end else if (fence_active[c]) begin
-          fail($sformatf("core %0d fence active while it does not run", c));
-        end
-      end
-
-      // acceptance: no fence outstanding, no hold, nothing older waiting
+      // acceptance: a free slot, no FENCE or ORDER of the core waiting for done, no hold,
+      // nothing older waiting for its broadcast, whatever the operation offered
       nothing_waits = (q_item.size() == 0) && !held;
       for (int c = 0; c < NCORES; c++) begin
-        exp_ready[c] = (st[c] == ST_IDLE) && fence_hold == '0 && !walk_hold && mop_starve == '0 &&
+        free = st[c*2] == ST_IDLE || st[c*2+1] == ST_IDLE;
+        waits = ord[c] != O_NONE || (f_fence[c*2] && st[c*2] != ST_IDLE) ||
+            (f_fence[c*2+1] && st[c*2+1] != ST_IDLE);
+        exp_ready[c] = free && !waits && fence_hold == '0 && !walk_hold && mop_starve == '0 &&
             nothing_waits;
       end
       exp_dflush_ready = nothing_waits;
@@ -473,25 +604,39 @@ module sdn_env #(
       if (dflush_ready != exp_dflush_ready) fail($sformatf("flush ready %0d, expected %0d",
                                                           dflush_ready, exp_dflush_ready));
       accepted = s_fence_valid & exp_ready;
-      if (stat_fence != accepted) fail($sformatf("fence event %b, expected %b", stat_fence, accepted));
+      exp_stat = '0;
       for (int c = 0; c < NCORES; c++) begin
-        if (accepted[c]) begin
-          take_fence(c);
-          st[c] = ST_QUEUED;
+        if (!accepted[c]) continue;
+        op = int'(s_fence_op[c*2+:2]);
+        accept_log[c].push_back(cycle);
+        if (op == OP_ORDER) begin
+          ord[c] = O_WAIT;
+          ord_accept[c] = cycle;
+          ord_alone[c] = st[c*2] == ST_IDLE && st[c*2+1] == ST_IDLE;
+          ord_raised[c] = -1;
+        end else begin
+          exp_stat[c] = 1'b1;
+          if (op == OP_RESERVED) reserved_done++;
+          s = st[c*2] == ST_IDLE ? c*2 : c*2+1;
+          take_fence(s, c);
+          f_fence[s] = op != OP_INVAL;
+          f_accept[s] = cycle;
+          st[s] = ST_QUEUED;
           q_item.push_back(I_FENCE);
-          q_core.push_back(c);
+          q_slot.push_back(s);
           q_domains.push_back('0);
         end
       end
+      if (stat_fence != exp_stat) fail($sformatf("fence event %b, expected %b", stat_fence, exp_stat));
       if (dflush_valid && exp_dflush_ready) begin
         q_item.push_back(I_FLUSH);
-        q_core.push_back(-1);
+        q_slot.push_back(-1);
         q_domains.push_back(dflush_domains);
       end
       if (switch_valid && !switch_ready && !switch_taken && nothing_waits) begin
         switch_taken = 1'b1;
         q_item.push_back(I_SWITCH);
-        q_core.push_back(-1);
+        q_slot.push_back(-1);
         q_domains.push_back(NDOMAINS'(1) << switch_domain);
       end
 
@@ -499,14 +644,16 @@ module sdn_env #(
       if (!held) bc_item = -1;
       if (!held && q_item.size() != 0) begin
         bc_item = q_item.pop_front();
-        bc_core = q_core.pop_front();
+        bc_slot = q_slot.pop_front();
         bc_domains = q_domains.pop_front();
       end
     end
+    last_write_wait = walk_write_wait;
 
     idle_all = !rst && !(|s_fence_valid) && !dflush_valid && !switch_valid && q_item.size() == 0 &&
         bc_item < 0;
-    for (int c = 0; c < NCORES; c++) if (st[c] != ST_IDLE) idle_all = 1'b0;
+    for (int x = 0; x < SLOTS; x++) if (st[x] != ST_IDLE) idle_all = 1'b0;
+    for (int c = 0; c < NCORES; c++) if (ord[c] != O_NONE) idle_all = 1'b0;
   end
 
   // stimulus
@@ -516,7 +663,7 @@ module sdn_env #(
   function automatic logic [VA_W-1:0] random_addr();
     logic [VA_W-1:0] addr;
     addr = {$urandom, $urandom};
-    // few pages, so that fences of different cores share sets, some of them above the
+    // few pages, so that operations of different cores share sets, some of them above the
     // Sv48 range
     case ($urandom_range(0, 3))
       0: addr[58:12] = 47'($urandom_range(0, 15));
@@ -526,12 +673,47 @@ module sdn_env #(
     return addr;
   endfunction
 
+  // operation mix of a phase: FENCE only as in release 1.3, a mix of every code, or mostly
+  // invalidations with an ORDER now and then
+  int mix;
+  int rate;
+
+  function automatic logic [1:0] random_op();
+    int r = $urandom_range(0, 99);
+    case (mix)
+      0: return OP_FENCE;
+      1: return r < 30 ? OP_FENCE : r < 65 ? OP_INVAL : r < 85 ? OP_ORDER : OP_RESERVED;
+      default: return r < 70 ? OP_INVAL : r < 90 ? OP_ORDER : r < 95 ? OP_FENCE : OP_RESERVED;
+    endcase
+  endfunction
+
+  // requests of the directed cases, and cores that keep sending address operations
+  int          req_op      [NCORES][$];
+  logic        req_av      [NCORES][$];
+  logic [NCORES-1:0] stream;
+  int          stream_op   [NCORES];
+
+  task automatic present(int c, int op, logic av);
+    s_fence_valid[c] <= 1'b1;
+    s_fence_op[c*2+:2] <= 2'(op);
+    s_fence_type[c*2+:2] <= `GCR_FENCE_SFENCE;
+    s_fence_addr[c*VA_W+:VA_W] <= random_addr();
+    s_fence_addr_valid[c] <= av;
+    s_fence_asid[c*ASID_W+:ASID_W] <= 16'($urandom_range(1, 3));
+    s_fence_asid_valid[c] <= !av;
+    s_fence_vmid[c*VMID_W+:VMID_W] <= '0;
+    s_fence_vmid_valid[c] <= 1'b0;
+    s_fence_domain[c*DOM_W+:DOM_W] <= '0;
+    s_fence_domain_only[c] <= 1'b0;
+  endtask
+
   always @(posedge clk) begin
     logic start_flush;
     if (rst) begin
       // a fence presented in the first cycle after reset
-      s_fence_valid <= NCORES'(1);
+      s_fence_valid <= FIGURES ? '0 : NCORES'(1);
       s_fence_type[1:0] <= `GCR_FENCE_SFENCE;
+      s_fence_op[1:0] <= OP_FENCE;
       s_fence_addr_valid[0] <= 1'b1;
       dflush_valid <= 1'b0;
       switch_valid <= 1'b0;
@@ -539,10 +721,21 @@ module sdn_env #(
       walk_hold <= 1'b0;
       mop_starve <= '0;
       fence_drain <= '0;
+    end else if (FIGURES) begin
+      for (int c = 0; c < NCORES; c++) begin
+        if (!s_fence_valid[c] || taken[c]) begin
+          if (req_op[c].size() != 0) present(c, req_op[c].pop_front(), req_av[c].pop_front());
+          else if (stream[c]) present(c, stream_op[c], 1'b1);
+          else s_fence_valid[c] <= 1'b0;
+        end
+      end
+      s_fence_done_ready <= '1;
+      mop_ready <= '1;
     end else begin
       for (int c = 0; c < NCORES; c++) begin
         if (!s_fence_valid[c] || taken[c]) begin
-          s_fence_valid[c] <= !quiesce && ($urandom_range(0, 99) < 20);
+          s_fence_valid[c] <= !quiesce && ($urandom_range(0, 99) < rate);
+          s_fence_op[c*2+:2] <= random_op();
           s_fence_type[c*2+:2] <= 2'($urandom_range(0, 3));
           s_fence_addr[c*VA_W+:VA_W] <= random_addr();
           s_fence_addr_valid[c] <= $urandom_range(0, 1);
@@ -584,7 +777,94 @@ module sdn_env #(
     end
   end
 
-  // phases: keys change only between fences, and one reset lands in the middle of traffic
+  // directed cases: the latency of the last request of core c, from its acceptance to the
+  // first cycle of its done, checked against a figure
+  task automatic wait_idle();
+    stream <= '0;
+    @(posedge clk);
+    wait (idle_all);
+    repeat (2) @(posedge clk);
+    for (int c = 0; c < NCORES; c++) begin
+      accept_log[c].delete();
+      done_log[c].delete();
+    end
+  endtask
+
+  // the requests of the case are queued before this is called and none is taken yet
+  task automatic measure(string name, int c, int count, int limit);
+    int first;
+    int latency;
+    first = accept_log[c].size();
+    wait (accept_log[c].size() >= first + count && done_log[c].size() != 0 &&
+          done_log[c][$] > accept_log[c][first+count-1]);
+    latency = done_log[c][$] - accept_log[c][first];
+    $display("sdn env %0d: %s: %0d cycles (figure %0d)", ENV_ID, name, latency, limit);
+    if (latency > limit) fail($sformatf("%s took %0d cycles, figure %0d", name, latency, limit));
+  endtask
+
+  task automatic run_figures();
+    key_valid <= '1;
+    rate = 0;
+    wait_idle();
+
+    // one operation alone
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b1);
+    measure("address FENCE alone", 0, 1, 32);
+    wait_idle();
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b0);
+    measure("ASID-wide FENCE alone", 0, 1, 80);
+    wait_idle();
+    req_op[0].push_back(OP_ORDER);
+    req_av[0].push_back(1'b0);
+    measure("ORDER with nothing in flight", 0, 1, 2);
+    wait_idle();
+
+    // eight invalidations of one core sent as fast as the port takes them, then an ORDER
+    for (int i = 0; i < 8; i++) begin
+      req_op[1].push_back(OP_INVAL);
+      req_av[1].push_back(1'b1);
+    end
+    req_op[1].push_back(OP_ORDER);
+    req_av[1].push_back(1'b0);
+    measure("eight address INVALs and an ORDER", 1, 9, 8 * 16 + 16);
+    wait_idle();
+    for (int i = 0; i < 8; i++) begin
+      req_op[1].push_back(OP_INVAL);
+      req_av[1].push_back(1'b0);
+    end
+    req_op[1].push_back(OP_ORDER);
+    req_av[1].push_back(1'b0);
+    measure("eight ASID-wide INVALs and an ORDER", 1, 9, 4 * 80);
+    wait_idle();
+
+    // one core keeps both slots full of address INVALs while another core sends a FENCE
+    stream_op[2] = OP_INVAL;
+    stream[2] <= 1'b1;
+    repeat (40) @(posedge clk);
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b1);
+    measure("address FENCE beside a core full of address INVALs", 0, 1, 32 + 2 * 16);
+    repeat (8) @(posedge clk);
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b0);
+    measure("ASID-wide FENCE beside a core full of address INVALs", 0, 1, 2 * 64 + 16);
+    wait_idle();
+
+    // two cores sending address FENCEs back to back while a third sends an ASID-wide one
+    stream_op[2] = OP_FENCE;
+    stream_op[3] = OP_FENCE;
+    stream[2] <= 1'b1;
+    stream[3] <= 1'b1;
+    repeat (40) @(posedge clk);
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b0);
+    measure("ASID-wide FENCE beside two cores of back-to-back address FENCEs", 0, 1, 2 * 64 + 16);
+    wait_idle();
+  endtask
+
+  // phases: keys change only between operations, and one reset lands in the middle of traffic
   initial begin
     int next_phase;
     logic reset_done;
@@ -593,13 +873,28 @@ module sdn_env #(
     reports = 0;
     cycle = 0;
     fences_done = 0;
+    invals_done = 0;
+    orders_done = 0;
+    reserved_done = 0;
+    orders_alone = 0;
+    orders_waited = 0;
+    fences_waited = 0;
+    both_full = 0;
+    alternations = 0;
     probes_seen = 0;
     scans_seen = 0;
     write_holds = 0;
     write_marked_holds = 0;
+    inherited_holds = 0;
     wide_pages = 0;
+    last_write_wait = 1'b0;
     done = 1'b0;
     quiesce = 1'b0;
+    mix = 1;
+    rate = 20;
+    stream = '0;
+    for (int c = 0; c < NCORES; c++) stream_op[c] = OP_INVAL;
+    for (int x = 0; x < SLOTS; x++) f_fence[x] = 1'b0;
     s_fence_type = '0;
     s_fence_op = '0;
     s_fence_addr = '0;
@@ -622,43 +917,58 @@ module sdn_env #(
     repeat (3) @(posedge clk);
     rst <= 1'b0;
 
-    next_phase = PHASE;
-    reset_done = 1'b0;
-    while (cycle < CYCLES) begin
-      @(posedge clk);
-      if (!reset_done && cycle >= RESET_AT) begin
-        // keys are cleared by reset too
-        reset_done = 1'b1;
-        rst <= 1'b1;
-        key_valid <= '0;
-        repeat (2) @(posedge clk);
-        rst <= 1'b0;
-      end else if (cycle >= next_phase) begin
-        next_phase += PHASE;
-        quiesce <= 1'b1;
-        wait (idle_all);
+    if (FIGURES) begin
+      run_figures();
+      if (alternations == 0) fail("no scan read was taken right after a probe with probes left");
+      $display("sdn env %0d: %0d fences, %0d invalidations and %0d orders done, %0d scan reads right after a probe, %0d errors",
+               ENV_ID, fences_done, invals_done, orders_done, alternations, errors);
+      done = 1'b1;
+    end else begin
+      next_phase = PHASE;
+      reset_done = 1'b0;
+      while (cycle < CYCLES) begin
         @(posedge clk);
-        key_valid <= ($urandom_range(0, 3) == 0) ? '0 :
-            ($urandom_range(0, 1) ? {NDOMAINS{1'b1}} : NDOMAINS'($urandom));
-        @(posedge clk);
-        quiesce <= 1'b0;
+        if (!reset_done && cycle >= RESET_AT) begin
+          // keys are cleared by reset too
+          reset_done = 1'b1;
+          rst <= 1'b1;
+          key_valid <= '0;
+          repeat (2) @(posedge clk);
+          rst <= 1'b0;
+        end else if (cycle >= next_phase) begin
+          next_phase += PHASE;
+          quiesce <= 1'b1;
+          wait (idle_all);
+          @(posedge clk);
+          key_valid <= ($urandom_range(0, 3) == 0) ? '0 :
+              ($urandom_range(0, 1) ? {NDOMAINS{1'b1}} : NDOMAINS'($urandom));
+          mix = $urandom_range(0, 2);
+          rate = mix == 2 ? 60 : 20;
+          @(posedge clk);
+          quiesce <= 1'b0;
+        end
       end
+      quiesce <= 1'b1;
+      wait (idle_all);
+      repeat (4) @(posedge clk);
+      if (fences_done < 100 || invals_done < 100 || orders_done < 30 || reserved_done < 20 ||
+          probes_seen < 50 || scans_seen < 50) begin
+        fail($sformatf("too little traffic: %0d fences, %0d invalidations, %0d orders, %0d of code 3, %0d probes, %0d scan reads",
+                       fences_done, invals_done, orders_done, reserved_done, probes_seen, scans_seen));
+      end
+      if (orders_alone < 5 || orders_waited < 5 || fences_waited < 5 || both_full < 100) begin
+        fail($sformatf("too few waits: %0d orders alone, %0d orders and %0d fences waiting for an invalidation, %0d cycles with both slots of a core busy",
+                       orders_alone, orders_waited, fences_waited, both_full));
+      end
+      if (wide_pages < 20) fail($sformatf("only %0d operations broadcast a page number above bit 37", wide_pages));
+      if (write_holds < 20 || write_marked_holds < 10 || inherited_holds < 5) begin
+        fail($sformatf("too few completions held by a write wait: %0d, %0d of them marked at the broadcast, %0d up before it",
+                       write_holds, write_marked_holds, inherited_holds));
+      end
+      $display("sdn env %0d: %0d fences (%0d of code 3), %0d invalidations and %0d orders done (%0d alone, %0d waiting), %0d fences waiting for an invalidation, %0d cycles with both slots busy, %0d probes, %0d scan reads (%0d right after a probe), %0d held by a write wait (%0d marked at the broadcast, %0d up before it), %0d wide page numbers, %0d errors",
+               ENV_ID, fences_done, reserved_done, invals_done, orders_done, orders_alone, orders_waited, fences_waited, both_full, probes_seen, scans_seen, alternations, write_holds, write_marked_holds, inherited_holds, wide_pages, errors);
+      done = 1'b1;
     end
-    quiesce <= 1'b1;
-    wait (idle_all);
-    repeat (4) @(posedge clk);
-    if (fences_done < 100 || probes_seen < 50 || scans_seen < 50) begin
-      fail($sformatf("too little traffic: %0d fences done, %0d probes, %0d scan reads",
-                     fences_done, probes_seen, scans_seen));
-    end
-    if (wide_pages < 20) fail($sformatf("only %0d fences broadcast a page number above bit 37", wide_pages));
-    if (write_holds < 20 || write_marked_holds < 10) begin
-      fail($sformatf("too few dones held by a write wait: %0d, %0d of them marked at the broadcast",
-                     write_holds, write_marked_holds));
-    end
-    $display("sdn env %0d: %0d fences done, %0d probes, %0d scan reads, %0d held by a write wait (%0d marked at the broadcast), %0d wide page numbers, %0d errors",
-             ENV_ID, fences_done, probes_seen, scans_seen, write_holds, write_marked_holds, wide_pages, errors);
-    done = 1'b1;
   end
 
 endmodule
@@ -839,7 +1149,7 @@ endmodule
 
 module tb_sdn;
 
-  localparam int NENVS = 2;
+  localparam int NENVS = 3;
   localparam int WATCHDOG_CYCLES = 100000;
 
   logic        clk;
@@ -889,6 +1199,20 @@ module tb_sdn;
       .errors(errors[1])
   );
 
+  // the default size, for the latency figures
+  sdn_env #(
+      .NCORES  (8),
+      .NDOMAINS(16),
+      .SET_W   (6),
+      .ENV_ID  (2),
+      .FIGURES (1'b1)
+  ) u_env2 (
+      .clk   (clk),
+      .seed  (seed),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycles);
@@ -897,7 +1221,7 @@ module tb_sdn;
   initial begin
     int total;
     cycles = 0;
-    wait (done[0] && done[1] && match_done);
+    wait (done[0] && done[1] && done[2] && match_done);
     total = match_errors;
     foreach (errors[i]) total += errors[i];
     if (total == 0) $display("TEST PASSED");
