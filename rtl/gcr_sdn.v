@@ -326,6 +326,7 @@ module gcr_sdn #(
       .start_slot  (pick),
       .start_probe (pick_probe),
       .start_scan  (pick_scan),
+      .start_filter(pick_filter),
       .filters     (filter_reg),
       .key_valid   (key_valid),
       .lane_vpn    (lane_vpn),

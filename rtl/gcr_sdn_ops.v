@@ -13,6 +13,10 @@ module gcr_sdn_ops #(
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] start_slot,
     input wire                               start_probe,
     input wire                               start_scan,
+    // only the fields that place probes are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                `GCR_FENCE_W-1:0] start_filter,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // filters of every slot and the domains that hold l2 entries
     input wire [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] filters,
@@ -104,6 +108,7 @@ module gcr_sdn_ops #(
 
   // one-hot forms of the slot numbers
   wire [SLOTS-1:0] new_hot;
+  wire [SLOTS-1:0] head_hot;
   wire [SLOTS-1:0] next_hot;
   wire [SLOTS-1:0] gen_hot;
   wire [SLOTS-1:0] stage_hot;
@@ -113,23 +118,14 @@ module gcr_sdn_ops #(
   reg [SLOT_W-1:0] start_index;
   integer si;
 
-  // domain fields of every slot's filter
-  wire [SLOTS-1:0] slot_domain_only;
-  wire [SLOTS*DOM_W-1:0] slot_domain;
-
   genvar h;
   generate
     for (h = 0; h < SLOTS; h = h + 1) begin : g_hot
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FENCE_W-1:0] filter = filters[h*FENCE_W+:FENCE_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-
       assign new_hot[h] = (new_slot_reg == h);
+      assign head_hot[h] = (order_head == h);
       assign next_hot[h] = (next_slot == h);
       assign gen_hot[h] = (gen_slot_reg == h);
       assign stage_hot[h] = (stage_slot_reg == h);
-      assign slot_domain_only[h] = filter[`GCR_FENCE_DONLY];
-      assign slot_domain[h*DOM_W+:DOM_W] = filter[`GCR_FENCE_DOM];
     end
   endgenerate
 
@@ -140,19 +136,13 @@ module gcr_sdn_ops #(
     end
   end
 
-  // domain fields of the newest slot
-  reg new_domain_only;
-  reg [DOM_W-1:0] new_domain;
-  integer nd;
-
-  always @* begin
-    new_domain_only = 1'b0;
-    new_domain = {DOM_W{1'b0}};
-    for (nd = 0; nd < SLOTS; nd = nd + 1) begin
-      new_domain_only = new_domain_only | (new_hot[nd] && slot_domain_only[nd]);
-      new_domain = new_domain | ({DOM_W{new_hot[nd]}} & slot_domain[nd*DOM_W+:DOM_W]);
-    end
-  end
+  // The newest slot's filter is kept here as it was broadcast, so that its key check and
+  // the load of the lane need no select over every slot. Its slot keeps that filter.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [FENCE_W-1:0] new_filter_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire new_domain_only = new_filter_reg[`GCR_FENCE_DONLY];
+  wire [DOM_W-1:0] new_domain = new_filter_reg[`GCR_FENCE_DOM];
 
   // a probe is generated only with room for two more in every queue
   wire [BANKS-1:0] queue_room;
@@ -181,15 +171,19 @@ module gcr_sdn_ops #(
   wire load = gen_free && (|gen_pending_reg);
   wire order_pop = load && !order_empty;
   wire order_push = new_valid_reg && new_keyed && !(load && order_empty);
-  reg [FENCE_W-1:0] load_filter;
+  reg [FENCE_W-1:0] head_filter;
   integer lf;
 
   always @* begin
-    load_filter = {FENCE_W{1'b0}};
+    head_filter = {FENCE_W{1'b0}};
     for (lf = 0; lf < SLOTS; lf = lf + 1) begin
-      load_filter = load_filter | ({FENCE_W{load_slot[lf]}} & filters[lf*FENCE_W+:FENCE_W]);
+      head_filter = head_filter | ({FENCE_W{head_hot[lf]}} & filters[lf*FENCE_W+:FENCE_W]);
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FENCE_W-1:0] load_filter = order_empty ? new_filter_reg : head_filter;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [NDOMAINS-1:0] load_domains;
 
@@ -232,6 +226,7 @@ module gcr_sdn_ops #(
 
   always @(posedge clk) begin
     new_slot_reg <= start_index;
+    new_filter_reg <= start_filter;
     if (order_push) begin
       order_reg[order_tail_reg[SLOT_W-1:0]] <= new_slot_reg;
     end
