@@ -172,14 +172,14 @@ and `make mutants` report those tests as known rather than failed.
 | Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 13 of 13 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 80 rows (81 results with the check of the waiver count): every row killed by its test but m03 and m27, proved equivalent, and m41, waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass | `make gate` (run by `make pnr`) |
-| Cells at the default size | none | 1,342,594 cells, 199,309 registers | `make timing` |
-| Worst slack at the default size, 320 MHz | 0 ps | +147 ps before buffering (bank; the reset input, -67 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +12 ps by the layout estimate | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 220,799 cells (laid out unit by unit) | `make timing` |
-| Worst slack at the layout point | 0 ps | +323 ps before buffering (walker; reset input +489 ps), +17 ps by the layout estimate | `make timing` |
-| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets, setup at least +324.9 ps, hold at least +18.1 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
-| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,209.4 ps | `make pnr` |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +269 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +197 ps before buffering; every unit meets, the tightest the L1 TLB (+157 ps), and the whole design meets by 6 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
+| Cells at the default size | none | 1,365,839 cells, 200,292 registers | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | +106 ps before buffering (L1 TLB; the reset input, -122 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +4 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 232,244 cells (laid out unit by unit) | `make timing` |
+| Worst slack at the layout point | 0 ps | +499 ps before buffering (walker; reset input +442 ps), +12 ps by the layout estimate | `make timing` |
+| Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets, setup at least +324.9 ps, hold at least +10.6 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr` |
+| Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,335.6 ps | `make pnr` |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +202 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +266 ps before buffering; the shootdown unit misses by 53 ps (listed in `dv/known_issues.txt`), every other unit meets, the tightest the L1 TLB (+112 ps), and the whole design meets by 10 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +537 ps and +472 ps before buffering, +423 ps and +519 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,380 ps and 1,433 ps (release 1.2: 1,414 ps and 1,413 ps) | `make timing-lane` |
 
@@ -203,56 +203,68 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Sixteen cores | Worst path at the default size (start to end, depth) |
 |---|---|---|---|---|
-| reset input | -67 | +489 | -176 | `rst` to `u_arb.g_grant.mshr_last_reg`, 40 |
-| `gcr_top` (output ports) | +908 | +939 | +729 | `s_xlat_domain` to `s_xlat_ready`, 15 |
-| `gcr_idx` | +1,498 | +1,837 | +1,709 | `s_entropy_valid` to `u_idx.key_reg`, 8 |
-| `gcr_arb` | +406 | +1,005 | +296 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 38 |
-| `gcr_l1tlb` | +151 | +473 | +201 | `g_l1.u_l1tlb.mshr_domain_reg` to `g_l1.u_l1tlb.u_cam.referenced_reg`, 38 |
-| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,446 | +1,488 | +1,159 | `u_l2tlb.g_bank.u_bank.s3_ctx_reg` to `u_l2tlb.sp_wr_domain_reg`, 21 |
-| `gcr_l2bank` | +147 | +532 | +177 | `u_l2tlb.g_bank.u_bank.s2_set_reg` to `u_l2tlb.g_bank.u_bank.s3_way_reg`, 34 |
-| `gcr_l2sp` | +212 | +947 | +648 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 26 |
-| `gcr_walloc` | +710 | +676 | +869 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 28 |
+| reset input | -122 | +442 | -199 | `rst` to `g_l1.u_l1tlb.mshr_sent_detach_reg`, 43 |
+| `gcr_top` (output ports) | +837 | +1,042 | +777 | `s_xlat_domain` to `s_xlat_ready`, 19 |
+| `gcr_idx` | +1,612 | +1,354 | +1,833 | `s_entropy_valid` to `u_idx.key_reg`, 10 |
+| `gcr_arb` | +525 | +1,369 | +308 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.mshr_last_reg`, 40 |
+| `gcr_l1tlb` | +106 | +503 | +112 | `s_xlat_virt` to `g_l1.u_l1tlb.u_ret.hit_rsp_reg`, 27 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,347 | +1,650 | +1,136 | `u_sdn.filter_reg` to `u_l2tlb.sp_wr_entry_reg`, 23 |
+| `gcr_l2bank` | +221 | +519 | +168 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.g_bank.u_bank.u_mt.state_reg`, 32 |
+| `gcr_l2sp` | +525 | +934 | +587 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 26 |
+| `gcr_walloc` | +357 | +1,008 | +471 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 27 |
 | `gcr_walkers` | none | none | none | no end point of its own |
-| `gcr_walk` | +190 | +323 | +97 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.u_pos.gpa_reg`, 31 |
-| `gcr_pwc` | +353 | +1,453 | +373 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_gpwc.ins_ptr_reg`, 22 |
-| `gcr_axi` | +1,088 | +1,721 | +1,155 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.wdata_reg`, 17 |
-| `gcr_sdn` | +682 | +801 | +470 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 32 |
-| `gcr_csr` | +1,230 | +1,461 | +1,046 | `s_apb_paddr` to `u_csr.rdata_reg`, 18 |
-| `gcr_ctpace` | +253 | +667 | +522 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 29 |
-| index lane | +269 | +473 | +248 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 32 |
+| `gcr_walk` | +275 | +499 | +129 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.u_pos.rd_addr_reg`, 27 |
+| `gcr_pwc` | +282 | +1,571 | +223 | `u_walkers.u_spwc.wr_own` to `u_walkers.u_spwc.wr_hot_reg`, 44 |
+| `gcr_axi` | +1,219 | +1,494 | +1,125 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.awid_reg`, 18 |
+| `gcr_sdn` | +782 | +996 | -53 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 34 |
+| `gcr_csr` | +876 | +1,381 | +975 | `s_apb_psel` to `u_csr.u_fq.queue_reg`, 12 |
+| `gcr_ctpace` | +433 | +758 | +362 | `s_xlat_satp_mode` to `g_l1.u_l1tlb.u_pace.remain_reg`, 29 |
+| index lane | +202 | +503 | +266 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 37 |
 
 The table is from one `make timing TIMING_POINTS="default layout cores16"` run of the
-release 1.3 RTL. Every unit meets 320 MHz before buffering at all three points. The
-reset input misses by 67 ps at the default size and 176 ps at sixteen cores
-(release 1.2: 164 ps and 206 ps), which is left to the reset tree that layout builds and
-listed in `dv/known_issues.txt`. The layout estimate meets the clock with 12 ps to spare
-at the default size, 17 ps at the layout point and 13 ps at sixteen cores. The
-default size is 1,342,594 cells with 199,309 registers (release 1.2: 1,218,816 and
-186,269), because every tag, context and fence compare carries the 47-bit page number,
-the L1 CAM, the superpage array and the fence compares gained a size segment, the miss
-table compares both modes and roots, and the set-array word is 139 bits a way.
+release 1.4 RTL. Every unit meets 320 MHz before buffering at the default size and at
+the layout point. At sixteen cores the shootdown unit misses by 53 ps, which is listed
+in `dv/known_issues.txt` until its RTL is changed. Its path runs through 40 cells from
+`u_sdn.u_ops.new_slot_reg` to `u_sdn.u_ops.gen_domain_reg`: the newest slot's number
+picks that slot's filter out of 32, the domains that hold keys for it decide whether a
+slot is loaded for probing, and the loaded slot's filter, picked out of 32 again, gives
+the first domain to probe. The reset input misses by 122 ps at the default size and
+199 ps at sixteen cores (release 1.3: 67 ps and 176 ps), which is left to the reset
+tree that layout builds and listed in `dv/known_issues.txt`. The layout estimate meets
+the clock with 4 ps to spare at the default size, 12 ps at the layout point and 10 ps at
+sixteen cores (release 1.3: 12 ps, 17 ps and 13 ps). The default size is 1,365,839
+cells with 200,292 registers (release 1.3: 1,342,594 and 199,309), because the fence
+filters, the banks' scan membership and the done tracking are kept for two slots per
+core.
 
-The L1 TLB meets by 151 ps at the default size (release 1.2: 12 ps): each entry keeps
-the compare mask of its size, worked out when it is filled, so the lookup no longer
-decodes the size. Several unit figures are smaller than in release 1.2, which
-`dv/known_issues.txt` lists with their reasons: at the default size the bank (+147 ps,
-was +214 ps), the superpage array (+212 ps, was +560 ps), the walker (+190 ps, was
-+216 ps), the pacing unit (+253 ps, was +341 ps) and the index unit, the L2's own
-logic, the AXI master and the shootdown unit by less, and at the layout point the
-walker (+323 ps, was +708 ps), the superpage array, the allocator, the arbiter and the
-shootdown unit, and at sixteen cores the walker (+97 ps, was +170 ps), the shootdown
-unit (+470 ps, was +648 ps) and the L2's fill arbiter. The wider compares sit on the bank's and the superpage array's worst
-paths, and the walker's worst path runs from its state into the GPA register of
-`gcr_walk_pos`. The synthesis tool trades slack for area once a path meets, so these
-figures are not the limits of the paths.
+Each L1 TLB entry keeps the compare mask of its size, worked out when it is filled, so
+the lookup does not decode the size. Several unit figures are smaller than in release
+1.3, which `dv/known_issues.txt` lists with their reasons: at the default size the L1
+TLB (+106 ps, was +151 ps), the walker allocator (+357 ps, was +710 ps), the walk cache
+(+282 ps, was +353 ps), the register file (+876 ps, was +1,230 ps), and the L2's own
+logic and the output ports by less, at the layout point the index unit (+1,354 ps, was
++1,837 ps), the AXI master, the register file, the bank and the superpage array, and at
+sixteen cores the shootdown unit, the walker allocator (+471 ps, was +869 ps), the
+walk cache (+223 ps, was +373 ps), the pacing unit (+362 ps, was +522 ps), the L1 TLB
+(+112 ps, was +201 ps) and the register file, the superpage array, the L2's own logic,
+the AXI master and the bank by less. Only the shootdown unit, the bank, the L2's own
+logic and the register file have new RTL, and the register file's is one constant bit,
+so most of these paths moved because synthesis built the whole design differently
+around them. They run through nets of high fan-out, which are left unbuffered before
+layout. The L2's own logic now has its worst path at the default size from the
+shootdown unit's slot filters, twice as many as before, into the superpage write
+register. The walker's worst path runs from its state into the read address register
+of `gcr_walk_pos`, and the bank's from the walker allocator's domain pick into the
+miss table's state. The synthesis tool trades slack for area once a path meets, so
+these figures are not the limits of the paths.
 
 The index lane runs from the core request fields through the key table choice, the
 two keyed rounds and the fold into the bank, set and key generation registers of the
 L1 MSHRs. In the first release 1.1 build it missed by 93 ps at the default size,
 because synthesis had joined the kept per-group domain decodes into one net that
 drove the whole key. Every key group, and the second round's permute key, now has a
-domain decode of its own that synthesis keeps apart, and the lane meets by 269 ps,
-473 ps and 248 ps in the release 1.3 run (187 ps, 444 ps and 197 ps in release 1.2). Its
+domain decode of its own that synthesis keeps apart, and the lane meets by 202 ps,
+503 ps and 266 ps in the release 1.4 run (release 1.3: 269 ps, 473 ps and 248 ps). Its
 slack has moved by up to 220 ps between builds with its RTL unchanged
 (`dv/known_issues.txt`). Built alone on the release 1.3 RTL, whose lane takes the
 47-bit page number into the same 64-bit state, the lanes meet 320 MHz before
@@ -280,7 +292,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-220,799 cells as one block in release 1.3 (release 1.2: 206,226), far above the 40,000 of a whole-block layout, so it is
+232,244 cells as one block in release 1.4 (release 1.3: 220,799), far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
@@ -335,14 +347,14 @@ of two or more pins that have wires.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `idx` | 1 | 8,381 | 0 | 943.1 | +324.9 | +36.6 | +1,124.9 | +35.8 | 0 | 8,214 of 8,214 | proved |
 | `arb` | 1 | 19,048 | 0 | 1,967.8 | +741.5 | +22.9 | +1,328.9 | +21.1 | 0 | 20,186 of 20,186 | proved |
-| `sdn` | 1 | 3,405 | 0 | 403.0 | +1,554.8 | +18.1 | +1,728.6 | +29.8 | 0 | 3,370 of 3,370 | proved |
+| `sdn` | 1 | 4,989 | 0 | 590.1 | +1,524.7 | +10.6 | +1,710.4 | +26.7 | 0 | 4,909 of 4,909 | proved |
 | `l1tlb` | 4 | 16,469 | 0 | 2,037.9 | +944.9 | +38.4 | +1,431.6 | +34.0 | 0 | 16,299 of 16,299 | proved |
-| `l2tlb` (own logic) | 1 | 4,078 | 0 | 289.0 | +1,450.2 | +33.3 | +1,662.4 | +31.8 | 0 | 3,300 of 3,300 | proved |
-| `l2bank` | 4 | 30,079 | 12 | 4,283.7 | +1,221.8 | +54.7 | +1,559.0 | +33.9 | 0 | 29,344 of 29,344 | proved |
+| `l2tlb` (own logic) | 1 | 3,913 | 0 | 280.8 | +1,427.4 | +28.8 | +1,655.0 | +31.6 | 0 | 3,139 of 3,139 | proved |
+| `l2bank` | 4 | 31,125 | 12 | 4,422.8 | +1,228.3 | +54.6 | +1,565.9 | +31.0 | 0 | 30,756 of 30,756 | proved |
 | `l2sp` | 1 | 28,938 | 0 | 3,515.6 | +904.6 | +44.0 | +1,410.8 | +34.8 | 0 | 28,358 of 28,358 | proved |
 | `walloc` | 1 | 16,511 | 0 | 1,372.8 | +987.7 | +58.6 | +1,444.2 | +34.9 | 0 | 20,305 of 20,305 | proved |
 | `walkers` | 1 | 26,216 | 0 | 3,417.9 | +1,299.4 | +40.3 | +1,600.4 | +26.0 | 0 | 25,607 of 25,607 | proved |
-| `csr` | 1 | 19,809 | 0 | 2,529.4 | +1,764.2 | +34.2 | +1,819.7 | +33.3 | 0 | 19,780 of 19,780 | proved |
+| `csr` | 1 | 19,585 | 0 | 2,534.3 | +1,709.7 | +37.0 | +1,811.5 | +33.2 | 0 | 19,556 of 19,556 | proved |
 
 The worst port path times of each unit at the slow corner, in ps, from the same run
 (the input time runs from the input port to the capturing register and includes its
@@ -352,51 +364,54 @@ setup time, the output time from the clock to the output port):
 |---|---|---|---|
 | `idx` | 620.1 | 1,878.4 | 1,550.1 |
 | `arb` | 1,425.7 | 1,111.5 | 1,133.5 |
-| `sdn` | 816.4 | 711.9 | 320.2 |
+| `sdn` | 862.5 | 781.1 | 350.3 |
 | `l1tlb` | 1,355.1 | 1,206.4 | 930.1 |
-| `l2tlb` (own logic) | 634.5 | 562.8 | 424.8 |
-| `l2bank` | 1,073.5 | 1,249.7 | 653.2 |
+| `l2tlb` (own logic) | 490.7 | 553.3 | 447.6 |
+| `l2bank` | 1,056.7 | 1,201.7 | 646.7 |
 | `l2sp` | 1,398.8 | 1,180.7 | 970.4 |
 | `walloc` | 927.8 | 1,351.1 | 887.3 |
 | `walkers` | 1,112.6 | 865.8 | 575.6 |
-| `csr` | 699.2 | 482.3 | 110.8 |
+| `csr` | 761.4 | 434.0 | 130.1 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
-8,563 unit inputs, and the longest takes 2,209.4 ps, which leaves 915.6 ps for the
+9,283 unit inputs, and the longest takes 2,335.6 ps, which leaves 789.4 ps for the
 wires and the clock skew between the units that it does not count. The table gives the
 longest chain from a register of each unit, with its port path times in ps.
 
 | From (register to output) | Through (input to output) | To (input to register) | Chain |
 |---|---|---|---|
-| `l2bank` `fill_ready` 730.6 | `l2tlb` to `fill_valid` 373.9, `l2bank` to `s_req_ready` 162.6, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 2,209.4 |
-| `sdn` `mop_valid` 439.1 | `l2bank` to `fill_ready` 135.6, `l2tlb` to `fill_valid` 373.8, `l2bank` to `s_req_ready` 162.6, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 2,053.4 |
-| `walkers` `m_wres_valid` 625.6 | `l2tlb` to `fill_valid` 252.9, `l2bank` to `s_req_ready` 162.6, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 1,983.4 |
+| `l2bank` `fill_ready` 817.0 | `l2tlb` to `fill_valid` 436.8, `l2bank` to `s_req_ready` 139.5, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 2,335.6 |
+| `sdn` `mop_valid` 468.9 | `l2bank` to `fill_ready` 136.8, `l2tlb` to `fill_valid` 434.8, `l2bank` to `s_req_ready` 139.5, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 2,122.3 |
+| `walkers` `m_wres_valid` 625.6 | `l2tlb` to `fill_valid` 292.2, `l2bank` to `s_req_ready` 139.5, `arb` to `s_l2req_ready` 661.3 | `l1tlb` `m_l2req_ready` 281.0 | 1,999.6 |
 | `idx` `lane_bank` 1,878.4 | none | `l1tlb` `s_req_bank` 37.9 | 1,916.3 |
 | `walloc` `m_walk_req` 1,348.1 | none | `walkers` `s_walk_req` 549.0 | 1,897.1 |
 | `l1tlb` `m_rsp_release` 781.4 | `arb` to `s_l1rsp_ready` 394.2 | `l1tlb` `m_rsp_ready` 696.7 | 1,872.3 |
-| `arb` `m_bank_req` 330.2 | `l2bank` to `sp_cmp_asid` 97.5 | `l2sp` `cmp_asid` 1,265.1 | 1,692.8 |
-| `l2tlb` `wr_entry` 258.3 | none | `l2sp` `wr_entry` 1,398.8 | 1,657.1 |
-| `l2sp` `wr_full` 1,131.7 | `l2tlb` to `stat_drop_domain` 208.7 | `csr` `stat_drop_domain` 27.4 | 1,367.8 |
-| `csr` `ct_deadline` 306.6 | none | `l1tlb` `ct_deadline` 957.9 | 1,264.5 |
+| `arb` `m_bank_req` 330.2 | `l2bank` to `sp_cmp_asid` 89.5 | `l2sp` `cmp_asid` 1,265.1 | 1,684.8 |
+| `l2tlb` `wr_entry` 254.6 | none | `l2sp` `wr_entry` 1,384.9 | 1,639.5 |
+| `l2sp` `wr_full` 1,131.7 | `l2tlb` to `stat_drop_domain` 205.0 | `csr` `stat_drop_domain` 33.8 | 1,370.5 |
+| `csr` `ct_deadline` 325.0 | none | `l1tlb` `ct_deadline` 935.2 | 1,260.2 |
 
 Each L2 bank holds its 32 x 552-bit set array (four ways of 138 bits) in twelve
 32 x 46 macros with no bit unused, as the 508-bit word of release 1.2 did.
 
 No path fails at either corner within a unit. The smallest setup slack is that of the
 index unit at the slow corner (+324.9 ps) and the smallest hold slack that of the
-shootdown unit at the slow corner (+18.1 ps). The equivalence checker proved every
+shootdown unit at the slow corner (+10.6 ps). The equivalence checker proved every
 routed netlist in mode replace with registers free (not paired one to one), the RTL's
 unknown values not taken as don't-cares, and the L2's banks, superpage array and
 walker allocator compared at their pins. `make pnr` then runs `make gate` on the whole
 layout point's synthesized netlist, and both of its checks passed. Every row and chain
-above is from one `make pnr` run of the release 1.3 RTL, with 3 units at once on 1 core
-each, which took 6.4 minutes on this 8-core machine because it reused the unit
-syntheses of an earlier run of the same RTL (8.0 minutes for the syntheses and nine of
-the layouts). In that earlier run the walker allocator's 6,549 pins did not fit the
-edge of its die with a pin on every second track, so its pins are now placed on every
-track (`syn/config.mk`). Cells and area grew in every unit but the walker allocator,
-with the 47-bit page numbers and the wider entries and contexts, and several slacks and
-port path times are smaller than in release 1.2, which `dv/known_issues.txt` lists.
+above is from the release 1.4 RTL. The shootdown unit, the bank, the L2's own logic and
+the register file, whose RTL changed, were laid out one at a time with `make pnr-UNIT`,
+and `make pnr` then laid out the other six units, two at once on 1 core each, wrote the
+report and ran `make gate` in 18 minutes on this 8-core machine while other jobs shared
+it. The RTL of those six units is that of release 1.3, and their rows of the first two
+tables are the same as in the release 1.3 run. The walker allocator's 6,549 pins do not
+fit the edge of its die with a pin on every second track, so its pins are placed on
+every track (`syn/config.mk`). The shootdown unit grew from 3,405 to 4,989 cells and the
+bank from 30,079 to 31,125 with the second fence slot of each core, and several slacks,
+port path times and chains are smaller than in release 1.3, which `dv/known_issues.txt`
+lists.
 
 ## Layout of the repository
 
