@@ -772,8 +772,8 @@ age, the drain flag and the completion.
 
 Each core also has an ORDER flag, set when an ORDER is accepted and cleared
 when its ``done`` is taken. An ORDER takes no slot and is never broadcast. A
-port is ready only while its core has an idle slot, no slot in the done state
-and no ORDER flag, no progress hold is in effect and nothing accepted in an
+port is ready only while its core has an idle slot, no slot holding a FENCE
+(queued, running or done) and no ORDER flag, no progress hold is in effect and nothing accepted in an
 earlier cycle waits, whatever the operation offered.
 
 Because nothing is accepted behind a FENCE or an ORDER of the same core until
@@ -835,9 +835,11 @@ bank. The lane is driven from flops and its result is registered, so the
 holds more than two probes, so the queues never overflow. While any probe is
 still to be placed, every bank holds its lookups, because a lookup of a domain
 not yet probed may be bound for the set of that probe. An operation takes one
-load cycle and one cycle per keyed domain, ``NDOMAINS + 1`` cycles when every
-key is drawn, which is the placement term of the bounds in the interface
-specification.
+cycle per keyed domain, and the next operation is loaded in the cycle of the
+last probe of the one before, so the lane is not left idle between them. The
+first operation after an idle lane takes one load cycle more, so
+``NDOMAINS + 1`` cycles per operation, the placement term of the bounds in the
+interface specification, is an upper bound.
 
 Each bank has a scan pointer, and each slot a count per bank of the reads it
 still needs, loaded with the sets per bank at the broadcast. A bank with a
