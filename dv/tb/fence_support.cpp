@@ -217,4 +217,19 @@ void ReadyWatch::sample(Harness& h) {
   }
 }
 
+std::vector<unsigned> fence_ready_by_op(Harness& h) {
+  std::vector<unsigned> ready(Point::ncores, 0);
+  auto saved = h.top->s_fence_op;
+  for (unsigned op = 0; op < 4; op++) {
+    for (int c = 0; c < Point::ncores; c++) put_bits(h.top->s_fence_op, c * 2, 2, op);
+    h.top->eval();
+    for (int c = 0; c < Point::ncores; c++) {
+      if (get_bits(h.top->s_fence_ready, c, 1)) ready[c] |= 1u << op;
+    }
+  }
+  h.top->s_fence_op = saved;
+  h.top->eval();
+  return ready;
+}
+
 }  // namespace gcr

@@ -75,4 +75,9 @@ struct ReadyWatch {
   void sample(Harness& h);
 };
 
+// s_fence_ready of every core with each operation code on every fence port in
+// turn, bit k for code k; called between sampling and the clock edge, and the
+// port inputs are put back as they were
+std::vector<unsigned> fence_ready_by_op(Harness& h);
+
 }  // namespace gcr
