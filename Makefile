@@ -159,6 +159,18 @@ HARNESS_TESTS += detach_satp detach_vsatp detach_hgatp detach_random vs_random_m
 # within 60 rounds
 HARNESS_ARGS_default_detach_vsatp ?= +rounds=40
 
+# svinval: every operation, type and filter, both fence slots, done order, reset and registers
+HARNESS_TESTS += svinval_ops svinval_slots svinval_order svinval_reset svinval_csr
+MAX_TESTS     += svinval_ops svinval_slots svinval_order svinval_reset svinval_csr
+# every case of svinval_ops runs at the minimum point; the others run an evenly spaced share
+HARNESS_ARGS_mixed_svinval_ops ?= +cases=68
+HARNESS_ARGS_default_svinval_ops ?= +cases=34
+HARNESS_ARGS_max_svinval_ops ?= +cases=12
+HARNESS_ARGS_max_svinval_slots ?= +rounds=8
+HARNESS_ARGS_max_svinval_order ?= +rounds=2
+HARNESS_ARGS_max_svinval_reset ?= +rounds=4
+HARNESS_ARGS_max_svinval_csr ?= +batches=4
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
