@@ -338,7 +338,8 @@ $(TEST_DIR)/refmodel.result: FORCE
 	  then echo "refmodel/selftest pass $$SECONDS $(@D)/refmodel.log"; \
 	  else echo "refmodel/selftest fail $$SECONDS $(@D)/refmodel.log"; fi > $@
 
-# single-stage cross-check of the reference model on the Spike simulator, Svnapot included
+# single-stage cross-check of the reference model on the Spike simulator, Svnapot included, and
+# pages remapped under SINVAL.VMA, SFENCE.W.INVAL and SFENCE.INVAL.IR
 $(TEST_DIR)/spike.result: FORCE
 	@mkdir -p $(@D)
 	@if $(MAKE) --no-print-directory spike > $(@D)/spike.log 2>&1; \
@@ -354,12 +355,17 @@ RISCV_PREFIX  ?= riscv64-unknown-elf-
 SPIKE_MEMORY  := -m0x80000000:0x80000000,0xf0000000000000:0x10000000000
 
 .PHONY: spike
-spike: $(SPIKE_DIR)/spike_check $(SPIKE_DIR)/probe.elf | $(SPIKE_VENV)/bin/spike
-	rm -f $(SPIKE_DIR)/commit.log
+spike: $(SPIKE_DIR)/spike_check $(SPIKE_DIR)/probe.elf $(SPIKE_DIR)/remap_check $(SPIKE_DIR)/remap.elf \
+    | $(SPIKE_VENV)/bin/spike
+	rm -f $(SPIKE_DIR)/commit.log $(SPIKE_DIR)/remap.log
 	$(SPIKE) --isa=rv64gc_svnapot_svadu $(SPIKE_MEMORY) --instructions=40000000 -l --log-commits \
 	  --log=$(SPIKE_DIR)/commit.log $(SPIKE_DIR)/probe.elf || echo "spike: simulator exited with $$?"
 	$(SPIKE_DIR)/spike_check compare $(SPIKE_DIR)/expected.txt $(SPIKE_DIR)/probe.sym \
 	  $(SPIKE_DIR)/commit.log
+	$(SPIKE) --isa=rv64gc_svinval $(SPIKE_MEMORY) --instructions=1000000 -l --log-commits \
+	  --log=$(SPIKE_DIR)/remap.log $(SPIKE_DIR)/remap.elf || echo "spike: simulator exited with $$?"
+	$(SPIKE_DIR)/remap_check compare $(SPIKE_DIR)/remap_expected.txt $(SPIKE_DIR)/remap.sym \
+	  $(SPIKE_DIR)/remap.log
 
 $(SPIKE_VENV)/bin/spike:
 	$(SPIKE_PYTHON) -m venv $(SPIKE_VENV)
@@ -377,6 +383,19 @@ $(SPIKE_DIR)/probe.elf: dv/spike/probe.S dv/spike/link.ld $(SPIKE_DIR)/cases.S
 	$(RISCV_PREFIX)gcc -march=rv64gc -mabi=lp64d -nostdlib -static -Wl,--no-warn-rwx-segments \
 	  -T dv/spike/link.ld -o $@ dv/spike/probe.S $(SPIKE_DIR)/cases.S
 	$(RISCV_PREFIX)nm $@ > $(SPIKE_DIR)/probe.sym
+
+$(SPIKE_DIR)/remap_check: dv/spike/remap_check.cpp dv/refmodel/translate.cpp \
+    dv/refmodel/page_tables.cpp dv/refmodel/fence.cpp $(wildcard dv/refmodel/*.h)
+	@mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -Idv/refmodel -o $@ $(filter %.cpp,$^)
+
+$(SPIKE_DIR)/remap_cases.S $(SPIKE_DIR)/remap_expected.txt &: $(SPIKE_DIR)/remap_check
+	$(SPIKE_DIR)/remap_check generate $(SPIKE_DIR)/remap_cases.S $(SPIKE_DIR)/remap_expected.txt
+
+$(SPIKE_DIR)/remap.elf: dv/spike/remap.S dv/spike/link.ld $(SPIKE_DIR)/remap_cases.S
+	$(RISCV_PREFIX)gcc -march=rv64gc_svinval -mabi=lp64d -nostdlib -static -Wl,--no-warn-rwx-segments \
+	  -T dv/spike/link.ld -o $@ dv/spike/remap.S $(SPIKE_DIR)/remap_cases.S
+	$(RISCV_PREFIX)nm $@ > $(SPIKE_DIR)/remap.sym
 
 # structural checks of the whole design at the default point. a module of the list that
 # nothing in the list instantiates yet is checked on its own at its default parameters
