@@ -1035,6 +1035,7 @@ GCR_TEST(svinval_csr, "the FENCE counter of the issuing domain counts INVALs, FE
     h.fail("VERSION reads %08x (release %u.%u), expected release 1.4", version.data, major, minor);
   }
   constexpr uint32_t kSvinvalBit = 3;
+  static_assert(GCR_FEATURES_SVINVAL == 1u << kSvinvalBit, "Svinval in FEATURES bit 3");
   ApbResult features = r.apb.read(kRegFeatures);
   uint32_t expected = GCR_FEATURES_SVNAPOT | GCR_FEATURES_SVADU | GCR_FEATURES_SV57 |
                       (1u << kSvinvalBit);
@@ -1055,6 +1056,7 @@ GCR_TEST(svinval_csr, "the FENCE counter of the issuing domain counts INVALs, FE
       for (int n = 0; n < count; n++) {
         FenceRequest inval = noisy_order(h);
         inval.op = kOpInval;
+        if (h.random() % 4) inval.domain = (uint32_t)(h.random() % Point::ndomains);
         invals.push_back(h.submit_fence(c, inval, h.now));
       }
     }
@@ -1080,6 +1082,7 @@ GCR_TEST(svinval_csr, "the FENCE counter of the issuing domain counts INVALs, FE
       FenceRequest last = noisy_order(h);
       int pick = (int)(h.random() % 3);
       last.op = pick == 0 ? kOpOrder : (pick == 1 ? kOpFence : kOpReserved);
+      if (h.random() % 4) last.domain = (uint32_t)(h.random() % Point::ndomains);
       h.submit_fence(c, last, h.now);
       if (last.op != kOpOrder && last.domain < (uint32_t)Point::ndomains) {
         r.model.count((int)last.domain, kCountFence);
