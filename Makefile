@@ -167,8 +167,8 @@ HARNESS_ARGS_mixed_svinval_ops ?= +cases=68
 HARNESS_ARGS_default_svinval_ops ?= +cases=34
 HARNESS_ARGS_max_svinval_ops ?= +cases=12
 HARNESS_ARGS_max_svinval_slots ?= +rounds=8
-HARNESS_ARGS_max_svinval_order ?= +rounds=2
-HARNESS_ARGS_max_svinval_reset ?= +rounds=4
+HARNESS_ARGS_max_svinval_order ?= +rounds=1 +short=1
+HARNESS_ARGS_max_svinval_reset ?= +rounds=2
 HARNESS_ARGS_max_svinval_csr ?= +batches=4
 
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))

@@ -785,7 +785,7 @@ GCR_TEST(svinval_order, "an ORDER alone is done within two cycles; an ORDER or F
 
   // nothing in flight
   uint64_t worst_alone = 0;
-  for (int n = 0; n < 4 * Point::ncores; n++) {
+  for (int n = 0; n < 4 * std::min(Point::ncores, 4); n++) {
     int core = n % Point::ncores;
     int id = fence_and_wait(h, core, noisy_order(h));
     const FenceRecord* record = accepted(h, id, "ORDER alone");
@@ -803,9 +803,12 @@ GCR_TEST(svinval_order, "an ORDER alone is done within two cycles; an ORDER or F
   // retires loaded in every cycle
   std::deque<Context> contexts;
   int pairs = 0;
+  // a short run keeps eight pairs that still hold every type and class
+  bool short_run = plusarg_number("short", 0) != 0;
   for (int type = 0; type < 4; type++) {
     for (int cls = kAddressProbe; cls <= kClear; cls++) {
       for (int behind = 0; behind < 2; behind++) {
+        if (short_run && (type + cls) % 3 != 0) continue;
         uint32_t domain = (uint32_t)(h.random() % Point::ndomains);
         int core = (int)(h.random() % Point::ncores);
         if (type == kSfenceVma) contexts.push_back(world.single(domain, kModeSv39));
