@@ -155,7 +155,7 @@ struct Hammer {
   }
 };
 
-// one cached page of a case and what the operations did to it
+// one cached page of a case, with the scope of its rewrite
 struct Page {
   Context* context = nullptr;
   uint64_t va = 0;   // request address: VA, or GPA for kind G
