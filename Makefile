@@ -171,6 +171,13 @@ HARNESS_ARGS_max_svinval_order ?= +rounds=1 +short=1
 HARNESS_ARGS_max_svinval_reset ?= +rounds=2
 HARNESS_ARGS_max_svinval_csr ?= +batches=4
 
+# svinval: figures of split fences, the design-review cases V1, V3, V4 and V5, and constant
+# time beside batches of invalidations
+HARNESS_TESTS += svinval_perf svinval_v1 svinval_v3 svinval_v4 svinval_v5 ct_spread_svinval
+MAX_TESTS     += svinval_v3 svinval_v5
+HARNESS_ARGS_max_svinval_v3 ?= +rounds=8
+HARNESS_ARGS_max_svinval_v5 ?= +cycles=1500
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
