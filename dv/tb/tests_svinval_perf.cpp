@@ -42,9 +42,10 @@ uint64_t reads_in_flight(const Harness& h) { return h.axi.pending.size() + (h.ax
 
 uint64_t six_walks() { return (uint64_t)std::min(Point::nwalkers, 6); }
 
-void measure(const char* name, uint64_t value, uint64_t target, const char* unit = "cycles") {
-  std::printf("MEASURE %s %llu %s target %llu%s\n", name, (unsigned long long)value, unit,
-              (unsigned long long)target, Point::is_default() ? "" : " (the target is for the default size)");
+// a figure and its target; a default-size target is only shown at other sizes
+void measure(const char* name, uint64_t value, uint64_t target, bool every_size = false) {
+  std::printf("MEASURE %s %llu cycles target %llu%s\n", name, (unsigned long long)value, (unsigned long long)target,
+              Point::is_default() || every_size ? "" : " (the target is for the default size)");
   std::fflush(stdout);
 }
 
@@ -282,10 +283,20 @@ GCR_TEST(svinval_perf, "Svinval figures with six non-matching walks in flight: a
   measure("svinval_fence_wide_latency", worst_wide, kWideTarget);
   measure("svinval_addr_batch_order_done", worst_batch[0], kAddressBatchTarget);
   measure("svinval_wide_batch_order_done", worst_batch[1], kWideBatchTarget);
-  measure("svinval_order_alone", worst_order, kOrderTarget);
+  measure("svinval_order_alone", worst_order, kOrderTarget, true);
+  if (worst_order > kOrderTarget) {
+    h.fail("ORDER with no INVAL in flight done after %llu cycles, at most %llu", (unsigned long long)worst_order,
+           (unsigned long long)kOrderTarget);
+  }
   if (!Point::is_default()) return;
-  if (worst_address > kAddressTarget) h.fail("FENCE by address took %llu cycles, target %llu", (unsigned long long)worst_address, (unsigned long long)kAddressTarget);
-  if (worst_wide > kWideTarget) h.fail("ASID- or VMID-wide FENCE took %llu cycles, target %llu", (unsigned long long)worst_wide, (unsigned long long)kWideTarget);
+  if (worst_address > kAddressTarget) {
+    h.fail("FENCE by address took %llu cycles, target %llu", (unsigned long long)worst_address,
+           (unsigned long long)kAddressTarget);
+  }
+  if (worst_wide > kWideTarget) {
+    h.fail("ASID- or VMID-wide FENCE took %llu cycles, target %llu", (unsigned long long)worst_wide,
+           (unsigned long long)kWideTarget);
+  }
   if (worst_batch[0] > kAddressBatchTarget) {
     h.fail("ORDER after eight address INVALs done %llu cycles after the first INVAL, target %llu",
            (unsigned long long)worst_batch[0], (unsigned long long)kAddressBatchTarget);
@@ -294,8 +305,9 @@ GCR_TEST(svinval_perf, "Svinval figures with six non-matching walks in flight: a
     h.fail("ORDER after eight wide INVALs done %llu cycles after the first INVAL, target %llu",
            (unsigned long long)worst_batch[1], (unsigned long long)kWideBatchTarget);
   }
-  if (worst_order > kOrderTarget) h.fail("ORDER with nothing in flight done after %llu cycles, target %llu", (unsigned long long)worst_order, (unsigned long long)kOrderTarget);
-  if (background.busy < counted) h.fail("only %d of %d operations were sent with six walks in flight", background.busy, counted);
+  if (background.busy < counted) {
+    h.fail("only %d of %d operations were sent with six walks in flight", background.busy, counted);
+  }
 }
 
 namespace {
@@ -346,7 +358,9 @@ GCR_TEST(svinval_v1, "V1: eight address INVALs of one ASID and an ORDER while ev
     std::vector<int> cached;
     for (int k = 0; k < 4; k++) {
       pages.push_back(fresh_page());
-      for (int c = 0; c < Point::ncores; c++) cached.push_back(h.submit(c, make_request(target, pages[k] + 8 * c, kLoad)));
+      for (int c = 0; c < Point::ncores; c++) {
+        cached.push_back(h.submit(c, make_request(target, pages[k] + 8 * c, kLoad)));
+      }
     }
     h.run_until([&] {
       for (int id : cached) {
@@ -753,8 +767,8 @@ GCR_TEST(svinval_v5, "V5: every core keeps both fence slots full of address INVA
   h.note("svinval_v5: %llu lone lookups and %llu lookups of every core at bank 0 beside %llu INVALs, %llu walk reads",
          (unsigned long long)lone.lookups, (unsigned long long)crowd.lookups, (unsigned long long)invals,
          (unsigned long long)(h.axi.total_reads - reads_before));
-  measure("svinval_v5_lone_lookup_response_worst", lone.worst, alone_bound);
-  measure("svinval_v5_crowded_lookup_response_worst", crowd.worst, crowd_bound);
+  measure("svinval_v5_lone_lookup_response_worst", lone.worst, alone_bound, true);
+  measure("svinval_v5_crowded_lookup_response_worst", crowd.worst, crowd_bound, true);
   if (lone.over) h.fail("%llu lone lookups over Tf and the L2 hit time", (unsigned long long)lone.over);
   if (crowd.over) h.fail("%llu lookups over Tb and the L2 hit time", (unsigned long long)crowd.over);
   if (lone.lookups == 0 || crowd.lookups == 0) h.fail("stimulus: no lookup reached the L2");
@@ -978,7 +992,8 @@ GCR_TEST(ct_spread_svinval, "constant time beside another domain's batches of IN
     for (const auto& latency : latencies) {
       h.axi.latency_min = latency[0];
       h.axi.latency_max = latency[1];
-      Context context = mode.gmode == kModeBare ? world.single(ct, mode.s1mode) : world.guest(ct, mode.s1mode, mode.gmode);
+      Context context =
+          mode.gmode == kModeBare ? world.single(ct, mode.s1mode) : world.guest(ct, mode.s1mode, mode.gmode);
       pacer.reads = full_reads(context);
       pacer.deadline = ct_deadline(pacer.reads);
       r.set_ct(ct, true, pacer.deadline);
@@ -993,7 +1008,8 @@ GCR_TEST(ct_spread_svinval, "constant time beside another domain's batches of IN
       }
       char what[96];
       for (size_t n = 0; n < pages.size(); n++) {
-        std::snprintf(what, sizeof(what), "%s latency %d-%d, top %zu levels cached", mode.name, latency[0], latency[1], n);
+        std::snprintf(what, sizeof(what), "%s latency %d-%d, top %zu levels cached", mode.name, latency[0],
+                      latency[1], n);
         pacer.walk(paced_request(context, pages[n]), what);
       }
       uint64_t early = place(h, levels, base, levels - 2) & ~((1ull << 21) - 1);
