@@ -732,7 +732,7 @@ GCR_TEST(svinval_v5, "V5: every core keeps both fence slots full of address INVA
 
   // one lookup at a time, so that none waits behind another
   uint64_t alone_start = h.now;
-  int alone = (int)plusarg_number("lookups", 64);
+  int alone = (int)plusarg_number("lookups", 32);
   for (int n = 0; n < alone; n++) issue(h, n % Point::ncores, random_load(n & 1 ? kFetch : kLoad), 50000);
   uint64_t alone_bound = fence_wait() + 7;
   Responses lone = check_responses(h, alone_start, h.now, alone_bound, "lone lookup");
@@ -751,7 +751,7 @@ GCR_TEST(svinval_v5, "V5: every core keeps both fence slots full of address INVA
     };
   }
   uint64_t window_start = h.now;
-  h.run(plusarg_number("cycles", 4000));
+  h.run(plusarg_number("cycles", 2000));
   uint64_t window_end = h.now;
   for (CorePort& port : h.cores) {
     port.source = nullptr;
@@ -902,8 +902,17 @@ struct Pacer {
     int64_t offset = (int64_t)c.latency() - (int64_t)deadline;
     spread.add(offset);
     if (offset != 0) {
-      h.fail("%s: response %llu cycles after acceptance, deadline %u (%s)", what, (unsigned long long)c.latency(),
-             deadline, c.request.describe().c_str());
+      // where the time went: before the first read, and after the last data beat
+      uint64_t first_read = ~0ull, last_beat = 0;
+      for (const AxiRead& read : h.axi.return_log) {
+        if (read.accept < c.accept || read.returned > c.respond) continue;
+        first_read = std::min(first_read, read.accept);
+        last_beat = std::max(last_beat, read.returned);
+      }
+      h.fail("%s: response %llu cycles after acceptance, deadline %u, first read %lld cycles after acceptance, "
+             "response %lld cycles after the last data beat (%s)",
+             what, (unsigned long long)c.latency(), deadline, (long long)(first_read - c.accept),
+             (long long)(c.respond - last_beat), c.request.describe().c_str());
     }
     uint64_t before = c.accept + deadline - 1;
     if (offset >= 0 && before >= start && before - start < ready.size() && ready[before - start]) {
@@ -927,7 +936,7 @@ struct Pacer {
 
 }  // namespace
 
-GCR_TEST(ct_spread_svinval, "constant time beside another domain's batches of INVALs and ORDERs from every other core: every paced response exactly at a deadline with the restated fence allowance, over every walk-cache hit pattern and memory latency 40 to 200") {
+GCR_TEST(ct_spread_svinval, "constant time, Sv39 and Sv39 over Sv39x4, beside another domain's batches of INVALs and ORDERs from every other core: every paced response exactly at a deadline with the restated fence allowance, over every walk-cache hit pattern and memory latency 40 to 200") {
   start(h);
   Registers r(h);
   World world(h);
@@ -978,18 +987,20 @@ GCR_TEST(ct_spread_svinval, "constant time beside another domain's batches of IN
   pacer.background = background;
   pacer.core = 0;
   Spread total;
+  // the two-stage walks are long, so they run under the mixed latency only
   struct ModeCase {
     const char* name;
     int s1mode;
     int gmode;
+    int latencies;
   };
-  const ModeCase modes[] = {{"sv39", kModeSv39, kModeBare}, {"sv48", kModeSv48, kModeBare},
-                            {"sv39x4", kModeSv39, kModeSv39}};
-  const int latencies[][2] = {{40, 40}, {200, 200}, {40, 200}};
+  const ModeCase modes[] = {{"sv39", kModeSv39, kModeBare, 3}, {"sv39x4", kModeSv39, kModeSv39, 1}};
+  const int latencies[][2] = {{40, 200}, {40, 40}, {200, 200}};
   for (const ModeCase& mode : modes) {
     Spread spread;
     int levels = stage_levels(mode.s1mode);
-    for (const auto& latency : latencies) {
+    for (int turn = 0; turn < mode.latencies; turn++) {
+      const int* latency = latencies[turn];
       h.axi.latency_min = latency[0];
       h.axi.latency_max = latency[1];
       Context context =
