@@ -951,7 +951,11 @@ GCR_TEST(ct_spread_svinval, "constant time, Sv39 and Sv39 over Sv39x4, beside an
     issue(h, n % Point::ncores, make_request(other, va, kLoad));
   }
 
-  // the batches never match the paced walks: kind S with the other ASID, or the other VMID
+  // the batches never match the paced walks: kind S with the other ASID, or the other
+  // VMID. +kinds picks some of them by a mask, bit k for the k-th below: 0 SFENCE.VMA
+  // by ASID, 1 by address and ASID, 2 the same for the issuing domain only, 3
+  // HFENCE.VVMA by address, 4 HFENCE.VVMA of the VMID, 5 HFENCE.GVMA by VMID, 6
+  // HFENCE.GVMA by address and VMID
   std::vector<FenceRequest> kinds;
   FenceFilter filter;
   filter.asid = true;
@@ -969,12 +973,21 @@ GCR_TEST(ct_spread_svinval, "constant time, Sv39 and Sv39 over Sv39x4, beside an
   kinds.push_back(fence_of_type(kHfenceGvma, other_guest, 0, guest_filter));
   guest_filter.address = true;
   kinds.push_back(fence_of_type(kHfenceGvma, other_guest, 0, guest_filter));
+  uint64_t mask = plusarg_number("kinds", 0x7f);
+  std::vector<FenceRequest> chosen;
+  for (size_t k = 0; k < kinds.size(); k++) {
+    if (mask >> k & 1) chosen.push_back(kinds[k]);
+  }
+  if (chosen.empty()) {
+    h.fail("no batch kind chosen by +kinds=%llx", (unsigned long long)mask);
+    return;
+  }
 
   std::vector<Batcher> batchers;
   for (int c = 1; c < Point::ncores; c++) {
     Batcher batcher{h};
     batcher.core = c;
-    batcher.kinds = kinds;
+    batcher.kinds = chosen;
     batchers.push_back(batcher);
   }
   if (batchers.empty()) h.fail("no core to send the batches");
