@@ -178,6 +178,15 @@ MAX_TESTS     += svinval_v3 svinval_v5
 HARNESS_ARGS_max_svinval_v3 ?= +rounds=8
 HARNESS_ARGS_max_svinval_v5 ?= +cycles=1500
 
+# Svinval races: INVALs around walks, A/D writes, context switches and fills in the bank
+# pipeline, and random batches
+HARNESS_TESTS += svinval_walk_edge svinval_detach svinval_fill_sweep svinval_random
+MAX_TESTS     += svinval_walk_edge svinval_detach svinval_fill_sweep svinval_random
+HARNESS_ARGS_max_svinval_walk_edge ?= +last=3 +around=0 +variants=2
+HARNESS_ARGS_max_svinval_detach ?= +rounds=4
+HARNESS_ARGS_max_svinval_fill_sweep ?= +kinds=5
+HARNESS_ARGS_max_svinval_random ?= +count=5 +pages=4
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
