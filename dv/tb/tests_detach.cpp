@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <functional>
+#include <random>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -576,6 +577,26 @@ GCR_TEST(detach_random, "Sv39, Sv48 and Sv57 address spaces of one domain and on
     };
   }
 
+  // with svinval set, half of the fences go as an INVAL and an ORDER, drawn from a stream
+  // of their own so that without it the test is that of release 1.3
+  bool svinval = plusarg_number("svinval", 1) != 0;
+  std::mt19937_64 ops(plusarg_number("seed", 1) * 0x2545F4914F6CDD1Dull + 13);
+  uint64_t batches = 0;
+  // the id whose record gives the acceptance of the fence, or of the INVAL
+  auto send = [&](int core, FenceRequest fence, uint64_t when) {
+    if (!svinval || ops() % 2) return h.submit_fence(core, fence, when);
+    fence.op = kOpInval;
+    int id = h.submit_fence(core, fence, when);
+    FenceRequest order;
+    order.op = kOpOrder;
+    order.type = (int)(ops() % 4);
+    order.address = ops();
+    order.asid_valid = ops() & 1;
+    h.submit_fence(core, order, when);
+    batches++;
+    return id;
+  };
+
   // rewrite a leaf of the space in use, with a fence that covers it most of the time
   auto rewrite = [&] {
     Context& context = spaces[current];
@@ -589,8 +610,8 @@ GCR_TEST(detach_random, "Sv39, Sv48 and Sv57 address spaces of one domain and on
     filter.address = h.random() & 1;
     filter.asid = h.random() & 1;
     filter.domain_only = h.random() & 1;
-    h.submit_fence((int)(h.random() % Point::ncores), fence_for(context, page.va, filter),
-                   h.now + h.random() % 8);
+    send((int)(h.random() % Point::ncores), fence_for(context, page.va, filter),
+         h.now + h.random() % 8);
   };
   // the old space's leaves after its switch is done
   auto overwrite = [&](size_t space) {
@@ -629,8 +650,8 @@ GCR_TEST(detach_random, "Sv39, Sv48 and Sv57 address spaces of one domain and on
         int pick = (int)(h.random() % 4);
         filter.asid = pick != 1;
         filter.domain_only = pick == 2;
-        switch_fence = h.submit_fence((int)(h.random() % Point::ncores),
-                                      fence_for(spaces[current], 0, filter), h.now);
+        switch_fence = send((int)(h.random() % Point::ncores),
+                            fence_for(spaces[current], 0, filter), h.now);
         counted = false;
         state = kFencing;
       }
@@ -685,6 +706,10 @@ GCR_TEST(detach_random, "Sv39, Sv48 and Sv57 address spaces of one domain and on
   if (switches < 3) h.fail("detach_random: only %llu context switches", (unsigned long long)switches);
   if (detached == 0) h.fail("detach_random: stimulus: no request in flight at a switch fence");
   if (h.writes_landed() == 0) h.fail("detach_random: no A/D write landed");
+  if (svinval) {
+    h.note("detach_random: %llu fences sent as an INVAL and an ORDER", (unsigned long long)batches);
+    if (batches == 0) h.fail("detach_random: no INVAL was sent");
+  }
   for (int c = 0; c < Point::ncores; c++) {
     const FencePort& port = h.fence_ports[c];
     if (port.accepted_count != port.done_count) {

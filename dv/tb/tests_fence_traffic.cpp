@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <random>
 #include <string>
 
 #include "apb.h"
@@ -36,8 +37,17 @@ bool idle_port(const FencePort& port) {
   return port.queue.empty() && !port.presenting && port.outstanding < 0;
 }
 
+// the queues go, and an ORDER completes the INVALs that were already sent
 bool stop_fences(Harness& h) {
-  for (FencePort& port : h.fence_ports) port.queue.clear();
+  for (FencePort& port : h.fence_ports) {
+    port.queue.clear();
+    bool inval = port.presenting && port.current.op == kOpInval;
+    if (!port.invals.empty() || inval) {
+      FenceRequest order;
+      order.op = kOpOrder;
+      h.submit_fence((int)(&port - h.fence_ports.data()), order, h.now);
+    }
+  }
   return h.run_until([&] { return h.fences_idle(); }, 20000, "fences to finish");
 }
 
@@ -308,6 +318,7 @@ struct FenceWorld {
     uint64_t count = 0;
     for (const Rewrite& rewrite : rewrites) {
       for (const FenceRecord& record : h.fence_log) {
+        if (record.request.op == kOpOrder) continue;
         if (record.accept < rewrite.time || record.raised == ~0ull) continue;
         Fence fence;
         fence.type = record.request.type;
@@ -377,12 +388,16 @@ struct ResponseBound {
   uint64_t lmem = 0;
   uint64_t lar = 0;
   uint64_t nmax = 0;
+  // with INVALs in the mix, the wait behind fence work takes its form for two slots per core
+  bool two_slots = false;
   uint64_t tr() const { return lmem + Point::nwalkers * (lar + 3) + 12; }
   uint64_t tw(uint64_t n) const { return (Point::ncores + 3) * n * tr(); }
-  uint64_t tb() const {
+  uint64_t tf() const {
     uint64_t s = Point::sets_per_bank;
-    return (4 * Point::ncores + Point::nwalkers) * (3 * s + Point::ncores * (Point::ndomains + 1) + 16);
+    if (two_slots) return 4 * s + Point::ncores * (2 * Point::ndomains + 3) + 16;
+    return 3 * s + Point::ncores * (Point::ndomains + 1) + 16;
   }
+  uint64_t tb() const { return (4 * Point::ncores + Point::nwalkers) * tf(); }
   uint64_t tq() const {
     uint64_t walks = (32 * Point::ndomains + Point::nwalkers - 1) / Point::nwalkers;
     return walks * (tw(nmax) + tb() + 4);
@@ -399,9 +414,46 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
   h.axi.bvalid_stall = 0.0;
   h.axi.latency_max = 200 - (Point::nwalkers - 1);
   h.axi.arready_max_wait = 4;
+  // with svinval set, part of the fences go as INVALs behind which the core sends an ORDER,
+  // with a second INVAL now and then, and part as code 3; the draws come from a stream of
+  // their own, so that without svinval the test is that of release 1.3
+  bool svinval = plusarg_number("svinval", 1) != 0;
+  std::mt19937_64 ops(plusarg_number("seed", 1) * 0x2545F4914F6CDD1Dull + 11);
+  uint64_t batches = 0, pairs = 0, reserved = 0;
+  auto send = [&](int core, FenceRequest fence, uint64_t when) {
+    int pick = svinval ? (int)(ops() % 10) : 0;
+    if (pick < 4) {
+      h.submit_fence(core, fence, when);
+      return;
+    }
+    if (pick == 4) {
+      fence.op = kOpReserved;
+      h.submit_fence(core, fence, when);
+      reserved++;
+      return;
+    }
+    fence.op = kOpInval;
+    h.submit_fence(core, fence, when);
+    if (ops() % 3 == 0) {
+      FenceRequest second = ops() & 1 ? fw.random_fence() : fw.covering(fw.rewrite());
+      second.op = kOpInval;
+      h.submit_fence(core, second, when);
+      pairs++;
+    }
+    FenceRequest order;
+    order.op = kOpOrder;
+    order.type = (int)(ops() % 4);
+    order.address = ops();
+    order.address_valid = ops() & 1;
+    order.asid_valid = ops() & 1;
+    order.domain = (uint32_t)(ops() % 16);
+    h.submit_fence(core, order, when);
+    batches++;
+  };
   ResponseBound bound;
   bound.lmem = 200;
   bound.lar = 4;
+  bound.two_slots = svinval;
   for (const FenceWorld::Space& space : fw.spaces) {
     Request probe = make_request(space.context, 0, kLoad);
     probe.adue = true;
@@ -440,7 +492,7 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
       WriteScope scope = fw.rewrite();
       if (h.random() % 5 < 3) {
         int core = (int)(h.random() % Point::ncores);
-        h.submit_fence(core, fw.covering(scope), h.now + h.random() % 8);
+        send(core, fw.covering(scope), h.now + h.random() % 8);
         fences++;
       }
       next_write = h.now + 40 + h.random() % 120;
@@ -449,7 +501,7 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
       // fences of every core in one cycle
       for (int c = 0; c < Point::ncores; c++) {
         if (!idle_port(h.fence_ports[c])) continue;
-        h.submit_fence(c, h.random() & 1 ? fw.random_fence() : fw.covering(fw.rewrite()), h.now + 2);
+        send(c, h.random() & 1 ? fw.random_fence() : fw.covering(fw.rewrite()), h.now + 2);
         fences++;
       }
       bursts++;
@@ -458,7 +510,7 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
     for (int c = 0; c < Point::ncores; c++) {
       FencePort& port = h.fence_ports[c];
       if (port.queue.size() < 2 && h.random() % 200 == 0) {
-        h.submit_fence(c, fw.random_fence(), h.now);
+        send(c, fw.random_fence(), h.now);
         fences++;
       }
     }
@@ -553,6 +605,20 @@ void random_fences(Harness& h, FenceWorld& fw, uint64_t count) {
       h.fail("core %d: %llu fences accepted, %llu done", c, (unsigned long long)port.accepted_count,
              (unsigned long long)port.done_count);
     }
+  }
+  if (svinval) {
+    uint64_t invals = 0, incomplete = 0, code3 = 0;
+    for (const FenceRecord& record : h.fence_log) {
+      code3 += record.request.op == kOpReserved;
+      if (record.request.op != kOpInval) continue;
+      invals++;
+      incomplete += record.completed_by < 0 || record.done == ~0ull;
+    }
+    h.note("random fences: %llu INVALs accepted; %llu batches planned (%llu of two INVALs), %llu "
+           "fences planned as code 3", (unsigned long long)invals, (unsigned long long)batches,
+           (unsigned long long)pairs, (unsigned long long)reserved);
+    if (invals == 0 || code3 == 0) h.fail("no INVAL or no code 3 was accepted");
+    if (incomplete) h.fail("%llu INVALs never completed by a FENCE or ORDER", (unsigned long long)incomplete);
   }
 }
 
