@@ -146,17 +146,41 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - Proof
      - Time (s)
      - Result
-   * - No fence port is ready and no ``done`` is valid while reset is asserted; a port is never ready while its core has a fence outstanding, so each ``done`` answers the one fence accepted before it; ``done`` is raised only for an outstanding fence and stays until taken; no port is ready while a progress hold is raised
+   * - A fence port is ready exactly while its core has a free slot, no FENCE or ORDER of the core waits for ``done``, no progress hold is raised and no operation or domain flush accepted in an earlier cycle waits for its broadcast, whatever operation is offered; so a core holds at most two operations in slots and one FENCE or ORDER waiting, nothing is taken under a hold, and a complete INVAL frees its slot
      - ``sdn``
-     - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; every input free
+     - ``NCORES`` 4, ``NDOMAINS`` 2, 4 sets per bank; every input free
      - k-induction, depth 2 (smtbmc)
-     - 4
+     - 30
      - pass
-   * - ``done`` follows acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
+   * - ``done`` is raised only for a FENCE or ORDER waiting for it, never for an INVAL, and only once every INVAL that its core sent before it and the FENCE itself are complete; it is raised in the cycle in which that holds and stays until taken; nothing is ready or done while reset is asserted
+     - ``sdn``
+     - as above
+     - k-induction, depth 2 (smtbmc)
+     - (same job)
+     - pass
+   * - Every accepted FENCE and INVAL is broadcast exactly once, one a cycle, in acceptance order with cores in increasing index order within a cycle, with the filter it was accepted with; an ORDER is never broadcast and is not counted as a fence event
+     - ``sdn``
+     - as above
+     - k-induction, depth 2 (smtbmc)
+     - (same job)
+     - pass
+   * - An operation is complete only two or more cycles after its broadcast, with the drain seen low from then on, no marked A/D write outstanding and none of its probes or scan reads left
+     - ``sdn``
+     - as above
+     - k-induction, depth 2 (smtbmc)
+     - (same job)
+     - pass
+   * - A FENCE's ``done`` follows its acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
-     - as ``sdn``; address, ASID and VMID held at zero, no A/D write out (``walk_write_wait`` low)
-     - bounded, depth 28 (abc bmc3)
-     - 12
+     - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; address, ASID and VMID tied to zero, no A/D write out, no progress hold, the other inputs free
+     - bounded, depth 27 (abc bmc3)
+     - 410
+     - pass
+   * - A core that sends INVAL, INVAL and ORDER, each as soon as the port takes it, sees the ORDER's ``done`` within the FENCE bound plus ``NCORES + 3`` cycles of the first INVAL's acceptance (25 here), under the same conditions and with the other core free
+     - ``sdn_batch``
+     - as ``sdn_bound``
+     - bounded, depth 30 (abc bmc3)
+     - 420
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page and whole context: kind, ASID, VMID, domain, G-stage MXR, both modes and both root PPNs) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
@@ -231,20 +255,49 @@ fence. A copy of the miss table whose match lets a miss join a detached entry
 fails the job at step 4, on the check that no miss joins an entry detached
 before it.
 
-The completion bound is a bounded proof. Depth 28 covers every fence accepted
-in the first six cycles after reset, with both cores fencing and every type
-and lane result, but not a fence that meets state built up over a longer run.
-An induction with ``abc pdr`` did not close within ten minutes, and the bounded
-check slows sharply past depth 30. The same job with the bound lowered to 8
-cycles fails at depth 11, so the assertion is reached. The fill path
-and the return path can hold a bank's ops and the drain, so the bound holds
-only under the conditions stated, and the concurrent form in the shootdown
-checker applies it only to fences during which no op waited at a bank and no
-L1 held a response.
+The shootdown proof keeps a model of the slots in the property module. An
+accepted FENCE or INVAL takes the lower free slot of its core in the model, an
+INVAL leaves it when the unit's completion signal for that slot is raised, and
+a FENCE when its ``done`` is taken. A FENCE or ORDER is recorded as the core's
+waiting operation together with the INVALs of the core still in flight at its
+acceptance. Accepted operations enter a queue in core order and leave it at
+the broadcast, whose filter is compared with the one taken at acceptance. The
+helpers tie the slot states, the ORDER flags, the settling ages and the drain
+flags to the model and the queued slots to the queue. Four cores are used so
+that several operations of one cycle wait behind the one being broadcast.
 
-The completion bound holds only while no A/D write is out, because a fence's
-``done`` also waits for the B response of every write that a walk it marks
-has on the bus, and that wait depends on the memory.
+Copies of the unit with one rule broken each fail the job: a FENCE that shows
+``done`` while the other slot of its core still holds an INVAL, an ORDER that
+waits only for one free slot, a port that ignores the waiting FENCE or ORDER
+or the progress holds, a slot that completes before the settling age, without
+the drain or during an A/D write, an INVAL that is held for a ``done``, an
+ORDER that is broadcast, a broadcast that is repeated, and operations of one
+cycle broadcast in the wrong order.
+
+The shootdown times are from runs on the release 1.4 RTL, two jobs at a time.
+The completion bounds are bounded proofs on a wrapper that ties the address,
+ASID, VMID, holds, drain and A/D write wait to constants and answers every
+bank op at once. Depth 27 covers every FENCE accepted in the first five cycles
+after reset, and depth 30 every batch whose first INVAL is accepted in the
+first three, with both cores sending operations of every type and code, every
+key set and lane result and domain flushes, but not an operation that meets
+state built up over a longer run. A batch needs its own job, because the
+solver slows sharply a few steps past either bound. One more step of either
+job took more than ten minutes, and an induction of the FENCE bound with
+``abc pdr`` did not close within fifteen minutes. The FENCE bound is the one
+of release 1.3, which counts one fence per core, and it still holds in that
+window, in which every core can fill both of its slots. The same jobs with
+either bound lowered to 8 cycles fail at step 11, so the assertions are
+reached. The fill path and the return path can hold a bank's ops and the
+drain, so the bounds hold only under the conditions stated, and the concurrent
+form in the shootdown checker bounds the completion of every slot, by
+``2 * SLOTS * NDOMAINS + 2 * sets per bank + 8`` cycles from acceptance, only
+while no op waited at a bank, the drain stayed low and no marked walk had a
+write out.
+
+The completion bounds hold only while no A/D write is out, because an
+operation's completion also waits for the B response of every write that a
+marked walk has on the bus, and that wait depends on the memory.
 
 Hardware A/D update
 -------------------

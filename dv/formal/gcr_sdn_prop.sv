@@ -1,11 +1,7 @@
 `include "gcr_defs.vh"
 
-
-// Fence ports of the shootdown unit. Without GCR_SDN_BOUND every input is free and the
-// ownership, order and reset rules are proved. With it, the banks and L1s behave as in
-// steady traffic with no fills and no held responses, and done must follow acceptance
-// within DONE_BOUND cycles. The cores send FENCE and code 3 only, which use the first slot
-// of each core.
+// Without GCR_SDN_BOUND the port rules are checked against a slot model kept here. With it,
+// only the completion bounds are checked, on the steady traffic of gcr_fv_sdn_bound.
 module gcr_sdn_prop #(
     parameter int NCORES = 2,
     parameter int NDOMAINS = 2,
@@ -14,36 +10,53 @@ module gcr_sdn_prop #(
     input logic clk,
     input logic rst,
 
-    input logic [     NCORES-1:0] s_fence_valid,
-    input logic [     NCORES-1:0] s_fence_ready,
-    input logic [     NCORES-1:0] s_fence_done_valid,
-    input logic [     NCORES-1:0] s_fence_done_ready,
-    input logic [   2*NCORES-1:0] s_fence_op,
-    input logic [NCORES*`GCR_VA_W-1:0] s_fence_addr,
-    input logic [NCORES*`GCR_ASID_W-1:0] s_fence_asid,
-    input logic [NCORES*`GCR_VMID_W-1:0] s_fence_vmid,
-    input logic [   2*NCORES-1:0] fence_hold,
-    input logic                   walk_hold,
-    input logic                   walk_write_wait,
-    input logic [   2*NCORES-1:0] fence_drain,
-    input logic [`GCR_NBANKS-1:0] mop_valid,
-    input logic [`GCR_NBANKS-1:0] mop_ready,
-    input logic [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
-    input logic [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_busy,
-    input logic [`GCR_NBANKS-1:0] mop_starve,
-    input logic                   flush_fence_valid,
+    input logic [      NCORES-1:0] s_fence_valid,
+    input logic [      NCORES-1:0] s_fence_ready,
+    input logic [    NCORES*2-1:0] s_fence_op,
+    input logic [      NCORES-1:0] s_fence_done_valid,
+    input logic [      NCORES-1:0] s_fence_done_ready,
+    input logic [    2*NCORES-1:0] fence_hold,
+    input logic                    walk_hold,
+    input logic                    walk_write_wait,
+    input logic [    2*NCORES-1:0] fence_drain,
+    input logic [ `GCR_NBANKS-1:0] mop_starve,
+    input logic                    flush_fence_valid,
+    input logic [`GCR_FENCE_W-1:0] flush_fence,
+    input logic [      NCORES-1:0] stat_fence,
 
-    // internal state, for the induction only
-    input logic [2*NCORES*`GCR_FENCE_SLOTS-1:0] state_reg,
-    input logic [  NCORES*`GCR_FENCE_SLOTS-1:0] fence_reg,
-    input logic [                   NCORES-1:0] order_reg
+    // internal state, read by the model and for the induction
+    input logic [NCORES*`GCR_FENCE_W-1:0] port_filters,
+    input logic [NCORES*`GCR_FENCE_SLOTS*2-1:0] state_reg,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] fence_reg,
+    input logic [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] filter_reg,
+    input logic [NCORES*`GCR_FENCE_SLOTS*2-1:0] age_reg,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] drained_reg,
+    input logic [NCORES-1:0] order_reg,
+    input logic dq_valid_reg,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] slot_busy,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] complete
 );
 
+  localparam int FENCE_W = `GCR_FENCE_W;
   localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
+
+  // Ports take nothing while an earlier acceptance waits, so the operations not yet
+  // broadcast were all accepted in one cycle, at most one per core.
+  localparam int QDEPTH = NCORES;
+  localparam int QCOUNT_W = $clog2(QDEPTH + 1);
 
   // every probe of every core's fence placed twice over, a scan pass and the pipeline
   localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
-  localparam int AGE_W = $clog2(DONE_BOUND) + 1;
+
+  // Batch: the second INVAL is taken within NCORES + 1 cycles of the first (the other
+  // acceptances of that cycle and a domain flush go out first) and completes within a
+  // FENCE's bound (its probes one domain a cycle behind those of every slot ahead, or its
+  // scan pass of 2^SET_W sets per bank alternating with probes, then S2 and the age 2
+  // settle). The ORDER is taken within NCORES + 1 cycles of the first slot freeing, and its
+  // done comes at the latest two cycles after that or one cycle after the later INVAL.
+  localparam int BATCH_BOUND = DONE_BOUND + NCORES + 3;
+  localparam int AGE_W = $clog2(BATCH_BOUND) + 1;
 
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
@@ -54,63 +67,152 @@ module gcr_sdn_prop #(
   wire [NCORES-1:0] accepted = s_fence_valid & s_fence_ready;
   wire [NCORES-1:0] done_taken = s_fence_done_valid & s_fence_done_ready;
   wire hold = fence_hold != '0 || walk_hold || mop_starve != '0;
+  wire drain_low = fence_drain == '0;
+
+  logic [NCORES-1:0] op_order;
+  logic [NCORES-1:0] op_inval;
 
   always_comb begin
     for (int c = 0; c < NCORES; c++) begin
-      assume (s_fence_op[c*2+:2] != `GCR_FOP_INVAL && s_fence_op[c*2+:2] != `GCR_FOP_ORDER);
+      op_order[c] = s_fence_op[c*2+:2] == `GCR_FOP_ORDER;
+      op_inval[c] = s_fence_op[c*2+:2] == `GCR_FOP_INVAL;
     end
   end
 
-`ifdef GCR_SDN_BOUND
-  // Banks take every op at once and hold its slots in s2 for one cycle, as with no fill in
-  // flight and room in the output queue, and no L1 holds a response (architecture, L2 banks).
-  logic [`GCR_NBANKS*SLOTS-1:0] s2_slots_reg;
+  wire [NCORES-1:0] takes_slot = accepted & ~op_order;
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < `GCR_NBANKS; b++) begin
-      if (rst) s2_slots_reg[b*SLOTS+:SLOTS] <= '0;
-      else s2_slots_reg[b*SLOTS+:SLOTS] <= mop_valid[b] ? mop_slots[b*SLOTS+:SLOTS] : '0;
-    end
-  end
+`ifndef GCR_SDN_BOUND
+  // slot model: each operation takes the lower free slot of its core, an INVAL frees it
+  // when complete, a FENCE when its done is taken
+  logic [SLOTS-1:0] inval_reg;
+  logic [SLOTS-1:0] fence_model_reg;
+  logic [SLOTS-1:0] fence_complete_reg;
+  logic [SLOTS-1:0] broadcast_reg;
+  logic [SLOTS*2-1:0] settle_reg;
+  logic [SLOTS-1:0] drain_seen_reg;
+  logic [SLOTS-1:0] earlier_reg;
 
-  // The time to done depends on the fence type and flags and on the lanes' bank and set,
-  // which are free, never on the address, ASID or VMID values, so those are held at zero.
+  // FENCE or ORDER waiting for done, per core
+  logic [NCORES-1:0] waiting_reg;
+  logic [NCORES-1:0] order_model_reg;
+
+  // operations accepted and not yet broadcast, oldest first; the head is broadcast now
+  logic [QDEPTH*SLOT_W-1:0] queue_slot_reg;
+  logic [QDEPTH*FENCE_W-1:0] queue_filter_reg;
+  logic [QCOUNT_W-1:0] queue_count_reg;
+
+  wire [SLOTS-1:0] occupied = inval_reg | fence_model_reg;
+  wire [SLOT_W-1:0] head_slot = queue_slot_reg[0+:SLOT_W];
+  wire [FENCE_W-1:0] head_filter = queue_filter_reg[0+:FENCE_W];
+  wire broadcast_now = queue_count_reg != '0;
+
+  logic [NCORES-1:0] core_full;
+  logic [NCORES-1:0] core_earlier;
+  logic [NCORES-1:0] core_fence_complete;
+  logic [SLOTS-1:0] alloc;
+
   always_comb begin
-    assume (s_fence_addr == '0);
-    assume (s_fence_asid == '0);
-    assume (s_fence_vmid == '0);
-  end
-
-  // no a/d write is on the bus, so done waits for no b response (the bound counts bank work)
-  always_comb assume (!walk_write_wait);
-
-  always_comb begin
-    if (!rst) begin
-      assume (mop_ready == '1);
-      assume (mop_busy == s2_slots_reg);
-      assume (fence_drain == '0);
+    for (int c = 0; c < NCORES; c++) begin
+      core_full[c] = occupied[c*2] && occupied[c*2+1];
+      core_earlier[c] = earlier_reg[c*2] || earlier_reg[c*2+1];
+      core_fence_complete[c] = fence_complete_reg[c*2] || fence_complete_reg[c*2+1];
+      alloc[c*2] = takes_slot[c] && !occupied[c*2];
+      alloc[c*2+1] = takes_slot[c] && occupied[c*2] && !occupied[c*2+1];
     end
   end
-`endif
 
-  // fence outstanding per core, and cycles since its acceptance
-  logic [NCORES-1:0] outstanding_reg;
-  logic [NCORES*AGE_W-1:0] age_reg;
-  logic [NCORES-1:0] done_held_reg;
+  // queue after this cycle's broadcast and acceptances, in core order
+  logic [QDEPTH*SLOT_W-1:0] queue_slot_next;
+  logic [QDEPTH*FENCE_W-1:0] queue_filter_next;
+  logic [QCOUNT_W-1:0] queue_count_next;
+  logic queue_overflow;
+
+  always_comb begin
+    int count;
+    queue_slot_next = queue_slot_reg;
+    queue_filter_next = queue_filter_reg;
+    count = int'(queue_count_reg);
+    queue_overflow = 1'b0;
+    if (broadcast_now) begin
+      queue_slot_next = queue_slot_reg >> SLOT_W;
+      queue_filter_next = queue_filter_reg >> FENCE_W;
+      count = count - 1;
+    end
+    for (int c = 0; c < NCORES; c++) begin
+      if (takes_slot[c]) begin
+        for (int i = 0; i < QDEPTH; i++) begin
+          if (count == i) begin
+            queue_slot_next[i*SLOT_W+:SLOT_W] = SLOT_W'(alloc[c*2+1] ? c * 2 + 1 : c * 2);
+            queue_filter_next[i*FENCE_W+:FENCE_W] = port_filters[c*FENCE_W+:FENCE_W];
+          end
+        end
+        if (count >= QDEPTH) queue_overflow = 1'b1;
+        else count = count + 1;
+      end
+    end
+    queue_count_next = QCOUNT_W'(count);
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      outstanding_reg <= '0;
-      done_held_reg <= '0;
+      inval_reg <= '0;
+      fence_model_reg <= '0;
+      fence_complete_reg <= '0;
+      broadcast_reg <= '0;
+      settle_reg <= '0;
+      drain_seen_reg <= '0;
+      earlier_reg <= '0;
+      waiting_reg <= '0;
+      order_model_reg <= '0;
+      queue_count_reg <= '0;
     end else begin
-      outstanding_reg <= (outstanding_reg & ~done_taken) | accepted;
-      done_held_reg <= s_fence_done_valid & ~s_fence_done_ready;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc[s]) begin
+          inval_reg[s] <= op_inval[s/2];
+          fence_model_reg[s] <= !op_inval[s/2];
+        end else if (complete[s] && inval_reg[s]) begin
+          inval_reg[s] <= 1'b0;
+        end else if (fence_model_reg[s] && done_taken[s/2]) begin
+          fence_model_reg[s] <= 1'b0;
+        end
+
+        if (alloc[s] || (fence_model_reg[s] && done_taken[s/2])) fence_complete_reg[s] <= 1'b0;
+        else if (complete[s] && fence_model_reg[s]) fence_complete_reg[s] <= 1'b1;
+
+        // broadcast age, saturating at the settled age 2, and the drain seen low since
+        if (broadcast_now && head_slot == s) begin
+          broadcast_reg[s]   <= 1'b1;
+          settle_reg[s*2+:2] <= 2'd1;
+          drain_seen_reg[s]  <= 1'b0;
+        end else begin
+          if (alloc[s]) broadcast_reg[s] <= 1'b0;
+          if (broadcast_reg[s] && settle_reg[s*2+:2] != 2'd2) begin
+            settle_reg[s*2+:2] <= settle_reg[s*2+:2] + 2'd1;
+          end
+          if (broadcast_reg[s] && settle_reg[s*2+:2] == 2'd2 && drain_low) begin
+            drain_seen_reg[s] <= 1'b1;
+          end
+        end
+
+        // INVALs of the core in flight when its FENCE or ORDER is accepted
+        if (complete[s] && inval_reg[s]) earlier_reg[s] <= 1'b0;
+        else if (accepted[s/2] && !op_inval[s/2] && inval_reg[s]) earlier_reg[s] <= 1'b1;
+      end
+
+      for (int c = 0; c < NCORES; c++) begin
+        if (accepted[c] && !op_inval[c]) begin
+          waiting_reg[c] <= 1'b1;
+          order_model_reg[c] <= op_order[c];
+        end else if (done_taken[c]) begin
+          waiting_reg[c] <= 1'b0;
+          order_model_reg[c] <= 1'b0;
+        end
+      end
+
+      queue_count_reg <= queue_count_next;
     end
-    for (int c = 0; c < NCORES; c++) begin
-      if (rst || accepted[c]) age_reg[c*AGE_W+:AGE_W] <= '0;
-      else if (outstanding_reg[c] && !s_fence_done_valid[c] && age_reg[c*AGE_W+:AGE_W] != '1)
-        age_reg[c*AGE_W+:AGE_W] <= age_reg[c*AGE_W+:AGE_W] + 1'b1;
-    end
+    queue_slot_reg   <= queue_slot_next;
+    queue_filter_reg <= queue_filter_next;
   end
 
   // nothing ready or done in reset
@@ -123,34 +225,230 @@ module gcr_sdn_prop #(
 
   always_ff @(posedge clk) begin
     if (!rst) begin
-      // one fence outstanding per core, and done only for it, so in acceptance order
-      assert ((s_fence_ready & outstanding_reg) == '0);
-      assert ((s_fence_done_valid & ~outstanding_reg) == '0);
+      // ready: a free slot, no FENCE or ORDER waiting, no hold, nothing older waiting for
+      // its broadcast; the operation offered is not a term
+      for (int c = 0; c < NCORES; c++) begin
+        assert (s_fence_ready[c] == (!core_full[c] && !waiting_reg[c] && !hold &&
+            queue_count_reg <= 1 && !dq_valid_reg));
+      end
 
-      // done stays up until taken
-      assert ((done_held_reg & ~s_fence_done_valid) == '0);
+      // at most two slots and one FENCE or ORDER waiting per core
+      assert ((takes_slot & core_full) == '0);
+      assert ((accepted & waiting_reg) == '0);
+      assert ((s_fence_ready & waiting_reg) == '0);
 
-      // no fence taken under a progress hold
+      // no operation taken under a progress hold
       if (hold) assert (s_fence_ready == '0);
 
-`ifdef GCR_SDN_BOUND
-      // done within the bound of acceptance
-      for (int c = 0; c < NCORES; c++) begin
-        if (outstanding_reg[c]) assert (age_reg[c*AGE_W+:AGE_W] < AGE_W'(DONE_BOUND));
-      end
-`endif
+      // done only for a waiting FENCE or ORDER (never for an INVAL), and only once every
+      // INVAL of its core accepted before it is complete, and a FENCE itself is complete
+      assert ((s_fence_done_valid & ~waiting_reg) == '0);
+      assert ((s_fence_done_valid & core_earlier) == '0);
+      assert ((s_fence_done_valid & ~order_model_reg & ~core_fence_complete) == '0);
 
-      // induction strengthening: the first slot of a core is busy exactly while its fence
-      // is outstanding and holds a FENCE, and the second slot and the ORDER flag stay idle
-      for (int c = 0; c < NCORES; c++) begin
-        assert (outstanding_reg[c] == (state_reg[c*4+:2] != 2'd0));
-        assert (!outstanding_reg[c] || fence_reg[c*2]);
-        assert (s_fence_done_valid[c] == (state_reg[c*4+:2] == 2'd3));
-        assert (state_reg[c*4+2+:2] == 2'd0);
-        assert (!order_reg[c]);
+      // and raised in the cycle in which that holds
+      assert ((waiting_reg & ~core_earlier & (order_model_reg | core_fence_complete) &
+          ~s_fence_done_valid) == '0);
+
+      // every FENCE and INVAL broadcast once, in acceptance order, one a cycle, never an ORDER
+      assert (flush_fence_valid == broadcast_now);
+      if (broadcast_now) assert (flush_fence == head_filter);
+      assert (!queue_overflow);
+
+      // completion two or more cycles after the broadcast, with the drain seen low from the
+      // settled age on, no marked a/d write out and no work left
+      for (int s = 0; s < SLOTS; s++) begin
+        if (complete[s]) begin
+          assert (inval_reg[s] || (fence_model_reg[s] && !fence_complete_reg[s]));
+          assert (broadcast_reg[s] && settle_reg[s*2+:2] == 2'd2);
+          assert (drain_seen_reg[s] || drain_low);
+          assert (!walk_write_wait);
+          assert (!slot_busy[s]);
+        end
+      end
+
+      // each acceptance of a FENCE or INVAL is one fence event, an ORDER none
+      assert (stat_fence == takes_slot);
+    end
+  end
+
+  // done stays up until taken
+  logic [NCORES-1:0] done_held_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) done_held_reg <= '0;
+    else done_held_reg <= s_fence_done_valid & ~s_fence_done_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst) assert ((done_held_reg & ~s_fence_done_valid) == '0);
+  end
+
+  // induction strengthening: the unit's slot registers against the model
+  logic [SLOTS-1:0] in_queue;
+
+  always_comb begin
+    in_queue = '0;
+    for (int i = 1; i < QDEPTH; i++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i < queue_count_reg && queue_slot_reg[i*SLOT_W+:SLOT_W] == s) in_queue[s] = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      assert ((inval_reg & fence_model_reg) == '0);
+      assert ((fence_complete_reg & ~fence_model_reg) == '0);
+      assert ((earlier_reg & ~inval_reg) == '0);
+      assert (order_reg == (waiting_reg & order_model_reg));
+      assert (queue_count_reg <= QDEPTH);
+      for (int c = 0; c < NCORES; c++) begin
+        // a FENCE is the core's waiter, and only INVALs sent before it share the core
+        assert ((fence_model_reg[c*2] || fence_model_reg[c*2+1]) ==
+            (waiting_reg[c] && !order_model_reg[c]));
+        assert (!(fence_model_reg[c*2] && fence_model_reg[c*2+1]));
+        for (int k = 0; k < 2; k++) begin
+          if (waiting_reg[c] && inval_reg[c*2+k]) assert (earlier_reg[c*2+k]);
+        end
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        assert ((state_reg[s*2+:2] == 2'd0) == !occupied[s]);
+        assert ((state_reg[s*2+:2] == 2'd3) == fence_complete_reg[s]);
+        assert ((state_reg[s*2+:2] == 2'd1) == in_queue[s]);
+        if (occupied[s]) assert (fence_reg[s] == fence_model_reg[s]);
+        if (in_queue[s]) assert (!broadcast_reg[s]);
+        if (state_reg[s*2+:2] == 2'd2) begin
+          if (broadcast_reg[s]) begin
+            assert (age_reg[s*2+:2] == settle_reg[s*2+:2]);
+            assert (drained_reg[s] == drain_seen_reg[s]);
+            assert (!(broadcast_now && head_slot == s));
+          end else begin
+            assert (broadcast_now && head_slot == s);
+            assert (age_reg[s*2+:2] == 2'd0);
+            assert (!drained_reg[s]);
+          end
+        end
+        if (state_reg[s*2+:2] == 2'd3) assert (broadcast_reg[s]);
+      end
+      for (int i = 0; i < QDEPTH; i++) begin
+        if (i < queue_count_reg) begin
+          assert (queue_slot_reg[i*SLOT_W+:SLOT_W] < SLOTS);
+          for (int s = 0; s < SLOTS; s++) begin
+            if (queue_slot_reg[i*SLOT_W+:SLOT_W] == s) begin
+              assert (occupied[s]);
+              if (i >= 1)
+                assert (filter_reg[s*FENCE_W+:FENCE_W] == queue_filter_reg[i*FENCE_W+:FENCE_W]);
+            end
+          end
+          if (i >= 1) begin
+            // acceptances of one cycle, lowest core first
+            assert (queue_slot_reg[i*SLOT_W+:SLOT_W] / 2 > queue_slot_reg[(i-1)*SLOT_W+:SLOT_W] / 2);
+          end
+        end
+      end
+    end
+  end
+
+`else
+  // One core, chosen freely, sends only batches: an INVAL, an INVAL as soon as the port
+  // takes it, then an ORDER as soon as the port takes it. Type and filters are free.
+  (* anyconst *) logic [$clog2(NCORES)-1:0] watch;
+  logic [1:0] batch_step_reg;
+  logic [AGE_W-1:0] batch_age_reg;
+  logic order_open_reg;
+
+  always_comb assume (watch < NCORES);
+
+  logic watch_valid;
+  logic [1:0] watch_op;
+  logic watch_accepted;
+  logic watch_done_valid;
+  logic watch_done_taken;
+
+  always_comb begin
+    watch_valid = 1'b0;
+    watch_op = '0;
+    watch_accepted = 1'b0;
+    watch_done_valid = 1'b0;
+    watch_done_taken = 1'b0;
+    for (int c = 0; c < NCORES; c++) begin
+      if (watch == c) begin
+        watch_valid = s_fence_valid[c];
+        watch_op = s_fence_op[c*2+:2];
+        watch_accepted = accepted[c];
+        watch_done_valid = s_fence_done_valid[c];
+        watch_done_taken = done_taken[c];
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      case (batch_step_reg)
+        2'd0: assume (!watch_valid || watch_op == `GCR_FOP_INVAL);
+        2'd1: assume (watch_valid && watch_op == `GCR_FOP_INVAL);
+        2'd2: assume (watch_valid && watch_op == `GCR_FOP_ORDER);
+        default: assume (!watch_valid);
+      endcase
+    end
+  end
+
+  // cycles from the first INVAL's acceptance to the ORDER's done
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      batch_step_reg <= 2'd0;
+      batch_age_reg  <= '0;
+      order_open_reg <= 1'b0;
+    end else begin
+      if (watch_accepted) begin
+        batch_step_reg <= batch_step_reg + 2'd1;
+      end else if (batch_step_reg == 2'd3 && watch_done_taken) begin
+        batch_step_reg <= 2'd0;
+      end
+      if (batch_step_reg == 2'd0 && watch_accepted) begin
+        batch_age_reg  <= '0;
+        order_open_reg <= 1'b1;
+      end else if (order_open_reg && watch_done_valid) begin
+        order_open_reg <= 1'b0;
+      end else if (order_open_reg && batch_age_reg != '1) begin
+        batch_age_reg <= batch_age_reg + 1'b1;
+      end
+    end
+  end
+
+  // a FENCE of any core, cycles from its acceptance to its done
+  logic [NCORES-1:0] fence_open_reg;
+  logic [NCORES*AGE_W-1:0] fence_age_reg;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NCORES; c++) begin
+      if (rst) begin
+        fence_open_reg[c] <= 1'b0;
+      end else if (accepted[c]) begin
+        fence_open_reg[c] <= !op_order[c] && !op_inval[c];
+      end else if (s_fence_done_valid[c]) begin
+        fence_open_reg[c] <= 1'b0;
+      end
+      if (rst || accepted[c]) fence_age_reg[c*AGE_W+:AGE_W] <= '0;
+      else if (fence_open_reg[c] && fence_age_reg[c*AGE_W+:AGE_W] != '1)
+        fence_age_reg[c*AGE_W+:AGE_W] <= fence_age_reg[c*AGE_W+:AGE_W] + 1'b1;
+    end
+  end
+
+  // each job checks one bound, because the solver slows sharply past either
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+`ifdef GCR_SDN_BATCH
+      if (order_open_reg) assert (batch_age_reg < AGE_W'(BATCH_BOUND));
+`else
+      for (int c = 0; c < NCORES; c++) begin
+        if (fence_open_reg[c]) assert (fence_age_reg[c*AGE_W+:AGE_W] < AGE_W'(DONE_BOUND));
+      end
+`endif
+    end
+  end
+`endif
 
 endmodule
 
@@ -163,23 +461,135 @@ bind gcr_sdn gcr_sdn_prop #(
     .rst               (rst),
     .s_fence_valid     (s_fence_valid),
     .s_fence_ready     (s_fence_ready),
+    .s_fence_op        (s_fence_op),
     .s_fence_done_valid(s_fence_done_valid),
     .s_fence_done_ready(s_fence_done_ready),
-    .s_fence_op        (s_fence_op),
-    .s_fence_addr      (s_fence_addr),
-    .s_fence_asid      (s_fence_asid),
-    .s_fence_vmid      (s_fence_vmid),
     .fence_hold        (fence_hold),
     .walk_hold         (walk_hold),
     .walk_write_wait   (walk_write_wait),
     .fence_drain       (fence_drain),
-    .mop_valid         (mop_valid),
-    .mop_ready         (mop_ready),
-    .mop_slots         (mop_slots),
-    .mop_busy          (mop_busy),
     .mop_starve        (mop_starve),
     .flush_fence_valid (flush_fence_valid),
+    .flush_fence       (flush_fence),
+    .stat_fence        (stat_fence),
+    .port_filters      (port_filters),
     .state_reg         (state_reg),
     .fence_reg         (fence_reg),
-    .order_reg         (order_reg)
+    .filter_reg        (filter_reg),
+    .age_reg           (age_reg),
+    .drained_reg       (drained_reg),
+    .order_reg         (order_reg),
+    .dq_valid_reg      (dq_valid_reg),
+    .slot_busy         (slot_busy),
+    .complete          (complete)
 );
+
+`ifdef GCR_SDN_BOUND
+// Steady traffic for the completion bounds. Banks take every op at once and hold its slots
+// in s2 for one cycle, as with no fill in flight and room in the output queue, no L1 holds
+// a response, no a/d write is out and no progress hold is raised. The address, ASID and
+// VMID do not change the time to done, so they are tied to zero. Tied inputs are constants
+// rather than assumptions, which keeps them out of the solver.
+module gcr_fv_sdn_bound #(
+    parameter int NCORES = 2,
+    parameter int NDOMAINS = 2,
+    parameter int SET_W = 2
+) (
+    input logic clk,
+    input logic rst,
+
+    input  logic [           NCORES-1:0] s_fence_valid,
+    output logic [           NCORES-1:0] s_fence_ready,
+    input  logic [         NCORES*2-1:0] s_fence_type,
+    input  logic [         NCORES*2-1:0] s_fence_op,
+    input  logic [           NCORES-1:0] s_fence_addr_valid,
+    input  logic [           NCORES-1:0] s_fence_asid_valid,
+    input  logic [           NCORES-1:0] s_fence_vmid_valid,
+    input  logic [NCORES*`GCR_DOM_W-1:0] s_fence_domain,
+    input  logic [           NCORES-1:0] s_fence_domain_only,
+    output logic [           NCORES-1:0] s_fence_done_valid,
+    input  logic [           NCORES-1:0] s_fence_done_ready,
+
+    input  logic                  dflush_valid,
+    output logic                  dflush_ready,
+    input  logic [  NDOMAINS-1:0] dflush_domains,
+    input  logic                  switch_valid,
+    output logic                  switch_ready,
+    input  logic [`GCR_DOM_W-1:0] switch_domain,
+    input  logic [  NDOMAINS-1:0] key_valid,
+
+    input logic [   `GCR_BANK_W-1:0] lane_bank,
+    input logic [`GCR_SET_W_MAX-1:0] lane_set
+);
+
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
+
+  logic [`GCR_NBANKS-1:0] mop_valid;
+  logic [`GCR_NBANKS*SLOTS-1:0] mop_slots;
+  logic [`GCR_NBANKS*SLOTS-1:0] s2_slots_reg;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < `GCR_NBANKS; b++) begin
+      if (rst) s2_slots_reg[b*SLOTS+:SLOTS] <= '0;
+      else s2_slots_reg[b*SLOTS+:SLOTS] <= mop_valid[b] ? mop_slots[b*SLOTS+:SLOTS] : '0;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  gcr_sdn #(
+      .NCORES  (NCORES),
+      .NDOMAINS(NDOMAINS),
+      .SET_W   (SET_W)
+  ) u_sdn (
+      .clk                (clk),
+      .rst                (rst),
+      .s_fence_valid      (s_fence_valid),
+      .s_fence_ready      (s_fence_ready),
+      .s_fence_type       (s_fence_type),
+      .s_fence_op         (s_fence_op),
+      .s_fence_addr       ('0),
+      .s_fence_addr_valid (s_fence_addr_valid),
+      .s_fence_asid       ('0),
+      .s_fence_asid_valid (s_fence_asid_valid),
+      .s_fence_vmid       ('0),
+      .s_fence_vmid_valid (s_fence_vmid_valid),
+      .s_fence_domain     (s_fence_domain),
+      .s_fence_domain_only(s_fence_domain_only),
+      .s_fence_done_valid (s_fence_done_valid),
+      .s_fence_done_ready (s_fence_done_ready),
+      .fence_hold         ('0),
+      .walk_hold          (1'b0),
+      .fence_drain        ('0),
+      .walk_write_wait    (1'b0),
+      .dflush_valid       (dflush_valid),
+      .dflush_ready       (dflush_ready),
+      .dflush_domains     (dflush_domains),
+      .switch_valid       (switch_valid),
+      .switch_ready       (switch_ready),
+      .switch_domain      (switch_domain),
+      .key_valid          (key_valid),
+      .lane_vpn           (),
+      .lane_virt          (),
+      .lane_vmid          (),
+      .lane_domain        (),
+      .lane_bank          (lane_bank),
+      .lane_set           (lane_set),
+      .flush_fence_valid  (),
+      .flush_fence        (),
+      .flush_domain_valid (),
+      .flush_domains      (),
+      .mop_valid          (mop_valid),
+      .mop_ready          ('1),
+      .mop_set            (),
+      .mop_slots          (mop_slots),
+      .mop_busy           (s2_slots_reg),
+      .mop_starve         ('0),
+      .fence_filters      (),
+      .fence_active       (),
+      .lookup_block       (),
+      .stat_fence         ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule
+`endif

@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -I . -G NCORES=2 -G NDOMAINS=2 -G SET_W=2 --top gcr_sdn gcr_sdn.v gcr_sdn_ops.v gcr_sdn_prop.sv
+read_slang -I . -G NCORES=4 -G NDOMAINS=2 -G SET_W=2 --top gcr_sdn gcr_sdn.v gcr_sdn_ops.v gcr_sdn_prop.sv
 prep -top gcr_sdn
 
 [files]

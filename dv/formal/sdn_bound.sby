@@ -1,13 +1,13 @@
 [options]
 mode bmc
-depth 28
+depth 27
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -I . -G NCORES=2 -G NDOMAINS=2 -G SET_W=2 -D GCR_SDN_BOUND --top gcr_sdn gcr_sdn.v gcr_sdn_ops.v gcr_sdn_prop.sv
-prep -top gcr_sdn
+read_slang -I . -G NCORES=2 -G NDOMAINS=2 -G SET_W=2 -D GCR_SDN_BOUND --top gcr_fv_sdn_bound gcr_sdn.v gcr_sdn_ops.v gcr_sdn_prop.sv
+prep -top gcr_fv_sdn_bound
 
 [files]
 rtl/include/gcr_defs.vh
