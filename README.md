@@ -169,7 +169,7 @@ and `make mutants` report those tests as known rather than failed.
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
 | Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 94.1% lines (633 of 673), 97.7% branches (682 of 698), over 125 runs, no exclusions | `make coverage` |
 | Test-plan cover points hit | every one | 208 of 208, including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
-| Proofs (SymbiYosys): `sdn` fence ports and done order (k-induction), `sdn_bound` fence done within its bound (bounded, depth 28), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 13 of 13 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
+| Proofs (SymbiYosys): `sdn` fence ports with two slots per core, done order of FENCE, INVAL and ORDER, each FENCE and INVAL broadcast once in acceptance order and a slot freed per complete INVAL (k-induction), `sdn_bound` FENCE done within its bound (bounded, depth 27), `sdn_batch` an ORDER behind two INVALs done within its bound (bounded, depth 30), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 14 of 14 pass, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 80 rows (81 results with the check of the waiver count): every row killed by its test but m03 and m27, proved equivalent, and m41, waived | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass on the netlist of the final release 1.4 RTL | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,363,529 cells, 200,292 registers | `make timing` |
