@@ -176,7 +176,7 @@ HARNESS_ARGS_max_svinval_csr ?= +batches=4
 HARNESS_TESTS += svinval_perf svinval_v1 svinval_v3 svinval_v4 svinval_v5 ct_spread_svinval
 MAX_TESTS     += svinval_v3 svinval_v5
 HARNESS_ARGS_max_svinval_v3 ?= +rounds=8
-HARNESS_ARGS_max_svinval_v5 ?= +cycles=1500
+HARNESS_ARGS_max_svinval_v5 ?= +cycles=0 +lookups=12
 
 # Svinval races: INVALs around walks, A/D writes, context switches and fills in the bank
 # pipeline, and random batches

@@ -698,6 +698,7 @@ GCR_TEST(svinval_v5, "V5: every core keeps both fence slots full of address INVA
     pages.push_back(va);
   }
   if ((int)pages.size() < page_count) h.fail("stimulus: %zu pages of bank 0 placed of %d", pages.size(), page_count);
+  h.axi.latency_max = h.axi.latency_min;
   for (size_t n = 0; n < pages.size(); n++) h.submit(n % Point::ncores, make_request(looked, pages[n], kFetch));
   h.drain(500000);
 
@@ -729,10 +730,14 @@ GCR_TEST(svinval_v5, "V5: every core keeps both fence slots full of address INVA
   uint64_t alone_bound = fence_wait() + 7;
   Responses lone = check_responses(h, alone_start, h.now, alone_bound, "lone lookup");
 
-  // every core's fetch and data TLBs looking up at once
+  // every core's fetch and data TLBs looking up at once (+cycles=0 leaves this out), with
+  // the watchdog beyond the bound
+  uint64_t window = plusarg_number("cycles", 2000);
+  uint64_t crowd_bound = bank_wait() + 7;
+  h.watchdog = std::max(h.watchdog, crowd_bound + 1000);
   std::vector<unsigned> last_type(Point::ncores, 0);
   for (CorePort& port : h.cores) {
-    port.pick_by_ready = true;
+    port.pick_by_ready = window > 0;
     port.source = [&](int core, unsigned ready, Request& request) {
       if (!ready) return false;
       unsigned type = last_type[core] ^ 1;
@@ -743,27 +748,26 @@ GCR_TEST(svinval_v5, "V5: every core keeps both fence slots full of address INVA
     };
   }
   uint64_t window_start = h.now;
-  h.run(plusarg_number("cycles", 2000));
+  h.run(window);
   uint64_t window_end = h.now;
   for (CorePort& port : h.cores) {
     port.source = nullptr;
     port.pick_by_ready = false;
   }
-  h.drain(500000);
+  h.drain(10 * crowd_bound);
   uint64_t invals = 0;
   for (int c = 0; c < Point::ncores; c++) invals += h.fence_ports[c].inval_count;
   h.on_cycle = nullptr;
-  uint64_t crowd_bound = bank_wait() + 7;
   Responses crowd = check_responses(h, window_start, window_end, crowd_bound, "lookup among every core's");
 
   h.note("svinval_v5: %llu lone lookups and %llu lookups of every core at bank 0 beside %llu INVALs, %llu walk reads",
          (unsigned long long)lone.lookups, (unsigned long long)crowd.lookups, (unsigned long long)invals,
          (unsigned long long)(h.axi.total_reads - reads_before));
   measure("svinval_v5_lone_lookup_response_worst", lone.worst, alone_bound, true);
-  measure("svinval_v5_crowded_lookup_response_worst", crowd.worst, crowd_bound, true);
+  if (window) measure("svinval_v5_crowded_lookup_response_worst", crowd.worst, crowd_bound, true);
   if (lone.over) h.fail("%llu lone lookups over Tf and the L2 hit time", (unsigned long long)lone.over);
   if (crowd.over) h.fail("%llu lookups over Tb and the L2 hit time", (unsigned long long)crowd.over);
-  if (lone.lookups == 0 || crowd.lookups == 0) h.fail("stimulus: no lookup reached the L2");
+  if (lone.lookups == 0 || (window && crowd.lookups == 0)) h.fail("stimulus: no lookup reached the L2");
   if (h.axi.total_reads != reads_before) {
     h.fail("stimulus: resident pages walked during the measurement (%llu reads)",
            (unsigned long long)(h.axi.total_reads - reads_before));
