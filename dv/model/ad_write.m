@@ -1,6 +1,14 @@
 const
   NWALK : 2;
 
+  -- fence ports, fence slots of each, and whether the ports send INVAL and
+  -- ORDER beside FENCE
+  NPORT : 2;
+  NSLOT : 2;
+  SVINVAL : true;
+  -- 1: only the first port to send an INVAL or ORDER sends them, the others FENCE
+  INVAL_PORTS : NPORT;
+
   -- the walk hold closes the fence port after this many restarts of one walk
   RESTART_HOLD : 2;
   RESTART_LIMIT : RESTART_HOLD + 1;
@@ -17,6 +25,8 @@ const
   -- rules of the update; false, or true for RETRY_IS_RESTART, brings the
   -- failing case back
   FENCE_WRITE_WAIT : true;
+  -- false: an operation waits only for the writes of walkers that it marked itself
+  WRITE_WAIT_ALL : true;
   STALE_NO_ISSUE : true;
   RETRY_RULE : true;
   RETRY_REQUEUE : true;
@@ -35,8 +45,24 @@ type
   restart_t : 0..RESTART_LIMIT;
   discard_t : 0..DISCARD_LIMIT;
   wait_t : 0..1;
+  fence_port_t : scalarset(NPORT);
+  fence_slot_t : scalarset(NSLOT);
 
-  port_t : enum { P_IDLE, P_VALID, P_ACTIVE };
+  op_t : enum { O_FENCE, O_INVAL, O_ORDER };
+
+  -- P_WAIT: a FENCE or ORDER of the port waits for its done
+  port_t : enum { P_IDLE, P_VALID, P_WAIT };
+
+  -- a FENCE or INVAL from its acceptance, which is its broadcast here, until
+  -- it is complete, and a complete FENCE until its done. marked: walkers that
+  -- it marked itself, kept only for the per-slot wait
+  fence_state_t : enum { FS_FREE, FS_RUNNING, FS_COMPLETE };
+
+  fence_slot_rec_t : record
+    state : fence_state_t;
+    op : op_t;
+    marked : array [walker_t] of boolean;
+  end;
 
   miss_state_t : enum { MT_FREE, MT_QUEUED, MT_WALKING };
 
@@ -61,13 +87,15 @@ type
 
   bresp_t : enum { B_EXOKAY, B_OKAY, B_SLVERR };
 
-  -- done_seen: a fence that marked this attempt has raised done
+  -- seen: an operation of the port matched this attempt, marking it or
+  -- finding it marked; done_seen: such a port has since raised done
   walker_rec_t : record
     state : walk_state_t;
     core : core_t;
     used : value_t;
     monitor : boolean;
     stale : boolean;
+    seen : array [fence_port_t] of boolean;
     done_seen : boolean;
     pairs : pair_t;
     changes : seen_t;
@@ -81,8 +109,11 @@ var
   pte : array [core_t] of value_t;
   last_domain : core_t;
 
-  port : port_t;
-  port_domain : core_t;
+  port : array [fence_port_t] of port_t;
+  port_op : array [fence_port_t] of op_t;
+  port_domain : array [fence_port_t] of core_t;
+  fences : array [fence_port_t] of array [fence_slot_t] of fence_slot_rec_t;
+  inval_port : fence_port_t;
 
 -- a value that still passes the checks of its level and needs the update
 function passes(v : value_t) : boolean;
@@ -90,13 +121,35 @@ begin
   return v != 2;
 end;
 
+function write_outstanding(w : walker_t) : boolean;
+begin
+  return walker[w].state = W_WRITE | walker[w].state = W_B
+         | (AW_PENDING = 1 & walker[w].state = W_AWREQ);
+end;
+
 function write_wait() : boolean;
 begin
-  return exists w : walker_t do
-    walker[w].stale
-    & (walker[w].state = W_WRITE | walker[w].state = W_B
-       | (AW_PENDING = 1 & walker[w].state = W_AWREQ))
+  return exists w : walker_t do walker[w].stale & write_outstanding(w) end;
+end;
+
+function slot_write_wait(q : fence_port_t; k : fence_slot_t) : boolean;
+begin
+  if WRITE_WAIT_ALL then
+    return write_wait();
   end;
+  return exists w : walker_t do
+    fences[q][k].marked[w] & walker[w].stale & write_outstanding(w)
+  end;
+end;
+
+function fence_waits() : boolean;
+begin
+  return exists q : fence_port_t do port[q] = P_VALID end;
+end;
+
+function free_slot(q : fence_port_t) : boolean;
+begin
+  return exists k : fence_slot_t do fences[q][k].state = FS_FREE end;
 end;
 
 function holds(c : core_t) : boolean;
@@ -118,6 +171,7 @@ begin
   undefine walker[w].used;
   walker[w].monitor := false;
   walker[w].stale := false;
+  for q : fence_port_t do walker[w].seen[q] := false; end;
   walker[w].done_seen := false;
   walker[w].pairs := 0;
   walker[w].changes := 0;
@@ -131,6 +185,7 @@ begin
   undefine walker[w].used;
   walker[w].monitor := false;
   walker[w].stale := false;
+  for q : fence_port_t do walker[w].seen[q] := false; end;
   walker[w].done_seen := false;
   walker[w].pairs := 0;
   walker[w].changes := 0;
@@ -173,7 +228,7 @@ begin
     error "exclusive pairs of one update past their limit";
   end;
   walker[w].pairs := walker[w].pairs + 1;
-  if holds(c) & port = P_VALID then
+  if holds(c) & fence_waits() then
     if request[c].held_pairs = PAIR_LIMIT then
       error "fence held past its limit";
     end;
@@ -234,6 +289,31 @@ begin
   end;
 end;
 
+procedure clear_slot(q : fence_port_t; k : fence_slot_t);
+begin
+  fences[q][k].state := FS_FREE;
+  undefine fences[q][k].op;
+  for w : walker_t do fences[q][k].marked[w] := false; end;
+end;
+
+procedure try_done(q : fence_port_t);
+begin
+  if port[q] = P_WAIT
+     & forall k : fence_slot_t do
+         fences[q][k].state = FS_FREE | fences[q][k].state = FS_COMPLETE end then
+    for w : walker_t do
+      if walker[w].seen[q] then
+        walker[w].seen[q] := false;
+        walker[w].done_seen := true;
+      end;
+    end;
+    for k : fence_slot_t do
+      if fences[q][k].state = FS_COMPLETE then clear_slot(q, k); end;
+    end;
+    port[q] := P_IDLE;
+  end;
+end;
+
 startstate
 begin
   for c : core_t do
@@ -255,8 +335,15 @@ begin
     free_walker(w);
   end;
   last_domain := 1;
-  port := P_IDLE;
-  undefine port_domain;
+  undefine inval_port;
+  for q : fence_port_t do
+    port[q] := P_IDLE;
+    undefine port_op[q];
+    undefine port_domain[q];
+    for k : fence_slot_t do
+      clear_slot(q, k);
+    end;
+  end;
 end;
 
 -- cores, one domain each. a request of core 0 looks up the L2 and walks
@@ -467,50 +554,94 @@ ruleset w : walker_t do
   end;
 end;
 
--- fence port, fences of one domain's context
+-- fence ports, operations of one domain's context. a port presents an
+-- operation while it has a free slot and no FENCE or ORDER waiting for done
 
-ruleset d : core_t do
+ruleset q : fence_port_t; d : core_t; o : op_t do
   rule "fence request"
-    port = P_IDLE
+    port[q] = P_IDLE & free_slot(q) & (SVINVAL | o = O_FENCE) & (o != O_ORDER | d = 0)
+    & (o = O_FENCE | INVAL_PORTS = NPORT | isundefined(inval_port) | inval_port = q)
   ==>
   begin
-    port_domain := d;
-    port := P_VALID;
+    if o != O_FENCE & INVAL_PORTS != NPORT then
+      inval_port := q;
+    end;
+    port_op[q] := o;
+    if o != O_ORDER then
+      port_domain[q] := d;
+    end;
+    port[q] := P_VALID;
   end;
 end;
 
-rule "fence accepted"
-  port = P_VALID & !hold_ready()
-==>
-begin
-  port := P_ACTIVE;
-  for c : core_t do
-    request[c].held_pairs := 0;
-    if (request[c].lookup | request[c].hit_rsp) & c = port_domain then
-      request[c].stale := true;
+-- acceptance is the broadcast. a walker whose restart is pending takes no
+-- second mark
+ruleset q : fence_port_t do
+  rule "fence accepted"
+    port[q] = P_VALID & free_slot(q) & !hold_ready()
+  ==>
+  var d : core_t;
+      taken : boolean;
+  begin
+    for c : core_t do
+      request[c].held_pairs := 0;
     end;
-  end;
-  for w : walker_t do
-    if walker[w].state != W_IDLE & walker[w].core = port_domain then
-      walker[w].stale := true;
-      if walker[w].state = W_RESULT | (AW_PENDING = 2 & walker[w].state = W_AWREQ) then
-        restart(w);
+    if port_op[q] = O_ORDER then
+      port[q] := P_WAIT;
+      undefine port_op[q];
+      try_done(q);
+    else
+      d := port_domain[q];
+      taken := false;
+      for k : fence_slot_t do
+        if !taken & fences[q][k].state = FS_FREE then
+          taken := true;
+          fences[q][k].state := FS_RUNNING;
+          fences[q][k].op := port_op[q];
+          for c : core_t do
+            if (request[c].lookup | request[c].hit_rsp) & c = d then
+              request[c].stale := true;
+            end;
+          end;
+          for w : walker_t do
+            if walker[w].state != W_IDLE & walker[w].core = d then
+              if !walker[w].stale then
+                walker[w].stale := true;
+                fences[q][k].marked[w] := !WRITE_WAIT_ALL;
+              end;
+              walker[w].seen[q] := true;
+              if walker[w].state = W_RESULT | (AW_PENDING = 2 & walker[w].state = W_AWREQ) then
+                restart(w);
+              end;
+            end;
+          end;
+        end;
       end;
+      if port_op[q] = O_FENCE then
+        port[q] := P_WAIT;
+      else
+        port[q] := P_IDLE;
+      end;
+      undefine port_op[q];
+      undefine port_domain[q];
     end;
   end;
 end;
 
-rule "fence done"
-  port = P_ACTIVE & (!FENCE_WRITE_WAIT | !write_wait())
-==>
-begin
-  for w : walker_t do
-    if walker[w].stale then
-      walker[w].done_seen := true;
+-- an operation is complete once no marked walker has a write outstanding,
+-- and a FENCE or ORDER is done once every operation of its port is
+ruleset q : fence_port_t; k : fence_slot_t do
+  rule "operation complete"
+    fences[q][k].state = FS_RUNNING & (!FENCE_WRITE_WAIT | !slot_write_wait(q, k))
+  ==>
+  begin
+    if fences[q][k].op = O_INVAL then
+      clear_slot(q, k);
+    else
+      fences[q][k].state := FS_COMPLETE;
     end;
+    try_done(q);
   end;
-  port := P_IDLE;
-  undefine port_domain;
 end;
 
 -- properties
@@ -533,9 +664,27 @@ invariant "a walker holds a monitor only between its exclusive read and write"
   end;
 
 liveness "all fences done and all translations returned"
-  port = P_IDLE & forall c : core_t do !request[c].busy end;
+  (forall q : fence_port_t do
+     port[q] = P_IDLE & forall k : fence_slot_t do fences[q][k].state = FS_FREE end end)
+  & forall c : core_t do !request[c].busy end;
 
-cover "fence waits for an A/D write in flight" port = P_ACTIVE & write_wait();
+cover "fence waits for an A/D write in flight"
+  write_wait() & exists q : fence_port_t do port[q] = P_WAIT end;
+cover "operations of two ports wait for one marked walker's write"
+  NPORT = 1
+  | exists w : walker_t do exists q : fence_port_t do exists r : fence_port_t do
+      q != r & walker[w].seen[q] & walker[w].seen[r] & walker[w].stale & write_outstanding(w)
+      & port[q] = P_WAIT
+    end end end;
+cover "ORDER waits for an INVAL that waits for a write"
+  !SVINVAL
+  | (write_wait()
+     & exists q : fence_port_t do
+         port[q] = P_WAIT
+         & (exists k : fence_slot_t do fences[q][k].state = FS_RUNNING end)
+         & forall k : fence_slot_t do
+             fences[q][k].state = FS_FREE | fences[q][k].op = O_INVAL end
+       end);
 cover "fence marks a walk with its exclusive read outstanding"
   exists w : walker_t do walker[w].stale & walker[w].state = W_XREAD end;
 cover "fence marks a walk with its exclusive write pending"

@@ -12,19 +12,19 @@ mkdir -p "$build"
 
 # run name, model, changed constants, and "pass" or the error the run must find
 runs='
-fence_msg_b|fence_msg|NPAGE=1|pass
-fence_msg_a|fence_msg|FENCE_RULE=0 NPAGE=1|pass
-fence_msg_b_pages|fence_msg|NWALK=1|pass
+fence_msg_b|fence_msg|NPAGE=1 SVINVAL=false NSLOT=1|pass
+fence_msg_a|fence_msg|FENCE_RULE=0 NPAGE=1 SVINVAL=false NSLOT=1|pass
+fence_msg_b_pages|fence_msg|NWALK=1 SVINVAL=false NSLOT=1|pass
 bank_pipe_b|bank_pipe||pass
 bank_pipe_a|bank_pipe|FENCE_RULE=0|pass
 bank_pipe_latency|bank_pipe|LATENCY_CHECK=true|pass
 bank_pipe_latency_a|bank_pipe|FENCE_RULE=0 LATENCY_CHECK=true|pass
-cex_held|fence_msg|HELD_DRAIN=false|translation read before the fence is returned after done
-cex_idle_insert|fence_msg|IDLE_INSERT_CANCEL=false|walk-cache insert read before the fence is pending at done
-cex_starve_a|fence_msg|FENCE_RULE=0 DISCARD_HOLD=0|request discarded past its limit
-cex_starve_b|fence_msg|DISCARD_HOLD=0|request discarded past its limit
-cex_restart_bound|fence_msg|NPAGE=1 RESTART_LIMIT=RESTART_HOLD+NCORE-1|walk restarted past its limit
-cex_discard_bound|fence_msg|NPAGE=1 DISCARD_LIMIT=DISCARD_HOLD+NCORE-1|request discarded past its limit
+cex_held|fence_msg|HELD_DRAIN=false SVINVAL=false NSLOT=1|translation read before the fence is returned after done
+cex_idle_insert|fence_msg|IDLE_INSERT_CANCEL=false SVINVAL=false NSLOT=1|walk-cache insert read before the fence is pending at done
+cex_starve_a|fence_msg|FENCE_RULE=0 DISCARD_HOLD=0 SVINVAL=false NSLOT=1|request discarded past its limit
+cex_starve_b|fence_msg|DISCARD_HOLD=0 SVINVAL=false NSLOT=1|request discarded past its limit
+cex_restart_bound|fence_msg|NPAGE=1 RESTART_LIMIT=RESTART_HOLD+NCORE-1 SVINVAL=false NSLOT=1|walk restarted past its limit
+cex_discard_bound|fence_msg|NPAGE=1 DISCARD_LIMIT=DISCARD_HOLD+NCORE-1 SVINVAL=false NSLOT=1|request discarded past its limit
 cex_r2_fill|bank_pipe|FILL_WRITE_CHECK=false|superpage entry read before the fence survives done
 cex_sp_write|bank_pipe|SP_WRITE_CHECK=false|superpage entry read before the fence survives done
 cex_r3_insert|bank_pipe|INSERT_A1_CHECK=false|walk-cache entry read before the fence survives done
@@ -33,25 +33,30 @@ cex_hit_a1|bank_pipe|HIT_A1_DRAIN=false|translation read before the fence is ret
 cex_valid_s3|bank_pipe|VALID_AT_S3=false|lookup of an entry read before the fence answers a live MSHR after done
 cex_walk_cache_a1|bank_pipe|WALK_CACHE_A1_MISS=false|live walk holds a PTE read before the fence at done
 cex_latency|bank_pipe|LATENCY_CHECK=true LATENCY_LIMIT=6|fence took longer than its latency limit
-ad_write|ad_write||pass
-ad_write_one|ad_write|NWALK=1|pass
-ad_write_withdraw|ad_write|AW_PENDING=2|pass
-cex_ad_fence_wait|ad_write|FENCE_WRITE_WAIT=false|A/D write of a marked walk lands after done
-cex_ad_stale_issue|ad_write|STALE_NO_ISSUE=false|A/D write of a marked walk lands after done
-cex_ad_aw_valid|ad_write|AW_PENDING=0|A/D write of a marked walk lands after done
-cex_ad_unbounded|ad_write|RETRY_RULE=false|exclusive pairs of one update past their limit
-cex_ad_pair_bound|ad_write|PAIR_LIMIT=1|exclusive pairs of one update past their limit
-cex_ad_retry_restart|ad_write|RETRY_IS_RESTART=true|fence held past its limit
-cex_ad_retry_keep|ad_write|RETRY_DISCARDS=1|fence held past its limit
-cex_ad_retry_discard|ad_write|RETRY_DISCARDS=2|fence held past its limit
-cex_ad_retry_ahead|ad_write|NWALK=1 RETRY_REQUEUE=false|walk of another domain waited past its limit
-fence_msg_ctx|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1|pass
-cex_ctx_join|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 WHOLE_CONTEXT_MATCH=false|detached request gets a translation of another context
-cex_ctx_walker|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_WALKER=false|old-context walk filled after done
-cex_ctx_queued|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_QUEUED=false|old-context walk filled after done
-cex_ctx_mshr|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_MSHR=false|old-context walk filled after done
-cex_ctx_pwc|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_PWC_LOOKUP=true|detached request gets a translation of another context
-cex_early_fill|fence_msg|NWALK=1 DETACH_WALKER=false|fill walked for a request accepted before the fence lands after done
+ad_write|ad_write|NPORT=1 NSLOT=1 SVINVAL=false|pass
+ad_write_one|ad_write|NWALK=1 NPORT=1 NSLOT=1 SVINVAL=false|pass
+ad_write_withdraw|ad_write|AW_PENDING=2 NPORT=1 NSLOT=1 SVINVAL=false|pass
+cex_ad_fence_wait|ad_write|FENCE_WRITE_WAIT=false NPORT=1 NSLOT=1 SVINVAL=false|A/D write of a marked walk lands after done
+cex_ad_stale_issue|ad_write|STALE_NO_ISSUE=false NPORT=1 NSLOT=1 SVINVAL=false|A/D write of a marked walk lands after done
+cex_ad_aw_valid|ad_write|AW_PENDING=0 NPORT=1 NSLOT=1 SVINVAL=false|A/D write of a marked walk lands after done
+cex_ad_unbounded|ad_write|RETRY_RULE=false NPORT=1 NSLOT=1 SVINVAL=false|exclusive pairs of one update past their limit
+cex_ad_pair_bound|ad_write|PAIR_LIMIT=1 NPORT=1 NSLOT=1 SVINVAL=false|exclusive pairs of one update past their limit
+cex_ad_retry_restart|ad_write|RETRY_IS_RESTART=true NPORT=1 NSLOT=1 SVINVAL=false|fence held past its limit
+cex_ad_retry_keep|ad_write|RETRY_DISCARDS=1 NPORT=1 NSLOT=1 SVINVAL=false|fence held past its limit
+cex_ad_retry_discard|ad_write|RETRY_DISCARDS=2 NPORT=1 NSLOT=1 SVINVAL=false|fence held past its limit
+cex_ad_retry_ahead|ad_write|NWALK=1 RETRY_REQUEUE=false NPORT=1 NSLOT=1 SVINVAL=false|walk of another domain waited past its limit
+fence_msg_ctx|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 SVINVAL=false NSLOT=1|pass
+cex_ctx_join|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 WHOLE_CONTEXT_MATCH=false SVINVAL=false NSLOT=1|detached request gets a translation of another context
+cex_ctx_walker|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_WALKER=false SVINVAL=false NSLOT=1|old-context walk filled after done
+cex_ctx_queued|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_QUEUED=false SVINVAL=false NSLOT=1|old-context walk filled after done
+cex_ctx_mshr|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_MSHR=false SVINVAL=false NSLOT=1|old-context walk filled after done
+cex_ctx_pwc|fence_msg|CTX_SWITCH=true NPAGE=1 NWALK=1 DETACH_PWC_LOOKUP=true SVINVAL=false NSLOT=1|detached request gets a translation of another context
+cex_early_fill|fence_msg|NWALK=1 DETACH_WALKER=false SVINVAL=false NSLOT=1|fill walked for a request accepted before the fence lands after done
+fence_msg_inval|fence_msg|NPAGE=1 FENCE_CORES=1 OTHER_CONTEXT=false|pass
+cex_order_early|fence_msg|NPAGE=1 FENCE_CORES=1 OTHER_CONTEXT=false EARLIER_WAIT=false|L2 entry read before the fence survives done
+cex_slot_accept|fence_msg|NPAGE=1 NWALK=1 ONE_QUEUED=false|at most NCORE operations wait for their broadcast
+ad_write_slots|ad_write|NWALK=1 INVAL_PORTS=1|pass
+cex_ad_slot_wait|ad_write|NWALK=1 INVAL_PORTS=1 WRITE_WAIT_ALL=false|A/D write of a marked walk lands after done
 '
 
 for name in $only; do
@@ -80,7 +85,12 @@ while IFS='|' read -r name model changes expect; do
     continue
   fi
 
-  if ! rumur --quiet --threads "$threads" --deadlock-detection stuck \
+  # a counterexample run takes one thread, so that its search is breadth first
+  # and stops at the shortest trace
+  run_threads=$threads
+  [ "$expect" = pass ] || run_threads=1
+
+  if ! rumur --quiet --threads "$run_threads" --deadlock-detection stuck \
       --output "$build/$name.c" "$build/$name.m" < /dev/null \
     || ! $cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
     echo "$name: build failed"

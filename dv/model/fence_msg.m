@@ -3,6 +3,19 @@ const
   NWALK : 2;
   NPAGE : 2;
 
+  -- fence slots of a core, and whether cores send INVAL and ORDER beside FENCE
+  NSLOT : 2;
+  SVINVAL : true;
+  -- 1: only the first core to send an operation sends any
+  FENCE_CORES : NCORE;
+  -- operations of another context, which match no entry and no walker
+  OTHER_CONTEXT : true;
+  -- operations of different cores run one at a time; a core's own overlap
+  SERIAL_CORES : true;
+  -- marks are set at acceptance, as the property is stated, or at the broadcast,
+  -- which is stricter and is how the release 1.3 runs set them
+  MARK_AT_ACCEPT : SVINVAL;
+
   -- software gives the ASID a new root once and issues a fence without address
   CTX_SWITCH : false;
   -- L1 entries, filled from kept responses and hit by later requests
@@ -21,6 +34,12 @@ const
   HELD_DRAIN : true;
   IDLE_INSERT_CANCEL : true;
 
+  -- rules of the fence slots, false brings the failing case back: the done of a
+  -- FENCE or ORDER waits for the earlier operations of its core, and a core
+  -- has at most one operation waiting for its broadcast
+  EARLIER_WAIT : true;
+  ONE_QUEUED : true;
+
   -- detach at a fence, false brings back the path that caches old-context work
   WHOLE_CONTEXT_MATCH : true;
   DETACH_WALKER : true;
@@ -38,6 +57,8 @@ type
   walker_t : scalarset(NWALK);
   page_t : scalarset(NPAGE);
   slot_t : scalarset(NCORE);
+  fence_slot_t : scalarset(NSLOT);
+  lane_t : 0..NCORE*NSLOT-1;
   ctx_t : 0..1;
   restart_t : 0..RESTART_LIMIT;
   discard_t : 0..DISCARD_LIMIT;
@@ -49,13 +70,41 @@ type
     page : page_t;
   end;
 
-  port_t : enum { P_IDLE, P_VALID, P_QUEUED, P_ACTIVE };
+  op_t : enum { O_FENCE, O_INVAL, O_ORDER };
 
-  -- work of a request accepted before a fence of its context, and whether
-  -- that fence is done
-  early_t : enum { E_NONE, E_RUNNING, E_DONE };
+  -- P_WAIT: a FENCE or ORDER of the core waits for its done
+  port_t : enum { P_IDLE, P_VALID, P_WAIT };
 
-  -- pre: PTE data read before the running fence started
+  -- a FENCE or INVAL in its slot: waiting for its broadcast, running, or a
+  -- complete FENCE waiting for the earlier operations of its core
+  fence_state_t : enum { FS_FREE, FS_QUEUED, FS_RUNNING, FS_COMPLETE };
+
+  -- bank_op: its L2 op is still to come; before: requests sent before its
+  -- broadcast, which may pass the bank op; drain: held responses that must
+  -- leave before it is complete
+  fence_slot_rec_t : record
+    state : fence_state_t;
+    op : op_t;
+    fence : fence_t;
+    ctx_fence : boolean;
+    bank_op : boolean;
+    lane : lane_t;
+    before : array [core_t] of boolean;
+    drain : array [core_t] of boolean;
+  end;
+
+  -- one mark per core: PTE data read before an operation of that core was
+  -- accepted or broadcast
+  marks_t : array [core_t] of boolean;
+
+  -- work of a request accepted before an operation of a core that matches its
+  -- context, per core until that core's next FENCE or ORDER is done, and then
+  -- whichever core it was
+  early_t : record
+    running : array [core_t] of boolean;
+    done : boolean;
+  end;
+
   mshr_t : record
     busy : boolean;
     page : page_t;
@@ -74,7 +123,7 @@ type
   rsp_t : record
     valid : boolean;
     page : page_t;
-    pre : boolean;
+    pre : marks_t;
     fresh : boolean;
     ctx : ctx_t;
     detach : boolean;
@@ -83,20 +132,19 @@ type
   held_t : record
     valid : boolean;
     page : page_t;
-    pre : boolean;
-    drain : boolean;
+    pre : marks_t;
   end;
 
   entry_t : record
     valid : boolean;
-    pre : boolean;
+    pre : marks_t;
     ctx : ctx_t;
   end;
 
   l1_t : record
     valid : boolean;
     page : page_t;
-    pre : boolean;
+    pre : marks_t;
     ctx : ctx_t;
   end;
 
@@ -123,26 +171,17 @@ type
     page : page_t;
     stale : boolean;
     restarted : boolean;
-    root_pre : boolean;
+    root_pre : marks_t;
     root_ctx : ctx_t;
-    result_pre : boolean;
+    result_pre : marks_t;
     insert : boolean;
-    insert_pre : boolean;
+    insert_pre : marks_t;
     insert_ctx : ctx_t;
   end;
 
   read_t : record
     valid : boolean;
     leaf : boolean;
-  end;
-
-  active_t : record
-    valid : boolean;
-    core : core_t;
-    fence : fence_t;
-    bank_op : boolean;
-    ctx_fence : boolean;
-    before : array [core_t] of boolean;
   end;
 
 var
@@ -152,11 +191,13 @@ var
   held : array [core_t] of held_t;
 
   port : array [core_t] of port_t;
+  port_op : array [core_t] of op_t;
   port_fence : array [core_t] of fence_t;
   port_switch : array [core_t] of boolean;
-  queue : array [0..NCORE-1] of core_t;
-  queue_count : 0..NCORE;
-  active : active_t;
+  fence_core : core_t;
+  fences : array [core_t] of array [fence_slot_t] of fence_slot_rec_t;
+  -- operations accepted in the current cycle are still waiting for their broadcast
+  batch_open : boolean;
 
   l1 : array [core_t] of l1_t;
   l2 : array [page_t] of entry_t;
@@ -198,17 +239,64 @@ begin
   return false;
 end;
 
-function held_drain() : boolean;
-begin
-  return exists c : core_t do held[c].drain end;
-end;
-
 function restart_pending() : boolean;
 begin
   return exists w : walker_t do walker[w].stale | walker[w].restarted end;
 end;
 
+function queued() : boolean;
+begin
+  return exists c : core_t do exists k : fence_slot_t do fences[c][k].state = FS_QUEUED end end;
+end;
+
+function queued_count() : 0..NCORE*NSLOT;
+var n : 0..NCORE*NSLOT;
+begin
+  n := 0;
+  for c : core_t do for k : fence_slot_t do
+    if fences[c][k].state = FS_QUEUED then n := n + 1; end;
+  end end;
+  return n;
+end;
+
+function free_slot(c : core_t) : boolean;
+begin
+  return exists k : fence_slot_t do fences[c][k].state = FS_FREE end;
+end;
+
+-- s_fence_ready: a free slot, no hold, and no operation accepted in an
+-- earlier cycle still waiting for its broadcast
+function ready(c : core_t) : boolean;
+begin
+  return free_slot(c) & !hold_ready()
+         & (!queued()
+            | (batch_open
+               & (!ONE_QUEUED | forall k : fence_slot_t do fences[c][k].state != FS_QUEUED end)));
+end;
+
+function lane_count() : lane_t;
+var n : lane_t;
+begin
+  n := 0;
+  for c : core_t do for k : fence_slot_t do
+    if fences[c][k].state = FS_RUNNING & fences[c][k].bank_op then n := n + 1; end;
+  end end;
+  return n;
+end;
+
+function bank_op_passes(c : core_t) : boolean;
+begin
+  return forall d : core_t do forall k : fence_slot_t do
+    !(fences[d][k].state = FS_RUNNING & fences[d][k].bank_op) | fences[d][k].before[c]
+  end end;
+end;
+
 -- clearing and sending
+
+procedure clear_marks(var m : marks_t);
+begin
+  for c : core_t do m[c] := false; end;
+end;
 
 procedure clear_read(var r : read_t);
 begin
@@ -216,11 +304,24 @@ begin
   undefine r.leaf;
 end;
 
-function later(a : early_t; b : early_t) : early_t;
+procedure clear_early(var e : early_t);
 begin
-  if a = E_DONE | b = E_DONE then return E_DONE; end;
-  if a = E_RUNNING | b = E_RUNNING then return E_RUNNING; end;
-  return E_NONE;
+  for c : core_t do e.running[c] := false; end;
+  e.done := false;
+end;
+
+procedure join_early(var e : early_t; other : early_t);
+begin
+  e.done := e.done | other.done;
+  for c : core_t do e.running[c] := !e.done & (e.running[c] | other.running[c]); end;
+end;
+
+procedure early_done(var e : early_t; c : core_t);
+begin
+  if e.running[c] then
+    for d : core_t do e.running[d] := false; end;
+    e.done := true;
+  end;
 end;
 
 function joinable(s : slot_t; c : core_t; p : page_t) : boolean;
@@ -233,7 +334,7 @@ procedure clear_rsp(c : core_t);
 begin
   rsp[c].valid := false;
   undefine rsp[c].page;
-  undefine rsp[c].pre;
+  clear_marks(rsp[c].pre);
   undefine rsp[c].fresh;
   rsp[c].ctx := 0;
   rsp[c].detach := false;
@@ -243,7 +344,7 @@ procedure clear_l1(c : core_t);
 begin
   l1[c].valid := false;
   undefine l1[c].page;
-  undefine l1[c].pre;
+  clear_marks(l1[c].pre);
   l1[c].ctx := 0;
 end;
 
@@ -251,18 +352,17 @@ procedure clear_held(c : core_t);
 begin
   held[c].valid := false;
   undefine held[c].page;
-  undefine held[c].pre;
-  held[c].drain := false;
+  clear_marks(held[c].pre);
 end;
 
 procedure clear_entry(var e : entry_t);
 begin
   e.valid := false;
-  undefine e.pre;
+  clear_marks(e.pre);
   e.ctx := 0;
 end;
 
-procedure fill_entry(var e : entry_t; pre : boolean; ctx : ctx_t);
+procedure fill_entry(var e : entry_t; pre : marks_t; ctx : ctx_t);
 begin
   if switch_done & ctx = 0 then
     error "old-context walk filled after done";
@@ -278,7 +378,7 @@ begin
   undefine miss[s].page;
   miss[s].ctx := 0;
   miss[s].detach := false;
-  miss[s].early := E_NONE;
+  clear_early(miss[s].early);
   for c : core_t do miss[s].waiters[c] := false; end;
   undefine miss[s].walker;
   miss[s].restarts := 0;
@@ -288,8 +388,29 @@ end;
 procedure clear_insert(w : walker_t);
 begin
   walker[w].insert := false;
-  undefine walker[w].insert_pre;
+  clear_marks(walker[w].insert_pre);
   walker[w].insert_ctx := 0;
+end;
+
+procedure clear_slot(c : core_t; k : fence_slot_t);
+begin
+  fences[c][k].state := FS_FREE;
+  undefine fences[c][k].op;
+  undefine fences[c][k].fence;
+  fences[c][k].ctx_fence := false;
+  fences[c][k].bank_op := false;
+  undefine fences[c][k].lane;
+  for d : core_t do
+    fences[c][k].before[d] := false;
+    fences[c][k].drain[d] := false;
+  end;
+end;
+
+procedure clear_port(c : core_t);
+begin
+  undefine port_op[c];
+  undefine port_fence[c];
+  port_switch[c] := false;
 end;
 
 procedure send_read(w : walker_t; leaf : boolean);
@@ -299,7 +420,7 @@ begin
   read_req[w].leaf := leaf;
 end;
 
-procedure send_rsp(c : core_t; p : page_t; pre : boolean; fresh : boolean;
+procedure send_rsp(c : core_t; p : page_t; pre : marks_t; fresh : boolean;
                    ctx : ctx_t; detach : boolean);
 begin
   if rsp[c].valid then
@@ -321,14 +442,14 @@ end;
 procedure begin_attempt(w : walker_t);
 begin
   walker[w].stale := false;
-  undefine walker[w].result_pre;
+  clear_marks(walker[w].result_pre);
   if pwc.valid & (!miss[walker[w].slot].detach | DETACH_PWC_LOOKUP) then
     walker[w].root_pre := pwc.pre;
     walker[w].root_ctx := pwc.ctx;
     walker[w].state := W_LEAF;
     send_read(w, true);
   else
-    undefine walker[w].root_pre;
+    clear_marks(walker[w].root_pre);
     walker[w].root_ctx := 0;
     walker[w].state := W_ROOT;
     send_read(w, false);
@@ -360,85 +481,77 @@ begin
   walker[w].restarted := false;
   undefine walker[w].slot;
   undefine walker[w].page;
-  undefine walker[w].root_pre;
+  clear_marks(walker[w].root_pre);
   walker[w].root_ctx := 0;
-  undefine walker[w].result_pre;
+  clear_marks(walker[w].result_pre);
 end;
 
-procedure accept_fence(c : core_t);
+-- marks of core c's operation f on every copy of a matching PTE read so far,
+-- and on the work of requests already accepted
+procedure mark(c : core_t; f : fence_t);
 begin
-  if queue_count = NCORE then
-    error "fence queue overflow";
-  end;
-  queue[queue_count] := c;
-  queue_count := queue_count + 1;
-  port[c] := P_QUEUED;
-end;
-
--- fence start, the work of cycles A and A+1 in one step
-
-procedure start_fence();
-var c : core_t;
-    f : fence_t;
-begin
-  c := queue[0];
-  if queue_count = 2 then
-    queue[0] := queue[1];
-  end;
-  undefine queue[queue_count - 1];
-  queue_count := queue_count - 1;
-
-  if port[c] != P_QUEUED then
-    error "fence started for a port that holds none";
-  end;
-  f := port_fence[c];
-  port[c] := P_ACTIVE;
-  active.valid := true;
-  active.core := c;
-  active.fence := f;
-  active.bank_op := true;
-  active.ctx_fence := port_switch[c];
-
-  -- every copy of a matching PTE read so far
   for d : core_t do
-    if rsp[d].valid & hits_page(f, rsp[d].page) then rsp[d].pre := true; end;
-    if held[d].valid & hits_page(f, held[d].page) then held[d].pre := true; end;
+    if rsp[d].valid & hits_page(f, rsp[d].page) then rsp[d].pre[c] := true; end;
+    if held[d].valid & hits_page(f, held[d].page) then held[d].pre[c] := true; end;
+    if l1[d].valid & hits_page(f, l1[d].page) then l1[d].pre[c] := true; end;
   end;
   for p : page_t do
-    if l2[p].valid & hits_page(f, p) then l2[p].pre := true; end;
+    if l2[p].valid & hits_page(f, p) then l2[p].pre[c] := true; end;
   end;
-  for d : core_t do
-    if l1[d].valid & hits_page(f, l1[d].page) then clear_l1(d); end;
-  end;
-  if pwc.valid & hits_root(f) then pwc.pre := true; end;
+  if pwc.valid & hits_root(f) then pwc.pre[c] := true; end;
   for w : walker_t do
     if walker[w].state = W_LEAF | walker[w].state = W_RESULT then
-      if hits_root(f) then walker[w].root_pre := true; end;
+      if hits_root(f) then walker[w].root_pre[c] := true; end;
     end;
     if walker[w].state = W_RESULT & hits_page(f, walker[w].page) then
-      walker[w].result_pre := true;
+      walker[w].result_pre[c] := true;
     end;
-    if walker[w].insert & hits_root(f) then walker[w].insert_pre := true; end;
+    if walker[w].insert & hits_root(f) then walker[w].insert_pre[c] := true; end;
   end;
 
-  -- work of requests accepted before the fence, and detach
   for d : core_t do
     if mshr[d].busy & hits_context(f) then
-      mshr[d].early := later(mshr[d].early, E_RUNNING);
-      if DETACH_MSHR then
-        mshr[d].detach := true;
-      end;
+      mshr[d].early.running[c] := !mshr[d].early.done;
     end;
   end;
   for s : slot_t do
     if miss[s].state != MT_FREE & hits_context(f) then
-      miss[s].early := later(miss[s].early, E_RUNNING);
-      if miss[s].state = MT_QUEUED & DETACH_QUEUED then
-        miss[s].detach := true;
-      end;
-      if miss[s].state = MT_WALKING & DETACH_WALKER then
-        miss[s].detach := true;
-      end;
+      miss[s].early.running[c] := !miss[s].early.done;
+    end;
+  end;
+end;
+
+-- broadcast, the work of cycles A and A+1 in one step
+
+procedure broadcast(c : core_t; k : fence_slot_t);
+var f : fence_t;
+begin
+  if fences[c][k].state != FS_QUEUED then
+    error "broadcast of an operation that waits for none";
+  end;
+  batch_open := false;
+  f := fences[c][k].fence;
+  fences[c][k].lane := lane_count();
+  fences[c][k].state := FS_RUNNING;
+  fences[c][k].bank_op := true;
+  if !MARK_AT_ACCEPT then mark(c, f); end;
+
+  for d : core_t do
+    if l1[d].valid & hits_page(f, l1[d].page) then clear_l1(d); end;
+  end;
+
+  -- detach of the work of requests accepted before the operation
+  for d : core_t do
+    if mshr[d].busy & hits_context(f) & DETACH_MSHR then
+      mshr[d].detach := true;
+    end;
+  end;
+  for s : slot_t do
+    if miss[s].state = MT_QUEUED & hits_context(f) & DETACH_QUEUED then
+      miss[s].detach := true;
+    end;
+    if miss[s].state = MT_WALKING & hits_context(f) & DETACH_WALKER then
+      miss[s].detach := true;
     end;
   end;
 
@@ -450,9 +563,7 @@ begin
     if rsp[d].valid & hits_context(f) then
       rsp[d].fresh := false;
     end;
-    if HELD_DRAIN & held[d].valid & hits_page(f, held[d].page) then
-      held[d].drain := true;
-    end;
+    fences[c][k].drain[d] := HELD_DRAIN & held[d].valid & hits_page(f, held[d].page);
   end;
 
   -- walk cache and walkers
@@ -477,38 +588,39 @@ begin
 
   -- requests sent before A+1 may pass the bank op
   for d : core_t do
-    active.before[d] := req[d].valid;
+    fences[c][k].before[d] := req[d].valid;
   end;
 end;
 
--- at done every copy read before the fence must be on its way to a discard
+-- at done every copy read before an operation of the core must be on its
+-- way to a discard
 
-procedure check_done();
+procedure check_done(c : core_t; ctx_fence : boolean);
 begin
   for d : core_t do
-    if held[d].valid & held[d].pre then
+    if held[d].valid & held[d].pre[c] then
       error "translation read before the fence is returned after done";
     end;
-    if rsp[d].valid & rsp[d].pre then
+    if rsp[d].valid & rsp[d].pre[c] then
       if !mshr[d].stale | (FENCE_RULE = 1 & rsp[d].fresh) then
         error "L2 response read before the fence is kept after done";
       end;
     end;
   end;
   for p : page_t do
-    if l2[p].valid & l2[p].pre then
+    if l2[p].valid & l2[p].pre[c] then
       error "L2 entry read before the fence survives done";
     end;
   end;
   for d : core_t do
-    if l1[d].valid & l1[d].pre then
+    if l1[d].valid & l1[d].pre[c] then
       error "L1 entry read before the fence survives done";
     end;
   end;
-  if pwc.valid & pwc.pre then
+  if pwc.valid & pwc.pre[c] then
     error "walk-cache entry read before the fence survives done";
   end;
-  if active.ctx_fence then
+  if ctx_fence then
     for p : page_t do
       if l2[p].valid & l2[p].ctx = 0 then
         error "old-context entry survives done";
@@ -524,15 +636,131 @@ begin
     end;
   end;
   for w : walker_t do
-    if walker[w].insert & walker[w].insert_pre then
+    if walker[w].insert & walker[w].insert_pre[c] then
       error "walk-cache insert read before the fence is pending at done";
     end;
     if walker[w].state != W_IDLE & !walker[w].stale then
-      if (!isundefined(walker[w].root_pre) & walker[w].root_pre)
-         | (walker[w].state = W_RESULT & walker[w].result_pre) then
+      if walker[w].root_pre[c] | (walker[w].state = W_RESULT & walker[w].result_pre[c]) then
         error "live walk holds a PTE read before the fence at done";
       end;
     end;
+  end;
+end;
+
+-- the marks of core c have been checked, and every copy that still carries
+-- one is on its way to a discard
+procedure unmark(c : core_t);
+begin
+  for d : core_t do
+    rsp[d].pre[c] := false;
+    held[d].pre[c] := false;
+    l1[d].pre[c] := false;
+  end;
+  for p : page_t do
+    l2[p].pre[c] := false;
+  end;
+  pwc.pre[c] := false;
+  for w : walker_t do
+    walker[w].root_pre[c] := false;
+    walker[w].result_pre[c] := false;
+    walker[w].insert_pre[c] := false;
+  end;
+end;
+
+-- done of core c's FENCE or ORDER, which retires the complete FENCE
+procedure finish_done(c : core_t);
+var ctx_fence : boolean;
+begin
+  if port[c] != P_WAIT then
+    error "done for a port without a FENCE or ORDER";
+  end;
+  ctx_fence := exists k : fence_slot_t do
+    fences[c][k].state = FS_COMPLETE & fences[c][k].ctx_fence end;
+  check_done(c, ctx_fence);
+  unmark(c);
+  for d : core_t do
+    early_done(mshr[d].early, c);
+  end;
+  for s : slot_t do
+    early_done(miss[s].early, c);
+  end;
+  if ctx_fence then
+    switch_done := true;
+  end;
+  for k : fence_slot_t do
+    if fences[c][k].state = FS_COMPLETE then clear_slot(c, k); end;
+  end;
+  port[c] := P_IDLE;
+end;
+
+-- a FENCE is done once it and every earlier operation of its core are
+-- complete, an ORDER once every earlier INVAL is
+procedure try_done(c : core_t);
+begin
+  if port[c] = P_WAIT then
+    if (forall k : fence_slot_t do
+          fences[c][k].state = FS_FREE | fences[c][k].state = FS_COMPLETE end)
+       | (!EARLIER_WAIT & exists k : fence_slot_t do fences[c][k].state = FS_COMPLETE end) then
+      finish_done(c);
+    end;
+  end;
+end;
+
+-- an operation is complete once its bank op is done and its held responses
+-- have left; an INVAL frees its slot then
+procedure settle();
+begin
+  for c : core_t do
+    for k : fence_slot_t do
+      if fences[c][k].state = FS_RUNNING & !fences[c][k].bank_op
+         & forall d : core_t do !fences[c][k].drain[d] end then
+        if fences[c][k].op = O_INVAL then
+          clear_slot(c, k);
+        else
+          fences[c][k].state := FS_COMPLETE;
+          for d : core_t do fences[c][k].before[d] := false; end;
+        end;
+      end;
+    end;
+  end;
+  for c : core_t do
+    try_done(c);
+  end;
+end;
+
+procedure accept(c : core_t);
+var taken : boolean;
+begin
+  if port_op[c] = O_ORDER then
+    clear_port(c);
+    port[c] := P_WAIT;
+    if EARLIER_WAIT then
+      try_done(c);
+    else
+      finish_done(c);
+    end;
+  else
+    if MARK_AT_ACCEPT then mark(c, port_fence[c]); end;
+    taken := false;
+    for k : fence_slot_t do
+      if !taken & fences[c][k].state = FS_FREE then
+        taken := true;
+        fences[c][k].state := FS_QUEUED;
+        fences[c][k].op := port_op[c];
+        fences[c][k].fence := port_fence[c];
+        fences[c][k].ctx_fence := port_switch[c];
+      end;
+    end;
+    if !taken then
+      error "operation accepted without a free slot";
+    end;
+    batch_open := true;
+    if port_op[c] = O_FENCE then
+      port[c] := P_WAIT;
+    else
+      port[c] := P_IDLE;
+    end;
+    clear_port(c);
   end;
 end;
 
@@ -544,7 +772,7 @@ begin
     mshr[c].ctx := 0;
     mshr[c].stale := false;
     mshr[c].detach := false;
-    mshr[c].early := E_NONE;
+    clear_early(mshr[c].early);
     mshr[c].discards := 0;
     req[c].valid := false;
     undefine req[c].page;
@@ -552,21 +780,13 @@ begin
     clear_held(c);
     clear_l1(c);
     port[c] := P_IDLE;
-    undefine port_fence[c];
-    port_switch[c] := false;
+    clear_port(c);
+    for k : fence_slot_t do
+      clear_slot(c, k);
+    end;
   end;
-  for i : 0..NCORE-1 do
-    undefine queue[i];
-  end;
-  queue_count := 0;
-  active.valid := false;
-  undefine active.core;
-  undefine active.fence;
-  active.bank_op := false;
-  active.ctx_fence := false;
-  for c : core_t do
-    active.before[c] := false;
-  end;
+  batch_open := false;
+  undefine fence_core;
   for p : page_t do
     clear_entry(l2[p]);
   end;
@@ -596,7 +816,7 @@ ruleset c : core_t; p : page_t do
     mshr[c].ctx := cur_ctx;
     mshr[c].stale := false;
     mshr[c].detach := false;
-    mshr[c].early := E_NONE;
+    clear_early(mshr[c].early);
     mshr[c].discards := 0;
     req[c].valid := true;
     req[c].page := p;
@@ -612,7 +832,6 @@ ruleset c : core_t; p : page_t do
     held[c].valid := true;
     held[c].page := p;
     held[c].pre := l1[c].pre;
-    held[c].drain := false;
   end;
 end;
 
@@ -622,6 +841,12 @@ ruleset c : core_t do
   ==>
   begin
     clear_held(c);
+    for d : core_t do
+      for k : fence_slot_t do
+        fences[d][k].drain[c] := false;
+      end;
+    end;
+    settle();
   end;
 
   rule "L2 response at L1"
@@ -662,7 +887,7 @@ ruleset c : core_t do
         error "detached request gets a translation of another context";
       end;
       if L1_FILL & !mshr[c].detach & !rsp[c].detach then
-        if mshr[c].early = E_DONE then
+        if mshr[c].early.done then
           error "fill walked for a request accepted before the fence lands after done";
         end;
         if switch_done & rsp[c].ctx = 0 then
@@ -676,11 +901,10 @@ ruleset c : core_t do
       held[c].valid := true;
       held[c].page := p;
       held[c].pre := rsp[c].pre;
-      held[c].drain := false;
       mshr[c].busy := false;
       mshr[c].stale := false;
       mshr[c].detach := false;
-      mshr[c].early := E_NONE;
+      clear_early(mshr[c].early);
       mshr[c].ctx := 0;
       undefine mshr[c].page;
       mshr[c].discards := 0;
@@ -689,27 +913,38 @@ ruleset c : core_t do
   end;
 end;
 
--- fence ports
+-- fence ports. a core presents an operation while it has a free slot and no
+-- FENCE or ORDER waiting for done
 
 procedure request_fence(c : core_t);
 begin
-  if hold_ready() then
-    port[c] := P_VALID;
+  if ready(c) then
+    accept(c);
   else
-    accept_fence(c);
+    port[c] := P_VALID;
   end;
 end;
 
-ruleset c : core_t; k : fence_kind_t; p : page_t do
+ruleset c : core_t; o : op_t; k : fence_kind_t; p : page_t do
   rule "fence request"
-    port[c] = P_IDLE
+    port[c] = P_IDLE & free_slot(c)
+    & (SVINVAL | o = O_FENCE) & (o != O_ORDER | k = F_WIDE) & (OTHER_CONTEXT | k != F_OTHER)
+    & (FENCE_CORES = NCORE | isundefined(fence_core) | fence_core = c)
   ==>
   begin
-    port_fence[c].kind := k;
-    if k = F_ADDR then
-      port_fence[c].page := p;
+    if FENCE_CORES != NCORE then
+      fence_core := c;
+    end;
+    port_op[c] := o;
+    if o = O_ORDER then
+      undefine port_fence[c];
     else
-      undefine port_fence[c].page;
+      port_fence[c].kind := k;
+      if k = F_ADDR then
+        port_fence[c].page := p;
+      else
+        undefine port_fence[c].page;
+      end;
     end;
     request_fence(c);
   end;
@@ -719,11 +954,12 @@ end;
 -- and the fence for it follows on the same port
 ruleset c : core_t do
   rule "context switch"
-    CTX_SWITCH & !switched & port[c] = P_IDLE
+    CTX_SWITCH & !switched & port[c] = P_IDLE & free_slot(c)
   ==>
   begin
     cur_ctx := 1;
     switched := true;
+    port_op[c] := O_FENCE;
     port_fence[c].kind := F_WIDE;
     undefine port_fence[c].page;
     port_switch[c] := true;
@@ -733,77 +969,55 @@ end;
 
 ruleset c : core_t do
   rule "fence accepted"
-    port[c] = P_VALID & !hold_ready()
+    port[c] = P_VALID & ready(c)
   ==>
   begin
-    accept_fence(c);
+    accept(c);
   end;
 end;
 
-rule "fence start"
-  !active.valid & queue_count > 0 & (FENCE_RULE = 1 | !restart_pending())
-==>
-begin
-  start_fence();
+-- one broadcast per step, in acceptance order; operations accepted in one
+-- cycle are taken in any order
+ruleset c : core_t; k : fence_slot_t do
+  rule "fence broadcast"
+    fences[c][k].state = FS_QUEUED & (FENCE_RULE = 1 | !restart_pending())
+    & (!SERIAL_CORES
+       | forall d : core_t do forall j : fence_slot_t do d = c | fences[d][j].state != FS_RUNNING end end)
+  ==>
+  begin
+    broadcast(c, k);
+  end;
 end;
 
-procedure finish_fence();
-var c : core_t;
-begin
-  c := active.core;
-  if port[c] != P_ACTIVE then
-    error "done for a port without an active fence";
-  end;
-  check_done();
-  for d : core_t do
-    if mshr[d].early = E_RUNNING then mshr[d].early := E_DONE; end;
-  end;
-  for s : slot_t do
-    if miss[s].early = E_RUNNING then miss[s].early := E_DONE; end;
-  end;
-  if active.ctx_fence then
-    switch_done := true;
-  end;
-  port[c] := P_IDLE;
-  undefine port_fence[c];
-  port_switch[c] := false;
-  active.valid := false;
-  undefine active.core;
-  undefine active.fence;
-  active.ctx_fence := false;
-  for d : core_t do active.before[d] := false; end;
-end;
+-- bank. the L2 ops take the fence lane in broadcast order
 
--- bank
-
-rule "bank fence op"
-  active.valid & active.bank_op
-==>
-begin
-  for p : page_t do
-    if l2[p].valid & hits_page(active.fence, p) then
-      clear_entry(l2[p]);
+ruleset c : core_t; k : fence_slot_t do
+  rule "bank fence op"
+    fences[c][k].state = FS_RUNNING & fences[c][k].bank_op & fences[c][k].lane = 0
+  ==>
+  begin
+    for d : core_t do for j : fence_slot_t do
+      if fences[d][j].state = FS_RUNNING & fences[d][j].bank_op & fences[d][j].lane > 0 then
+        fences[d][j].lane := fences[d][j].lane - 1;
+      end;
+    end end;
+    for p : page_t do
+      if l2[p].valid & hits_page(fences[c][k].fence, p) then
+        clear_entry(l2[p]);
+      end;
     end;
+    fences[c][k].bank_op := false;
+    undefine fences[c][k].lane;
+    for d : core_t do fences[c][k].before[d] := false; end;
+    settle();
   end;
-  active.bank_op := false;
-  for d : core_t do active.before[d] := false; end;
-  if !held_drain() then
-    finish_fence();
-  end;
-end;
-
-rule "fence done"
-  active.valid & !active.bank_op & !held_drain()
-==>
-begin
-  finish_fence();
 end;
 
 -- a lookup that misses joins a walk, or takes the free entry s; a detached
 -- request neither hits nor joins
 ruleset c : core_t; s : slot_t do
   rule "bank lookup"
-    req[c].valid & (!active.valid | !active.bank_op | active.before[c])
+    req[c].valid & bank_op_passes(c)
     & (miss[s].state = MT_FREE
        | (!mshr[c].detach & (l2[req[c].page].valid
                               | exists j : slot_t do joinable(j, c, req[c].page) end)))
@@ -814,7 +1028,11 @@ ruleset c : core_t; s : slot_t do
     p := req[c].page;
     req[c].valid := false;
     undefine req[c].page;
-    active.before[c] := false;
+    for d : core_t do
+      for k : fence_slot_t do
+        fences[d][k].before[c] := false;
+      end;
+    end;
     joined := false;
     if !mshr[c].detach & l2[p].valid then
       send_rsp(c, p, l2[p].pre, false, l2[p].ctx, false);
@@ -827,7 +1045,7 @@ ruleset c : core_t; s : slot_t do
             error "MSHR already waits on this miss";
           end;
           miss[j].waiters[c] := true;
-          miss[j].early := later(miss[j].early, mshr[c].early);
+          join_early(miss[j].early, mshr[c].early);
           joined := true;
         end;
       end;
@@ -866,21 +1084,19 @@ ruleset w : walker_t do
   rule "read data at walker"
     read_req[w].valid
   ==>
-  var pre : boolean;
-      leaf : boolean;
+  var leaf : boolean;
   begin
-    pre := false;
     leaf := read_req[w].leaf;
     clear_read(read_req[w]);
     if walker[w].state = W_ROOT & !leaf then
       if walker[w].stale then
         restart(w);
       else
-        walker[w].root_pre := pre;
+        clear_marks(walker[w].root_pre);
         walker[w].root_ctx := miss[walker[w].slot].ctx;
         if !walker[w].insert & !miss[walker[w].slot].detach then
           walker[w].insert := true;
-          walker[w].insert_pre := pre;
+          clear_marks(walker[w].insert_pre);
           walker[w].insert_ctx := walker[w].root_ctx;
         end;
         walker[w].state := W_LEAF;
@@ -890,7 +1106,7 @@ ruleset w : walker_t do
       if walker[w].stale then
         restart(w);
       else
-        walker[w].result_pre := walker[w].root_pre | pre;
+        walker[w].result_pre := walker[w].root_pre;
         walker[w].state := W_RESULT;
       end;
     else
@@ -911,7 +1127,7 @@ ruleset w : walker_t do
   ==>
   var p : page_t;
       s : slot_t;
-      pre : boolean;
+      pre : marks_t;
   begin
     p := walker[w].page;
     s := walker[w].slot;
@@ -920,7 +1136,7 @@ ruleset w : walker_t do
       error "fill without its miss entry";
     end;
     if !miss[s].detach then
-      if miss[s].early = E_DONE then
+      if miss[s].early.done then
         error "fill walked for a request accepted before the fence lands after done";
       end;
       if !l2[p].valid then
@@ -985,17 +1201,61 @@ invariant "no two joinable miss entries of one page and context"
     -> (WHOLE_CONTEXT_MATCH & miss[s].ctx != miss[j].ctx)
   end end;
 
+invariant "a core has at most one FENCE, which waits for its done"
+  forall c : core_t do forall k : fence_slot_t do
+    (fences[c][k].state != FS_FREE & fences[c][k].op = O_FENCE)
+    -> (port[c] = P_WAIT
+        & forall j : fence_slot_t do
+            j = k | fences[c][j].state = FS_FREE | fences[c][j].op = O_INVAL end)
+  end end;
+
+-- an operation broadcast after a hold closes the ports was waiting for its
+-- broadcast when it closed them
+invariant "at most NCORE operations wait for their broadcast"
+  queued_count() <= NCORE;
+
 liveness "all fences done and all translations returned"
-  !active.valid & queue_count = 0
-  & forall c : core_t do
-      !mshr[c].busy & !held[c].valid & port[c] != P_QUEUED & port[c] != P_ACTIVE
-    end;
+  forall c : core_t do
+    !mshr[c].busy & !held[c].valid & port[c] != P_WAIT
+    & forall k : fence_slot_t do fences[c][k].state = FS_FREE end
+  end;
 
 cover "walk restarted twice" FENCE_RULE = 0 | exists s : slot_t do miss[s].restarts >= 2 end;
 cover "stale MSHR receives a fresh walk response" exists c : core_t do mshr[c].stale & rsp[c].valid & rsp[c].fresh end;
-cover "fence waits for a restarted walk" FENCE_RULE = 1 | (!active.valid & queue_count > 0 & restart_pending());
+cover "fence waits for a restarted walk" FENCE_RULE = 1 | (queued() & restart_pending());
 cover "detached walk answers its waiter"
   exists c : core_t do rsp[c].valid & rsp[c].detach end;
+cover "operations of both cores in flight"
+  FENCE_CORES = 1 | SERIAL_CORES
+  | forall c : core_t do exists k : fence_slot_t do fences[c][k].state = FS_RUNNING end end;
+cover "operation waits for its broadcast under a hold" queued() & hold_ready();
+cover "two INVALs of one core in flight"
+  !SVINVAL | NSLOT = 1
+  | exists c : core_t do
+      forall k : fence_slot_t do fences[c][k].state = FS_RUNNING & fences[c][k].op = O_INVAL end
+    end;
+cover "ORDER waits for an INVAL of its core"
+  !SVINVAL
+  | exists c : core_t do
+      port[c] = P_WAIT
+      & (exists k : fence_slot_t do fences[c][k].state = FS_RUNNING end)
+      & forall k : fence_slot_t do fences[c][k].state = FS_FREE | fences[c][k].op = O_INVAL end
+    end;
+cover "FENCE runs beside an earlier INVAL of its core"
+  !SVINVAL | NSLOT = 1
+  | exists c : core_t do exists k : fence_slot_t do exists j : fence_slot_t do
+      fences[c][k].state != FS_FREE & fences[c][k].op = O_FENCE
+      & fences[c][j].state = FS_RUNNING & fences[c][j].op = O_INVAL
+    end end end;
+cover "INVAL waits for a held response of another core"
+  !SVINVAL
+  | exists c : core_t do exists k : fence_slot_t do exists d : core_t do
+      fences[c][k].state = FS_RUNNING & fences[c][k].op = O_INVAL & fences[c][k].drain[d] & d != c
+    end end end;
+cover "walk of a request accepted before a done operation runs detached"
+  exists s : slot_t do
+    miss[s].state = MT_WALKING & miss[s].detach & miss[s].early.done
+  end;
 cover "context switch done with old-context work in flight"
   !CTX_SWITCH | (switch_done & exists s : slot_t do miss[s].state != MT_FREE & miss[s].ctx = 0 end);
 cover "detached request of the old context walks after done"
