@@ -558,6 +558,14 @@ def draw(args):
     groups = [g.split(",") for g in args.group]
     group_of = {os.path.join("rtl", f): k for k, g in enumerate(groups) for f in g}
     share = {k: args.count // len(groups) for k in range(len(groups))}
+    # line ranges left out of the draw, such as lines about to be rewritten
+    skipped = {}
+    for item in args.skip:
+        match = re.fullmatch(r"(\S+):(\d+)-(\d+)", item)
+        if not match:
+            raise SystemExit("--skip takes FILE:FIRST-LAST, not %s" % item)
+        skipped.setdefault(os.path.join("rtl", os.path.basename(match.group(1))), []).append(
+            (int(match.group(2)), int(match.group(3))))
     for rel in rtl_files(root):
         if groups and rel not in group_of:
             continue
@@ -566,6 +574,8 @@ def draw(args):
         if args.changed_since:
             changed = changed_lines(root, rel, args.changed_since)
             lines_of[rel] = {n: l for n, l in lines_of[rel].items() if n in changed}
+        for first, last in skipped.get(rel, []):
+            lines_of[rel] = {n: l for n, l in lines_of[rel].items() if not first <= n <= last}
         with open(os.path.join(root, rel)) as f:
             regs[rel] = set(re.findall(r"\b\w+_reg\b", f.read()))
         candidates += ["%s:%d" % (rel, n) for n in sorted(lines_of[rel])]
@@ -616,11 +626,12 @@ def draw(args):
     with open(args.table, "a") as f:
         if fresh:
             f.write("\n".join(TABLE_NOTE) + "\n" + "\t".join(COLUMNS) + "\n")
-        f.write("# draw with seed %s, %d control and %d data lines%s%s\n"
+        f.write("# draw with seed %s, %d control and %d data lines%s%s%s\n"
                 % (args.seed, args.control, args.count - args.control,
                    "".join(", %d from %s" % (args.count // len(groups), " ".join(g)) for g in groups),
                    ", from lines added or changed since %s" % args.changed_since
-                   if args.changed_since else ""))
+                   if args.changed_since else "",
+                   ", lines %s left out" % " ".join(args.skip) if args.skip else ""))
         for r in rows:
             f.write("\t".join(r[c] for c in COLUMNS) + "\n")
     for r in rows:
@@ -636,6 +647,8 @@ def main():
                         help="comma-separated files of rtl/ that share the rows equally with the other groups")
     parser.add_argument("--changed-since", default="",
                         help="draw only from lines added or changed since this commit")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="FILE:FIRST-LAST, lines of a file of rtl/ left out of the draw")
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
