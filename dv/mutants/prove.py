@@ -124,6 +124,114 @@ def l2mt_job():
     return job
 
 
+def sdn_job():
+    """m103: no slot of core 0 is ever queued, because a request is taken only when nothing waits
+    for its broadcast and the lowest core taking one goes out at once, so the scan of the queued
+    slots never needs slot 0. The two copies agree on every register of the shootdown unit and
+    of its ops unit, where the register holds a value that is used."""
+    cores, domains, set_width, banks, slots = 2, 2, 2, 4, 4
+    slot_width, depth = 2, 4
+    fence = "`GCR_FENCE_W"
+    # a mask that compares a field only while a gold flag says it is used
+    live = "{%s{gold_%s}}"
+    live_each = "{{%s{{gold_%s}}}}"
+    job = ["--param", "NCORES=%d" % cores, "--param", "NDOMAINS=%d" % domains,
+           "--param", "SET_W=%d" % set_width,
+           "--engine", "smtbmc yices", "--depth", "4", "--timeout", "600",
+           "--mask", "flush_fence=" + live % (fence, "flush_fence_valid"),
+           "--mask", "flush_domains=" + live % (domains, "flush_domain_valid"),
+           "--mask", "mop_set=" + each(banks, live_each % (set_width, "mop_valid[{e}]")),
+           "--mask", "mop_slots=" + each(banks, live_each % (slots, "mop_valid[{e}]")),
+           "--mask", "fence_filters=" + each(slots, live_each % (fence, "fence_active[{e}]")),
+           # the index lane is read only while a slot generates probes
+           "--mask", "lane_vpn=" + live % ("`GCR_VPN_W", "probe_gen_flags[2]"),
+           "--mask", "lane_virt=" + live % (1, "probe_gen_flags[2]"),
+           "--mask", "lane_vmid=" + live % ("`GCR_VMID_W", "probe_gen_flags[2]"),
+           "--mask", "lane_domain=" + live % ("`GCR_DOM_W", "probe_gen_flags[2]"),
+           "--probe", "probe_state:%d=state_reg" % (slots * 2),
+           "--probe", "probe_age:%d=age_reg" % (slots * 2),
+           "--probe", "probe_drained:%d=drained_reg" % slots,
+           "--probe", "probe_fence:%d=fence_reg" % slots,
+           "--probe", "probe_order:%d=order_reg" % cores,
+           "--probe", "probe_queue:5={bc_fence_valid_reg, bc_domain_valid_reg, bc_switch_reg, "
+           "dq_valid_reg, dq_switch_reg}",
+           "--probe", "probe_filter:%d*%s=filter_reg" % (slots, fence),
+           "--mask", "probe_filter=" + each(slots, "{{%s{{gold_probe_state[{e}*2+:2] != 2'd0}}}}" % fence),
+           "--probe", "probe_dq_domains:%d=dq_domains_reg" % domains,
+           "--mask", "probe_dq_domains=" + live % (domains, "probe_queue[1]"),
+           "--sub-probe", "u_ops.probe_gen_pending:%d=gen_pending_reg" % slots,
+           "--sub-probe", "u_ops.probe_gen_flags:3={gen_active_reg, stage_valid_reg, new_valid_reg}",
+           "--sub-probe", "u_ops.probe_order_pointers:%d={order_head_reg, order_tail_reg}" % (2 * slot_width + 2),
+           "--sub-probe", "u_ops.probe_gen_slot:%d={gen_slot_reg, gen_left_reg}" % (slot_width + domains),
+           "--mask", "probe_gen_slot=" + live % (slot_width + domains, "probe_gen_flags[2]"),
+           "--sub-probe", "u_ops.probe_stage:%d={stage_bank_reg, stage_set_reg, stage_slot_reg}"
+           % (2 + set_width + slot_width),
+           "--mask", "probe_stage=" + live % (2 + set_width + slot_width, "probe_gen_flags[1]"),
+           "--sub-probe", "u_ops.probe_new_slot:%d=new_slot_reg" % slot_width,
+           "--mask", "probe_new_slot=" + live % (slot_width, "probe_gen_flags[0]"),
+           "--sub-probe", "u_ops.probe_new_filter:%s=new_filter_reg" % fence,
+           "--mask", "probe_new_filter=" + live % (fence, "probe_gen_flags[0]"),
+           "--sub-probe", "u_ops.probe_order_slots:%d=%s" % (depth * slot_width, each(depth, "order_reg[{e}]")),
+           "--sub-probe", "u_ops.probe_left:%d=left_reg" % (slots * banks * (set_width + 1))]
+    # an order entry is used from its push to its pop
+    head = "gold_probe_order_pointers[%d:%d]" % (2 * slot_width + 1, slot_width + 1)
+    tail = "gold_probe_order_pointers[%d:0]" % slot_width
+    order_live = "(((3'd{e} - gold_probe_order_pointers[%d:%d]) & 3'd%d) < (%s - %s))" % (
+        2 * slot_width, slot_width + 1, depth - 1, tail, head)
+    job += ["--mask", "probe_order_slots=" + each(depth, "{{%d{{%s}}}}" % (slot_width, order_live))]
+    bank_state = "valid_reg, head_reg, tail_reg, count_reg, scan_set_reg, scan_wait_reg, probe_wait_reg, turn_reg"
+    for b in range(banks):
+        job += ["--sub-probe", "u_ops.probe_bank%d:%d={%s}" % (
+                    b, 4 + 2 + 2 + 3 + set_width + 3,
+                    ", ".join("g_bank[%d].%s" % (b, r) for r in bank_state.split(", "))),
+                "--sub-probe", "u_ops.probe_bank%d_entries:%d=%s" % (
+                    b, 4 * (set_width + slot_width),
+                    each(4, "{{g_bank[%d].set_reg[{e}], g_bank[%d].slot_reg[{e}]}}" % (b, b))),
+                "--mask", "probe_bank%d_entries=%s" % (
+                    b, each(4, "{{%d{{gold_probe_bank%d[%d+{e}]}}}}" % (set_width + slot_width, b,
+                                                                       2 + 2 + 3 + set_width + 3)))]
+    # each probe queue holds exactly the entries from its head to its count
+    for b in range(banks):
+        bank = "gold_probe_bank%d" % b
+        first, last, count = bank + "[11:10]", bank + "[9:8]", bank + "[7:5]"
+        job += ["--invariant", "%s <= 3'd4 && %s == %s + %s && %s == %s" % (
+            count, last, first, bank + "[6:5]", bank + "[15:12]",
+            each(4, "((({{1'b0, 2'd{e}}} - {{1'b0, %s}}) & 3'd3) < %s)" % (first, count)))]
+    # every slot that the ops unit holds work for runs, so its filter is the one compared
+    running = "gold_probe_state[(%s)*2+:2] == 2'd2"
+    flags = "gold_probe_gen_flags"
+    job += ["--invariant", each(slots, "(!gold_probe_gen_pending[{e}] || gold_probe_state[{e}*2+:2] == 2'd2)",
+                                " && ")[1:-1],
+            "--invariant", "!%s[2] || %s" % (flags, running % "gold_probe_gen_slot[%d:%d]"
+                                             % (slot_width + domains - 1, domains)),
+            "--invariant", "!%s[1] || %s" % (flags, running % "gold_probe_stage[%d:0]" % (slot_width - 1)),
+            "--invariant", "!%s[0] || %s" % (flags, running % "gold_probe_new_slot"),
+            "--invariant", "((%s - %s) & 3'd7) <= 3'd%d" % (tail, head, depth),
+            # a slot waits for the generator from its broadcast until it is loaded, first as the
+            # newest slot and then in the order queue, once
+            "--invariant", " && ".join(
+                "(gold_probe_gen_pending[%d] == (%s || (%s[0] && gold_probe_new_slot == %d'd%d)))"
+                % (x, " || ".join("(%s && gold_probe_order_slots[%d*%d+:%d] == %d'd%d)"
+                                  % (order_live.format(e=e), e, slot_width, slot_width, slot_width, x)
+                                  for e in range(depth)), flags, slot_width, x)
+                for x in range(slots)),
+            "--invariant", " && ".join(
+                "!(%s && %s && gold_probe_order_slots[%d*%d+:%d] == gold_probe_order_slots[%d*%d+:%d])"
+                % (order_live.format(e=e), order_live.format(e=f), e, slot_width, slot_width, f, slot_width,
+                   slot_width) for e in range(depth) for f in range(e + 1, depth)),
+            "--invariant", "!%s[2] || !gold_probe_gen_pending[gold_probe_gen_slot[%d:%d]]"
+            % (flags, slot_width + domains - 1, domains)]
+    for b in range(banks):
+        job += ["--invariant", each(4, "(!gold_probe_bank%d[12+{e}] || %s)" % (
+            b, running % ("gold_probe_bank%d_entries[{e}*%d+:%d]" % (b, set_width + slot_width, slot_width))),
+            " && ")[1:-1]]
+    job += ["--invariant", each(slots * banks, "(gold_probe_left[{e}*3+:3] == 3'd0 || "
+                                "gold_probe_state[({e}/%d)*2+:2] == 2'd2)" % banks, " && ")[1:-1]]
+    # no slot of core 0 is ever queued
+    job += ["--invariant", "gold_probe_state[1:0] != 2'd1 && gold_probe_state[3:2] != 2'd1"]
+    return job
+
+
 # Stored proofs, run by name from the table's waiver column. The interface specification
 # (Request decoding) answers a request whose domain tag is at or above NDOMAINS without any
 # lookup, so no such fill reaches the superpage array. m27 is proved without assuming that,
@@ -131,6 +239,7 @@ def l2mt_job():
 JOBS = {
     "m27-l2sp-4": l2sp_job(4),
     "m03-l2mt": l2mt_job(),
+    "m103-sdn": sdn_job(),
 }
 
 
@@ -148,6 +257,76 @@ def ports_of(work, files, module, params):
         if name == module or name.startswith("$paramod") and name.endswith("\\" + module):
             return [(p, d["direction"], len(d["bits"])) for p, d in body["ports"].items()]
     raise SystemExit("module %s not found" % module)
+
+
+def add_probe(text, name, width, expression):
+    """A module's text with one more output port, driven by an expression of its own signals."""
+    text = re.sub(r"(input\s+wire\s+clk\s*,)", r"output wire [%s-1:0] %s,\n    \1" % (width, name),
+                  text, count=1)
+    head, tail = text.rsplit("endmodule", 1)
+    return head + "  assign %s = %s;\nendmodule" % (name, expression) + tail
+
+
+def instance_module(text, instance):
+    """Start and end of the module name of an instance in a module's text."""
+    match = re.search(r"\b%s\s*\(" % re.escape(instance), text)
+    if match is None:
+        raise SystemExit("no instance %s" % instance)
+    k = match.start() - 1
+    while text[k].isspace():
+        k -= 1
+    if text[k] == ")":
+        # skip the parameter list back to its '#'
+        depth = 0
+        while True:
+            depth += {")": 1, "(": -1}.get(text[k], 0)
+            if depth == 0:
+                break
+            k -= 1
+        k -= 1
+        while text[k].isspace():
+            k -= 1
+        if text[k] != "#":
+            raise SystemExit("cannot read the module of instance %s" % instance)
+        k -= 1
+        while text[k].isspace():
+            k -= 1
+    end = k + 1
+    while text[k - 1].isalnum() or text[k - 1] == "_":
+        k -= 1
+    return k, end
+
+
+def add_sub_probes(text, sub_probes, suffix, work):
+    """Bring signals of submodule instances out through renamed copies of their modules.
+
+    Each copy gets its own output port, and the parent a wire of the same name prefixed by the
+    instance, which its own probe then brings out. Returns the parent's text and the copies."""
+    copies = []
+    for instance in sorted({p.split(".", 1)[0] for p in sub_probes}):
+        start, end = instance_module(text, instance)
+        sub = text[start:end]
+        with open(os.path.join(ROOT, "rtl", sub + ".v")) as f:
+            sub_text = f.read()
+        sub_text = re.sub(r"\bmodule\s+%s\b" % sub, "module %s%s" % (sub, suffix), sub_text, count=1)
+        declarations, connections = "", ""
+        for probe in sub_probes:
+            where, rest = probe.split(":", 1)
+            if where.split(".", 1)[0] != instance:
+                continue
+            name = where.split(".", 1)[1]
+            width, expression = rest.split("=", 1)
+            sub_text = add_probe(sub_text, name, width, expression)
+            declarations += "wire [%s-1:0] %s_%s;\n  " % (width, instance, name)
+            connections += "\n      .%s(%s_%s)," % (name, instance, name)
+        opening = re.search(r"\b%s\s*\(" % re.escape(instance), text[end:])
+        after = end + opening.end()
+        text = text[:start] + declarations + sub + suffix + text[end:after] + connections + text[after:]
+        copy = os.path.join(work, sub + suffix + ".v")
+        with open(copy, "w") as f:
+            f.write(sub_text)
+        copies.append(copy)
+    return text, copies
 
 
 def prove_table(work):
@@ -181,6 +360,9 @@ def main():
     parser.add_argument("--probe", action="append", default=[],
                         help="NAME:WIDTH=expression of the module's own signals, brought out of both "
                         "copies as an output port, compared like the others")
+    parser.add_argument("--sub-probe", action="append", default=[],
+                        help="INSTANCE.NAME:WIDTH=expression of a submodule instance's own signals, "
+                        "brought out of both copies as the probe NAME")
     parser.add_argument("--invariant", action="append", default=[],
                         help="condition on gold_ and mutant_ outputs, asserted with them")
     parser.add_argument("--job", help="run the stored proof job of this name, see JOBS")
@@ -214,26 +396,29 @@ def main():
         raise SystemExit("line of %s is gone" % args.id)
     indent = re.match(r"\s*", lines[number - 1]).group()
     patch(mutant_file, number, indent + row["new"])
+    sub_copies = {}
+    probes = args.probe + ["%s:%s=%s_%s" % (p.split(":", 1)[0].split(".", 1)[1],
+                                            p.split(":", 1)[1].split("=", 1)[0],
+                                            p.split(".", 1)[0], p.split(":", 1)[0].split(".", 1)[1])
+                           for p in args.sub_probe]
     for source, copy, suffix in ((os.path.join(ROOT, row["file"]), gold_file, "_gold"),
                                  (mutant_file, mutant_file, "_mutant")):
         with open(source) as f:
             text = f.read()
         text = re.sub(r"\bmodule\s+%s\b" % module, "module %s%s" % (module, suffix), text, count=1)
-        for probe in args.probe:
+        text, sub_copies[suffix] = add_sub_probes(text, args.sub_probe, suffix, work)
+        for probe in probes:
             name, rest = probe.split(":", 1)
             width, expression = rest.split("=", 1)
-            text = re.sub(r"(input\s+wire\s+clk\s*,)", r"output wire [%s-1:0] %s,\n    \1" % (width, name),
-                          text, count=1)
-            head, tail = text.rsplit("endmodule", 1)
-            text = head + "  assign %s = %s;\nendmodule" % (name, expression) + tail
+            text = add_probe(text, name, width, expression)
         with open(copy, "w") as f:
             f.write(text)
 
     # the module and what it instantiates, from the file list
     with open(os.path.join(ROOT, "rtl", "gcr.f")) as f:
         sources = [os.path.join(ROOT, "rtl", e) for e in f.read().split() if e.endswith(".v")]
-    sources.append(gold_file)
-    ports = ports_of(work, sources, module + "_gold", params)
+    ports = ports_of(work, sources + sub_copies["_gold"] + [gold_file], module + "_gold", params)
+    sources += sub_copies["_gold"] + sub_copies["_mutant"] + [gold_file]
 
     inputs, wires, gold, mutant, asserts = [], [], [], [], []
     for name, direction, width in ports:
