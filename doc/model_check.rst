@@ -8,14 +8,18 @@ bank, the walkers, the walk cache and memory. ``dv/model/bank_pipe.m`` models
 the same agents one clock cycle at a time, with the bank pipeline and every
 table that the pipeline reads in one stage and writes in a later one. Both are
 checked with rumur. Its C output is compiled with ``cc -O2 -mcx16`` and run
-with two threads, or with as many as ``MODEL_THREADS`` gives. ``make model``
-runs ``dv/model/check.sh``, which checks every configuration listed under
-Results, Hardware A/D update and Context change at a fence, outside CI. A
-third model, ``dv/model/ad_write.m``, checks the A/D writes of
-release 1.2 against fences and against other masters (section Hardware A/D
-update). The message model also carries the detach rule of release 1.3 in
-every run, and its context runs change satp, vsatp or hgatp at a fence
-(section Context change at a fence).
+with two threads, or with as many as ``MODEL_THREADS`` gives. A
+counterexample run takes one thread, so that the search is breadth first and
+stops at the shortest trace. ``make model`` runs ``dv/model/check.sh``, which
+checks every configuration listed under Results, Hardware A/D update, Context
+change at a fence and Split fences, outside CI. A third model,
+``dv/model/ad_write.m``, checks the A/D writes of release 1.2 against fences
+and against other masters (section Hardware A/D update). The message model
+also carries the detach rule of release 1.3 in every run, and its context runs
+change satp, vsatp or hgatp at a fence (section Context change at a fence).
+The message model and the A/D write model also carry the INVAL and ORDER
+operations of release 1.4 and two fence slots per core (section Split
+fences).
 
 Both models are written for the fence rule recommended below (rule B with the
 request hold). Constants at the top of each file select the other rule and
@@ -64,11 +68,12 @@ current state is an error.
      - Modeled as
    * - Core (two)
      - One MSHR, one response slot toward the core (hit slot and return
-       buffer together), a fence port with one fence outstanding. The core
-       takes its response at any time.
+       buffer together), a fence port with two fence slots (section Split
+       fences). The core takes its response at any time.
    * - gcr_sdn
-     - Queue of accepted fences in acceptance order, one fence running at a
-       time. Starting a fence does the work of cycles A and A+1 in one step.
+     - Accepted fences wait for their broadcast, which takes one per step in
+       acceptance order and does the work of cycles A and A+1 in one step.
+       The fences of different cores run one at a time.
    * - L2 bank (one)
      - One entry per page, a miss table of two entries matched on page and
        context, lookups of the two MSHRs, one fence op. A request sent before
@@ -92,8 +97,8 @@ Messages and the states that expect them:
 * L2 response: a busy MSHR of the same page with no response pending;
 * read data: a walker waiting on that read level;
 * fill: a miss-table entry that is walking with that walker;
-* fence start: a port holding an accepted fence;
-* done: a port whose fence is running.
+* broadcast: a slot holding an accepted fence;
+* done: a port whose FENCE or ORDER waits for it.
 
 Cycle model
 -----------
@@ -283,38 +288,38 @@ what the smaller run no longer checks.
      - Result
    * - fence_msg_b
      - fence_msg, rule B, one page
-     - 618,258
-     - 40
+     - 559,893
+     - 114
      - pass
    * - fence_msg_a
      - fence_msg, rule A, one page
-     - 509,433
-     - 38
+     - 493,789
+     - 96
      - pass
    * - fence_msg_b_pages
      - fence_msg, rule B, one walker
-     - 2,956,989
-     - 230
+     - 2,826,860
+     - 372
      - pass
    * - bank_pipe_b
      - bank_pipe, rule B
      - 625,706
-     - 236
+     - 118
      - pass
    * - bank_pipe_a
      - bank_pipe, rule A
      - 406,694
-     - 135
+     - 148
      - pass
    * - bank_pipe_latency
      - bank_pipe, rule B, latency count in place of liveness
      - 1,402,686
-     - 138
+     - 179
      - pass
    * - bank_pipe_latency_a
      - bank_pipe, rule A, latency count in place of liveness
      - 1,113,349
-     - 112
+     - 124
      - pass
 
 Most of a pass run of fence_msg goes to the liveness proof. The detach of
@@ -322,17 +327,24 @@ release 1.3 raised the full message model (two pages, two walkers) to
 7,454,161 states and 1,344 seconds under rule B and 5,974,369 states and 689
 seconds under rule A, on two threads at a load of about 30 on eight cores.
 Its pass runs under rules A and B therefore have one page, and
-fence_msg_b_pages keeps both pages with one walker. The fence_msg times are
-those of one thread on the shared machine, at loads of up to about 50 on
-eight cores. The bank_pipe and ad_write models did not change, and their
-figures are those of their last runs. The bank_pipe runs of the
-table were run again on one thread after the superpage write moved to the cycle
-after S3, and their times are those of that run.
+fence_msg_b_pages keeps both pages with one walker.
 
-Each counterexample run stops within about ten seconds, except three runs of
-fence_msg whose counterexample is deep: cex_starve_a (248,842 states, 11
-seconds), cex_starve_b (1,310,119 states, 47 seconds) and cex_discard_bound
-(449,079 states, 18 seconds), all on one thread.
+The figures of this section and of the later ones are those of the release
+1.4 run of ``make model``, on two threads at a load of 16 to 20 on eight
+cores. The whole run took 50 minutes, of which about 17 went to compiling the
+models. The fence slots cost the release 1.3 runs of fence_msg processor
+time per state, although they reach slightly fewer states. On one thread
+fence_msg_b takes 58 seconds of processor time and fence_msg_b_pages 289,
+against 50 and 179 seconds for the model before the slots.
+
+Each counterexample run stops within about ten seconds, except four runs
+whose counterexample is deep: cex_starve_a (545,231 states, 38 seconds),
+cex_starve_b (2,065,143 states, 146 seconds), cex_discard_bound (435,808
+states, 34 seconds) and the retry runs of ad_write (up to 759,368 states and
+22 seconds). On two threads the search is not breadth first, and cex_starve_a
+of the model before the slots had passed 33 million states after 28 minutes
+without reaching its error, so check.sh runs every counterexample on one
+thread.
 
 What the models leave out
 -------------------------
@@ -344,8 +356,8 @@ The message model leaves out L1 entries (except in its context runs),
 superpages, cycle timing (cycles A and A+1 are one step), several banks, scans
 joined by later fences, retries and wake-ups of a full miss table, forced
 walks other than the re-sends of detached MSHRs, two-stage walks, faults,
-domain flushes, rekeying and constant-time pacing. Its fences run one at a
-time.
+domain flushes, rekeying and constant-time pacing. The fences of different
+cores run one at a time.
 
 The pass runs of the message model use smaller constants to stay within five
 minutes. fence_msg_b and fence_msg_a have one page. They leave out an
@@ -365,8 +377,8 @@ array between banks, scans joined by later fences, fences from more than one
 port, fences of another context, the second MSHR of an L1, reuse of an MSHR in
 the cycle its response arrives, a return buffer deeper than one, a core 1 that
 holds its response channel, round robin between walker results (walker 0 goes
-first), retries and wake-ups, forced walks, two-stage walks, faults and domain
-flushes. Its superpage array has one entry, so duplicate superpage writes from
+first), retries and wake-ups, forced walks, two-stage walks, faults, domain
+flushes, and the fence slots and operations of release 1.4. Its superpage array has one entry, so duplicate superpage writes from
 two banks are out of reach. The latency count and the liveness check do not
 run together, because the liveness proof is too slow with the count in the
 state.
@@ -579,7 +591,8 @@ PTE read stands for the reads of the walk, and one leaf is updated.
    * - Fence port (one)
      - One fence at a time, of the context of domain 0 or domain 1. Accepting
        it marks the walkers and the MSHRs in lookup of that domain; done is a
-       later step. The walk hold and the discard hold close the port.
+       later step. The walk hold and the discard hold close the port. The
+       split-fence run has two ports (section Split fences).
 
 The properties are checked as follows.
 
@@ -767,21 +780,23 @@ Runs
      - Result
    * - ad_write
      - two walkers, write request waited for from its valid
-     - 2,076,847
-     - 54
+     - 1,893,756
+     - 87
      - pass
    * - ad_write_one
      - one walker
-     - 61,653
+     - 52,848
      - 1
      - pass
    * - ad_write_withdraw
      - a marked walker withdraws its write request
-     - 2,028,487
-     - 53
+     - 1,845,396
+     - 75
      - pass
 
-Each counterexample run stops with its error within ten seconds. ``cex_ad_pair_bound`` lowers the pair limit to one and fails, so the
+The retry counterexamples (cex_ad_retry_restart, cex_ad_retry_keep,
+cex_ad_retry_discard) stop within 22 seconds, and every other counterexample
+run of ad_write within two seconds. ``cex_ad_pair_bound`` lowers the pair limit to one and fails, so the
 bound of two pairs is exact.
 
 Context change at a fence
@@ -973,9 +988,190 @@ Runs
      - Result
    * - fence_msg_ctx
      - one page, one walker, context switch
-     - 1,303,144
-     - 111
+     - 1,322,610
+     - 116
      - pass
 
-The time is that of one thread on the loaded machine of the Results section.
-Each counterexample run stops with its error within five seconds.
+Each counterexample run stops with its error within ten seconds.
+
+Split fences
+------------
+
+Release 1.4 splits a fence into invalidations that the core does not wait for
+(INVAL) and an ordering operation that it does (ORDER), as the interface
+specification describes under Fences. Each core has two fence slots. A FENCE
+or INVAL takes a slot, and an ORDER takes none. Both the message model and
+the A/D write model carry the three operations. With ``SVINVAL`` false and
+``NSLOT`` at 1 they send FENCE only and check release 1.3 as before, and the
+runs of the earlier sections are run that way.
+
+.. list-table:: Additions to fence_msg.m
+   :header-rows: 1
+
+   * - Agent
+     - Modeled as
+   * - Fence port
+     - A core presents a FENCE, an INVAL or an ORDER while it has a free slot
+       and no FENCE or ORDER waiting for done. The port accepts it when the
+       core has a free slot, no hold is in effect, and no operation accepted
+       in an earlier cycle waits for its broadcast. Operations that wait for
+       their broadcast together were accepted in one cycle, one per core.
+   * - Fence slots (two per core)
+     - A FENCE or INVAL holds its slot from acceptance. It is complete once
+       its bank op is done and every held response that matched it at its
+       broadcast has left the core port. An INVAL frees its slot then, and a
+       FENCE keeps it until done.
+   * - gcr_sdn
+     - Broadcasts one waiting operation per step, doing the work of cycles A
+       and A+1 of a release 1.3 fence for it in its own slot. An ORDER is not
+       broadcast. The bank ops of the operations in flight take the fence
+       lane in broadcast order, and a lookup passes only the bank ops of
+       operations broadcast after its request was sent.
+   * - Done
+     - A FENCE is done once it and every other operation of its core are
+       complete, and an ORDER once every INVAL of its core is. The port
+       accepts nothing from that core in between, so the other operations are
+       exactly the earlier ones.
+   * - Marks
+     - One mark per core. An operation marks the copies of matching PTEs and
+       the work of requests of its context when it is accepted, which is the
+       property as stated. The release 1.3 runs mark at the broadcast, which
+       is stricter. At the done of a core's FENCE or ORDER every copy with
+       that core's mark must be on a path that discards it, and the core's
+       marks are then cleared. Work that the core marked counts as early work
+       from that done on.
+
+Note that an ORDER needs a free slot to be accepted, because ready does not
+depend on the operation offered. A core therefore has two INVALs in flight,
+or one INVAL beside a FENCE or an ORDER, but never two INVALs and an ORDER.
+
+.. list-table:: Properties of the split-fence runs
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - No translation returned after the done of an ORDER or FENCE uses a
+       matching PTE read before an earlier INVAL or FENCE of its core
+     - Mark check at that done, with the marks of its core
+   * - Nothing filled after that done was walked for a request accepted
+       before such an operation
+     - Error when a set-array or L1 fill comes from work that the core marked
+       before the done
+   * - At most ``NCORE`` operations wait for their broadcast
+     - Invariant. Every operation broadcast after a hold closes the ports was
+       waiting for its broadcast when the hold closed them, so the walk
+       attempt bound (``NCORES + 3``) and the discard bound stand with two
+       slots per core
+   * - Walk attempts and discards
+     - ``RESTART_LIMIT`` and ``DISCARD_LIMIT`` as in the release 1.3 runs
+
+Covers make sure that two INVALs of one core are in flight at once, that an
+ORDER waits for an INVAL of its core, that a FENCE runs beside an earlier
+INVAL of its core, that an INVAL waits for a held response of another core,
+that an operation waits for its broadcast under a hold, and that a walk of a
+request accepted before a done operation still runs, detached.
+
+.. list-table:: Additions to ad_write.m
+   :header-rows: 1
+
+   * - Agent
+     - Modeled as
+   * - Fence ports (two)
+     - Two slots each. A port sends FENCE, INVAL and ORDER of the context of
+       domain 0 or domain 1. Only the first port to send an INVAL or ORDER
+       sends them, and the other sends FENCE. Acceptance is the broadcast.
+       It marks the walkers of the domain that no earlier operation has
+       marked. A walker whose restart is pending takes no second mark.
+   * - Completion
+     - An operation is complete once no walker that any operation has marked
+       has a write outstanding. A FENCE or ORDER is done once every operation
+       of its port is complete.
+   * - Done seen
+     - Each attempt records the ports whose operations matched it, whether
+       they marked it or found it marked. The done of such a port counts for
+       the A4 check of Hardware A/D update.
+
+Decision 6 of Hardware A/D update carries over to the slots. The wait of an
+operation covers every marked walker, whichever port or slot marked it. A
+walker marked by one core's INVAL takes no mark from another core's FENCE
+while its restart is pending, so a wait narrowed to the walkers that an
+operation marked itself lets that FENCE be done before the write lands. This
+is the failing case of design-review row V3.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Failing case
+     - Rule removed
+     - Run
+   * - F1
+     - Core 1's walk reads the root PTE. Core 0 sends an INVAL without
+       address, accepted while the walker holds that PTE. The walk reads the
+       leaf and fills the L2, the
+       INVAL is broadcast, and core 0 sends an ORDER. The ORDER is done before
+       the INVAL's bank op, and the L2 entry built on the root PTE read before
+       the INVAL survives the done
+     - The done of a FENCE or ORDER waits for the earlier operations of its
+       core
+     - cex_order_early
+   * - F2
+     - Core 1 presents a FENCE. Core 0 presents an INVAL and then a FENCE,
+       and with acceptance per slot both are accepted before the first is
+       broadcast. Three operations wait for their broadcast, and a hold that
+       closes the ports now lets all three be broadcast after it
+     - At most one operation of a core waits for its broadcast
+     - cex_slot_accept
+   * - V3
+     - A walker of domain 1 has its write taken. Port 0's operation of domain
+       1 marks it. Port 1's operation of domain 1 finds it marked and marks
+       nothing, and with a wait per slot it is complete at once. Its done is
+       raised and the write lands after it
+     - The wait covers every marked walker
+     - cex_ad_slot_wait
+
+In the trace of cex_ad_slot_wait both operations are FENCEs, because that
+trace is the shortest. An INVAL marks a walker in the same way.
+
+Runs
+~~~~
+
+.. list-table:: Split-fence runs
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - States
+     - Time (s)
+     - Result
+   * - fence_msg_inval
+     - two cores translate, one sends FENCE, INVAL and ORDER, two slots per
+       core, one page, two walkers, no operation of another context
+     - 1,416,961
+     - 134
+     - pass
+   * - ad_write_slots
+     - two ports with two slots each, one of which sends INVAL and ORDER, one
+       walker
+     - 1,654,716
+     - 81
+     - pass
+
+Each counterexample run stops with its error within two seconds.
+
+fence_msg_inval leaves out operations from both cores at once. With both
+cores sending FENCE, INVAL and ORDER, one page and one walker, the search had
+explored three million states after ten minutes on one thread with 850,000
+more queued, and it was stopped. Only cex_slot_accept has both cores send
+operations. The bound of at most ``NCORE`` operations waiting for their
+broadcast is therefore checked with one core sending in the pass run, and the
+release 1.3 runs check the walk attempt and discard bounds with both cores
+sending FENCE.
+In the message model the operations of different cores run one at a time
+(``SERIAL_CORES``), while those of one core overlap. The runs also leave out
+operations of another context and a second page beside the split fences, and
+ad_write_slots leaves out a second walker. The fill checks against the filters
+of the slots, and the alternation of probes and scan reads, are not modeled.
