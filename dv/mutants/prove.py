@@ -232,6 +232,61 @@ def sdn_job():
     return job
 
 
+def sdn_ops_job():
+    """m113: a bank's probe wait is read only while its probe queue holds an entry, and no probe
+    is queued in the cycle after reset, when the faulted reset value would be seen. The two copies
+    agree on every register of the ops unit where the register holds a value that is used, and on
+    the probe wait of every bank with a queued probe."""
+    domains, set_width, banks, slot_width, depth = 2, 2, 4, 2, 4
+    live = "{%s{gold_%s}}"
+    live_each = "{{%s{{gold_%s}}}}"
+    job = ["--param", "NCORES=2", "--param", "NDOMAINS=%d" % domains, "--param", "SET_W=%d" % set_width,
+           "--engine", "smtbmc yices", "--depth", "4", "--timeout", "600",
+           "--mask", "mop_set=" + each(banks, live_each % (set_width, "mop_valid[{e}]")),
+           "--mask", "mop_slots=" + each(banks, live_each % (4, "mop_valid[{e}]")),
+           # the index lane is read only while a slot generates probes
+           "--mask", "lane_vpn=" + live % ("`GCR_VPN_W", "probe_gen_flags[2]"),
+           "--mask", "lane_virt=" + live % (1, "probe_gen_flags[2]"),
+           "--mask", "lane_vmid=" + live % ("`GCR_VMID_W", "probe_gen_flags[2]"),
+           "--mask", "lane_domain=" + live % ("`GCR_DOM_W", "probe_gen_flags[2]"),
+           "--probe", "probe_gen_pending:4=gen_pending_reg",
+           "--probe", "probe_gen_flags:3={gen_active_reg, stage_valid_reg, new_valid_reg}",
+           "--probe", "probe_order_pointers:%d={order_head_reg, order_tail_reg}" % (2 * slot_width + 2),
+           "--probe", "probe_gen_slot:%d={gen_slot_reg, gen_left_reg}" % (slot_width + domains),
+           "--mask", "probe_gen_slot=" + live % (slot_width + domains, "probe_gen_flags[2]"),
+           "--probe", "probe_stage:%d={stage_bank_reg, stage_set_reg, stage_slot_reg}"
+           % (2 + set_width + slot_width),
+           "--mask", "probe_stage=" + live % (2 + set_width + slot_width, "probe_gen_flags[1]"),
+           "--probe", "probe_new:%d={new_slot_reg, new_filter_reg}" % (slot_width + 87),
+           "--mask", "probe_new=" + live % (slot_width + 87, "probe_gen_flags[0]"),
+           "--probe", "probe_order_slots:%d=%s" % (depth * slot_width, each(depth, "order_reg[{e}]")),
+           "--probe", "probe_left:%d=left_reg" % (4 * banks * (set_width + 1))]
+    head = "gold_probe_order_pointers[%d:%d]" % (2 * slot_width + 1, slot_width + 1)
+    tail = "gold_probe_order_pointers[%d:0]" % slot_width
+    order_live = "(((3'd{e} - gold_probe_order_pointers[%d:%d]) & 3'd%d) < (%s - %s))" % (
+        2 * slot_width, slot_width + 1, depth - 1, tail, head)
+    job += ["--mask", "probe_order_slots=" + each(depth, "{{%d{{%s}}}}" % (slot_width, order_live))]
+    bank_state = "valid_reg, head_reg, tail_reg, count_reg, scan_set_reg, scan_wait_reg, turn_reg"
+    for b in range(banks):
+        bank = "gold_probe_bank%d" % b
+        job += ["--probe", "probe_bank%d:%d={%s}" % (
+                    b, 4 + 2 + 2 + 3 + set_width + 2,
+                    ", ".join("g_bank[%d].%s" % (b, r) for r in bank_state.split(", "))),
+                "--probe", "probe_bank%d_wait:1=g_bank[%d].probe_wait_reg" % (b, b),
+                "--mask", "probe_bank%d_wait=(%s[6:4] != 3'd0)" % (b, bank),
+                "--probe", "probe_bank%d_entries:%d=%s" % (
+                    b, 4 * (set_width + slot_width),
+                    each(4, "{{g_bank[%d].set_reg[{e}], g_bank[%d].slot_reg[{e}]}}" % (b, b))),
+                "--mask", "probe_bank%d_entries=%s" % (
+                    b, each(4, "{{%d{{%s[11+{e}]}}}}" % (set_width + slot_width, bank)))]
+        # each probe queue holds exactly the entries from its head to its count
+        first, last, count = bank + "[10:9]", bank + "[8:7]", bank + "[6:4]"
+        job += ["--invariant", "%s <= 3'd4 && %s == %s + %s && %s == %s" % (
+            count, last, first, bank + "[5:4]", bank + "[14:11]",
+            each(4, "((({{1'b0, 2'd{e}}} - {{1'b0, %s}}) & 3'd3) < %s)" % (first, count)))]
+    return job
+
+
 # Stored proofs, run by name from the table's waiver column. The interface specification
 # (Request decoding) answers a request whose domain tag is at or above NDOMAINS without any
 # lookup, so no such fill reaches the superpage array. m27 is proved without assuming that,
@@ -240,6 +295,7 @@ JOBS = {
     "m27-l2sp-4": l2sp_job(4),
     "m03-l2mt": l2mt_job(),
     "m103-sdn": sdn_job(),
+    "m113-sdn-ops": sdn_ops_job(),
 }
 
 
