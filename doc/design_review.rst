@@ -263,4 +263,4 @@ specification or the microarchitecture.
      - Two slots per core double the operations that can be accepted when a hold closes the fence ports, and the alternation lets a scan pass take twice the S1 cycles. The bounds that counted one fence per core (the wait of a lookup behind fence work, ``Tb`` and the response times built on it, the fence allowance of the constant-time budget) no longer held.
      - high
      - The interface specification (Latency and progress, Constant-time mode) restates the wait behind fence work as ``Tf = 4 * S + NCORES * (2 * NDOMAINS + 3) + 16`` (552 cycles at the default size, 344 before), ``Tb`` as ``(4 * NCORES + NWALKERS) * Tf`` (20,976 cycles, 13,072 before) and the fence allowance of the constant-time budget as ``2 * Tf`` (1,104 cycles, 688 before).
-     - top-level tests svinval_v5 (every core keeping both slots full while lookups wait, each lookup in S1 within ``Tf`` of reaching its bank) and ct_spread_svinval (paced walks beside another domain's batches, with the deadline at the restated budget)
+     - top-level tests svinval_v5 (every core keeping both slots full while lookups wait, each lookup in S1 within ``Tf`` of reaching its bank) and ct_spread_svinval (paced walks beside another domain's batches, with the deadline at the restated budget), which passes at the minimum and mixed sizes and fails at the default size, where paced responses of walks beside batches of wide INVALs overrun the restated budget (listed in the known issues, not yet traced)
