@@ -126,7 +126,7 @@ minimum, default and mixed points and 37 at the maximum point.
 | `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
 | `make gate` | the layout point's synthesized netlist with the ASAP7 cell models: the top-level test `gate_smoke` (an APB access, a two-stage walk, an L2 hit and a fence) and a run from unknown state through reset that must leave every control output known; `make pnr` runs it last (outside CI) |
 | `make model` | Murphi models of the fence and walk race and of A/D writes against fences and other masters (needs the `rumur` package) |
-| `make spike` | single-stage Sv39, Sv48 and Sv57 cross-check of the reference model on Spike, NAPOT pages and hardware A/D update included |
+| `make spike` | single-stage Sv39, Sv48 and Sv57 cross-check of the reference model on Spike, NAPOT pages and hardware A/D update included, and a program that remaps pages with SFENCE.W.INVAL, SINVAL.VMA and SFENCE.INVAL.IR under Spike's Svinval |
 
 The build points are set in the `Makefile` (`VALUES_<point>`, in the order of
 the parameter table). The mixed point uses values that are not powers of two
@@ -162,7 +162,15 @@ and `make mutants` report those tests as known rather than failed.
 | Address fence, acceptance to done, default size, six walks in flight | at most 32 cycles | 22 cycles, also with NAPOT pages cached, with the A/D enables set and with Sv57 walks in the mix | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached and with Sv57 walks in the mix, 69 cycles with the A/D enables set in the mix (svadu_perf) and 68 with an A/D write placed on the bus (svadu_fence_write) | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | Fence that meets an A/D write on the bus, default size (design review A4) | none: done waits for the write's B response, so the 32- and 80-cycle targets apply to fences that meet reading walks only | 503 cycles with B held up to 500 cycles after acceptance, done always after B (listed in `dv/known_issues.txt`) | `make test` (top/default/svadu_fence_write) |
-| Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 74 and 94 cycles in the release 1.3 run (missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
+| Address and wide fences with all eight cores fencing in one cycle, default size | at most 32 and 80 cycles | up to 72 and 94 cycles on release 1.4 (74 and 96 on release 1.3; missed, listed in `dv/known_issues.txt`) | `make test` (top/default/fence_r10_all_cores) |
+| Split fences, default size, six walks in flight that the invalidations do not match: eight address INVALs of one core then an ORDER, and eight ASID-wide INVALs then an ORDER, from the first INVAL's acceptance to the ORDER's done | at most 144 and 320 cycles | 135 and 273 cycles | `make test` (top/default/svinval_perf) |
+| ORDER with no invalidation in flight, acceptance to done, every size | at most 2 cycles | 1 cycle | `make test` (top/*/svinval_perf) |
+| FENCE alone beside the INVAL batches' tests, address and ASID-wide, default size | at most 32 and 80 cycles | 24 and 67 cycles | `make test` (top/default/svinval_perf) |
+| Address and ASID-wide FENCE of one core while another core keeps both slots full of address INVALs, default size (design review V4) | at most 64 and 144 cycles | 52 and 102 cycles; an ASID-wide FENCE beside two cores sending address FENCEs back to back 98 cycles | `make test` (top/default/svinval_v4) |
+| Batch of address INVALs that restarts walks of its own ASID (40-cycle memory), then an ORDER, default size (design review V1) | the specification's bound, 1,256 cycles | 287 cycles | `make test` (top/default/svinval_v1) |
+| FENCE of another core that meets an A/D write held 150 cycles after a matching INVAL (design review V3) | done after the write's B response | done 3 cycles after B on every round, at min, default and mixed | `make test` (top/*/svinval_v3) |
+| Wait of a lookup at a bank while every core keeps both slots full of address INVALs, default size (design review V5) | within the restated bounds, 559 cycles alone and 20,983 with every core looking up | 388 and 5,969 cycles | `make test` (top/default/svinval_v5) |
+| Constant-time response time spread beside another domain's batches of INVALs and ORDERs, deadline from the restated budget (design review V5) | 0 cycles | 0 cycles at min and mixed; at the default size paced responses overrun by up to 15,053 cycles beside batches of wide INVALs (missed, listed in `dv/known_issues.txt`) | `make test` (top/*/ct_spread_svinval) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min, default and mixed (194 paced walks at the default point) | `make test` (top/*/ct_spread_modes) |
