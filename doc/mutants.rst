@@ -239,6 +239,71 @@ walker's three files as one group, 8 datapath rows like the rows they replace
 The script numbered the first draw's rows from m79, the number of the removed
 row, and they were renumbered from m80 so that no number names two faults.
 
+Release 1.4 adds Svinval, which gives the shootdown unit two fence slots per
+core and the banks a filter for each slot. Its draw, with the seed
+``goldcrest-16``, takes the lines added or changed since 709b4d2, the last
+commit before the release 1.4 RTL. The probe generator of ``gcr_sdn_ops`` was
+being retimed when the draw was made, so its lines were left out with
+``--skip``, which removes a range of a file's lines before the shuffle. At the
+commit of the draw (0178297) those were lines 80 to 266, from the generator's
+registers to the lane's staging register, and lines 410 to 413, the slot work
+and the lookup hold built from the generator's state.
+
+Outside the generator the release widens slot vectors and adds slot state, and
+almost all of it is control. Only two changed datapath lines take a fault: the
+slot decode of a probe queue entry, and the reset of the scan pointer, whose
+text is m41's and so is not drawn again. The draw therefore takes 10 rows, 9
+control and 1 datapath (m98 to m107), instead of the even split of the earlier
+releases. It reached the slot states, the done and acceptance rules, the search
+for the oldest queued slot, the probe queues and the slot decode of the L2
+banks. The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-16 --count 10 --control 9 \
+     --changed-since 709b4d2 --skip gcr_sdn_ops.v:80-266 \
+     --skip gcr_sdn_ops.v:410-413
+
+Five rows were then written by hand, with the next free numbers, for three
+rules of release 1.4 that no drawn row targets: the done order, the turns of
+probes and scan reads, and the A/D write wait. Each uses the operator that
+describes it, or ``by_hand`` where none does.
+
+.. list-table:: Rows written by hand for release 1.4 (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Rule
+     - Fault
+   * - m108
+     - done order
+     - A FENCE in a core's first slot shows done without waiting for the
+       invalidation in its second slot.
+   * - m109
+     - done order
+     - An ORDER shows done once the core's first slot is free, whatever its
+       second slot holds.
+   * - m110
+     - alternation
+     - The turn bit of each bank is never flipped, so probes always go ahead
+       of scan reads, as in release 1.3.
+   * - m111
+     - alternation
+     - The turn bit is ignored in the op choice, so scan reads always go
+       ahead of probes.
+   * - m112
+     - A/D write wait
+     - An invalidation's slot completes without waiting for
+       ``walk_write_wait``, which only a FENCE's slot still waits for.
+
+The release 1.4 probe generator replaced the line of m35, which started the
+generator's next load only while it was idle, so m35 left the table. Its
+replacement, m113, is a control row drawn alone from the changed lines of
+``gcr_sdn_ops`` with the seed ``goldcrest-17``, the retimed generator again
+left out (lines 84 to 261 and 405 to 408 after the retiming)::
+
+   python3 dv/mutants/draw.py --seed goldcrest-17 --count 1 --control 1 \
+     --group gcr_sdn_ops.v --changed-since 709b4d2 \
+     --skip gcr_sdn_ops.v:84-261 --skip gcr_sdn_ops.v:405-408
+
 .. list-table:: Operators
    :header-rows: 1
 
@@ -268,6 +333,9 @@ row, and they were renumbered from m80 so that no number names two faults.
    * - ``hold_state``
      - A next-state value is replaced by the current state of the same
        register.
+   * - ``by_hand``
+     - A fault written for one rule that no operator above gives, used only
+       in rows written by hand.
 
 Running the mutants
 -------------------
@@ -312,18 +380,25 @@ copy is run on each seed in turn until one fails.
 ``gcr_sdn_match`` is instantiated only by the L2 banks and the superpage
 array, so its faults are run against the L2 testbench.
 
-The shootdown testbench drives ``gcr_sdn`` with stub banks and a stub index
-lane of its own placement function, and checks it against a model of the fence
-rules of the interface specification: fence-port ready (one fence outstanding
-per core, progress holds, nothing older waiting), the broadcast of the k-th
-fence of a cycle in A+k with its filter normalized by type, domain flushes and
-rekey switches in the same order and never with a fence, the probe of every
-keyed domain (or the issuing domain only) at the lane's bank and set, probes
-placed in broadcast order, one scan read of every set in every bank for each
-joined fence, lookups held in the broadcast cycle of a probe fence, the
-running filters offered to the fill checks, and ``done`` in exactly the cycle
-the specification gives. It runs two parameter sets with a reset in the middle
-of traffic and a cycle watchdog.
+The shootdown testbench drives ``gcr_sdn`` with stub banks, a stub index lane
+of its own placement function and a stub walker whose A/D write wait is raised
+by a marked broadcast or left over from an earlier one. It checks the unit
+against a model of the fence rules of the interface specification, with two
+slots per core: fence-port ready (a free slot, no FENCE or ORDER of the core
+waiting for done, no progress hold and nothing older waiting, whatever the
+operation offered), one broadcast per FENCE or INVAL in acceptance order with
+its filter normalized by type, domain flushes and rekey switches in the same
+order and never with a fence, the probe of every keyed domain (or the issuing
+domain only) at the lane's bank and set, probes placed in broadcast order, one
+scan read of every set in every bank for each joined slot, probes and scan
+reads taken in turn while a scan has reads left, lookups held in the broadcast
+cycle of a probe, the running filters offered to the fill checks, the
+completion of each slot in exactly the cycle the specification gives, and the
+done of a FENCE or ORDER once the earlier invalidations of its core are
+complete. It runs two parameter sets with random mixes of the operation codes
+and a reset in the middle of traffic, the latency figures at the default size,
+and a cycle watchdog.
+
 A mutant is killed when a run fails: a check of the testbench, a bound
 assertion or the testbench's cycle watchdog. The simulator stops a mutant's run
 at its first error (``SIM_MUTANT_RUN`` in the tools make include), so that a
@@ -358,7 +433,9 @@ are compared only where a mask given on the command line says they are
 meaningful, and an assumption can restrict the inputs to what the surrounding
 design drives. The module and its mutated copy are both written to the build
 folder, and either copy can bring internal state out as an extra port (a
-probe). Probes are compared like the outputs, under their own masks, and
+probe). A probe may also reach the registers of a submodule instance
+(``--sub-probe``), for which the submodule is copied and renamed with each copy
+of the module. Probes are compared like the outputs, under their own masks, and
 invariants on them are asserted too, which is what lets a k-induction close.
 The result is proved, failed, or undecided when its time limit ends the run or
 the induction does not close. The proofs that the table cites are stored in
@@ -720,14 +797,95 @@ and m27, proved equivalent, and m41, waived, so one waiver is in use.
      - 2
      - none
 
+The rows of release 1.4 (m98 to m112) were committed before any of them was
+run, and were then run alone with ``run.py`` and the unit seeds 1 and 2, once
+before and once after the retiming of the probe generator, with the same
+results. Every row found its line. Fourteen were killed, each on seed 1, and
+m103 survived both seeds and was then proved equivalent.
+
+The whole table was then run once by ``make mutants``, one mutant at a time,
+on the retimed RTL. Every unit testbench passed on the unchanged copy. Of its
+95 rows, 90 were killed, each on seed 1, m03, m27 and m103 were proved again,
+m41 stayed waived, and m35 no longer found its line. m113, drawn in m35's
+place, survived the shootdown testbench on both seeds, and was proved
+equivalent by its own job. The table now holds 95 rows: 90 killed, four proved
+equivalent (m03, m27, m103 and m113) and one waived (m41), so one of the two
+waivers is in use.
+
+.. list-table:: Rows of release 1.4 (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m98
+     - ``gcr_sdn_ops`` starts the sum of queued work from all ones, so every
+       slot looks busy and none completes.
+     - The testbench's done check: a FENCE alone is not done in its cycle.
+   * - m99
+     - Each probe queue's tail resets to its last entry.
+     - The testbench's check that a bank op is needed by its slot.
+   * - m100
+     - A slot is loaded in every cycle in which it is not allocated, and
+       keeps its state when it is.
+     - The testbench's check that every running slot is active.
+   * - m101
+     - A done is taken whether or not the core is ready for it.
+     - The testbench's done check.
+   * - m102
+     - Every core resets with an ORDER waiting.
+     - The testbench's done check in the first cycles after reset.
+   * - m103
+     - The search for the oldest queued slot skips slot 0.
+     - Not caught, because no slot of core 0 is ever queued. Proved
+       equivalent by the proof job ``m103-sdn``.
+   * - m104
+     - The L2 bank's compare of a probe or scan read leaves out slot 0.
+     - The L2 testbench's event model: a probed entry still hits.
+   * - m105
+     - The lowest core among those taking a request is never chosen, so a
+       new slot stays queued and an empty filter is broadcast in its place.
+     - The testbench's check of the broadcast filter.
+   * - m106
+     - A core reads the first slot of the next core in place of its own
+       second slot when it checks for a free slot.
+     - The checker's ready rule.
+   * - m107
+     - A probe queue entry names every slot but its own.
+     - The testbench's check that a bank op's slots run a probe or scan.
+   * - m108
+     - Written by hand, see above.
+     - The testbench's done check, with an invalidation in the second slot.
+   * - m109
+     - Written by hand, see above.
+     - The testbench's done check of an ORDER.
+   * - m110
+     - Written by hand, see above.
+     - The testbench's check that a bank takes no two probes in a row while
+       its scan has reads left.
+   * - m111
+     - Written by hand, see above.
+     - The checker's rule that a bank does not take one kind of op three
+       times while probes and a scan wait.
+   * - m112
+     - Written by hand, see above.
+     - The testbench's completion model: the slot frees while it should
+       still run.
+   * - m113
+     - A bank's probe wait resets to one.
+     - Not caught, because no probe is queued in the cycle after reset, the
+       only cycle that sees the reset value. Proved equivalent by the proof
+       job ``m113-sdn-ops``.
+
 Equivalence proofs
 ------------------
 
 m27 and m03 were later proved equivalent by k-induction with ``smtbmc yices``
-at depth 3, each over a miter of the module and its mutated copy at a small
-size. Both copies bring their state out through probes, and the induction
-closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
-``make mutants`` runs them again for their rows.
+at depth 3, and m103 and m113 at depth 4, each over a miter of the module and its
+mutated copy at a small size. Both copies bring their state out through
+probes, and the induction closes on the invariants below. ``make
+mutant-proofs`` runs every job, and ``make mutants`` runs them again for their
+rows.
 
 .. list-table:: Equivalence proofs (deliberate test bugs, never part of the product)
    :header-rows: 1
@@ -751,6 +909,25 @@ closes on the invariants below. ``make mutant-proofs`` runs both jobs, and
      - Every reset register is equal, and the holder of every reserved entry
        is equal.
      - 291 s
+   * - m103
+     - ``m103-sdn``
+     - ``NCORES`` 2, ``NDOMAINS`` 2, ``SET_W`` 2
+     - Every register of ``gcr_sdn`` and ``gcr_sdn_ops`` is equal where it is
+       used (a filter while its slot is busy, the generator's slot, domains
+       and lane fields while it is active, an order or probe queue entry while
+       it is queued). Every slot that the ops unit holds work for runs. A slot
+       waits for the generator exactly while it is the newest slot or queued
+       once in the order queue, each probe queue holds exactly the entries
+       from its head to its count, and no slot of core 0 is queued.
+     - 125 s
+   * - m113
+     - ``m113-sdn-ops``
+     - ``NCORES`` 2, ``NDOMAINS`` 2, ``SET_W`` 2
+     - Every register of ``gcr_sdn_ops`` is equal where it is used, as for
+       m103, and a bank's probe wait is equal while its probe queue holds an
+       entry. Each probe queue holds exactly the entries from its head to its
+       count.
+     - 68 s
 
 Release 1.1 widened the size code to three bits, so the free write port of the
 m27 miter could write a 4 KiB, 64 KiB or unused size code that no bank sends.
@@ -801,3 +978,23 @@ so it failed in its base case at step 1 on ``entry_pacc``, whatever the row.
 The job now compares them only for queued and walking entries, as it does the
 contexts, and proved m03 again in 136 s. ``make mutant-proofs`` proved both
 jobs after that change.
+
+The m103 job brings the registers of ``gcr_sdn_ops`` out through probes of
+that instance. Outputs of registers that are not reset are compared only where
+they are used: the broadcast filter and domains with their valid bits, the set
+and slots of a bank op while it is offered, a slot's filter while it runs, and
+the lane fields while the generator is active, which is whenever it can issue a
+probe. The lane fields must be compared there because the miter gives both
+copies one answer from the index lane. The job was written before the probe
+generator was retimed, and gained the newest slot's filter register with the
+retiming. With the search of the queued slots starting at slot 3 instead,
+which skips the first slot of core 1, the job failed in its base case at step 3
+on the slot states, the scan counts, the broadcast filter and the bank ops,
+because that slot is queued when cores 0 and 1 are taken in one cycle.
+
+The m113 job compares the ops unit alone, whose slot filters are inputs shared
+by both copies, so it needs none of the slot invariants of m103. Run on a copy
+whose row instead keeps a bank's probe wait up after the bank takes the probe,
+the job at its own depth was undecided, because its induction step failed and
+no probe can be queued and taken within four cycles of reset. Run to depth 10,
+it failed in its base case at step 6 on the probe wait of bank 1.
