@@ -113,8 +113,10 @@ minimum, default and mixed points and 37 at the maximum point.
 For release 1.4, the same run was started on a fresh clone of the last commit that
 changes a test, the RTL, a checker or the Makefile, on this machine while other work
 shared it. Its proofs (14 of 14 pass), its mutant run (95 rows, none left alive) and
-every test that had finished when this README was written passed, apart from the
-known `fence_r10_all_cores`; its full count, time and coverage are not given here,
+every test that had finished when this README was written (the minimum and default
+points and part of the maximum point) passed, apart from the known
+`fence_r10_all_cores` and `ct_spread_svinval` at the default point, and the Svinval
+figures of the results table are those of its default-point runs; its full count, time and coverage are not given here,
 because the run had not ended.
 
 | Target | What it does |
