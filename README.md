@@ -110,14 +110,14 @@ known (`fence_r10_all_cores` at the default point), 13 of 13 proofs, 81 mutant
 results and the coverage gate. The 430 are the model self-test, 20 unit testbench
 runs, the Spike cross-check (Sv57 included), and 124 top-level tests at each of the
 minimum, default and mixed points and 37 at the maximum point.
-For release 1.4, the same run was started on a fresh clone of the last commit that
-changes a test, the RTL, a checker or the Makefile, on this machine while other work
-shared it. Its proofs (14 of 14 pass), its mutant run (95 rows, none left alive) and
-every test that had finished when this README was written (the minimum and default
-points and part of the maximum point) passed, apart from the known
-`fence_r10_all_cores` and `ct_spread_svinval` at the default point, and the Svinval
-figures of the results table are those of its default-point runs; its full count, time and coverage are not given here,
-because the run had not ended.
+For release 1.4, `bash .ci/run` was run the same way on a fresh clone of the last
+commit that changes a test, the RTL, a checker or the Makefile (later commits change
+documents only), on this machine while other work shared it, and passed in 4,339 s:
+lint and the structural check at every point, 485 tests passed and 2 known
+(`fence_r10_all_cores` and `ct_spread_svinval` at the default point), 14 of 14 proofs,
+96 mutant results and the coverage gate. The 485 include 139 top-level tests at each of
+the minimum, default and mixed points and 48 at the maximum point, and the Svinval
+figures of the results table are those of its default-point runs.
 
 | Target | What it does |
 |---|---|
@@ -183,8 +183,8 @@ and `make mutants` report those tests as known rather than failed.
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min, default and mixed (194 paced walks at the default point) | `make test` (top/*/ct_spread_modes) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 94.1% lines (633 of 673), 97.7% branches (682 of 698), over 125 runs, no exclusions, in the release 1.3 run; not yet measured on release 1.4 | `make coverage` |
-| Test-plan cover points hit | every one | 208 of 208 in the release 1.3 run (release 1.4 adds cover points of the fence operations and slots, not yet measured), including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 94.1% lines (635 of 675), 97.7% branches (694 of 710), over 140 runs, no exclusions, in the release 1.4 fresh-clone run | `make coverage` |
+| Test-plan cover points hit | every one | 217 of 217 in the release 1.4 fresh-clone run (the fence operations, both slots busy, an ORDER and a FENCE waiting on an INVAL, the alternation taken and an inherited A/D write wait among them), including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
 | Proofs (SymbiYosys): `sdn` fence ports with two slots per core, done order of FENCE, INVAL and ORDER, each FENCE and INVAL broadcast once in acceptance order and a slot freed per complete INVAL (k-induction), `sdn_bound` FENCE done within its bound (bounded, depth 27), `sdn_batch` an ORDER behind two INVALs done within its bound (bounded, depth 30), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 14 of 14 pass in the release 1.4 fresh-clone run, `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 95 rows (96 results with the check of the waiver count), 16 of them new in release 1.4 and drawn from its changed lines or written by hand for the done order, the alternation and the A/D write wait: 90 killed by their tests, m03, m27, m103 and m113 proved equivalent, and m41 waived, in the release 1.4 fresh-clone run | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass on the netlist of the final release 1.4 RTL | `make gate` (run by `make pnr`) |
