@@ -17,9 +17,11 @@ module gcr_l2bank #(
     input  wire [`GCR_L2REQ_W-1:0] s_req,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // walk result entering s1
+    // walk result entering s1, and a walk result for this bank waiting at the fill
+    // arbiter, granted or not
     output wire                     fill_ready,
     input  wire                     fill_valid,
+    input  wire                     fill_wait,
     input  wire [`GCR_MENTRY_W-1:0] fill_entry,
     input  wire [  `GCR_XRES_W-1:0] fill_xres,
     input  wire                     fill_detach,
@@ -278,9 +280,11 @@ module gcr_l2bank #(
 
   // Scans that fences keep joining can hold S1 for good, so a lookup or fill that has
   // waited behind ops for two passes asks for the fence ports to be closed until it issues.
+  // A waiting fill is counted from the arbiter's request, since the arbiter grants no fill
+  // to a bank whose S1 an op holds.
   localparam STARVE_W = SET_W + 2;
   reg [STARVE_W-1:0] starve_count_reg;
-  wire starve_wait = (s_req_valid || fill_valid) && (mop_valid || lookup_block) &&
+  wire starve_wait = (s_req_valid || fill_wait) && (mop_valid || lookup_block) &&
       !lookup_issue && !fill_issue;
 
   always @(posedge clk) begin

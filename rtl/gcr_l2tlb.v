@@ -84,6 +84,7 @@ module gcr_l2tlb #(
   wire [BANKS-1:0] fill_ready;
   wire [NWALKERS*BANKS-1:0] wres_bank_hot;
   wire [NWALKERS-1:0] fill_req;
+  reg  [BANKS-1:0] fill_wait;
   wire [NWALKERS*MENTRY_W-1:0] wres_entry;
   wire [NWALKERS*XRES_W-1:0] wres_xres;
   wire [NWALKERS-1:0] wres_detach;
@@ -120,6 +121,16 @@ module gcr_l2tlb #(
       fill_mask_reg <= {NWALKERS{1'b1}};
     end else if (|fill_grant) begin
       fill_mask_reg <= fill_above;
+    end
+  end
+
+  // walk results waiting for each bank, granted or not, for the banks' starvation counts
+  integer fw;
+
+  always @* begin
+    fill_wait = {BANKS{1'b0}};
+    for (fw = 0; fw < NWALKERS; fw = fw + 1) begin
+      fill_wait = fill_wait | ({BANKS{s_wres_valid[fw]}} & wres_bank_hot[fw*BANKS+:BANKS]);
     end
   end
 
@@ -204,6 +215,7 @@ module gcr_l2tlb #(
           .s_req             (s_req[b*REQ_W+:REQ_W]),
           .fill_ready        (fill_ready[b]),
           .fill_valid        (fill_valid[b]),
+          .fill_wait         (fill_wait[b]),
           .fill_entry        (fill_entry),
           .fill_xres         (fill_xres),
           .fill_detach       (fill_detach),
