@@ -79,6 +79,7 @@ module tb_l2tlb #(
   logic [BANKS*SET_W-1:0] mop_set;
   logic [BANKS*NSLOTS-1:0] mop_slots;
   logic [BANKS*NSLOTS-1:0] mop_busy;
+  logic [BANKS-1:0] mop_starve;
   logic [NSLOTS*F_W-1:0] fence_filters;
   logic [NSLOTS-1:0] fence_active;
   logic lookup_block;
@@ -126,6 +127,7 @@ module tb_l2tlb #(
       .mop_set           (mop_set),
       .mop_slots         (mop_slots),
       .mop_busy          (mop_busy),
+      .mop_starve        (mop_starve),
       .fence_filters     (fence_filters),
       .fence_active      (fence_active),
       .lookup_block      (lookup_block),
@@ -1638,6 +1640,92 @@ module tb_l2tlb #(
     end
   endfunction
 
+  // lookup-starvation hold
+  //
+  // A cycle counts when a lookup at the bank input or a walk result for the bank waits while
+  // a probe or scan read is offered or lookups are held for probes, and nothing enters s1.
+  // The hold is expected from 2S counted cycles in a row up to and including the entry.
+  localparam int STARVE_CYCLES = 2 * SETS;
+  int sv_run[BANKS];
+  int sv_first[BANKS];
+  bit sv_open[BANKS];
+  bit sv_prev[BANKS];
+  // last rise with the first counted cycle of its run, last fall, last entry and its walker
+  // (-1 for a lookup), and the last cycle in which an op was offered or lookups were held
+  int sv_rise[BANKS];
+  int sv_rise_first[BANKS];
+  int sv_fall[BANKS];
+  int sv_enter[BANKS];
+  int sv_enter_walker[BANKS];
+  int sv_offer_last[BANKS];
+  int n_starve_hold, n_starve_open;
+
+  function automatic void starve_clear(input int b);
+    sv_rise[b] = -1;
+    sv_rise_first[b] = -1;
+    sv_fall[b] = -1;
+    sv_enter[b] = -1;
+    sv_enter_walker[b] = -1;
+  endfunction
+
+  function automatic void starve_step();
+    for (int b = 0; b < BANKS; b++) begin
+      bit waits, enters, offered, counted, want;
+      int walker;
+      if (rst) begin
+        sv_run[b]  = 0;
+        sv_open[b] = 1'b0;
+        sv_prev[b] = 1'b0;
+      end else begin
+        waits  = s_req_valid[b];
+        enters = s_req_valid[b] && s_req_ready[b];
+        walker = -1;
+        for (int w = 0; w < NWALKERS; w++) begin
+          logic [WRES_W-1:0] r;
+          r = s_wres[w*WRES_W+:WRES_W];
+          if (s_wres_valid[w] && int'(r[`GCR_WRES_BANK]) == b) begin
+            waits = 1'b1;
+            if (s_wres_ready[w]) begin
+              enters = 1'b1;
+              walker = w;
+            end
+          end
+        end
+        offered = mop_valid[b] || lookup_block;
+        counted = waits && offered && !enters;
+        want = sv_run[b] >= STARVE_CYCLES;
+        if (!sv_open[b] && mop_starve[b] !== want)
+          fail($sformatf("bank %0d starvation hold %0b after %0d counted cycles, expected %0b", b,
+                         mop_starve[b], sv_run[b], want));
+        if (mop_starve[b] && !sv_prev[b]) begin
+          n_starve_hold++;
+          sv_rise[b] = cyc;
+          sv_rise_first[b] = sv_first[b];
+        end
+        if (!mop_starve[b] && sv_prev[b]) sv_fall[b] = cyc;
+        sv_prev[b] = mop_starve[b];
+        if (enters) begin
+          sv_enter[b] = cyc;
+          sv_enter_walker[b] = walker;
+          sv_open[b] = 1'b0;
+        end
+        if (offered) sv_offer_last[b] = cyc;
+        if (counted) begin
+          if (sv_run[b] == 0) sv_first[b] = cyc;
+          sv_run[b]++;
+        end else begin
+          // The rule clears the count here but ends the hold only at the entry, so a bank
+          // whose hold is cut short without one is left unchecked until its next entry.
+          if (want && !enters) begin
+            sv_open[b] = 1'b1;
+            n_starve_open++;
+          end
+          sv_run[b] = 0;
+        end
+      end
+    end
+  endfunction
+
   // stimulus
 
   // fence side: slot filters, and one maintenance op per bank held until taken
@@ -1653,6 +1741,9 @@ module tb_l2tlb #(
   int fence_pct = 0;
   int mop_pct = 0;
   int block_pct = 0;
+  // banks given a new scan read in every cycle, so that their op inputs never drop
+  bit stream_on[BANKS];
+  logic [NSLOTS-1:0] stream_slots;
 
   function automatic logic [F_W-1:0] make_filter(input int ftype, input ctx_t c, input bit av,
                                                  input bit asv, input bit vmv, input bit donly);
@@ -1743,6 +1834,11 @@ module tb_l2tlb #(
     flush_fence = bc_filter;
     bc_valid = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
+      if (stream_on[b] && !mp_valid[b]) begin
+        mp_valid[b] = 1'b1;
+        mp_set[b] = (mp_set[b] + 1) % SETS;
+        mp_slots[b] = stream_slots;
+      end
       mop_valid[b] = mp_valid[b] && !rst;
       mop_set[b*SET_W+:SET_W] = SET_W'(mp_set[b]);
       mop_slots[b*NSLOTS+:NSLOTS] = mp_slots[b];
@@ -1884,6 +1980,7 @@ module tb_l2tlb #(
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
+    starve_step();
     if (rst) begin
       model_reset();
       tb_epoch = 0;
@@ -3395,6 +3492,144 @@ module tb_l2tlb #(
     flush_domain(16'd1 << d);
   endtask
 
+  // lookup-starvation hold
+
+  task automatic wait_rise(input int b);
+    int start;
+    start = cyc;
+    while (sv_rise[b] < 0 && cyc - start < STARVE_CYCLES + 40) step(1);
+  endtask
+
+  task automatic wait_enter(input int b);
+    int start;
+    start = cyc;
+    while (sv_enter[b] < 0 && cyc - start < 40) step(1);
+    step(3);
+  endtask
+
+  // The hold rises 2S cycles after the wait began, which is the first counted cycle, and
+  // falls in the cycle after the entry, which comes in the first cycle with no op offered
+  // and no lookups held, since the output queue has room.
+  function automatic void expect_hold(input int b, input int since, input string what);
+    if (sv_rise[b] < 0) begin
+      fail($sformatf("%s: bank %0d hold never rose, wait from cycle %0d", what, b, since));
+      return;
+    end
+    if (sv_rise_first[b] != since || sv_rise[b] != since + STARVE_CYCLES)
+      fail($sformatf("%s: bank %0d hold rose in cycle %0d, first counted cycle %0d, expected %0d and %0d",
+                     what, b, sv_rise[b], sv_rise_first[b], since + STARVE_CYCLES, since));
+    if (sv_enter[b] < 0 || sv_enter[b] != sv_offer_last[b] + 1)
+      fail($sformatf("%s: bank %0d entered s1 in cycle %0d, last op offered in cycle %0d", what, b,
+                     sv_enter[b], sv_offer_last[b]));
+    if (sv_fall[b] != sv_enter[b] + 1)
+      fail($sformatf("%s: bank %0d hold fell in cycle %0d, entry in cycle %0d", what, b,
+                     sv_fall[b], sv_enter[b]));
+    $display("  %s: bank %0d waited from cycle %0d, hold from %0d to %0d, entry in %0d%s", what, b,
+             sv_rise_first[b], sv_rise[b], sv_fall[b] - 1, sv_enter[b],
+             sv_enter_walker[b] >= 0 ? $sformatf(" from walker %0d", sv_enter_walker[b]) : "");
+  endfunction
+
+  task automatic phase_starve();
+    ctx_t c;
+    int b, other, k, n, since;
+    bit seen[NWALKERS];
+    $display("[%0d] lookup-starvation hold behind an unbroken op stream", cyc);
+    b = 2 % BANKS;
+    other = (b + 1) % BANKS;
+
+    // the ops scan for a domain that none of the pages below is in, so they clear nothing
+    c = make_ctx(page_at(b, 0, KIND_S, 0, dm(1), 1300), KIND_S, 1, 0, dm(1), 1'b0);
+    k = start_fence(make_filter(0, c, 1'b0, 1'b0, 1'b0, 1'b1), 1000000, 1'b0);
+    stream_slots = NSLOTS'(1) << k;
+
+    // one held walk on every walker, each result released alone into the stream
+    n = NWALKERS < MISS_ENTRIES ? NWALKERS : MISS_ENTRIES;
+    hold_walks = 1'b1;
+    for (int i = 0; i < n; i++)
+      send(i, make_ctx(page_at(b, 4 + i, KIND_S, 0, dm(0), 1310 + i), KIND_S, 1, 0, dm(0), 1'b0),
+           1'b0, 1'b0);
+    step(40);
+    for (int w = 0; w < NWALKERS; w++) seen[w] = 1'b0;
+    for (int i = 0; i < n; i++) begin
+      starve_clear(b);
+      stream_on[b] = 1'b1;
+      step(8);
+      since = cyc;
+      if (!release_walk(b)) begin
+        fail("no held walk of the bank to release");
+        break;
+      end
+      wait_rise(b);
+      step(20);
+      stream_on[b] = 1'b0;
+      wait_enter(b);
+      expect_hold(b, since, "walk result");
+      if (sv_enter_walker[b] >= 0) seen[sv_enter_walker[b]] = 1'b1;
+    end
+    hold_walks = 1'b0;
+    for (int w = 0; w < n; w++) if (!seen[w]) fail($sformatf("walker %0d result never waited", w));
+    drain("walk results behind ops");
+
+    // a lookup at the bank input
+    starve_clear(b);
+    stream_on[b] = 1'b1;
+    step(8);
+    since = cyc;
+    send(0, make_ctx(page_at(b, 30, KIND_S, 0, dm(0), 1330), KIND_S, 1, 0, dm(0), 1'b0), 1'b0,
+         1'b0);
+    wait_rise(b);
+    step(20);
+    stream_on[b] = 1'b0;
+    wait_enter(b);
+    expect_hold(b, since, "lookup");
+    if (sv_enter_walker[b] != -1) fail("lookup case: a walk result entered instead");
+    wait_source(0, 500);
+    drain("lookup behind ops");
+
+    // a lookup held while probes are still to be placed, with no op offered
+    starve_clear(b);
+    lookup_block = 1'b1;
+    step(8);
+    since = cyc;
+    send(0, make_ctx(page_at(b, 31, KIND_S, 0, dm(0), 1331), KIND_S, 1, 0, dm(0), 1'b0), 1'b0,
+         1'b0);
+    wait_rise(b);
+    step(20);
+    lookup_block = 1'b0;
+    wait_enter(b);
+    expect_hold(b, since, "lookup behind the probe hold");
+    wait_source(0, 500);
+    drain("lookup behind the probe hold");
+
+    // A walk result for another bank, which has ops of its own, raises that bank's hold and
+    // not the hold of the bank beside it.
+    hold_walks = 1'b1;
+    send(0, make_ctx(page_at(other, 9, KIND_S, 0, dm(0), 1341), KIND_S, 1, 0, dm(0), 1'b0), 1'b0,
+         1'b0);
+    step(30);
+    starve_clear(b);
+    starve_clear(other);
+    stream_on[b] = 1'b1;
+    stream_on[other] = 1'b1;
+    step(8);
+    since = cyc;
+    if (!release_walk(other)) fail("no held walk of the other bank to release");
+    wait_rise(other);
+    step(20);
+    stream_on[b] = 1'b0;
+    stream_on[other] = 1'b0;
+    wait_enter(other);
+    expect_hold(other, since, "walk result for its own bank");
+    if (sv_rise[b] >= 0)
+      fail($sformatf("walk result for bank %0d raised the hold of bank %0d in cycle %0d", other, b,
+                     sv_rise[b]));
+    hold_walks = 1'b0;
+    wait_source(0, 500);
+    drain("walk result for another bank");
+    tb_active[k] = 1'b0;
+    step(2);
+  endtask
+
   // random phases
 
   task automatic random_phase(input string name, input int cycles, input int page_count,
@@ -3578,7 +3813,13 @@ module tb_l2tlb #(
       tb_filter[k] = '0;
       tb_active[k] = 1'b0;
     end
-    for (int b = 0; b < BANKS; b++) mp_valid[b] = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      mp_valid[b] = 1'b0;
+      mp_set[b] = 0;
+      stream_on[b] = 1'b0;
+      sv_offer_last[b] = -1;
+      starve_clear(b);
+    end
     $display(
         "l2tlb bench: NCORES %0d L2_ENTRIES %0d L2_WAYS %0d NWALKERS %0d NDOMAINS %0d SP_ENTRIES %0d seed %0d",
         NCORES, L2_ENTRIES, L2_WAYS, NWALKERS, NDOMAINS, SP_ENTRIES, seed);
@@ -3603,6 +3844,7 @@ module tb_l2tlb #(
     phase_in_place();
     phase_sp_newest();
     phase_detach();
+    phase_starve();
 
     // masks: disjoint, overlapping and zero, with few sets so that fills evict
     mix_domains.delete();
@@ -3693,6 +3935,8 @@ module tb_l2tlb #(
     $display("reservations %0d taken by their holders %0d, made on an entry left free %0d", n_resv,
              n_resv_taken, n_spare);
     $display("reservations given in the cycle of the holder's own retry %0d", n_resv_retried);
+    $display("lookup-starvation holds %0d, counts cleared without an entry while held %0d",
+             n_starve_hold, n_starve_open);
     $display(
         "maintenance ops %0d clearing %0d ways, one-cycle clears %0d, superpage clears %0d, fills fenced %0d, set hits lost in s3 %0d, superpage writes killed %0d",
         n_mop, n_mop_clear, n_fence_clear, n_sp_fence_clear, n_fill_fenced, n_hit_lost, n_sp_killed);
