@@ -304,6 +304,37 @@ left out (lines 84 to 261 and 405 to 408 after the retiming)::
      --group gcr_sdn_ops.v --changed-since 709b4d2 \
      --skip gcr_sdn_ops.v:84-261 --skip gcr_sdn_ops.v:405-408
 
+The bank's lookup-starvation count was later changed to count a walk result
+that waits at the fill arbiter, granted or not, in place of the granted fill.
+The change adds a wait flag per bank to ``gcr_l2tlb`` and changes the count
+condition of ``gcr_l2bank``. Its draw, with the seed ``goldcrest-18``, takes
+the lines of those two files added or changed since 59af942, the commit before
+the change. Four of them take a fault, all control: the count condition, and
+the clear, loop and term of the flag (m114 to m117). The flag's connection to
+each bank takes none. The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-18 --count 4 --control 4 \
+     --group gcr_l2bank.v,gcr_l2tlb.v --changed-since 59af942
+
+No drawn row puts back the fault that the change removed, or leaves one walker
+out of the flag, so two rows were written by hand for them.
+
+.. list-table:: Rows written by hand for the starvation count (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Operator
+     - Fault
+   * - m118
+     - ``by_hand``
+     - The bank counts the fill that the arbiter grants in place of the
+       waiting one, as before the change, so a fill kept out by ops is never
+       counted.
+   * - m119
+     - ``off_by_one``
+     - The flag's loop starts at walker 1, so a result of walker 0 is never
+       counted.
+
 .. list-table:: Operators
    :header-rows: 1
 
@@ -808,7 +839,7 @@ on the retimed RTL. Every unit testbench passed on the unchanged copy. Of its
 95 rows, 90 were killed, each on seed 1, m03, m27 and m103 were proved again,
 m41 stayed waived, and m35 no longer found its line. m113, drawn in m35's
 place, survived the shootdown testbench on both seeds, and was proved
-equivalent by its own job. The table now holds 95 rows: 90 killed, four proved
+equivalent by its own job. The table then held 95 rows: 90 killed, four proved
 equivalent (m03, m27, m103 and m113) and one waived (m41), so one of the two
 waivers is in use.
 
@@ -876,6 +907,49 @@ waivers is in use.
      - Not caught, because no probe is queued in the cycle after reset, the
        only cycle that sees the reset value. Proved equivalent by the proof
        job ``m113-sdn-ops``.
+
+The rows of the starvation count (m114 to m119) were committed before any of
+them was run, and were then run alone with ``run.py`` and the unit seeds 1 and
+2. The L2 testbench passed on the unchanged copy, and all six rows were
+killed, each on seed 1, by the testbench's model of the lookup-starvation
+hold. The model applies the rule of the interface specification (Latency and
+progress) to the bank's ports and is checked in every cycle of the run. A
+directed phase keeps an unbroken stream of scan reads at one bank while the
+result of each walker in turn, then a lookup, waits behind it. The phase
+moves the random stimulus of the phases after it, so every row of the L2
+testbench was then run again on the same seeds. Of its 20 rows, 19 were
+killed, each on seed 1, and m03 was proved again. The rows of the other units
+were not run again, because their testbenches did not change. The table now
+holds 101 rows: 96 killed, four proved equivalent (m03, m27, m103 and m113)
+and one waived (m41), so one of the two waivers is in use.
+
+.. list-table:: Rows of the starvation count (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m114
+     - The count leaves out offered ops and counts only while lookups are
+       held for probes.
+     - The hold model: the hold does not rise behind the op stream.
+   * - m115
+     - The wait flag is set for every bank in every cycle.
+     - The hold model: the hold rises 2S cycles after the op stream starts,
+       before the walk result waits.
+   * - m116
+     - The flag's loop compares the wrong way round and never runs, so no
+       walk result is counted.
+     - The hold model: the hold does not rise behind the op stream.
+   * - m117
+     - The flag's terms are joined by AND, so it is never set.
+     - The hold model: the hold does not rise behind the op stream.
+   * - m118
+     - Written by hand, see above.
+     - The hold model: the hold does not rise behind the op stream.
+   * - m119
+     - Written by hand, see above.
+     - The hold model, on the result of walker 0.
 
 Equivalence proofs
 ------------------
