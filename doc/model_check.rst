@@ -274,9 +274,10 @@ Results
 ``make model`` runs every configuration below. A pass run must report no error
 and reach every cover. A counterexample run must stop with the error given in
 the Counterexamples section, which shows that the property it checks can fail.
-Every run must finish within five minutes on one thread. A model that takes
-longer is run with smaller constants, and What the models leave out states
-what the smaller run no longer checks.
+Every run must finish within five minutes on one thread, except
+fence_msg_both (section Split fences), which may take up to an hour on two.
+A model that takes longer is run with smaller constants, and What the models
+leave out states what the smaller run no longer checks.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -1117,7 +1118,7 @@ Counterexamples
        the INVAL survives the done
      - The done of a FENCE or ORDER waits for the earlier operations of its
        core
-     - cex_order_early
+     - cex_order_early, cex_order_both
    * - F2
      - Core 1 presents a FENCE. Core 0 presents an INVAL and then a FENCE,
        and with acceptance per slot both are accepted before the first is
@@ -1153,6 +1154,12 @@ Runs
      - 1,416,961
      - 134
      - pass
+   * - fence_msg_both
+     - both cores send FENCE, INVAL and ORDER, two slots per core, one page,
+       one walker, no operation of another context, no address operations
+     - 6,363,137
+     - 513
+     - pass
    * - ad_write_slots
      - two ports with two slots each, one of which sends INVAL and ORDER, one
        walker
@@ -1162,16 +1169,58 @@ Runs
 
 Each counterexample run stops with its error within two seconds.
 
-fence_msg_inval leaves out operations from both cores at once. With both
-cores sending FENCE, INVAL and ORDER, one page and one walker, the search had
-explored three million states after ten minutes on one thread with 850,000
-more queued, and it was stopped. Only cex_slot_accept has both cores send
-operations. The bound of at most ``NCORE`` operations waiting for their
-broadcast is therefore checked with one core sending in the pass run, and the
-release 1.3 runs check the walk attempt and discard bounds with both cores
-sending FENCE.
-In the message model the operations of different cores run one at a time
-(``SERIAL_CORES``), while those of one core overlap. The runs also leave out
-operations of another context and a second page beside the split fences, and
-ad_write_slots leaves out a second walker. The fill checks against the filters
-of the slots, and the alternation of probes and scan reads, are not modeled.
+fence_msg_both checks the split fences with both cores sending. In it the
+bound of at most ``NCORE`` operations waiting for their broadcast, the walk
+attempt bound and the discard bound hold with two slots on every core and
+both holds at 2. The run keeps every invariant, error check and cover and the
+liveness property, and two changes keep its search within the hour:
+
+* ``ADDR_FENCES`` is false, so every FENCE and INVAL is without address.
+  With one page an operation with an address invalidates the same L1, L2 and
+  walk-cache entries, marks and detaches the same MSHRs and walkers and
+  drains the same held responses as one without address, and of the PTE
+  copies it marks only those of the leaf. Every error that an address
+  operation can raise is therefore raised on the same trace by the operation
+  without address, so this changes the size of the search and not its
+  result.
+* The seen-state set is allocated at 512 MiB (``--set-capacity``), so that
+  it is not grown during the search.
+
+Run by ``dv/model/check.sh`` on two threads at a load of 5 to 20 on eight
+cores, it took 513 seconds, 239 of them for the search and the rest for the
+liveness proof. An earlier run of the same configuration took 680 seconds
+and used at most 0.6 GB. With address operations the search had explored 16.3
+million states after 20 minutes with 2.2 million more queued and 1.3 GB in
+use, and it was stopped. Three other reductions were measured and not kept,
+because each removed too little:
+
+.. list-table:: Reductions measured for fence_msg_both
+   :header-rows: 1
+
+   * - Reduction
+     - Effect
+   * - ``RESTART_HOLD`` and ``DISCARD_HOLD`` at 1, which shortens the
+       restart and discard counters by one value
+     - Queue 9 % shorter after seven million states, with address operations
+   * - The two slots of each core kept sorted. The slot scalarset only
+       permutes the slots of every core together
+     - Under 1 % fewer states seen after 450,000 states of a breadth-first
+       search were expanded, about 30 % more time per state
+   * - Exhaustive symmetry reduction in place of rumur's heuristic one
+     - Under 1 % fewer states seen in the same search, about 60 % more time
+       per state
+
+rumur has no hash compaction, so every state is stored whole (40 bytes) and
+no state is omitted. cex_order_both removes the earlier wait in the
+configuration of fence_msg_both and stops with the trace of F1 after 36,873
+states.
+
+The split-fence runs still leave out some cases. With both cores sending,
+there is one walker, so two walks of the page in flight beside the split
+fences are checked with one core sending only (fence_msg_inval). No
+split-fence run has a second page or operations of another context. In the
+message model the operations of different cores run one at a time
+(``SERIAL_CORES``), while those of one core overlap. ad_write_slots lets one
+port send INVAL and ORDER and has one walker. The fill checks against the
+filters of the slots, and the alternation of probes and scan reads, are not
+modeled.

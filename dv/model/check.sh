@@ -10,7 +10,8 @@ threads=${MODEL_THREADS:-2}
 cc=${CC:-cc}
 mkdir -p "$build"
 
-# run name, model, changed constants, and "pass" or the error the run must find
+# run name, model, changed constants, "pass" or the error the run must find,
+# and options of rumur for the run
 runs='
 fence_msg_b|fence_msg|NPAGE=1 SVINVAL=false NSLOT=1|pass
 fence_msg_a|fence_msg|FENCE_RULE=0 NPAGE=1 SVINVAL=false NSLOT=1|pass
@@ -55,6 +56,8 @@ cex_early_fill|fence_msg|NWALK=1 DETACH_WALKER=false SVINVAL=false NSLOT=1|fill 
 fence_msg_inval|fence_msg|NPAGE=1 FENCE_CORES=1 OTHER_CONTEXT=false|pass
 cex_order_early|fence_msg|NPAGE=1 FENCE_CORES=1 OTHER_CONTEXT=false EARLIER_WAIT=false|L2 entry read before the fence survives done
 cex_slot_accept|fence_msg|NPAGE=1 NWALK=1 ONE_QUEUED=false|at most NCORE operations wait for their broadcast
+fence_msg_both|fence_msg|NPAGE=1 NWALK=1 OTHER_CONTEXT=false ADDR_FENCES=false|pass|--set-capacity 536870912
+cex_order_both|fence_msg|NPAGE=1 NWALK=1 OTHER_CONTEXT=false ADDR_FENCES=false EARLIER_WAIT=false|L2 entry read before the fence survives done
 ad_write_slots|ad_write|NWALK=1 INVAL_PORTS=1|pass
 cex_ad_slot_wait|ad_write|NWALK=1 INVAL_PORTS=1 WRITE_WAIT_ALL=false|A/D write of a marked walk lands after done
 '
@@ -65,7 +68,7 @@ done
 
 rm -f "$build/failed"
 printf '%-20s %-8s %12s %8s  %s\n' run result states seconds detail
-while IFS='|' read -r name model changes expect; do
+while IFS='|' read -r name model changes expect options; do
   [ -n "$name" ] || continue
   [ "$only" = "  " ] || case "$only" in *" $name "*) ;; *) continue ;; esac
 
@@ -90,7 +93,7 @@ while IFS='|' read -r name model changes expect; do
   run_threads=$threads
   [ "$expect" = pass ] || run_threads=1
 
-  if ! rumur --quiet --threads "$run_threads" --deadlock-detection stuck \
+  if ! rumur --quiet --threads "$run_threads" --deadlock-detection stuck $options \
       --output "$build/$name.c" "$build/$name.m" < /dev/null \
     || ! $cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
     echo "$name: build failed"

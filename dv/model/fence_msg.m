@@ -10,6 +10,9 @@ const
   FENCE_CORES : NCORE;
   -- operations of another context, which match no entry and no walker
   OTHER_CONTEXT : true;
+  -- operations with an address. with one page such an operation acts as one
+  -- without address and marks fewer copies, so leaving it out loses no error
+  ADDR_FENCES : true;
   -- operations of different cores run one at a time; a core's own overlap
   SERIAL_CORES : true;
   -- marks are set at acceptance, as the property is stated, or at the broadcast,
@@ -929,6 +932,7 @@ ruleset c : core_t; o : op_t; k : fence_kind_t; p : page_t do
   rule "fence request"
     port[c] = P_IDLE & free_slot(c)
     & (SVINVAL | o = O_FENCE) & (o != O_ORDER | k = F_WIDE) & (OTHER_CONTEXT | k != F_OTHER)
+    & (ADDR_FENCES | k != F_ADDR)
     & (FENCE_CORES = NCORE | isundefined(fence_core) | fence_core = c)
   ==>
   begin
