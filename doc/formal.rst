@@ -172,7 +172,7 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - pass
    * - A FENCE's ``done`` follows its acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
-     - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; address, ASID and VMID tied to zero, no A/D write out, no progress hold, the other inputs free
+     - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; address, ASID and VMID tied to zero, no A/D write out, no progress hold, one core (chosen freely) sending only batches of two INVALs and an ORDER, the other inputs free
      - bounded, depth 27 (abc bmc3)
      - 410
      - pass
@@ -181,6 +181,18 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - as ``sdn_bound``
      - bounded, depth 30 (abc bmc3)
      - 420
+     - pass
+   * - A FENCE's ``done`` follows its acceptance within ``4 * NCORES * NDOMAINS + NCORES + 5`` cycles (23 here) in every reachable state, while every bank takes each op when offered and no L1 holds a response
+     - ``sdn_deadline``
+     - as ``sdn_bound``, with both cores free
+     - k-induction, depth 2 (smtbmc), with helper invariants
+     - 55
+     - pass
+   * - The batch of ``sdn_batch`` sees the ORDER's ``done`` within ``4 * NCORES * NDOMAINS + 2 * NCORES + 6`` cycles of the first INVAL's acceptance (26 here) in every reachable state, under the same conditions
+     - ``sdn_deadline_batch``
+     - as ``sdn_batch``
+     - k-induction, depth 2 (smtbmc), with helper invariants
+     - 55
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page and whole context: kind, ASID, VMID, domain, G-stage MXR, both modes and both root PPNs) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
@@ -275,25 +287,59 @@ ORDER that is broadcast, a broadcast that is repeated, and operations of one
 cycle broadcast in the wrong order.
 
 The shootdown times are from runs on the release 1.4 RTL, two jobs at a time.
-The completion bounds are bounded proofs on a wrapper that ties the address,
-ASID, VMID, holds, drain and A/D write wait to constants and answers every
-bank op at once. Depth 27 covers every FENCE accepted in the first five cycles
-after reset, and depth 30 every batch whose first INVAL is accepted in the
-first three, with both cores sending operations of every type and code, every
-key set and lane result and domain flushes, but not an operation that meets
-state built up over a longer run. A batch needs its own job, because the
-solver slows sharply a few steps past either bound. One more step of either
-job took more than ten minutes, and an induction of the FENCE bound with
-``abc pdr`` did not close within fifteen minutes. The FENCE bound is the one
-of release 1.3, which counts one fence per core, and it still holds in that
-window, in which every core can fill both of its slots. The same jobs with
-either bound lowered to 8 cycles fail at step 11, so the assertions are
-reached. The fill path and the return path can hold a bank's ops and the
-drain, so the bounds hold only under the conditions stated, and the concurrent
-form in the shootdown checker bounds the completion of every slot, by
-``2 * SLOTS * NDOMAINS + 2 * sets per bank + 8`` cycles from acceptance, only
-while no op waited at a bank, the drain stayed low and no marked walk had a
-write out.
+The completion bounds of ``sdn_bound`` and ``sdn_batch`` are bounded proofs on
+a wrapper that ties the address, ASID, VMID, holds, drain and A/D write wait to
+constants and answers every bank op at once. Depth 27 covers every FENCE
+accepted in the first five cycles after reset, and depth 30 every batch whose
+first INVAL is accepted in the first three, with one core sending batches and
+the other operations of every type and code, every key set and lane result and
+domain flushes, but not an operation that meets state built up over a longer
+run. A batch needs its own job, because the solver slows sharply a few steps
+past either bound. One more step of either job took more than ten minutes, and
+an induction of the FENCE bound with ``abc pdr`` did not close within fifteen
+minutes. The FENCE bound is the one of release 1.3, which counts one fence per
+core, and it still holds in that window, in which every core can fill both of
+its slots. The same jobs with either bound lowered to 8 cycles fail at step 11,
+so the assertions are reached. The fill path and the return path can hold a
+bank's ops and the drain, so the bounds hold only under the conditions stated,
+and the concurrent form in the shootdown checker bounds the completion of every
+slot, by ``2 * SLOTS * NDOMAINS + 2 * sets per bank + 8`` cycles from
+acceptance, only while no op waited at a bank, the drain stayed low and no
+marked walk had a write out.
+
+The ``sdn_deadline`` job removes the window for a FENCE bound that counts both
+slots of every core. It runs on the same wrapper and sizes, with both cores
+free. Each slot counts the cycles since its broadcast, and each piece of its
+remaining work carries a deadline that falls by at least one every cycle: its
+place in the probe generation order behind the last probe of the busiest bank,
+a staged probe, a place in a bank's probe queue, its scan reads left and its op
+in S2. A bank takes probes and scan reads in turn, so a queued probe is charged
+two cycles for each probe ahead of it. Two cycles for every probe of every
+slot, three to stage the last probe and pop it at an empty bank and one to
+complete give a slot 20 cycles from its broadcast, and a scan pass needs 9. The
+FENCE adds one cycle behind the other core's operation of its cycle, the cycle
+of its broadcast and one to show ``done``. Helper invariants tie the
+generator's order queue, pending slots and domain counts, the bank queues and
+the scan counts to the slot states, and limit the probes of a slot to the
+domains that its filter allows. Each is proved with the rest. With the FENCE
+bound lowered by one cycle the induction fails.
+
+The ``sdn_deadline_batch`` job proves the batch on the same deadlines. The
+second INVAL waits at most ``NCORES + 1`` cycles for the port, because the
+other core's operation of the first INVAL's cycle and a domain flush go out
+first, and is then bound like a FENCE. The ORDER is taken at most two cycles
+after a slot of its core frees, and its ``done`` follows when both INVALs are
+complete.
+
+The 20-cycle and 25-cycle bounds of ``sdn_bound`` and ``sdn_batch`` are not
+shown in this way. With the slot deadline lowered to 17 cycles the induction
+fails at depth 8 on a state in which all four slots hold probe slots broadcast
+in consecutive cycles whose probes are not yet issued. At 19 cycles, which a
+25-cycle batch would need, it fails at depth 2 on a state in which three probe
+slots wait for generation when a fourth is broadcast. The deadlines then
+charge two cycles per probe, although no scan can slow those probes while
+every slot holds one, so the two tighter bounds are still checked only within
+the windows of their bounded jobs.
 
 The completion bounds hold only while no A/D write is out, because an
 operation's completion also waits for the B response of every write that a

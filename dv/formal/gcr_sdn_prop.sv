@@ -1,7 +1,8 @@
 `include "gcr_defs.vh"
 
 // Without GCR_SDN_BOUND the port rules are checked against a slot model kept here. With it,
-// only the completion bounds are checked, on the steady traffic of gcr_fv_sdn_bound.
+// only the completion bounds are checked, on the steady traffic of gcr_fv_sdn_bound, and
+// GCR_SDN_DEADLINE adds the deadlines that make the FENCE bound inductive.
 module gcr_sdn_prop #(
     parameter int NCORES = 2,
     parameter int NDOMAINS = 2,
@@ -35,6 +36,34 @@ module gcr_sdn_prop #(
     input logic dq_valid_reg,
     input logic [NCORES*`GCR_FENCE_SLOTS-1:0] slot_busy,
     input logic [NCORES*`GCR_FENCE_SLOTS-1:0] complete
+`ifdef GCR_SDN_DEADLINE
+    ,
+    // broadcast choice and the ops unit's registers, for the deadline proof
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] pick,
+    input logic [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] s2_slots,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] gen_pending,
+    input logic gen_active,
+    input logic [$clog2(NCORES*`GCR_FENCE_SLOTS)-1:0] gen_slot,
+    input logic [NDOMAINS-1:0] gen_left,
+    input logic [`GCR_DOM_W-1:0] gen_domain,
+    input logic stage_valid,
+    input logic [`GCR_BANK_W-1:0] stage_bank,
+    input logic [$clog2(NCORES*`GCR_FENCE_SLOTS)-1:0] stage_slot,
+    input logic new_valid,
+    input logic [$clog2(NCORES*`GCR_FENCE_SLOTS)-1:0] new_slot,
+    input logic [`GCR_FENCE_W-1:0] new_filter,
+    input logic [NCORES*`GCR_FENCE_SLOTS*$clog2(NCORES*`GCR_FENCE_SLOTS)-1:0] order_slots,
+    input logic [$clog2(NCORES*`GCR_FENCE_SLOTS):0] order_head,
+    input logic [$clog2(NCORES*`GCR_FENCE_SLOTS):0] order_tail,
+    input logic [NCORES*`GCR_FENCE_SLOTS*`GCR_NBANKS*(SET_W+1)-1:0] left,
+    input logic [`GCR_NBANKS*4-1:0] bank_valid,
+    input logic [`GCR_NBANKS*4*$clog2(NCORES*`GCR_FENCE_SLOTS)-1:0] bank_slots,
+    input logic [`GCR_NBANKS*2-1:0] bank_head,
+    input logic [`GCR_NBANKS*2-1:0] bank_tail,
+    input logic [`GCR_NBANKS*3-1:0] bank_count,
+    input logic [`GCR_NBANKS-1:0] bank_turn,
+    input logic [`GCR_NBANKS-1:0] bank_waits
+`endif
 );
 
   localparam int FENCE_W = `GCR_FENCE_W;
@@ -48,6 +77,20 @@ module gcr_sdn_prop #(
 
   // every probe of every core's fence placed twice over, a scan pass and the pipeline
   localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
+
+  // Two slots per core: a slot completes within SLOT_BOUND cycles of its broadcast, given two
+  // cycles for every probe of every slot (a bank takes probes and scan reads in turn), three
+  // to stage the last probe and pop it at an empty bank and one to complete, or two cycles
+  // for every read of its scan pass and one to complete. A FENCE adds NCORES - 1 cycles
+  // behind the broadcasts of its cycle, the cycle of its own and one to show done.
+  localparam int PROBE_BOUND = 2 * SLOTS * NDOMAINS + 4;
+  localparam int SCAN_BOUND = 2 * (1 << SET_W) + 1;
+  localparam int SLOT_BOUND = PROBE_BOUND > SCAN_BOUND ? PROBE_BOUND : SCAN_BOUND;
+  localparam int FENCE_BOUND = SLOT_BOUND + NCORES + 1;
+
+  // batch with two slots per core: the second INVAL waits NCORES + 1 cycles for the port
+  // and is then bound like a FENCE, and the ORDER is taken within two cycles of a slot freeing
+  localparam int BATCH_DEADLINE_BOUND = FENCE_BOUND + NCORES + 1;
 
   // Batch: the second INVAL is taken within NCORES + 1 cycles of the first (the other
   // acceptances of that cycle and a domain flush go out first) and completes within a
@@ -383,6 +426,13 @@ module gcr_sdn_prop #(
     end
   end
 
+  // the FENCE deadline proof leaves both cores free
+`ifdef GCR_SDN_DEADLINE
+`ifndef GCR_SDN_BATCH
+`define GCR_SDN_FREE_CORES
+`endif
+`endif
+`ifndef GCR_SDN_FREE_CORES
   always_comb begin
     if (!rst) begin
       case (batch_step_reg)
@@ -393,6 +443,7 @@ module gcr_sdn_prop #(
       endcase
     end
   end
+`endif
 
   // cycles from the first INVAL's acceptance to the ORDER's done
   always_ff @(posedge clk) begin
@@ -440,7 +491,15 @@ module gcr_sdn_prop #(
   always_ff @(posedge clk) begin
     if (!rst) begin
 `ifdef GCR_SDN_BATCH
+`ifdef GCR_SDN_DEADLINE
+      if (order_open_reg) assert (batch_age_reg < AGE_W'(BATCH_DEADLINE_BOUND));
+`else
       if (order_open_reg) assert (batch_age_reg < AGE_W'(BATCH_BOUND));
+`endif
+`elsif GCR_SDN_DEADLINE
+      for (int c = 0; c < NCORES; c++) begin
+        if (fence_open_reg[c]) assert (fence_age_reg[c*AGE_W+:AGE_W] < AGE_W'(FENCE_BOUND));
+      end
 `else
       for (int c = 0; c < NCORES; c++) begin
         if (fence_open_reg[c]) assert (fence_age_reg[c*AGE_W+:AGE_W] < AGE_W'(DONE_BOUND));
@@ -448,6 +507,347 @@ module gcr_sdn_prop #(
 `endif
     end
   end
+
+`ifdef GCR_SDN_DEADLINE
+  // Every slot counts the cycles since its broadcast, and every piece of its work is given a
+  // deadline that falls by at least one a cycle: its place in the generation order behind
+  // the last probe of the busiest bank, a staged probe, a queue place, scan reads left and
+  // S2. Each deadline leaves room to complete by SLOT_BOUND.
+  localparam int BANKS = `GCR_NBANKS;
+  localparam int LEFT_W = SET_W + 1;
+  localparam int SINCE_W = $clog2(SLOT_BOUND + 3) + 1;
+  localparam int ORDER_DEPTH = 1 << SLOT_W;
+  localparam int NUM_W = SINCE_W + 2;
+
+  typedef logic [NUM_W-1:0] num_t;
+
+  wire [FENCE_W-1:0] slot_filter[SLOTS];
+  logic [SLOTS-1:0] idle;
+  logic [SLOTS-1:0] queued;
+  logic [SLOTS-1:0] running;
+  logic [SLOTS-1:0] finished;
+  logic [SLOTS-1:0] probe_slot;
+  logic [SLOTS-1:0] scan_slot;
+  num_t domains[SLOTS];
+
+  for (genvar g = 0; g < SLOTS; g++) begin : g_slot_state
+    wire [FENCE_W-1:0] filter = filter_reg[g*FENCE_W+:FENCE_W];
+
+    assign slot_filter[g] = filter;
+    assign idle[g] = state_reg[g*2+:2] == 2'd0;
+    assign queued[g] = state_reg[g*2+:2] == 2'd1;
+    assign running[g] = state_reg[g*2+:2] == 2'd2;
+    assign finished[g] = state_reg[g*2+:2] == 2'd3;
+    assign probe_slot[g] = filter[`GCR_FENCE_AV] &&
+        (filter[`GCR_FENCE_TYPE] != `GCR_FENCE_GVMA || filter[`GCR_FENCE_VMV]);
+    assign scan_slot[g] = !filter[`GCR_FENCE_AV] && ((filter[`GCR_FENCE_TYPE] == `GCR_FENCE_VVMA) ||
+        (filter[`GCR_FENCE_TYPE] == `GCR_FENCE_SFENCE && filter[`GCR_FENCE_ASV]) ||
+        (filter[`GCR_FENCE_TYPE] == `GCR_FENCE_GVMA && filter[`GCR_FENCE_VMV]));
+
+    // domains a probe slot can place, whatever the keys
+    assign domains[g] = !filter[`GCR_FENCE_DONLY] ? num_t'(NDOMAINS) :
+        (filter[`GCR_FENCE_DOM] < NDOMAINS) ? num_t'(1) : num_t'(0);
+  end
+
+  wire [NUM_W-1:0] new_domains = !new_filter[`GCR_FENCE_DONLY] ? num_t'(NDOMAINS) :
+      (new_filter[`GCR_FENCE_DOM] < NDOMAINS) ? num_t'(1) : num_t'(0);
+
+  // cycles since the broadcast, saturating
+  logic [SINCE_W-1:0] since_reg[SLOTS];
+  num_t since[SLOTS];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rst || pick[s] || idle[s]) since_reg[s] <= '0;
+      else if (since_reg[s] != '1) since_reg[s] <= since_reg[s] + 1'b1;
+    end
+  end
+
+  always_comb for (int s = 0; s < SLOTS; s++) since[s] = num_t'(since_reg[s]);
+
+  // scan reads left per slot and bank
+  logic [LEFT_W-1:0] left_reads[SLOTS][BANKS];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int b = 0; b < BANKS; b++) left_reads[s][b] = left[(s*BANKS+b)*LEFT_W+:LEFT_W];
+    end
+  end
+
+  // bank queues: position of each entry, and the cycles until the last probe of the bank
+  // pops, the current one counted
+  logic [BANKS-1:0] has_scan;
+  logic [BANKS-1:0] turn_scan;
+  logic [2:0] count[BANKS];
+  logic [1:0] position[BANKS][4];
+  logic [SLOT_W-1:0] entry_slot[BANKS][4];
+  num_t stage_deadline[BANKS];
+  num_t frontier[BANKS];
+  num_t frontier_max;
+
+  always_comb begin
+    frontier_max = num_t'(3);
+    for (int b = 0; b < BANKS; b++) begin
+      has_scan[b] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) if (left_reads[s][b] != '0) has_scan[b] = 1'b1;
+      count[b] = bank_count[b*3+:3];
+      turn_scan[b] = bank_turn[b] && has_scan[b];
+      for (int e = 0; e < 4; e++) begin
+        position[b][e] = 2'(e) - bank_head[b*2+:2];
+        entry_slot[b][e] = bank_slots[(b*4+e)*SLOT_W+:SLOT_W];
+      end
+
+      // a staged probe pops two cycles after the last one queued, or within three cycles
+      // into an empty queue
+      if (count[b] != '0) stage_deadline[b] = 2 * num_t'(count[b]) + 1 + num_t'(turn_scan[b]);
+      else stage_deadline[b] = 2 + num_t'(bank_turn[b] && !has_scan[b]);
+
+      if (stage_valid && stage_bank == b) frontier[b] = stage_deadline[b];
+      else if (count[b] != '0) frontier[b] = 2 * num_t'(count[b]) - 1 + num_t'(turn_scan[b]);
+      else frontier[b] = '0;
+      if (frontier[b] > frontier_max) frontier_max = frontier[b];
+    end
+  end
+
+  // generation: issues left up to the end of each pending slot, in order
+  logic [SLOT_W:0] order_count;
+  logic [SLOT_W-1:0] order_index[ORDER_DEPTH];
+  logic [SLOTS-1:0] in_order;
+  num_t gen_issues;
+  num_t gen_work[SLOTS];
+
+  always_comb begin
+    num_t total;
+    order_count = order_tail - order_head;
+    gen_issues = '0;
+    if (gen_active) for (int d = 0; d < NDOMAINS; d++) gen_issues += num_t'(gen_left[d]);
+    total = gen_issues;
+    in_order = '0;
+    for (int s = 0; s < SLOTS; s++) gen_work[s] = '0;
+    if (gen_active) gen_work[gen_slot] = total;
+    for (int i = 0; i < ORDER_DEPTH; i++) begin
+      order_index[i] = order_slots[SLOT_W'(order_head[SLOT_W-1:0] + SLOT_W'(i))*SLOT_W+:SLOT_W];
+      if (i < order_count) begin
+        total += domains[order_index[i]];
+        gen_work[order_index[i]] = total;
+        in_order[order_index[i]] = 1'b1;
+      end
+    end
+    if (new_valid) gen_work[new_slot] = total + new_domains;
+  end
+
+  // probes of each slot not yet popped
+  num_t probes_out[SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      probes_out[s] = '0;
+      if (gen_pending[s]) probes_out[s] += domains[s];
+      if (gen_active && gen_slot == s) probes_out[s] += gen_issues;
+      if (stage_valid && stage_slot == s) probes_out[s] += 1;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int e = 0; e < 4; e++) begin
+          if (bank_valid[b*4+e] && entry_slot[b][e] == s) probes_out[s] += 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      // slot states
+      assert (bank_waits == '0);
+      assert ($countones(queued) <= NCORES - 1);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!running[s]) assert (!slot_busy[s] && !(new_valid && new_slot == s));
+        if (finished[s]) assert (fence_reg[s]);
+        if (running[s]) assert (age_reg[s*2+:2] == (since[s] < 2 ? 2'(since[s]) : 2'd2));
+        if (running[s] && since[s] == '0) begin
+          if (probe_slot[s]) assert (new_valid && new_slot == s);
+          for (int b = 0; b < BANKS; b++) begin
+            assert (left_reads[s][b] == (scan_slot[s] ? LEFT_W'(1 << SET_W) : '0));
+          end
+        end
+        assert (probes_out[s] <= domains[s]);
+        if (probes_out[s] != '0) assert (probe_slot[s]);
+        for (int b = 0; b < BANKS; b++) begin
+          assert (left_reads[s][b] <= LEFT_W'(1 << SET_W));
+          if (left_reads[s][b] != '0) assert (running[s] && scan_slot[s]);
+          if (s2_slots[b*SLOTS+s]) assert (running[s]);
+        end
+      end
+
+      // generation: the pending slots are those in the order queue and the newest
+      assert (order_count <= SLOTS);
+      assert (gen_pending == (in_order | (new_valid ? SLOTS'(1) << new_slot : '0)));
+      if (new_valid) begin
+        assert (since[new_slot] == '0);
+        assert (!in_order[new_slot]);
+        assert (new_filter == slot_filter[new_slot]);
+      end
+      for (int i = 0; i < ORDER_DEPTH; i++) begin
+        if (i < order_count) begin
+          for (int j = 0; j < i; j++) assert (order_index[i] != order_index[j]);
+          assert (domains[order_index[i]] != '0);
+        end
+      end
+      if (gen_active) begin
+        assert (running[gen_slot]);
+        assert (!gen_pending[gen_slot]);
+        assert (gen_left != '0);
+        assert (gen_domain < NDOMAINS);
+        for (int d = 0; d < NDOMAINS; d++) begin
+          if (gen_left[d]) assert (gen_domain <= d);
+          if (gen_domain == d) assert (gen_left[d]);
+        end
+      end
+      if (stage_valid) begin
+        assert (running[stage_slot]);
+        assert (count[stage_bank] <= 3);
+      end
+
+      // bank queues
+      for (int b = 0; b < BANKS; b++) begin
+        assert (count[b] <= 4);
+        assert (bank_tail[b*2+:2] == 2'(bank_head[b*2+:2] + count[b]));
+        for (int e = 0; e < 4; e++) assert (bank_valid[b*4+e] == (position[b][e] < count[b]));
+      end
+
+      // deadlines: each piece of a slot's work ends in time for completion by SLOT_BOUND
+      for (int s = 0; s < SLOTS; s++) begin
+        if (running[s]) assert (since[s] <= SLOT_BOUND);
+        if (gen_pending[s] || (gen_active && gen_slot == s)) begin
+          assert (since[s] + frontier_max + 2 * gen_work[s] + num_t'(!gen_active) + 1 <= SLOT_BOUND);
+        end
+        if (stage_valid && stage_slot == s) begin
+          assert (since[s] + stage_deadline[stage_bank] + 1 <= SLOT_BOUND);
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          for (int e = 0; e < 4; e++) begin
+            if (bank_valid[b*4+e] && entry_slot[b][e] == s) begin
+              assert (since[s] + 2 * num_t'(position[b][e]) + num_t'(turn_scan[b]) + 2 <= SLOT_BOUND);
+            end
+          end
+          if (left_reads[s][b] != '0) begin
+            assert (since[s] + 2 * num_t'(left_reads[s][b]) + 1 <= SLOT_BOUND + num_t'(bank_turn[b]));
+          end
+          if (s2_slots[b*SLOTS+s]) assert (since[s] + 1 <= SLOT_BOUND);
+        end
+      end
+
+      // the FENCE of a core against its slot and the INVAL broadcast before it
+      for (int c = 0; c < NCORES; c++) begin
+        assert (!(fence_reg[c*2] && !idle[c*2] && fence_reg[c*2+1] && !idle[c*2+1]));
+        for (int k = 0; k < 2; k++) begin
+          if (fence_reg[c*2+k] && !idle[c*2+k]) begin
+            assert (!order_reg[c]);
+            assert (fence_open_reg[c] || finished[c*2+k]);
+            if (fence_open_reg[c]) begin
+              if (queued[c*2+k]) assert (fence_age_reg[c*AGE_W+:AGE_W] == '0);
+              else assert (num_t'(fence_age_reg[c*AGE_W+:AGE_W]) <= since[c*2+k] + NCORES - 1);
+              if (finished[c*2+k]) assert (since[c*2+k] <= SLOT_BOUND + 1);
+            end
+            if (!idle[c*2+1-k]) begin
+              assert (running[c*2+1-k] && !fence_reg[c*2+1-k]);
+              if (!queued[c*2+k]) assert (since[c*2+1-k] > since[c*2+k]);
+            end
+          end
+        end
+        if (fence_open_reg[c]) begin
+          assert ((fence_reg[c*2] && !idle[c*2]) || (fence_reg[c*2+1] && !idle[c*2+1]));
+        end
+      end
+    end
+  end
+
+`ifdef GCR_SDN_BATCH
+  // batch of the watched core: INVAL in its slot 0, INVAL in its slot 1, then the ORDER
+  logic [1:0] free_age_reg;
+  logic [1:0] watch_state[2];
+  logic [1:0] watch_fence;
+  num_t watch_since[2];
+  logic watch_order;
+  num_t batch_age;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      watch_state[k] = '0;
+      watch_fence[k] = 1'b0;
+      watch_since[k] = '0;
+    end
+    watch_order = 1'b0;
+    for (int c = 0; c < NCORES; c++) begin
+      if (watch == c) begin
+        for (int k = 0; k < 2; k++) begin
+          watch_state[k] = state_reg[(c*2+k)*2+:2];
+          watch_fence[k] = fence_reg[c*2+k];
+          watch_since[k] = since[c*2+k];
+        end
+        watch_order = order_reg[c];
+      end
+    end
+    batch_age = num_t'(batch_age_reg);
+  end
+
+  wire watch_free = watch_state[0] == 2'd0 || watch_state[1] == 2'd0;
+  wire any_queued = queued != '0;
+
+  // cycles in which a slot of the watched core has been free while its ORDER waits for the port
+  always_ff @(posedge clk) begin
+    if (rst || batch_step_reg != 2'd2 || !watch_free) free_age_reg <= '0;
+    else if (free_age_reg != '1) free_age_reg <= free_age_reg + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst) begin
+      assert (watch_fence == '0);
+      case (batch_step_reg)
+        // idle between batches
+        2'd0: begin
+          assert (watch_state[0] == 2'd0 && watch_state[1] == 2'd0 && !watch_order);
+          assert (!order_open_reg);
+        end
+
+        // first INVAL taken, second offered
+        2'd1: begin
+          assert (watch_state[0] == 2'd1 || watch_state[0] == 2'd2);
+          assert (watch_state[1] == 2'd0 && !watch_order);
+          assert (order_open_reg && batch_age <= NCORES);
+          if (batch_age >= 1) assert (!any_queued);
+          if (batch_age >= 2) assert (!dq_valid_reg);
+          if (watch_state[0] == 2'd1) assert (batch_age == '0);
+          if (watch_state[0] == 2'd2) begin
+            assert (batch_age <= watch_since[0] + NCORES - 1);
+            assert (watch_since[0] <= batch_age);
+          end
+        end
+
+        // both INVALs taken, ORDER offered
+        2'd2: begin
+          assert (watch_state[0] != 2'd1 && watch_state[0] != 2'd3 && watch_state[1] != 2'd3);
+          assert (!watch_order && order_open_reg);
+          if (watch_state[0] == 2'd2) assert (batch_age <= watch_since[0] + NCORES - 1);
+          if (watch_state[1] == 2'd1) assert (batch_age <= NCORES + 1);
+          if (watch_state[1] == 2'd2) assert (batch_age <= watch_since[1] + 2 * NCORES);
+          assert (free_age_reg <= 2);
+          if (free_age_reg >= 1) assert (!any_queued);
+          if (free_age_reg >= 2) assert (!dq_valid_reg);
+          if (watch_free) assert (batch_age <= SLOT_BOUND + NCORES + free_age_reg);
+        end
+
+        // ORDER taken
+        default: begin
+          assert (watch_state[0] != 2'd1 && watch_state[0] != 2'd3);
+          assert (watch_state[1] != 2'd1 && watch_state[1] != 2'd3);
+          assert (watch_order || !order_open_reg);
+          if (watch_state[0] == 2'd2) assert (batch_age <= watch_since[0] + NCORES - 1);
+          if (watch_state[1] == 2'd2) assert (batch_age <= watch_since[1] + 2 * NCORES);
+        end
+      endcase
+    end
+  end
+`endif
+`endif
 `endif
 
 endmodule
@@ -482,6 +882,48 @@ bind gcr_sdn gcr_sdn_prop #(
     .dq_valid_reg      (dq_valid_reg),
     .slot_busy         (slot_busy),
     .complete          (complete)
+`ifdef GCR_SDN_DEADLINE
+    ,
+    .pick              (pick),
+    .s2_slots          (mop_busy),
+    .gen_pending       (u_ops.gen_pending_reg),
+    .gen_active        (u_ops.gen_active_reg),
+    .gen_slot          (u_ops.gen_slot_reg),
+    .gen_left          (u_ops.gen_left_reg),
+    .gen_domain        (u_ops.gen_domain_reg),
+    .stage_valid       (u_ops.stage_valid_reg),
+    .stage_bank        (u_ops.stage_bank_reg),
+    .stage_slot        (u_ops.stage_slot_reg),
+    .new_valid         (u_ops.new_valid_reg),
+    .new_slot          (u_ops.new_slot_reg),
+    .new_filter        (u_ops.new_filter_reg),
+    .order_slots       ({u_ops.order_reg[3], u_ops.order_reg[2], u_ops.order_reg[1], u_ops.order_reg[0]}),
+    .order_head        (u_ops.order_head_reg),
+    .order_tail        (u_ops.order_tail_reg),
+    .left              (u_ops.left_reg),
+    .bank_valid        ({u_ops.g_bank[3].valid_reg, u_ops.g_bank[2].valid_reg,
+                         u_ops.g_bank[1].valid_reg, u_ops.g_bank[0].valid_reg}),
+    .bank_slots        ({u_ops.g_bank[3].slot_reg[3], u_ops.g_bank[3].slot_reg[2],
+                         u_ops.g_bank[3].slot_reg[1], u_ops.g_bank[3].slot_reg[0],
+                         u_ops.g_bank[2].slot_reg[3], u_ops.g_bank[2].slot_reg[2],
+                         u_ops.g_bank[2].slot_reg[1], u_ops.g_bank[2].slot_reg[0],
+                         u_ops.g_bank[1].slot_reg[3], u_ops.g_bank[1].slot_reg[2],
+                         u_ops.g_bank[1].slot_reg[1], u_ops.g_bank[1].slot_reg[0],
+                         u_ops.g_bank[0].slot_reg[3], u_ops.g_bank[0].slot_reg[2],
+                         u_ops.g_bank[0].slot_reg[1], u_ops.g_bank[0].slot_reg[0]}),
+    .bank_head         ({u_ops.g_bank[3].head_reg, u_ops.g_bank[2].head_reg,
+                         u_ops.g_bank[1].head_reg, u_ops.g_bank[0].head_reg}),
+    .bank_tail         ({u_ops.g_bank[3].tail_reg, u_ops.g_bank[2].tail_reg,
+                         u_ops.g_bank[1].tail_reg, u_ops.g_bank[0].tail_reg}),
+    .bank_count        ({u_ops.g_bank[3].count_reg, u_ops.g_bank[2].count_reg,
+                         u_ops.g_bank[1].count_reg, u_ops.g_bank[0].count_reg}),
+    .bank_turn         ({u_ops.g_bank[3].turn_reg, u_ops.g_bank[2].turn_reg,
+                         u_ops.g_bank[1].turn_reg, u_ops.g_bank[0].turn_reg}),
+    .bank_waits        ({u_ops.g_bank[3].scan_wait_reg || u_ops.g_bank[3].probe_wait_reg,
+                         u_ops.g_bank[2].scan_wait_reg || u_ops.g_bank[2].probe_wait_reg,
+                         u_ops.g_bank[1].scan_wait_reg || u_ops.g_bank[1].probe_wait_reg,
+                         u_ops.g_bank[0].scan_wait_reg || u_ops.g_bank[0].probe_wait_reg})
+`endif
 );
 
 `ifdef GCR_SDN_BOUND
