@@ -182,17 +182,17 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - bounded, depth 30 (abc bmc3)
      - 420
      - pass
-   * - A FENCE's ``done`` follows its acceptance within ``4 * NCORES * NDOMAINS + NCORES + 5`` cycles (23 here) in every reachable state, while every bank takes each op when offered and no L1 holds a response
+   * - A FENCE's ``done`` follows its acceptance within ``4 * NCORES * NDOMAINS + NCORES + 2`` cycles (20 here) in every reachable state, while every bank takes each op when offered and no L1 holds a response
      - ``sdn_deadline``
      - as ``sdn_bound``, with both cores free
      - k-induction, depth 2 (smtbmc), with helper invariants
-     - 55
+     - 33
      - pass
-   * - The batch of ``sdn_batch`` sees the ORDER's ``done`` within ``4 * NCORES * NDOMAINS + 2 * NCORES + 6`` cycles of the first INVAL's acceptance (26 here) in every reachable state, under the same conditions
+   * - The batch of ``sdn_batch`` sees the ORDER's ``done`` within ``4 * NCORES * NDOMAINS + 2 * NCORES + 3`` cycles of the first INVAL's acceptance (23 here) in every reachable state, under the same conditions
      - ``sdn_deadline_batch``
      - as ``sdn_batch``
      - k-induction, depth 2 (smtbmc), with helper invariants
-     - 55
+     - 25
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page and whole context: kind, ASID, VMID, domain, G-stage MXR, both modes and both root PPNs) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
@@ -307,39 +307,34 @@ slot, by ``2 * SLOTS * NDOMAINS + 2 * sets per bank + 8`` cycles from
 acceptance, only while no op waited at a bank, the drain stayed low and no
 marked walk had a write out.
 
-The ``sdn_deadline`` job removes the window for a FENCE bound that counts both
+The ``sdn_deadline`` job removes the window of the FENCE bound and counts both
 slots of every core. It runs on the same wrapper and sizes, with both cores
 free. Each slot counts the cycles since its broadcast, and each piece of its
 remaining work carries a deadline that falls by at least one every cycle: its
 place in the probe generation order behind the last probe of the busiest bank,
 a staged probe, a place in a bank's probe queue, its scan reads left and its op
 in S2. A bank takes probes and scan reads in turn, so a queued probe is charged
-two cycles for each probe ahead of it. Two cycles for every probe of every
-slot, three to stage the last probe and pop it at an empty bank and one to
-complete give a slot 20 cycles from its broadcast, and a scan pass needs 9. The
-FENCE adds one cycle behind the other core's operation of its cycle, the cycle
-of its broadcast and one to show ``done``. Helper invariants tie the
+two cycles for each probe ahead of it. A probe that the generator issues before
+any new scan can read a bank is charged one cycle instead, where a new scan
+needs a slot to free, take an operation and start its pass. Two cycles for
+every probe of every slot and one to complete give a slot 17 cycles from its
+broadcast, the saving on the early probes paying for staging and popping the
+last one, and a scan pass needs 9. The FENCE adds one cycle behind the other
+core's operation of its cycle, the cycle of its broadcast and one to show
+``done``, which gives the 20 cycles of ``sdn_bound``. Helper invariants tie the
 generator's order queue, pending slots and domain counts, the bank queues and
 the scan counts to the slot states, and limit the probes of a slot to the
-domains that its filter allows. Each is proved with the rest. With the FENCE
-bound lowered by one cycle the induction fails.
+domains that its filter allows. Each is proved with the rest.
 
-The ``sdn_deadline_batch`` job proves the batch on the same deadlines. The
-second INVAL waits at most ``NCORES + 1`` cycles for the port, because the
-other core's operation of the first INVAL's cycle and a domain flush go out
-first, and is then bound like a FENCE. The ORDER is taken at most two cycles
-after a slot of its core frees, and its ``done`` follows when both INVALs are
-complete.
-
-The 20-cycle and 25-cycle bounds of ``sdn_bound`` and ``sdn_batch`` are not
-shown in this way. With the slot deadline lowered to 17 cycles the induction
-fails at depth 8 on a state in which all four slots hold probe slots broadcast
-in consecutive cycles whose probes are not yet issued. At 19 cycles, which a
-25-cycle batch would need, it fails at depth 2 on a state in which three probe
-slots wait for generation when a fourth is broadcast. The deadlines then
-charge two cycles per probe, although no scan can slow those probes while
-every slot holds one, so the two tighter bounds are still checked only within
-the windows of their bounded jobs.
+The ``sdn_deadline_batch`` job proves the batch on the same deadlines, with
+the batch traffic of ``sdn_batch``. The second INVAL waits at most
+``NCORES + 1`` cycles for the port, because the other core's operation of the
+first INVAL's cycle and a domain flush go out first, and is then bound like a
+FENCE.
+The ORDER is taken at most two cycles after a slot of its core frees, and its
+``done`` follows when both INVALs are complete. This gives 23 cycles, two fewer
+than the bound of ``sdn_batch``. Either job fails with its bound lowered by one
+cycle, and both bounds hold only under the conditions stated above.
 
 The completion bounds hold only while no A/D write is out, because an
 operation's completion also waits for the B response of every write that a

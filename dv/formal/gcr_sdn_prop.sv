@@ -79,11 +79,12 @@ module gcr_sdn_prop #(
   localparam int DONE_BOUND = 2 * NCORES * NDOMAINS + (1 << SET_W) + 8;
 
   // Two slots per core: a slot completes within SLOT_BOUND cycles of its broadcast, given two
-  // cycles for every probe of every slot (a bank takes probes and scan reads in turn), three
-  // to stage the last probe and pop it at an empty bank and one to complete, or two cycles
-  // for every read of its scan pass and one to complete. A FENCE adds NCORES - 1 cycles
-  // behind the broadcasts of its cycle, the cycle of its own and one to show done.
-  localparam int PROBE_BOUND = 2 * SLOTS * NDOMAINS + 4;
+  // cycles for every probe of every slot (a bank takes probes and scan reads in turn) and
+  // one to complete, or two cycles for every read of its scan pass and one to complete. A
+  // probe issued before any new scan can read a bank is charged one cycle, and that saving
+  // pays for staging and popping the last probe. A FENCE adds NCORES - 1 cycles behind the
+  // broadcasts of its cycle, the cycle of its own and one to show done.
+  localparam int PROBE_BOUND = 2 * SLOTS * NDOMAINS + 1;
   localparam int SCAN_BOUND = 2 * (1 << SET_W) + 1;
   localparam int SLOT_BOUND = PROBE_BOUND > SCAN_BOUND ? PROBE_BOUND : SCAN_BOUND;
   localparam int FENCE_BOUND = SLOT_BOUND + NCORES + 1;
@@ -636,6 +637,46 @@ module gcr_sdn_prop #(
     if (new_valid) gen_work[new_slot] = total + new_domains;
   end
 
+  // Cycles until a new scan can first read a bank: none while a scan runs, otherwise the
+  // earliest that a slot can free, take a new operation and start its pass. Generation work
+  // up to that cycle is charged one cycle a probe instead of two.
+  num_t scan_wait;
+  num_t discount[SLOTS];
+
+  always_comb begin
+    logic scanning;
+    num_t work_left;
+    num_t reuse;
+    num_t cheap;
+    scanning = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int b = 0; b < BANKS; b++) if (left_reads[s][b] != '0) scanning = 1'b1;
+    end
+    scan_wait = num_t'(31);
+    for (int s = 0; s < SLOTS; s++) begin
+      // least cycles to completion, from the settling age and each kind of work left
+      work_left = running[s] && since[s] < 2 ? num_t'(2) - since[s] : '0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (s2_slots[b*SLOTS+s] && work_left < 1) work_left = 1;
+        for (int e = 0; e < 4; e++) begin
+          if (bank_valid[b*4+e] && entry_slot[b][e] == s && work_left < 2) work_left = 2;
+        end
+      end
+      if (stage_valid && stage_slot == s && work_left < 3) work_left = 3;
+      if (gen_active && gen_slot == s && work_left < 4) work_left = 4;
+      if (gen_pending[s] && work_left < 1) work_left = 1;
+
+      if (idle[s] || queued[s]) reuse = 1;
+      else if (finished[s]) reuse = 2;
+      else reuse = work_left + 2;
+      if (reuse < scan_wait) scan_wait = reuse;
+    end
+    if (scanning) scan_wait = '0;
+
+    cheap = scan_wait > 1 ? scan_wait - 1 : '0;
+    for (int s = 0; s < SLOTS; s++) discount[s] = gen_work[s] < cheap ? gen_work[s] : cheap;
+  end
+
   // probes of each slot not yet popped
   num_t probes_out[SLOTS];
 
@@ -717,7 +758,8 @@ module gcr_sdn_prop #(
       for (int s = 0; s < SLOTS; s++) begin
         if (running[s]) assert (since[s] <= SLOT_BOUND);
         if (gen_pending[s] || (gen_active && gen_slot == s)) begin
-          assert (since[s] + frontier_max + 2 * gen_work[s] + num_t'(!gen_active) + 1 <= SLOT_BOUND);
+          assert (since[s] + frontier_max + 2 * gen_work[s] + 2 * num_t'(!gen_active) + 1 <=
+              SLOT_BOUND + discount[s]);
         end
         if (stage_valid && stage_slot == s) begin
           assert (since[s] + stage_deadline[stage_bank] + 1 <= SLOT_BOUND);
