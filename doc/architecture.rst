@@ -878,7 +878,13 @@ wait narrowed to the slot's own marks would let the write land after that
 FENCE's ``done``. Progress holds from the L1s and walkers clear every
 fence-port ready, and so does a bank whose lookup or fill has waited behind
 maintenance ops for two scan passes, which a stream of operations joining one
-scan would otherwise cause.
+scan would otherwise cause. The fill arbiter in ``gcr_l2tlb`` grants no fill
+to a bank whose S1 a maintenance op holds, so a fill is counted as waiting
+from the arbiter's request, and each bank takes a flag that is set while any
+walk result for it is offered, granted or not. A bank that counted only
+granted fills never closed the ports for a fill behind a scan that wide
+invalidations from several cores kept joining, and the fill then waited for
+as long as they kept coming.
 
 Fills are checked against the slot filters in the stage in which they write.
 A set-array fill compares its entry with the filters of every running slot in

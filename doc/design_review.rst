@@ -262,5 +262,5 @@ specification or the microarchitecture.
    * - V5
      - Two slots per core double the operations that can be accepted when a hold closes the fence ports, and the alternation lets a scan pass take twice the S1 cycles. The bounds that counted one fence per core (the wait of a lookup behind fence work, ``Tb`` and the response times built on it, the fence allowance of the constant-time budget) no longer held.
      - high
-     - The interface specification (Latency and progress, Constant-time mode) restates the wait behind fence work as ``Tf = 4 * S + NCORES * (2 * NDOMAINS + 3) + 16`` (552 cycles at the default size, 344 before), ``Tb`` as ``(4 * NCORES + NWALKERS) * Tf`` (20,976 cycles, 13,072 before) and the fence allowance of the constant-time budget as ``2 * Tf`` (1,104 cycles, 688 before).
-     - top-level tests svinval_v5 (every core keeping both slots full while lookups wait, each lookup in S1 within ``Tf`` of reaching its bank) and ct_spread_svinval (paced walks beside another domain's batches, with the deadline at the restated budget), which passes at the minimum and mixed sizes and fails at the default size, where paced responses of walks beside batches of wide INVALs overrun the restated budget (listed in the known issues, not yet traced)
+     - The interface specification (Latency and progress, Constant-time mode) restates the wait behind fence work as ``Tf = 4 * S + NCORES * (2 * NDOMAINS + 3) + 16`` (552 cycles at the default size, 344 before), ``Tb`` as ``(4 * NCORES + NWALKERS) * Tf`` (20,976 cycles, 13,072 before) and the fence allowance of the constant-time budget as ``2 * Tf`` (1,104 cycles, 688 before). A bank's lookup-starvation count counts a fill from the cycle its walker offers the result. It first counted only fills that the fill arbiter had granted, and the arbiter grants none to a bank whose S1 a maintenance op holds, so a fill behind a scan that wide INVALs from seven cores kept joining waited up to 16,250 cycles at the default size.
+     - top-level tests svinval_v5 (every core keeping both slots full while lookups wait, each lookup in S1 within ``Tf`` of reaching its bank) and ct_spread_svinval (paced walks beside another domain's batches, with the deadline at the restated budget, spread 0 at the minimum, default and mixed sizes)

@@ -1126,8 +1126,10 @@ offered.
   another master that keeps writing a PTE cannot keep the fence ports closed.
 * Lookup-starvation hold. A bank counts the consecutive cycles in which a
   lookup or fill waits at its input while a probe or scan read is offered to
-  its S1 or probes of an operation are still to be placed. Every other cycle,
-  including the one in which the lookup or fill enters S1, clears the count.
+  its S1 or probes of an operation are still to be placed. A fill waits from
+  the cycle in which its walker offers the walk result, whether or not the
+  L2 has taken it yet. Every other cycle, including the one in which the
+  lookup or fill enters S1, clears the count.
   With ``S = L2_ENTRIES / (4 * L2_WAYS)`` sets per bank and W the first
   counted cycle, the fence ports are closed from W+2S up to and including the
   cycle in which the lookup or fill enters S1.
