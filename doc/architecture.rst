@@ -1023,7 +1023,8 @@ because no ``make coverage`` run of release 1.3 has finished. The points of
 the translation modes, of level-4 leaves by stage and of walkers and MSHRs
 detached by a fence were run only with sv57_single, sv57_two_stage, gpa_wide,
 ct_spread_modes, vs_random_modes and the four detach tests, so other tests may
-hit them as well.
+hit them as well. ``c_starve_fill_alone`` names ct_spread_svinval, whose own
+coverage data at the default point hit it 16 times on seed 1.
 
 A walk counts towards a mode when it ends with a translation other than a
 retry. The mode is read from the walk request: the satp mode for kind S, the
@@ -1060,6 +1061,10 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
      - ``c_fence_before_fill`` (gcr_walk)
      - a fence of the walk's context is broadcast while the walk result waits for the bank
      - ``fence_c4_valid_s3`` ``fence_c6_starve`` ``fence_fresh_fill`` ``fence_handshake`` ``fence_last_read`` ``fence_r2_superpage_fill`` ``fence_random`` ``fence_random_guest``
+   * - walk result starved at the fill arbiter
+     - ``c_starve_fill_alone`` (gcr_l2bank)
+     - the lookup-starvation hold is raised while a walk result for the bank waits at the fill arbiter and no lookup waits at the bank's input
+     - ``ct_spread_svinval``
    * - rekey with the domain's own lookups in flight
      - ``c_rekey_lookup_in_flight`` (gcr_l2bank)
      - a lookup reaches a bank with a key generation that a rekey has replaced

@@ -16,6 +16,12 @@ module gcr_l2bank_chk #(
     input logic [`GCR_L2REQ_W-1:0] s_req,
     input logic                    fill_ready,
     input logic                    fill_valid,
+    input logic                    fill_wait,
+
+    // fence work ahead of the input, and the lookup-starvation hold
+    input logic mop_valid,
+    input logic lookup_block,
+    input logic mop_starve,
 
     // output queue
     input logic                    m_out_valid,
@@ -120,6 +126,34 @@ module gcr_l2bank_chk #(
 
   assert property (@(posedge clk) disable iff (rst) !(fill_valid && s_req_valid && s_req_ready))
   else $error("l2bank: lookup issued beside a fill");
+
+  a_fill_waited :
+  assert property (@(posedge clk) disable iff (rst) fill_valid |-> fill_wait)
+  else $error("l2bank: fill granted without its wait flag");
+
+  // lookup-starvation hold: after 2S consecutive cycles in which a lookup or fill waits at
+  // the input behind fence work, the fence ports stay closed up to the cycle it enters S1
+  localparam int SETS = L2_ENTRIES / (4 * L2_WAYS);
+  localparam int HOLD_AFTER = 2 * SETS;
+
+  wire input_waits = s_req_valid || fill_wait;
+  wire input_enters = (s_req_valid && s_req_ready) || (fill_valid && fill_ready);
+  wire fence_work = mop_valid || lookup_block;
+  wire starve_counted = input_waits && fence_work && !input_enters;
+  int  starve_run;
+
+  always_ff @(posedge clk) begin
+    if (rst || !starve_counted) starve_run <= 0;
+    else if (starve_run < HOLD_AFTER) starve_run <= starve_run + 1;
+  end
+
+  a_starve_hold :
+  assert property (@(posedge clk) disable iff (rst) starve_run >= HOLD_AFTER |-> mop_starve)
+  else $error("l2bank: fence ports open after %0d counted cycles of waiting", HOLD_AFTER);
+
+  a_starve_owed :
+  assert property (@(posedge clk) disable iff (rst) mop_starve |-> starve_run >= HOLD_AFTER)
+  else $error("l2bank: starvation hold raised after %0d counted cycles", starve_run);
 
   // output queue: room counted over the queue and the ops in flight
   assert property (@(posedge clk) disable iff (rst)
@@ -439,6 +473,10 @@ bind gcr_l2bank gcr_l2bank_chk #(
     .s_req          (s_req),
     .fill_ready     (fill_ready),
     .fill_valid     (fill_valid),
+    .fill_wait      (fill_wait),
+    .mop_valid      (mop_valid),
+    .lookup_block   (lookup_block),
+    .mop_starve     (mop_starve),
     .m_out_valid    (m_out_valid),
     .m_out_rsp      (m_out_rsp),
     .m_out_waiters  (m_out_waiters),

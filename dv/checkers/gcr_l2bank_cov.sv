@@ -17,6 +17,8 @@ module gcr_l2bank_cov #(
 
     input wire                     fill_valid,
     input wire                     fill_ready,
+    input wire                     fill_wait,
+    input wire                     mop_starve,
     input wire [`GCR_MENTRY_W-1:0] fill_entry,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `GCR_XRES_W-1:0] fill_xres,
@@ -85,6 +87,10 @@ module gcr_l2bank_cov #(
   // a walk result offered to the bank in a fence's broadcast cycle
   c_fill_at_fence_broadcast :
   cover property (@(posedge clk) disable iff (rst) fill_valid && flush_fence_valid);
+
+  // fence ports closed for a walk result alone at the fill arbiter
+  c_starve_fill_alone :
+  cover property (@(posedge clk) disable iff (rst) $rose(mop_starve) && fill_wait && !s_req_valid);
 
   // way mask set to zero while the domain's lookups reach the bank
   logic [L2_WAYS-1:0] mask_last_reg[NDOMAINS];
@@ -249,6 +255,8 @@ bind gcr_l2bank gcr_l2bank_cov #(
     .s_req            (s_req),
     .fill_valid       (fill_valid),
     .fill_ready       (fill_ready),
+    .fill_wait        (fill_wait),
+    .mop_starve       (mop_starve),
     .fill_entry       (fill_entry),
     .fill_xres        (fill_xres),
     .walk_ctx         (walk_ctx),

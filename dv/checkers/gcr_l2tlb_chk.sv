@@ -18,6 +18,7 @@ module gcr_l2tlb_chk #(
 
     // fills, superpage writes and walker grants inside
     input logic [                  `GCR_NBANKS-1:0] fill_valid,
+    input logic [                  `GCR_NBANKS-1:0] fill_wait,
     input logic [                  `GCR_NBANKS-1:0] sp_wr_valid,
     input logic [                  `GCR_NBANKS-1:0] walk_grant_valid,
     input logic [`GCR_NBANKS*`GCR_MISS_ENTRIES-1:0] walk_queued,
@@ -85,6 +86,26 @@ module gcr_l2tlb_chk #(
   assert property (@(posedge clk) disable iff (rst) $onehot0(fill_valid))
   else $error("l2tlb: more than one fill entered s1");
 
+  // a bank's wait flag: some walker offers a result addressed to that bank
+  // only the bank field of each result is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic result_for_bank(logic [NWALKERS-1:0] valid,
+                                           logic [NWALKERS*`GCR_WRES_W-1:0] results, int bank);
+    logic [`GCR_WRES_W-1:0] result;
+    for (int w = 0; w < NWALKERS; w++) begin
+      result = results[w*`GCR_WRES_W+:`GCR_WRES_W];
+      if (valid[w] && int'(result[`GCR_WRES_BANK]) == bank) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar b = 0; b < `GCR_NBANKS; b++) begin : g_fill_wait
+    assert property (@(posedge clk) disable iff (rst)
+      fill_wait[b] == result_for_bank(s_wres_valid, s_wres, b))
+    else $error("l2tlb: wait flag of bank %0d differs from the walk results offered to it", b);
+  end
+
   assert property (@(posedge clk) disable iff (rst) $onehot0(sp_wr_valid))
   else $error("l2tlb: superpage write collision");
 
@@ -145,6 +166,7 @@ bind gcr_l2tlb gcr_l2tlb_chk #(
     .s_wres          (s_wres),
     .flush_fence_valid(flush_fence_valid),
     .fill_valid      (fill_valid),
+    .fill_wait       (fill_wait),
     .sp_wr_valid     (bank_wr_valid),
     .walk_grant_valid(walk_grant_valid),
     .walk_queued     (walk_queued),
