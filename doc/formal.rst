@@ -83,6 +83,12 @@ Arbitration, partitioning, pacing and the AXI master
      - k-induction, depth 6 (smtbmc)
      - (same job)
      - pass
+   * - Lookup-starvation hold: once a lookup, or a walk result addressed to the bank and waiting at the fill arbiter whether granted or not, has waited 2S consecutive counted cycles (4 here), ``mop_starve`` is high in every cycle up to and including the one in which a lookup or fill enters S1, and it is high only after such a wait
+     - ``gcr_l2bank_fill``
+     - as above, with the fill arbiter's wait flag free and high whenever a fill is granted
+     - k-induction, depth 6 (smtbmc)
+     - (same job)
+     - pass
    * - A paced response whose walk result is held before its release cycle is offered at the L1 port exactly in that cycle, with the release flag, unless the core left the previous offer standing; no paced response is offered before its release cycle
      - ``gcr_ctpace``
      - ``gcr_l1tlb`` with ``L1_ENTRIES`` 8 (CAM free), ``NDOMAINS`` 2, full 16-bit deadlines of 2 or more
@@ -108,6 +114,17 @@ their bank and domain fields until granted, as the valid/ready rule requires.
 The fairness bound limits how long a domain waits, but its wait still depends
 on how many other domains request the same bank, so grant latency is not
 independent of other domains' traffic.
+
+The starvation property counts a cycle as the interface specification does
+(Latency and progress). A lookup or fill waits at the input, a probe or scan
+read is offered or probes are still to be placed, and nothing enters S1. Any
+other cycle ends the run, so a wait that the fill arbiter or a full output
+queue holds up while no fence work is offered lifts the hold before the entry.
+The wait flag is assumed high in every cycle in which the arbiter grants the
+bank a fill, which is all that the bank relies on. With the bank counting the
+granted fill in place of the wait flag, the induction step fails on the fill
+property and the job ends undecided within 10 seconds. With these properties
+the job took 11 seconds on the release 1.4 RTL, beside one simulation run.
 
 The pacing proof runs on the whole L1 TLB because the release depends on the
 MSHR states, the return path and the pacing counters together. An L2 response

@@ -150,4 +150,61 @@ module gcr_fv_l2bank #(
     end
   end
 
+  // the fill arbiter raises a bank's wait flag for every walk result addressed to it, the one
+  // it grants included
+  always @(*) begin
+    if (fill_valid) begin
+      assume (fill_wait);
+    end
+  end
+
+  // lookup-starvation hold (interface specification, Latency and progress), with a fill
+  // counted from its wait flag whether granted or not
+  localparam SETS = L2_ENTRIES / (4 * L2_WAYS);
+  localparam HOLD_AFTER = 2 * SETS;
+  localparam RUN_W = $clog2(HOLD_AFTER + 1);
+
+  wire lookup_enters = s_req_valid && s_req_ready;
+  wire fill_enters = fill_valid && fill_ready;
+  wire lookup_waits = s_req_valid && !lookup_enters && !fill_enters;
+  wire fill_waits = fill_wait && !lookup_enters && !fill_enters;
+  wire fence_work = mop_valid || lookup_block;
+  reg [RUN_W-1:0] lookup_run;
+  reg [RUN_W-1:0] fill_run;
+  reg [RUN_W-1:0] starve_run;
+
+  // consecutive counted cycles, each run up to HOLD_AFTER
+  always @(posedge clk) begin
+    if (rst || !((lookup_waits || fill_waits) && fence_work)) begin
+      starve_run <= {RUN_W{1'b0}};
+    end else if (starve_run != HOLD_AFTER) begin
+      starve_run <= starve_run + 1'b1;
+    end
+    if (rst || !(lookup_waits && fence_work)) begin
+      lookup_run <= {RUN_W{1'b0}};
+    end else if (lookup_run != HOLD_AFTER) begin
+      lookup_run <= lookup_run + 1'b1;
+    end
+    if (rst || !(fill_waits && fence_work)) begin
+      fill_run <= {RUN_W{1'b0}};
+    end else if (fill_run != HOLD_AFTER) begin
+      fill_run <= fill_run + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!first && !rst) begin
+      // a lookup that has waited 2S counted cycles keeps the ports closed up to its entry
+      if (lookup_run == HOLD_AFTER) begin
+        assert (mop_starve);
+      end
+      // so does a walk result waiting at the fill arbiter, granted or not
+      if (fill_run == HOLD_AFTER) begin
+        assert (mop_starve);
+      end
+      // the hold is raised only after 2S counted cycles of a lookup or fill, either or both
+      assert (mop_starve == (starve_run == HOLD_AFTER));
+    end
+  end
+
 endmodule
