@@ -187,6 +187,13 @@ HARNESS_ARGS_max_svinval_detach ?= +rounds=4
 HARNESS_ARGS_max_svinval_fill_sweep ?= +kinds=5
 HARNESS_ARGS_max_svinval_random ?= +count=5 +pages=4
 
+# walk results and lookups waiting at a bank while other cores keep wide scans running
+HARNESS_TESTS += fill_wait_scans fill_wait_fences lookup_wait_scans
+MAX_TESTS     += fill_wait_scans fill_wait_fences lookup_wait_scans
+HARNESS_ARGS_max_fill_wait_scans ?= +walks=2
+HARNESS_ARGS_max_fill_wait_fences ?= +walks=2
+HARNESS_ARGS_max_lookup_wait_scans ?= +lookups=16
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
