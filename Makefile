@@ -194,6 +194,10 @@ HARNESS_ARGS_max_fill_wait_scans ?= +walks=2
 HARNESS_ARGS_max_fill_wait_fences ?= +walks=2
 HARNESS_ARGS_max_lookup_wait_scans ?= +lookups=16
 
+# constant time beside streams of wide fences: back-to-back FENCEs of every other core, and
+# batches of wide INVALs and code 3 operations beside paced walks in every first-stage mode
+HARNESS_TESTS += ct_spread_fence_stream ct_spread_wide_inval
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
