@@ -197,6 +197,12 @@ HARNESS_ARGS_max_lookup_wait_scans ?= +lookups=16
 # constant time beside streams of wide fences: back-to-back FENCEs of every other core, and
 # batches of wide INVALs and code 3 operations beside paced walks in every first-stage mode
 HARNESS_TESTS += ct_spread_fence_stream ct_spread_wide_inval
+MAX_TESTS     += ct_spread_fence_stream ct_spread_wide_inval
+HARNESS_ARGS_max_ct_spread_fence_stream ?= +warm=4 +modes=1 +turns=1 +walks=1
+HARNESS_ARGS_max_ct_spread_wide_inval ?= +warm=4 +modes=8 +turns=1 +walks=1
+# ct_spread_svinval takes only +kinds, so at the maximum point it runs the wide kinds alone
+MAX_TESTS     += ct_spread_svinval
+HARNESS_ARGS_max_ct_spread_svinval ?= +kinds=0x31
 
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
