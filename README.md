@@ -178,7 +178,8 @@ and `make mutants` report those tests as known rather than failed.
 | Batch of address INVALs that restarts walks of its own ASID (40-cycle memory), then an ORDER, default size (design review V1) | the specification's bound, 1,256 cycles | 287 cycles | `make test` (top/default/svinval_v1) |
 | FENCE of another core that meets an A/D write held 150 cycles after a matching INVAL (design review V3) | done after the write's B response | done 3 cycles after B on every round, at min, default and mixed | `make test` (top/*/svinval_v3) |
 | Wait of a lookup at a bank while every core keeps both slots full of address INVALs, default size (design review V5) | within the restated bounds, 559 cycles alone and 20,983 with every core looking up | 388 and 5,969 cycles | `make test` (top/default/svinval_v5) |
-| Constant-time response time spread beside another domain's batches of INVALs and ORDERs, deadline from the restated budget (design review V5) | 0 cycles | 0 cycles at min and mixed; at the default size paced responses overrun by up to 15,053 cycles beside batches of wide INVALs (missed, listed in `dv/known_issues.txt`) | `make test` (top/*/ct_spread_svinval) |
+| Constant-time response time spread beside another domain's batches of INVALs and ORDERs, deadline from the restated budget (design review V5) | 0 cycles | 0 cycles at min, default, mixed and max (max with the wide kinds alone), and beside back-to-back wide FENCEs and batches of wide INVALs and code 3 operations (Sv39, Sv48, Sv57, Sv39x4) | `make test` (top/*/ct_spread_svinval, ct_spread_fence_stream, ct_spread_wide_inval) |
+| Wait of a walk result and of a lookup at its bank while every other core keeps wide scans running, from the last data beat to the response (design review V5) | `Tf` + 8 and `Tf` + 7 (560 and 559 cycles at the default size) | 201 and 199 cycles at the default size, 393 and 391 of 1,096 and 1,095 at max | `make test` (top/*/fill_wait_scans, fill_wait_fences, lookup_wait_scans) |
 | Constant-time response time spread over walk-cache hit patterns, Sv39, Sv48, Sv39x4, Sv48x4, NAPOT leaves at each stage | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/ct_spread_single, ct_spread_two_stage, ct_spread_napot) |
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min, default and mixed (194 paced walks at the default point) | `make test` (top/*/ct_spread_modes) |
