@@ -376,7 +376,7 @@ The effective translation of a request is chosen as follows.
    * - Condition
      - Kind
      - Result
-   * - ``priv`` = M
+   * - ``priv`` = M (whatever V)
      - none
      - PA = VA[55:0], no lookup, no checks
    * - V=0 and satp mode Bare
@@ -399,6 +399,7 @@ The following are request errors, answered with an access fault (cause 1, 5 or
 7 by access type) without any lookup: a domain tag at or above ``NDOMAINS``
 (in every privilege mode, M included), the reserved privilege encoding 2, and
 a mode encoding other than 0, 8, 9 or 10 in a stage that the request uses.
+A request error takes precedence over the canonical and GPA range checks.
 The first-stage and G-stage modes combine freely, and a request whose modes
 are both from release 1.2 gets exactly the translation, fault and timing of
 release 1.2.
@@ -600,8 +601,10 @@ A private walk updates a PTE by an exclusive pair on the AXI master:
 
 1. An exclusive read of the PTE. ``EXOKAY`` with the value that the walk had
    read goes on to step 2. ``EXOKAY`` with another value is checked as the
-   PTE of that level. If it is a leaf that passes the same checks, the walk
-   goes on with the new value, whose PPN and bits then form the translation.
+   PTE of that level. If it is a leaf that passes the same checks, it becomes
+   the value that the walk has read, and the walk goes on to step 2 with it,
+   even if its bits are already set. Its PPN and bits then form the
+   translation.
    Otherwise the update is abandoned and retried (below). ``OKAY`` means that
    the memory has no exclusive support at that address. It gives an access
    fault, as does ``SLVERR`` or ``DECERR``, and nothing is written.
@@ -620,8 +623,8 @@ is visible in memory before the access that needed it. An access fault from
 an update is reported with the cause of the request's access type.
 
 The number of AXI writes depends on the A/D state of the tables and on other
-requests: a request whose bits were set by another walk in the meantime
-writes nothing, and two requests may both write a PTE with the same value.
+requests: a request whose bits another walk set before its private walk read
+the PTE writes nothing, and two requests may both write a PTE with the same value.
 
 Only the walked PTE of a NAPOT range is written. The 64 KiB translation then
 serves all sixteen pages with that PTE's bits, so software reads the A and D
@@ -699,8 +702,9 @@ can compute which bank and set a page uses.
 Inputs are the page number ``vpn = addr[58:12]`` (47 bits, the GPA for kind G
 and the VA otherwise, for every mode), the VMID used for indexing
 ``vmid_idx`` (the request's VMID when V=1, and 0 when V=0 or for an SFENCE.VMA
-probe) and the domain's key ``{P, W1, W0}``, three 64-bit words where ``W0``
-is the first entropy word drawn for the domain.
+probe) and the domain's key ``{P, W1, W0}``, three 64-bit words where ``W0``,
+``W1`` and ``P`` are the first, second and third entropy words drawn for the
+domain.
 
 1. ``x = {3'b0, vmid_idx[13:0], vpn[46:0]}`` (64 bits), so ``x[0]`` is
    ``vpn[0]`` (address bit 12) and ``x[60:47]`` is the VMID.
@@ -1745,7 +1749,7 @@ Where requests meet
    * - An operation accepted between a walk's last PTE read and its fill
      - The walk restarts; its old result is neither filled nor returned.
    * - satp, vsatp or hgatp changed in mode or root PPN with the same ASID or VMID, then a fence that matches it, with walks, queued misses and MSHRs of the old context in flight, and no request of the old context accepted from the fence's cycle on
-     - Every request accepted before the fence gets a translation of the context that it carried, or the fault of that context, and nothing walked for it is filled. After ``done`` every request gets the new context's translation only: it hits no entry of the old context and joins no walk of it.
+     - Every request of the old context accepted before the fence gets a translation of that context, or its fault, and nothing walked for it is filled. A request of the new context accepted before the ``done`` may get a translation of either context. After ``done`` every request gets the new context's translation only: it hits no entry of the old context and joins no walk of it.
    * - Operations from several cores in one cycle
      - Applied in core index order; wide operations may share one scan. Each FENCE gets its own ``done``.
    * - INVALs of several cores in flight, and a FENCE or ORDER of one of them
