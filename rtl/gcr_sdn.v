@@ -27,11 +27,11 @@ module gcr_sdn #(
     output wire [            NCORES-1:0] s_fence_done_valid,
     input  wire [            NCORES-1:0] s_fence_done_ready,
 
-    // progress holds, response drain and a/d writes of marked walks
-    input wire [2*NCORES-1:0] fence_hold,
-    input wire                walk_hold,
-    input wire [2*NCORES-1:0] fence_drain,
-    input wire                walk_write_wait,
+    // progress holds, response drain per l1 and slot, and a/d writes of marked walks
+    input wire [                        2*NCORES-1:0] fence_hold,
+    input wire                                        walk_hold,
+    input wire [2*NCORES*NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain,
+    input wire                                        walk_write_wait,
 
     // domain flush requests and the rekey switch
     input  wire                  dflush_valid,
@@ -51,10 +51,11 @@ module gcr_sdn #(
     input  wire [`GCR_SET_W_MAX-1:0] lane_set,
 
     // broadcast
-    output wire                    flush_fence_valid,
-    output wire [`GCR_FENCE_W-1:0] flush_fence,
-    output wire                    flush_domain_valid,
-    output wire [    NDOMAINS-1:0] flush_domains,
+    output wire                               flush_fence_valid,
+    output wire [           `GCR_FENCE_W-1:0] flush_fence,
+    output wire [NCORES*`GCR_FENCE_SLOTS-1:0] flush_slot,
+    output wire                               flush_domain_valid,
+    output wire [               NDOMAINS-1:0] flush_domains,
 
     // bank maintenance ops and the filters of running slots
     output wire [                         `GCR_NBANKS-1:0] mop_valid,
@@ -269,6 +270,7 @@ module gcr_sdn #(
 
   reg bc_fence_valid_reg;
   reg [FENCE_W-1:0] bc_fence_reg;
+  reg [SLOTS-1:0] bc_slot_reg;
   reg bc_domain_valid_reg;
   reg [NDOMAINS-1:0] bc_domains_reg;
 
@@ -295,6 +297,7 @@ module gcr_sdn #(
 
   always @(posedge clk) begin
     bc_fence_reg   <= pick_filter;
+    bc_slot_reg    <= pick;
     bc_domains_reg <= dq_domains_reg;
     if (dflush_accept || switch_accept) begin
       dq_domains_reg <= ({NDOMAINS{dflush_accept}} & dflush_domains) |
@@ -304,6 +307,7 @@ module gcr_sdn #(
 
   assign flush_fence_valid  = bc_fence_valid_reg;
   assign flush_fence        = bc_fence_reg;
+  assign flush_slot         = bc_slot_reg;
   assign flush_domain_valid = bc_domain_valid_reg;
   assign flush_domains      = bc_domains_reg;
   assign switch_ready       = bc_switch_reg;
@@ -347,18 +351,32 @@ module gcr_sdn #(
       .lookup_block(lookup_block)
   );
 
+  // drain of each slot: no l1 holds a response marked for it (l1 l, slot s at bit l*SLOTS+s)
+  reg [SLOTS-1:0] drain_low;
+  reg [SLOTS-1:0] drain_high;
+  integer l;
+
+  always @* begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      drain_high[s] = 1'b0;
+      for (l = 0; l < 2 * NCORES; l = l + 1) begin
+        drain_high[s] = drain_high[s] | fence_drain[l*SLOTS+s];
+      end
+      drain_low[s] = !drain_high[s];
+    end
+  end
+
   // completion: ops finished, fills that entered before the broadcast
-  // written, and the held responses drained in a cycle two or more after it.
+  // written, and the held responses of the slot drained in a cycle two or more after it.
   // A walk marked by the broadcast raises its write wait in the broadcast cycle and keeps
   // it up until the B response, so a wait read from the settled age on lets no done pass.
-  wire drain_low = !(|fence_drain);
   reg [SLOTS-1:0] settled;
   reg [SLOTS-1:0] complete;
 
   always @* begin
     for (s = 0; s < SLOTS; s = s + 1) begin
       settled[s] = (age_reg[s*2+:2] == AGE_SETTLED);
-      complete[s] = running[s] && settled[s] && !slot_busy[s] && (drained_reg[s] || drain_low) &&
+      complete[s] = running[s] && settled[s] && !slot_busy[s] && (drained_reg[s] || drain_low[s]) &&
           !walk_write_wait;
     end
   end
@@ -394,7 +412,7 @@ module gcr_sdn #(
         end else if (running[s]) begin
           if (!settled[s]) begin
             age_reg[s*2+:2] <= age_reg[s*2+:2] + 1'b1;
-          end else if (drain_low) begin
+          end else if (drain_low[s]) begin
             drained_reg[s] <= 1'b1;
           end
         end
