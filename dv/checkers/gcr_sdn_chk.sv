@@ -32,7 +32,7 @@ module gcr_sdn_chk #(
     input logic [`GCR_NBANKS-1:0] mop_ready,
     input logic [`GCR_NBANKS*SET_W-1:0] mop_set,
     input logic [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] mop_slots,
-    input logic [2*NCORES-1:0] fence_drain,
+    input logic [2*NCORES*NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain,
     input logic                walk_write_wait,
 
     // domain flushes
@@ -46,6 +46,7 @@ module gcr_sdn_chk #(
     // broadcast, slots, the choice of each bank and events
     input logic                                            flush_fence_valid,
     input logic [                          `GCR_FENCE_W-1:0] flush_fence,
+    input logic [             NCORES*`GCR_FENCE_SLOTS-1:0] flush_slot,
     input logic                                            flush_domain_valid,
     input logic [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
     input logic [             NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
@@ -79,7 +80,18 @@ module gcr_sdn_chk #(
   wire [NCORES-1:0] takes_slot = accepted & ~op_order;
   wire [NCORES-1:0] done_taken = s_fence_done_valid & s_fence_done_ready;
   wire hold = (fence_hold != '0) || walk_hold || (mop_starve != '0);
-  wire drain_low = fence_drain == '0;
+
+  // drain column of each slot (l1 l, slot s at bit l*SLOTS+s)
+  logic [SLOTS-1:0] drain_low;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      drain_low[s] = 1'b1;
+      for (int l = 0; l < 2 * NCORES; l++) begin
+        if (fence_drain[l*SLOTS+s]) drain_low[s] = 1'b0;
+      end
+    end
+  end
 
   // Model of the slots from the port rules. An operation takes its core's lowest idle slot,
   // waits for its broadcast, runs until the completion rule holds, and then frees (INVAL)
@@ -113,7 +125,7 @@ module gcr_sdn_chk #(
       m_run[s] = m_state_reg[s] == M_RUN;
       m_shown[s] = m_state_reg[s] == M_SHOWN;
       m_complete[s] = m_run[s] && m_age_reg[s] == 2'd2 && !slot_busy[s] &&
-          (m_drained_reg[s] || drain_low) && !walk_write_wait;
+          (m_drained_reg[s] || drain_low[s]) && !walk_write_wait;
     end
     for (int c = 0; c < NCORES; c++) begin
       m_free[c] = m_idle[c*2] || m_idle[c*2+1];
@@ -163,7 +175,7 @@ module gcr_sdn_chk #(
           m_state_reg[s] <= m_fence_reg[s] ? M_SHOWN : M_IDLE;
         end else if (m_run[s]) begin
           if (m_age_reg[s] != 2'd2) m_age_reg[s] <= m_age_reg[s] + 2'd1;
-          else if (drain_low) m_drained_reg[s] <= 1'b1;
+          else if (drain_low[s]) m_drained_reg[s] <= 1'b1;
         end else if (m_shown[s] && done_taken[s/2]) begin
           m_state_reg[s] <= M_IDLE;
         end
@@ -258,6 +270,44 @@ module gcr_sdn_chk #(
     else $error("sdn: slot %0d completed while an a/d write of a marked walk was outstanding", s);
   end
 
+  // Drain rule, counted from the rise of fence_active and apart from the slot model: a slot
+  // completes only after a cycle, two or more after its broadcast, with its own column low.
+  logic [1:0] run_age_reg[SLOTS];
+  logic [SLOTS-1:0] own_low_reg;
+  logic [SLOTS-1:0] own_low;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rst || !fence_active[s]) begin
+        run_age_reg[s] <= 2'd0;
+        own_low_reg[s] <= 1'b0;
+      end else if (run_age_reg[s] != 2'd2) begin
+        run_age_reg[s] <= run_age_reg[s] + 2'd1;
+      end else if (drain_low[s]) begin
+        own_low_reg[s] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      own_low[s] = own_low_reg[s] || (run_age_reg[s] == 2'd2 && drain_low[s]);
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_drain
+    assert property (@(posedge clk) disable iff (rst)
+      fence_active[s] && !own_low[s] |=> fence_active[s])
+    else $error("sdn: slot %0d completed with its drain high since its settled age", s);
+  end
+
+  // the slot named with a broadcast is the one that starts
+  assert property (@(posedge clk) disable iff (rst) flush_fence_valid |-> $onehot(flush_slot))
+  else $error("sdn: broadcast slot %h is not one-hot", $sampled(flush_slot));
+
+  assert property (@(posedge clk) disable iff (rst) flush_fence_valid |-> flush_slot == broadcast)
+  else $error("sdn: broadcast slot %h, expected %h", $sampled(flush_slot), $sampled(broadcast));
+
   // progress holds
   assert property (@(posedge clk) disable iff (rst) hold |-> s_fence_ready == '0)
   else $error("sdn: fence port ready during a progress hold");
@@ -278,7 +328,7 @@ module gcr_sdn_chk #(
         stalled_reg[s] <= 1'b0;
       end else if (m_pending[s] || m_run[s]) begin
         done_age[s] <= done_age[s] + 1;
-        if ((mop_valid & ~mop_ready) != '0 || !drain_low || walk_write_wait) begin
+        if ((mop_valid & ~mop_ready) != '0 || !drain_low[s] || walk_write_wait) begin
           stalled_reg[s] <= 1'b1;
         end
       end
@@ -402,6 +452,7 @@ bind gcr_sdn gcr_sdn_chk #(
     .switch_domain      (switch_domain),
     .flush_fence_valid  (flush_fence_valid),
     .flush_fence        (flush_fence),
+    .flush_slot         (flush_slot),
     .flush_domain_valid (flush_domain_valid),
     .fence_filters      (fence_filters),
     .fence_active       (fence_active),

@@ -25,7 +25,8 @@ module gcr_sdn_cov #(
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] settled,
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] drained_reg,
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] slot_busy,
-    input wire [              2*NCORES-1:0] fence_drain,
+    input wire [NCORES*`GCR_FENCE_SLOTS-1:0] complete,
+    input wire [2*NCORES*NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain,
     input wire                               walk_write_wait
 );
 
@@ -116,7 +117,16 @@ module gcr_sdn_cov #(
   // broadcast, so a walk marked by another operation holds it
   logic [SLOTS-1:0] inherited_reg;
   logic [SLOTS-1:0] held_by_other;
-  wire drain_low = fence_drain == '0;
+  logic [SLOTS-1:0] drain_low;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      drain_low[s] = 1'b1;
+      for (int l = 0; l < 2 * NCORES; l++) begin
+        if (fence_drain[l*SLOTS+s]) drain_low[s] = 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -127,12 +137,17 @@ module gcr_sdn_cov #(
   end
 
   always_comb begin
-    held_by_other = fence_active & settled & ~slot_busy & (drained_reg | {SLOTS{drain_low}}) &
+    held_by_other = fence_active & settled & ~slot_busy & (drained_reg | drain_low) &
         inherited_reg & {SLOTS{walk_write_wait}};
   end
 
   c_done_held_by_inherited_write :
   cover property (@(posedge clk) disable iff (rst) held_by_other != '0);
+
+  // a slot completes while an l1 still holds a response marked for another slot
+  c_done_beside_other_drain :
+  cover property (@(posedge clk) disable iff (rst)
+    complete != '0 && (~drain_low & ~complete) != '0);
 
 endmodule
 
@@ -158,6 +173,7 @@ bind gcr_sdn gcr_sdn_cov #(
     .settled        (settled),
     .drained_reg    (drained_reg),
     .slot_busy      (slot_busy),
+    .complete       (complete),
     .fence_drain    (fence_drain),
     .walk_write_wait(walk_write_wait)
 );
