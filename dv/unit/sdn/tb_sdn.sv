@@ -74,7 +74,7 @@ module sdn_env #(
   logic [         2*NCORES-1:0] fence_hold;
   logic                         walk_hold;
   logic [`GCR_NBANKS-1:0]       mop_starve;
-  logic [         2*NCORES-1:0] fence_drain;
+  logic [   2*NCORES*SLOTS-1:0] fence_drain;
   logic                         walk_write_wait;
   logic                         dflush_valid;
   logic                         dflush_ready;
@@ -91,6 +91,7 @@ module sdn_env #(
   logic [   `GCR_SET_W_MAX-1:0] lane_set;
   logic                         flush_fence_valid;
   logic [          FENCE_W-1:0] flush_fence;
+  logic [            SLOTS-1:0] flush_slot;
   logic                         flush_domain_valid;
   logic [         NDOMAINS-1:0] flush_domains;
   logic [           NBANKS-1:0] mop_valid;
@@ -144,6 +145,7 @@ module sdn_env #(
       .lane_set           (lane_set),
       .flush_fence_valid  (flush_fence_valid),
       .flush_fence        (flush_fence),
+      .flush_slot         (flush_slot),
       .flush_domain_valid (flush_domain_valid),
       .flush_domains      (flush_domains),
       .mop_valid          (mop_valid),
@@ -296,6 +298,8 @@ module sdn_env #(
   int          write_marked_holds;
   int          inherited_holds;
   int          wide_pages;
+  int          drain_waits;
+  int          done_beside_drain;
   int          reports;
   logic        quiesce;
   logic        idle_all;
@@ -312,6 +316,12 @@ module sdn_env #(
       reports++;
     end
   endtask
+
+  // no l1 holds a response marked for slot x (l1 l at bit l*SLOTS+x)
+  function automatic bit column_low(int x);
+    for (int l = 0; l < 2 * NCORES; l++) if (fence_drain[l*SLOTS+x]) return 1'b0;
+    return 1'b1;
+  endfunction
 
   task automatic model_reset();
     for (int s = 0; s < SLOTS; s++) st[s] = ST_IDLE;
@@ -446,6 +456,9 @@ module sdn_env #(
         fail($sformatf("fence broadcast %0d, expected %0d", flush_fence_valid, bc_item == I_FENCE));
       end else if (bc_item == I_FENCE) begin
         diff = filter_diff(bc_slot, flush_fence);
+        if (flush_slot != SLOTS'(1) << bc_slot) begin
+          fail($sformatf("broadcast slot %b, expected slot %0d", flush_slot, bc_slot));
+        end
         if (diff != "") fail($sformatf("broadcast filter of slot %0d differs in%s", bc_slot, diff));
         else if (f_av[bc_slot] && f_vpn[bc_slot][46:38] != 9'd0) wide_pages++;
       end
@@ -507,11 +520,15 @@ module sdn_env #(
       end
 
       // completion: the cycle after the last op clears in s3, the broadcast's A+3 and a
-      // drain-low cycle, and after that the first cycle without a write wait
+      // cycle with the slot's own drain column low, and after that the first cycle without a
+      // write wait. the columns of other slots do not count
       probes_open = 1'b0;
       for (int x = 0; x < SLOTS; x++) begin
         if (st[x] == ST_RUN) begin
-          if (f_drained[x] < 0 && cycle >= f_bcast[x] + 2 && fence_drain == '0) f_drained[x] = cycle;
+          if (f_drained[x] < 0 && cycle >= f_bcast[x] + 2) begin
+            if (column_low(x)) f_drained[x] = cycle;
+            else if (cycle == f_bcast[x] + 2) drain_waits++;
+          end
           if (f_expect[x] < 0 && f_left[x] == 0 && f_drained[x] >= 0) begin
             f_ready[x] = f_last[x] + 3 > f_bcast[x] + 2 ? f_last[x] + 3 : f_bcast[x] + 2;
             if (f_drained[x] > f_ready[x]) f_ready[x] = f_drained[x];
@@ -534,6 +551,12 @@ module sdn_env #(
       // a complete FENCE shows done, a complete invalidation frees its slot
       for (int x = 0; x < SLOTS; x++) begin
         if (st[x] == ST_RUN && f_expect[x] >= 0 && cycle >= f_expect[x]) begin
+          for (int y = 0; y < SLOTS; y++) begin
+            if (y != x && st[y] == ST_RUN && !column_low(y)) begin
+              done_beside_drain++;
+              break;
+            end
+          end
           st[x] = f_fence[x] ? ST_SHOWN : ST_IDLE;
           if (!f_fence[x]) invals_done++;
         end
@@ -693,6 +716,11 @@ module sdn_env #(
   logic [NCORES-1:0] stream;
   int          stream_op   [NCORES];
 
+  // l1 stub of the directed cases: while l1 l holds a response, a broadcast of a core in its
+  // match mask marks the response for the broadcast slot until it leaves
+  logic [2*NCORES-1:0] l1_holds;
+  logic [NCORES-1:0] l1_matches[2*NCORES];
+
   task automatic present(int c, int op, logic av);
     s_fence_valid[c] <= 1'b1;
     s_fence_op[c*2+:2] <= 2'(op);
@@ -731,6 +759,15 @@ module sdn_env #(
       end
       s_fence_done_ready <= '1;
       mop_ready <= '1;
+      for (int l = 0; l < 2 * NCORES; l++) begin
+        for (int x = 0; x < SLOTS; x++) begin
+          if (!l1_holds[l]) begin
+            fence_drain[l*SLOTS+x] <= 1'b0;
+          end else if (flush_fence_valid && flush_slot[x] && l1_matches[l][x/2]) begin
+            fence_drain[l*SLOTS+x] <= 1'b1;
+          end
+        end
+      end
     end else begin
       for (int c = 0; c < NCORES; c++) begin
         if (!s_fence_valid[c] || taken[c]) begin
@@ -750,7 +787,7 @@ module sdn_env #(
       end
       for (int l = 0; l < 2 * NCORES; l++) begin
         fence_hold[l] <= ($urandom_range(0, 199) == 0);
-        fence_drain[l] <= ($urandom_range(0, 29) == 0);
+        for (int x = 0; x < SLOTS; x++) fence_drain[l*SLOTS+x] <= ($urandom_range(0, 29) == 0);
       end
       walk_hold <= ($urandom_range(0, 49) == 0);
       for (int b = 0; b < `GCR_NBANKS; b++) mop_starve[b] <= ($urandom_range(0, 199) == 0);
@@ -800,6 +837,17 @@ module sdn_env #(
     latency = done_log[c][$] - accept_log[c][first];
     $display("sdn env %0d: %s: %0d cycles (figure %0d)", ENV_ID, name, latency, limit);
     if (latency > limit) fail($sformatf("%s took %0d cycles, figure %0d", name, latency, limit));
+  endtask
+
+  // the done of core c comes neither before cycle from nor more than limit cycles after it
+  task automatic expect_done(string name, int c, int from, int limit);
+    while (done_log[c].size() == 0 && cycle <= from + limit) @(posedge clk);
+    if (done_log[c].size() == 0) begin
+      fail($sformatf("%s: no done within %0d cycles", name, limit));
+    end else begin
+      $display("sdn env %0d: %s: %0d cycles", ENV_ID, name, done_log[c][0] - from);
+      if (done_log[c][0] < from) fail($sformatf("%s: done %0d cycles early", name, from - done_log[c][0]));
+    end
   endtask
 
   task automatic run_figures();
@@ -862,6 +910,40 @@ module sdn_env #(
     req_av[0].push_back(1'b0);
     measure("ASID-wide FENCE beside two cores of back-to-back address FENCEs", 0, 1, 2 * 64 + 16);
     wait_idle();
+
+    // l1 3 holds a response that core 1's FENCE marks, so that FENCE waits while core 0's
+    // completes and raises done, and it completes once the response leaves. the probes of
+    // core 1's FENCE share the banks with core 0's, as in the figures above
+    l1_holds[3] <= 1'b1;
+    l1_matches[3] <= NCORES'(2);
+    req_op[1].push_back(OP_FENCE);
+    req_av[1].push_back(1'b1);
+    wait (accept_log[1].size() != 0);
+    repeat (4) @(posedge clk);
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b1);
+    measure("address FENCE beside another slot's held response", 0, 1, 32 + 16);
+    repeat (100) @(posedge clk);
+    if (done_log[1].size() != 0) fail("FENCE done while its marked response was held");
+    l1_holds[3] <= 1'b0;
+    expect_done("FENCE after its marked response left", 1, cycle + 1, 4);
+    wait_idle();
+
+    // a slot waits for its own column while another l1 holds a response that no operation
+    // marks
+    l1_holds[0] <= 1'b1;
+    l1_matches[0] <= NCORES'(1);
+    l1_holds[5] <= 1'b1;
+    l1_matches[5] <= '0;
+    req_op[0].push_back(OP_FENCE);
+    req_av[0].push_back(1'b1);
+    repeat (60) @(posedge clk);
+    if (accept_log[0].size() == 0) fail("FENCE beside held responses not accepted");
+    if (done_log[0].size() != 0) fail("FENCE done while its marked response was held");
+    l1_holds[0] <= 1'b0;
+    expect_done("FENCE after its own response left beside an unmarked one", 0, cycle + 1, 4);
+    l1_holds[5] <= 1'b0;
+    wait_idle();
   endtask
 
   // phases: keys change only between operations, and one reset lands in the middle of traffic
@@ -887,6 +969,10 @@ module sdn_env #(
     write_marked_holds = 0;
     inherited_holds = 0;
     wide_pages = 0;
+    drain_waits = 0;
+    done_beside_drain = 0;
+    l1_holds = '0;
+    for (int l = 0; l < 2 * NCORES; l++) l1_matches[l] = '0;
     last_write_wait = 1'b0;
     done = 1'b0;
     quiesce = 1'b0;
@@ -961,12 +1047,16 @@ module sdn_env #(
                        orders_alone, orders_waited, fences_waited, both_full));
       end
       if (wide_pages < 20) fail($sformatf("only %0d operations broadcast a page number above bit 37", wide_pages));
+      if (drain_waits < 20 || done_beside_drain < 20) begin
+        fail($sformatf("too few drain cases: %0d slots waiting for their own column, %0d completions beside another slot's column",
+                       drain_waits, done_beside_drain));
+      end
       if (write_holds < 20 || write_marked_holds < 10 || inherited_holds < 5) begin
         fail($sformatf("too few completions held by a write wait: %0d, %0d of them marked at the broadcast, %0d up before it",
                        write_holds, write_marked_holds, inherited_holds));
       end
-      $display("sdn env %0d: %0d fences (%0d of code 3), %0d invalidations and %0d orders done (%0d alone, %0d waiting), %0d fences waiting for an invalidation, %0d cycles with both slots busy, %0d probes, %0d scan reads (%0d right after a probe), %0d held by a write wait (%0d marked at the broadcast, %0d up before it), %0d wide page numbers, %0d errors",
-               ENV_ID, fences_done, reserved_done, invals_done, orders_done, orders_alone, orders_waited, fences_waited, both_full, probes_seen, scans_seen, alternations, write_holds, write_marked_holds, inherited_holds, wide_pages, errors);
+      $display("sdn env %0d: %0d fences (%0d of code 3), %0d invalidations and %0d orders done (%0d alone, %0d waiting), %0d fences waiting for an invalidation, %0d cycles with both slots busy, %0d probes, %0d scan reads (%0d right after a probe), %0d held by a write wait (%0d marked at the broadcast, %0d up before it), %0d wide page numbers, %0d slots waiting for their own drain, %0d completions beside another slot's drain, %0d errors",
+               ENV_ID, fences_done, reserved_done, invals_done, orders_done, orders_alone, orders_waited, fences_waited, both_full, probes_seen, scans_seen, alternations, write_holds, write_marked_holds, inherited_holds, wide_pages, drain_waits, done_beside_drain, errors);
       done = 1'b1;
     end
   end
