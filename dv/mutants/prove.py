@@ -139,6 +139,7 @@ def sdn_job():
            "--param", "SET_W=%d" % set_width,
            "--engine", "smtbmc yices", "--depth", "4", "--timeout", "600",
            "--mask", "flush_fence=" + live % (fence, "flush_fence_valid"),
+           "--mask", "flush_slot=" + live % (slots, "flush_fence_valid"),
            "--mask", "flush_domains=" + live % (domains, "flush_domain_valid"),
            "--mask", "mop_set=" + each(banks, live_each % (set_width, "mop_valid[{e}]")),
            "--mask", "mop_slots=" + each(banks, live_each % (slots, "mop_valid[{e}]")),
