@@ -867,8 +867,12 @@ A slot's work is finished when its probes are placed and have passed S2, its
 scan counts are zero, two cycles have passed since its broadcast (so a fill that
 entered S1 in the broadcast cycle has been checked, and has written unless it
 is a superpage fill, which writes a cycle later and only if no operation
-matches it), the L1s' drain indication has been low in one of the cycles
+matches it), the slot's own drain column has been low in one of the cycles
 since then, and in the cycle itself no marked walker raises its write wait.
+The column is bit ``l * 2 * NCORES + s`` of ``fence_drain`` for every L1 ``l``, high
+while that L1 holds an undelivered response marked for the slot, so a response
+marked only for other slots does not hold it. The slot of each broadcast goes
+out one-hot on ``flush_slot`` with ``flush_fence_valid``.
 The slot moves on in the next cycle, in which the interface specification
 calls the operation complete. The write wait is the OR over every
 walker that any operation has marked and whose A/D write is outstanding, not
