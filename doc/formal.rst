@@ -167,7 +167,7 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - ``sdn``
      - ``NCORES`` 4, ``NDOMAINS`` 2, 4 sets per bank; every input free
      - k-induction, depth 2 (smtbmc)
-     - 30
+     - 23
      - pass
    * - ``done`` is raised only for a FENCE or ORDER waiting for it, never for an INVAL, and only once every INVAL that its core sent before it and the FENCE itself are complete; it is raised in the cycle in which that holds and stays until taken; nothing is ready or done while reset is asserted
      - ``sdn``
@@ -175,13 +175,13 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - k-induction, depth 2 (smtbmc)
      - (same job)
      - pass
-   * - Every accepted FENCE and INVAL is broadcast exactly once, one a cycle, in acceptance order with cores in increasing index order within a cycle, with the filter it was accepted with; an ORDER is never broadcast and is not counted as a fence event
+   * - Every accepted FENCE and INVAL is broadcast exactly once, one a cycle, in acceptance order with cores in increasing index order within a cycle, with the filter it was accepted with and its slot on ``flush_slot``; an ORDER is never broadcast and is not counted as a fence event
      - ``sdn``
      - as above
      - k-induction, depth 2 (smtbmc)
      - (same job)
      - pass
-   * - An operation is complete only two or more cycles after its broadcast, with the drain seen low from then on, no marked A/D write outstanding and none of its probes or scan reads left
+   * - An operation is complete only two or more cycles after its broadcast, with its own drain column (bit ``l * SLOTS + s`` of ``fence_drain`` for every L1 ``l``) seen low from then on, no marked A/D write outstanding and none of its probes or scan reads left
      - ``sdn``
      - as above
      - k-induction, depth 2 (smtbmc)
@@ -191,25 +191,25 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - ``sdn_bound``
      - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; address, ASID and VMID tied to zero, no A/D write out, no progress hold, one core (chosen freely) sending only batches of two INVALs and an ORDER, the other inputs free
      - bounded, depth 27 (abc bmc3)
-     - 410
+     - 175
      - pass
    * - A core that sends INVAL, INVAL and ORDER, each as soon as the port takes it, sees the ORDER's ``done`` within the FENCE bound plus ``NCORES + 3`` cycles of the first INVAL's acceptance (25 here), under the same conditions and with the other core free
      - ``sdn_batch``
      - as ``sdn_bound``
      - bounded, depth 30 (abc bmc3)
-     - 420
+     - 146
      - pass
    * - A FENCE's ``done`` follows its acceptance within ``4 * NCORES * NDOMAINS + NCORES + 2`` cycles (20 here) in every reachable state, while every bank takes each op when offered and no L1 holds a response
      - ``sdn_deadline``
      - as ``sdn_bound``, with both cores free
      - k-induction, depth 2 (smtbmc), with helper invariants
-     - 33
+     - 49
      - pass
    * - The batch of ``sdn_batch`` sees the ORDER's ``done`` within ``4 * NCORES * NDOMAINS + 2 * NCORES + 3`` cycles of the first INVAL's acceptance (23 here) in every reachable state, under the same conditions
      - ``sdn_deadline_batch``
      - as ``sdn_batch``
      - k-induction, depth 2 (smtbmc), with helper invariants
-     - 25
+     - 47
      - pass
    * - A miss joins, allocates or is retried, exactly one of them; no two live miss entries of a bank hold one walk (page and whole context: kind, ASID, VMID, domain, G-stage MXR, both modes and both root PPNs) unless one of them is private; a walking entry has exactly one walk (the request presented by the allocator or one walker) and a queued or free entry none
      - ``miss``
@@ -299,11 +299,13 @@ Copies of the unit with one rule broken each fail the job: a FENCE that shows
 ``done`` while the other slot of its core still holds an INVAL, an ORDER that
 waits only for one free slot, a port that ignores the waiting FENCE or ORDER
 or the progress holds, a slot that completes before the settling age, without
-the drain or during an A/D write, an INVAL that is held for a ``done``, an
-ORDER that is broadcast, a broadcast that is repeated, and operations of one
-cycle broadcast in the wrong order.
+its drain or during an A/D write, a slot that reads another slot's drain column
+in place of its own, an INVAL that is held for a ``done``, an ORDER that is broadcast,
+a broadcast that is repeated or names the wrong slot on ``flush_slot``, and
+operations of one cycle broadcast in the wrong order.
 
-The shootdown times are from runs on the release 1.4 RTL, two jobs at a time.
+The shootdown times are from runs on the release 1.4 RTL with a drain column per slot,
+at most two jobs at a time.
 The completion bounds of ``sdn_bound`` and ``sdn_batch`` are bounded proofs on
 a wrapper that ties the address, ASID, VMID, holds, drain and A/D write wait to
 constants and answers every bank op at once. Depth 27 covers every FENCE
@@ -321,7 +323,7 @@ so the assertions are reached. The fill path and the return path can hold a
 bank's ops and the drain, so the bounds hold only under the conditions stated,
 and the concurrent form in the shootdown checker bounds the completion of every
 slot, by ``2 * SLOTS * NDOMAINS + 2 * sets per bank + 8`` cycles from
-acceptance, only while no op waited at a bank, the drain stayed low and no
+acceptance, only while no op waited at a bank, its drain column stayed low and no
 marked walk had a write out.
 
 The ``sdn_deadline`` job removes the window of the FENCE bound and counts both

@@ -19,10 +19,11 @@ module gcr_sdn_prop #(
     input logic [    2*NCORES-1:0] fence_hold,
     input logic                    walk_hold,
     input logic                    walk_write_wait,
-    input logic [    2*NCORES-1:0] fence_drain,
+    input logic [2*NCORES*NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain,
     input logic [ `GCR_NBANKS-1:0] mop_starve,
     input logic                    flush_fence_valid,
     input logic [`GCR_FENCE_W-1:0] flush_fence,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] flush_slot,
     input logic [      NCORES-1:0] stat_fence,
 
     // internal state, read by the model and for the induction
@@ -111,7 +112,18 @@ module gcr_sdn_prop #(
   wire [NCORES-1:0] accepted = s_fence_valid & s_fence_ready;
   wire [NCORES-1:0] done_taken = s_fence_done_valid & s_fence_done_ready;
   wire hold = fence_hold != '0 || walk_hold || mop_starve != '0;
-  wire drain_low = fence_drain == '0;
+
+  // drain column of each slot (l1 l, slot s at bit l*SLOTS+s)
+  logic [SLOTS-1:0] drain_low;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      drain_low[s] = 1'b1;
+      for (int l = 0; l < 2 * NCORES; l++) begin
+        if (fence_drain[l*SLOTS+s]) drain_low[s] = 1'b0;
+      end
+    end
+  end
 
   logic [NCORES-1:0] op_order;
   logic [NCORES-1:0] op_inval;
@@ -223,7 +235,8 @@ module gcr_sdn_prop #(
         if (alloc[s] || (fence_model_reg[s] && done_taken[s/2])) fence_complete_reg[s] <= 1'b0;
         else if (complete[s] && fence_model_reg[s]) fence_complete_reg[s] <= 1'b1;
 
-        // broadcast age, saturating at the settled age 2, and the drain seen low since
+        // broadcast age, saturating at the settled age 2, and the slot's own drain seen low
+        // since
         if (broadcast_now && head_slot == s) begin
           broadcast_reg[s]   <= 1'b1;
           settle_reg[s*2+:2] <= 2'd1;
@@ -233,7 +246,7 @@ module gcr_sdn_prop #(
           if (broadcast_reg[s] && settle_reg[s*2+:2] != 2'd2) begin
             settle_reg[s*2+:2] <= settle_reg[s*2+:2] + 2'd1;
           end
-          if (broadcast_reg[s] && settle_reg[s*2+:2] == 2'd2 && drain_low) begin
+          if (broadcast_reg[s] && settle_reg[s*2+:2] == 2'd2 && drain_low[s]) begin
             drain_seen_reg[s] <= 1'b1;
           end
         end
@@ -297,15 +310,16 @@ module gcr_sdn_prop #(
       // every FENCE and INVAL broadcast once, in acceptance order, one a cycle, never an ORDER
       assert (flush_fence_valid == broadcast_now);
       if (broadcast_now) assert (flush_fence == head_filter);
+      if (broadcast_now) assert (flush_slot == SLOTS'(1) << head_slot);
       assert (!queue_overflow);
 
-      // completion two or more cycles after the broadcast, with the drain seen low from the
-      // settled age on, no marked a/d write out and no work left
+      // completion two or more cycles after the broadcast, with the slot's own drain seen low
+      // from the settled age on, no marked a/d write out and no work left
       for (int s = 0; s < SLOTS; s++) begin
         if (complete[s]) begin
           assert (inval_reg[s] || (fence_model_reg[s] && !fence_complete_reg[s]));
           assert (broadcast_reg[s] && settle_reg[s*2+:2] == 2'd2);
-          assert (drain_seen_reg[s] || drain_low);
+          assert (drain_seen_reg[s] || drain_low[s]);
           assert (!walk_write_wait);
           assert (!slot_busy[s]);
         end
@@ -913,6 +927,7 @@ bind gcr_sdn gcr_sdn_prop #(
     .mop_starve        (mop_starve),
     .flush_fence_valid (flush_fence_valid),
     .flush_fence       (flush_fence),
+    .flush_slot        (flush_slot),
     .stat_fence        (stat_fence),
     .port_filters      (port_filters),
     .state_reg         (state_reg),
@@ -1060,6 +1075,7 @@ module gcr_fv_sdn_bound #(
       .lane_set           (lane_set),
       .flush_fence_valid  (),
       .flush_fence        (),
+      .flush_slot         (),
       .flush_domain_valid (),
       .flush_domains      (),
       .mop_valid          (mop_valid),
