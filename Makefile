@@ -589,7 +589,7 @@ PNR_UNITS           := idx arb sdn l1tlb l2tlb l2bank l2sp walloc walkers csr
 UNIT_PARAMS_idx     := $(call layout_params,NCORES NDOMAINS) SET_W=$(LAYOUT_SET_W)
 UNIT_PARAMS_arb     := $(call layout_params,NCORES NDOMAINS)
 UNIT_PARAMS_sdn     := $(call layout_params,NCORES NDOMAINS) SET_W=$(LAYOUT_SET_W)
-UNIT_PARAMS_l1tlb   := CORE=0 TLB=0 $(call layout_params,L1_ENTRIES NDOMAINS)
+UNIT_PARAMS_l1tlb   := CORE=0 TLB=0 $(call layout_params,NCORES L1_ENTRIES NDOMAINS)
 UNIT_PARAMS_l2tlb   := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NWALKERS NDOMAINS SP_ENTRIES)
 UNIT_PARAMS_l2bank  := $(call layout_params,NCORES L2_ENTRIES L2_WAYS NDOMAINS)
 UNIT_PARAMS_l2sp    := $(call layout_params,SP_ENTRIES L2_WAYS NDOMAINS)

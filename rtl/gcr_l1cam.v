@@ -19,6 +19,7 @@ module gcr_l1cam #(
     output wire                     lookup_hit,
     output reg  [   `GCR_PPN_W-1:0] lookup_ppn,
     output reg  [  `GCR_SIZE_W-1:0] lookup_size,
+    output reg  [  `GCR_SIZE_W-1:0] lookup_s1size,
     output reg  [`GCR_S1PERM_W-1:0] lookup_s1perm,
     output reg  [ `GCR_GPERM_W-1:0] lookup_gperm,
 
@@ -136,11 +137,13 @@ module gcr_l1cam #(
   always @(*) begin
     lookup_ppn    = {`GCR_PPN_W{1'b0}};
     lookup_size   = {`GCR_SIZE_W{1'b0}};
+    lookup_s1size = {`GCR_SIZE_W{1'b0}};
     lookup_s1perm = {`GCR_S1PERM_W{1'b0}};
     lookup_gperm  = {`GCR_GPERM_W{1'b0}};
     for (i = 0; i < L1_ENTRIES; i = i + 1) begin
       lookup_ppn    = lookup_ppn | ({`GCR_PPN_W{lookup_match[i]}} & ppn_reg[i]);
       lookup_size   = lookup_size | ({`GCR_SIZE_W{lookup_match[i]}} & size_reg[i]);
+      lookup_s1size = lookup_s1size | ({`GCR_SIZE_W{lookup_match[i]}} & s1size_reg[i]);
       lookup_s1perm = lookup_s1perm | ({`GCR_S1PERM_W{lookup_match[i]}} & s1perm_reg[i]);
       lookup_gperm  = lookup_gperm | ({`GCR_GPERM_W{lookup_match[i]}} & gperm_reg[i]);
     end

@@ -1,25 +1,30 @@
 `include "gcr_defs.vh"
 
-module gcr_l1ret (
+module gcr_l1ret #(
+    parameter SLOTS = 16
+) (
     input wire clk,
     input wire rst,
 
     // hit slot, loaded at acceptance
-    input wire                   hit_load,
-    input wire [`GCR_XRSP_W-1:0] hit_word,
+    input wire                    hit_load,
+    input wire [ `GCR_XRSP_W-1:0] hit_word,
+    input wire [`GCR_HCTX_W-1:0] hit_context,
 
     // return buffer, one push per l2 response
-    input wire                   push,
-    input wire [`GCR_XRSP_W-1:0] push_word,
+    input wire                    push,
+    input wire [ `GCR_XRSP_W-1:0] push_word,
+    input wire [`GCR_HCTX_W-1:0] push_context,
 
     // constant-time releases held with their mshrs
-    input  wire [            `GCR_MSHRS-1:0] release_due,
-    input  wire [            `GCR_MSHRS-1:0] release_held,
-    input  wire [            `GCR_MSHRS-1:0] release_shown,
-    input  wire [            `GCR_MSHRS-1:0] release_late,
-    input  wire [`GCR_MSHRS*`GCR_XRSP_W-1:0] release_word,
-    output wire [            `GCR_MSHRS-1:0] release_show,
-    output wire [            `GCR_MSHRS-1:0] release_take,
+    input  wire [             `GCR_MSHRS-1:0] release_due,
+    input  wire [             `GCR_MSHRS-1:0] release_held,
+    input  wire [             `GCR_MSHRS-1:0] release_shown,
+    input  wire [             `GCR_MSHRS-1:0] release_late,
+    input  wire [ `GCR_MSHRS*`GCR_XRSP_W-1:0] release_word,
+    input  wire [`GCR_MSHRS*`GCR_HCTX_W-1:0] release_context,
+    output wire [             `GCR_MSHRS-1:0] release_show,
+    output wire [             `GCR_MSHRS-1:0] release_take,
 
     // towards the per-core merge
     output wire                   m_rsp_valid,
@@ -32,13 +37,16 @@ module gcr_l1ret (
     output wire       hit_drain,
     output wire [1:0] held_count,
 
-    // fence drain
-    input  wire fence_now,
-    output wire fence_drain
+    // fence drain per slot
+    input  wire                    flush_fence_valid,
+    input  wire [`GCR_FENCE_W-1:0] flush_fence,
+    input  wire [       SLOTS-1:0] flush_slot,
+    output wire [       SLOTS-1:0] fence_drain
 );
 
   localparam HELD_LIMIT = 3;
   localparam XRSP_W = `GCR_XRSP_W;
+  localparam HCTX_W = `GCR_HCTX_W;
 
   // response sources at the port
   localparam [1:0] OUT_HIT = 2'd0;
@@ -50,6 +58,8 @@ module gcr_l1ret (
   reg                  hit_valid_reg;
   reg [    XRSP_W-1:0] hit_rsp_reg;
   reg [    XRSP_W-1:0] held_rsp_reg  [0:HELD_LIMIT-1];
+  reg [    HCTX_W-1:0] hit_context_reg;
+  reg [    HCTX_W-1:0] held_context_reg[0:HELD_LIMIT-1];
   reg [HELD_LIMIT-1:0] held_valid_reg;
   reg [           1:0] held_read_reg;
   reg [           1:0] held_write_reg;
@@ -134,7 +144,8 @@ module gcr_l1ret (
 
   always @(posedge clk) begin
     if (hit_load) begin
-      hit_rsp_reg <= hit_word;
+      hit_rsp_reg     <= hit_word;
+      hit_context_reg <= hit_context;
     end
   end
 
@@ -178,43 +189,131 @@ module gcr_l1ret (
   always @(posedge clk) begin
     for (h = 0; h < HELD_LIMIT; h = h + 1) begin
       if (held_push_at[h]) begin
-        held_rsp_reg[h] <= push_word;
+        held_rsp_reg[h]     <= push_word;
+        held_context_reg[h] <= push_context;
       end
     end
   end
 
   assign held_count = held_count_reg;
 
-  // Responses held at a fence broadcast are marked, and the drain flag stays up until the
-  // last marked one has been taken. Releases still waiting for their cycle are fetched again
-  // instead, and only count once they have been offered.
-  reg                   hit_mark_reg;
-  reg  [HELD_LIMIT-1:0] held_mark_reg;
-  reg  [`GCR_MSHRS-1:0] release_mark_reg;
-  reg                   drain_reg;
-  wire                  hit_mark_next;
-  wire [HELD_LIMIT-1:0] held_mark_next;
-  wire [`GCR_MSHRS-1:0] release_mark_next;
-
-  assign hit_mark_next = hit_load ? fence_now
-                                  : (hit_valid_reg & ~hit_drain & (hit_mark_reg | fence_now));
-  assign held_mark_next = (held_push_at & {HELD_LIMIT{fence_now}})
-                        | (held_valid_reg & ~held_pop_at & ~held_push_at
-                           & (held_mark_reg | {HELD_LIMIT{fence_now}}));
-  assign release_mark_next = release_held & (release_shown | release_show) & ~release_take
-                           & (release_mark_reg | {`GCR_MSHRS{fence_now}});
+  // A broadcast is judged in the cycle after it, against the responses still held then,
+  // which are those held at the end of the broadcast cycle. Doing it a cycle late keeps the
+  // compare between local registers, and the shootdown unit reads the drain from the
+  // second cycle after the broadcast on, which this still meets.
+  reg [`GCR_FENCE_W-1:0] judge_fence_reg;
+  reg [       SLOTS-1:0] judge_slot_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      hit_mark_reg     <= 1'b0;
-      held_mark_reg    <= {HELD_LIMIT{1'b0}};
-      release_mark_reg <= {`GCR_MSHRS{1'b0}};
-      drain_reg        <= 1'b0;
+      judge_slot_reg <= {SLOTS{1'b0}};
+    end else begin
+      judge_slot_reg <= {SLOTS{flush_fence_valid}} & flush_slot;
+    end
+  end
+
+  always @(posedge clk) begin
+    judge_fence_reg <= flush_fence;
+  end
+
+  // A fault matches as a non-global 4 KiB page of its request, and a response without a
+  // page-table translation matches nothing.
+  localparam PLACES = 1 + HELD_LIMIT + `GCR_MSHRS;
+
+  integer r;
+
+  reg  [PLACES*HCTX_W-1:0] place_context;
+  reg  [       PLACES-1:0] place_fault;
+  wire [       PLACES-1:0] place_match;
+
+  always @(*) begin
+    place_context[0+:HCTX_W] = hit_context_reg;
+    place_fault[0]           = hit_rsp_reg[`GCR_XRSP_FAULT];
+    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
+      place_context[(1+h)*HCTX_W+:HCTX_W] = held_context_reg[h];
+      place_fault[1+h]                    = held_rsp_reg[h][`GCR_XRSP_FAULT];
+    end
+    for (r = 0; r < `GCR_MSHRS; r = r + 1) begin
+      place_context[(1+HELD_LIMIT+r)*HCTX_W+:HCTX_W] = release_context[r*HCTX_W+:HCTX_W];
+      place_fault[1+HELD_LIMIT+r] = release_word[r*XRSP_W+`GCR_XRSP_FAULT];
+    end
+  end
+
+  genvar p;
+  generate
+    for (p = 0; p < PLACES; p = p + 1) begin : g_match
+      wire [HCTX_W-1:0] held = place_context[p*HCTX_W+:HCTX_W];
+      wire              fault = place_fault[p];
+      wire              entry_match;
+
+      gcr_sdn_match u_match (
+          .fence    (judge_fence_reg),
+          .kind     (held[`GCR_HCTX_KIND]),
+          .vpn      (held[`GCR_HCTX_VPN]),
+          .size     (fault ? `GCR_SIZE_4K : held[`GCR_HCTX_SIZE]),
+          .s1size   (fault ? `GCR_SIZE_4K : held[`GCR_HCTX_S1SIZE]),
+          .asid     (held[`GCR_HCTX_ASID]),
+          .vmid     (held[`GCR_HCTX_VMID]),
+          .is_global(~fault & held[`GCR_HCTX_GLOBAL]),
+          .domain   (held[`GCR_HCTX_DOM]),
+          .match    (entry_match)
+      );
+
+      assign place_match[p] = held[`GCR_HCTX_PAGE] & entry_match;
+    end
+  endgenerate
+
+  // Marks per slot, kept until the response is taken. A release counts only once it has
+  // been offered, because one not yet offered at the broadcast is fetched again when its
+  // walk context matches.
+  reg  [               SLOTS-1:0] hit_mark_reg;
+  reg  [               SLOTS-1:0] held_mark_reg    [0:HELD_LIMIT-1];
+  reg  [`GCR_MSHRS*SLOTS-1:0] release_mark_reg;
+  reg  [               SLOTS-1:0] drain_reg;
+  wire [               SLOTS-1:0] hit_mark_next;
+  reg  [               SLOTS-1:0] held_mark_next   [0:HELD_LIMIT-1];
+  reg  [`GCR_MSHRS*SLOTS-1:0] release_mark_next;
+  reg  [               SLOTS-1:0] drain_next;
+  wire [          HELD_LIMIT-1:0] held_kept;
+  wire [          `GCR_MSHRS-1:0] release_kept;
+
+  assign held_kept    = held_valid_reg & ~held_pop_at & ~held_push_at;
+  assign release_kept = release_held & release_shown & ~release_take;
+
+  assign hit_mark_next = {SLOTS{hit_valid_reg & ~hit_drain}}
+                       & (hit_mark_reg | ({SLOTS{place_match[0]}} & judge_slot_reg));
+
+  always @(*) begin
+    drain_next = hit_mark_next;
+    for (h = 0; h < HELD_LIMIT; h = h + 1) begin
+      held_mark_next[h] = {SLOTS{held_kept[h]}}
+                        & (held_mark_reg[h] | ({SLOTS{place_match[1+h]}} & judge_slot_reg));
+      drain_next = drain_next | held_mark_next[h];
+    end
+    for (r = 0; r < `GCR_MSHRS; r = r + 1) begin
+      release_mark_next[r*SLOTS+:SLOTS] =
+          {SLOTS{release_kept[r]}}
+          & (release_mark_reg[r*SLOTS+:SLOTS]
+             | ({SLOTS{place_match[1+HELD_LIMIT+r]}} & judge_slot_reg));
+      drain_next = drain_next | release_mark_next[r*SLOTS+:SLOTS];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_mark_reg     <= {SLOTS{1'b0}};
+      release_mark_reg <= {(`GCR_MSHRS * SLOTS) {1'b0}};
+      drain_reg        <= {SLOTS{1'b0}};
+      for (h = 0; h < HELD_LIMIT; h = h + 1) begin
+        held_mark_reg[h] <= {SLOTS{1'b0}};
+      end
     end else begin
       hit_mark_reg     <= hit_mark_next;
-      held_mark_reg    <= held_mark_next;
       release_mark_reg <= release_mark_next;
-      drain_reg        <= hit_mark_next | (|held_mark_next) | (|release_mark_next);
+      drain_reg        <= drain_next;
+      for (h = 0; h < HELD_LIMIT; h = h + 1) begin
+        held_mark_reg[h] <= held_mark_next[h];
+      end
     end
   end
 

@@ -4,7 +4,8 @@ module gcr_l1tlb #(
     parameter CORE       = 0,
     parameter TLB        = 0,
     parameter L1_ENTRIES = 32,
-    parameter NDOMAINS   = 16
+    parameter NDOMAINS   = 16,
+    parameter NCORES     = 8
 ) (
     input wire clk,
     input wire rst,
@@ -37,10 +38,11 @@ module gcr_l1tlb #(
     input wire [`GCR_NBANKS*`GCR_DOM_W-1:0] s_wake_domain,
 
     // flushes
-    input wire                    flush_fence_valid,
-    input wire [`GCR_FENCE_W-1:0] flush_fence,
-    input wire                    flush_domain_valid,
-    input wire [    NDOMAINS-1:0] flush_domains,
+    input wire                               flush_fence_valid,
+    input wire [           `GCR_FENCE_W-1:0] flush_fence,
+    input wire [NCORES*`GCR_FENCE_SLOTS-1:0] flush_slot,
+    input wire                               flush_domain_valid,
+    input wire [               NDOMAINS-1:0] flush_domains,
 
     // per-domain fill quota and constant-time policy
     input wire [   NDOMAINS*`GCR_QUOTA_W-1:0] quota,
@@ -55,9 +57,9 @@ module gcr_l1tlb #(
     output wire [             `GCR_MSHRS-1:0] ct_pending,
     output wire [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain,
 
-    // progress towards the fence unit
-    output wire fence_drain,
-    output wire fence_hold,
+    // progress towards the fence unit, the drain per slot
+    output wire [NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain,
+    output wire                               fence_hold,
 
     // events for the register file
     output wire                    fault_valid,
@@ -73,6 +75,7 @@ module gcr_l1tlb #(
   localparam [EPOCH_W-1:0] EPOCH_HALF_LESS = {1'b0, {(EPOCH_W - 1) {1'b1}}};
   localparam [15:0] DOMAIN_PRESENT = (NDOMAINS >= 16) ? 16'hffff : ((16'd1 << NDOMAINS) - 16'd1);
   localparam TAG_W = `GCR_DOMTAG_W(NDOMAINS);
+  localparam SLOTS = NCORES * `GCR_FENCE_SLOTS;
 
   // a request address as an mshr keeps it: page number and page offset
   localparam OFFSET_W = 12;
@@ -208,6 +211,7 @@ module gcr_l1tlb #(
   wire                     lookup_hit;
   wire [   `GCR_PPN_W-1:0] lookup_ppn;
   wire [  `GCR_SIZE_W-1:0] lookup_size;
+  wire [  `GCR_SIZE_W-1:0] lookup_s1size;
   wire [`GCR_S1PERM_W-1:0] lookup_s1perm;
   wire [ `GCR_GPERM_W-1:0] lookup_gperm;
 
@@ -224,7 +228,13 @@ module gcr_l1tlb #(
   wire [`GCR_QUOTA_W-1:0] fill_quota;
   wire [ `GCR_XRES_W-1:0] rsp_result;
 
+  // only the global bit is read here, the permissions are checked in gcr_l1rsp
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_S1PERM_W-1:0] rsp_s1perm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign rsp_result = s_l2rsp[`GCR_L2RSP_XRES];
+  assign rsp_s1perm = rsp_result[`GCR_XRES_S1PERM];
 
   gcr_l1cam #(
       .L1_ENTRIES(L1_ENTRIES),
@@ -242,6 +252,7 @@ module gcr_l1tlb #(
       .lookup_hit        (lookup_hit),
       .lookup_ppn        (lookup_ppn),
       .lookup_size       (lookup_size),
+      .lookup_s1size     (lookup_s1size),
       .lookup_s1perm     (lookup_s1perm),
       .lookup_gperm      (lookup_gperm),
       .fill_valid        (fill_valid),
@@ -355,6 +366,22 @@ module gcr_l1tlb #(
   end
 
 
+  // translation behind an immediate response, for the fence drain
+  reg [`GCR_HCTX_W-1:0] hit_context;
+
+  always @(*) begin
+    hit_context                   = {`GCR_HCTX_W{1'b0}};
+    hit_context[`GCR_HCTX_VPN]    = req_va[ADDR_W-1:OFFSET_W];
+    hit_context[`GCR_HCTX_KIND]   = req_kind;
+    hit_context[`GCR_HCTX_ASID]   = req_asid;
+    hit_context[`GCR_HCTX_VMID]   = req_vmid;
+    hit_context[`GCR_HCTX_DOM]    = req_domain;
+    hit_context[`GCR_HCTX_SIZE]   = lookup_size;
+    hit_context[`GCR_HCTX_S1SIZE] = lookup_s1size;
+    hit_context[`GCR_HCTX_GLOBAL] = lookup_s1perm[`GCR_S1_G];
+    hit_context[`GCR_HCTX_PAGE]   = ~req_error & ~req_bare;
+  end
+
   // mshr state
   reg     [               2:0] mshr_state_reg      [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_stale_reg;
@@ -369,6 +396,9 @@ module gcr_l1tlb #(
   reg     [       EPOCH_W-1:0] mshr_mark_epoch_reg [0:`GCR_MSHRS-1];
   reg     [    `GCR_MSHRS-1:0] mshr_aged_reg;
   reg     [   `GCR_XRSP_W-1:0] mshr_rsp_reg        [0:`GCR_MSHRS-1];
+  reg     [   `GCR_SIZE_W-1:0] mshr_rsp_size_reg   [0:`GCR_MSHRS-1];
+  reg     [   `GCR_SIZE_W-1:0] mshr_rsp_s1size_reg [0:`GCR_MSHRS-1];
+  reg     [    `GCR_MSHRS-1:0] mshr_rsp_global_reg;
   reg     [    `GCR_TAG_W-1:0] mshr_tag_reg        [0:`GCR_MSHRS-1];
   reg     [        ADDR_W-1:0] mshr_va_reg         [0:`GCR_MSHRS-1];
   reg     [    `GCR_ACC_W-1:0] mshr_access_reg     [0:`GCR_MSHRS-1];
@@ -600,35 +630,71 @@ module gcr_l1tlb #(
   wire [ `GCR_MSHRS-1:0] release_late;
   wire [ `GCR_MSHRS-1:0] release_late_taken;
   wire                   hit_load;
-  wire                   fence_now;
 
   assign release_due = mshr_held & mshr_due;
   assign hit_load    = accept & immediate;
-  assign fence_now   = flush_fence_valid;
 
-  gcr_l1ret u_ret (
-      .clk          (clk),
-      .rst          (rst),
-      .hit_load     (hit_load),
-      .hit_word     (immediate_rsp),
-      .push         (rsp_push),
-      .push_word    (rsp_word),
-      .release_due  (release_due),
-      .release_held (mshr_held),
-      .release_shown(mshr_shown_reg),
-      .release_late (mshr_missed_reg),
-      .release_word ({mshr_rsp_reg[1], mshr_rsp_reg[0]}),
-      .release_show (release_show),
-      .release_take (release_take),
-      .m_rsp_valid  (m_rsp_valid),
-      .m_rsp_ready  (m_rsp_ready),
-      .m_rsp        (m_rsp),
-      .m_rsp_release(m_rsp_release),
-      .hit_valid    (hit_valid),
-      .hit_drain    (hit_drain),
-      .held_count   (held_count),
-      .fence_now    (fence_now),
-      .fence_drain  (fence_drain)
+  // translations behind l2 responses, from the request kept in the mshr
+  reg [             `GCR_HCTX_W-1:0] push_context;
+  reg [`GCR_MSHRS*`GCR_HCTX_W-1:0] release_context;
+  reg [             `GCR_HCTX_W-1:0] release_one;
+
+  always @(*) begin
+    push_context                   = {`GCR_HCTX_W{1'b0}};
+    push_context[`GCR_HCTX_VPN]    = rsp_va[ADDR_W-1:OFFSET_W];
+    push_context[`GCR_HCTX_KIND]   = rsp_kind;
+    push_context[`GCR_HCTX_ASID]   = mshr_asid_reg[rsp_index];
+    push_context[`GCR_HCTX_VMID]   = mshr_vmid_reg[rsp_index];
+    push_context[`GCR_HCTX_DOM]    = tag_domain(mshr_domain_reg[rsp_index]);
+    push_context[`GCR_HCTX_SIZE]   = rsp_result[`GCR_XRES_SIZE];
+    push_context[`GCR_HCTX_S1SIZE] = rsp_result[`GCR_XRES_S1SIZE];
+    push_context[`GCR_HCTX_GLOBAL] = rsp_s1perm[`GCR_S1_G];
+    push_context[`GCR_HCTX_PAGE]   = 1'b1;
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      release_one                   = {`GCR_HCTX_W{1'b0}};
+      release_one[`GCR_HCTX_VPN]    = mshr_va_reg[m][ADDR_W-1:OFFSET_W];
+      release_one[`GCR_HCTX_KIND]   = mshr_kind_reg[m];
+      release_one[`GCR_HCTX_ASID]   = mshr_asid_reg[m];
+      release_one[`GCR_HCTX_VMID]   = mshr_vmid_reg[m];
+      release_one[`GCR_HCTX_DOM]    = tag_domain(mshr_domain_reg[m]);
+      release_one[`GCR_HCTX_SIZE]   = mshr_rsp_size_reg[m];
+      release_one[`GCR_HCTX_S1SIZE] = mshr_rsp_s1size_reg[m];
+      release_one[`GCR_HCTX_GLOBAL] = mshr_rsp_global_reg[m];
+      release_one[`GCR_HCTX_PAGE]   = 1'b1;
+      release_context[m*`GCR_HCTX_W+:`GCR_HCTX_W] = release_one;
+    end
+  end
+
+  gcr_l1ret #(
+      .SLOTS(SLOTS)
+  ) u_ret (
+      .clk              (clk),
+      .rst              (rst),
+      .hit_load         (hit_load),
+      .hit_word         (immediate_rsp),
+      .hit_context      (hit_context),
+      .push             (rsp_push),
+      .push_word        (rsp_word),
+      .push_context     (push_context),
+      .release_due      (release_due),
+      .release_held     (mshr_held),
+      .release_shown    (mshr_shown_reg),
+      .release_late     (mshr_missed_reg),
+      .release_word     ({mshr_rsp_reg[1], mshr_rsp_reg[0]}),
+      .release_context  (release_context),
+      .release_show     (release_show),
+      .release_take     (release_take),
+      .m_rsp_valid      (m_rsp_valid),
+      .m_rsp_ready      (m_rsp_ready),
+      .m_rsp            (m_rsp),
+      .m_rsp_release    (m_rsp_release),
+      .hit_valid        (hit_valid),
+      .hit_drain        (hit_drain),
+      .held_count       (held_count),
+      .flush_fence_valid(flush_fence_valid),
+      .flush_fence      (flush_fence),
+      .flush_slot       (flush_slot),
+      .fence_drain      (fence_drain)
   );
 
   // acceptance
@@ -838,7 +904,10 @@ module gcr_l1tlb #(
         mshr_keygen_reg[m]      <= s_req_keygen;
       end
       if (rsp_hold & (rsp_index == m[0])) begin
-        mshr_rsp_reg[m] <= rsp_word;
+        mshr_rsp_reg[m]        <= rsp_word;
+        mshr_rsp_size_reg[m]   <= rsp_result[`GCR_XRES_SIZE];
+        mshr_rsp_s1size_reg[m] <= rsp_result[`GCR_XRES_S1SIZE];
+        mshr_rsp_global_reg[m] <= rsp_s1perm[`GCR_S1_G];
       end
     end
   end

@@ -315,7 +315,7 @@ module gcr_top #(
   wire [NDOMAINS*`GCR_CT_DL_W-1:0] ct_deadline;
 
   // l1 progress and events, towards the fence unit and the register file
-  wire [NL1-1:0]                   fence_drain;
+  wire [NL1*NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain;
   wire [NL1-1:0]                   fence_hold;
   wire [NL1-1:0]                   fault_valid;
   wire [NL1*`GCR_FREC_W-1:0]       fault_rec;
@@ -345,6 +345,7 @@ module gcr_top #(
   // shootdown: fences, domain flushes and the bank maintenance ops
   wire                             flush_fence_valid;
   wire [`GCR_FENCE_W-1:0]          flush_fence;
+  wire [NCORES*`GCR_FENCE_SLOTS-1:0] flush_slot;
   wire                             flush_domain_valid;
   wire [NDOMAINS-1:0]              flush_domains;
   wire [`GCR_NBANKS-1:0]           mop_valid;
@@ -402,6 +403,7 @@ module gcr_top #(
     .lane_set           (fence_set),
     .flush_fence_valid  (flush_fence_valid),
     .flush_fence        (flush_fence),
+    .flush_slot         (flush_slot),
     .flush_domain_valid (flush_domain_valid),
     .flush_domains      (flush_domains),
     .mop_valid          (mop_valid),
@@ -428,7 +430,8 @@ module gcr_top #(
         .CORE      (l / 2),
         .TLB       (l % 2),
         .L1_ENTRIES(L1_ENTRIES),
-        .NDOMAINS  (NDOMAINS)
+        .NDOMAINS  (NDOMAINS),
+        .NCORES    (NCORES)
       ) u_l1tlb (
         .clk               (clk),
         .rst               (rst),
@@ -451,6 +454,7 @@ module gcr_top #(
         .s_wake_domain     (wake_domain),
         .flush_fence_valid (flush_fence_valid),
         .flush_fence       (flush_fence),
+        .flush_slot        (flush_slot),
         .flush_domain_valid(flush_domain_valid),
         .flush_domains     (flush_domains),
         .quota             (quota),
@@ -462,7 +466,7 @@ module gcr_top #(
         .ct_peer_remain    (ct_remain[(l^1)*`GCR_MSHRS*`GCR_CT_DL_W+:`GCR_MSHRS*`GCR_CT_DL_W]),
         .ct_pending        (ct_pending[l*`GCR_MSHRS+:`GCR_MSHRS]),
         .ct_remain         (ct_remain[l*`GCR_MSHRS*`GCR_CT_DL_W+:`GCR_MSHRS*`GCR_CT_DL_W]),
-        .fence_drain       (fence_drain[l]),
+        .fence_drain       (fence_drain[l*NCORES*`GCR_FENCE_SLOTS+:NCORES*`GCR_FENCE_SLOTS]),
         .fence_hold        (fence_hold[l]),
         .fault_valid       (fault_valid[l]),
         .fault_rec         (fault_rec[l*`GCR_FREC_W+:`GCR_FREC_W]),

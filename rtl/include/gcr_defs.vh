@@ -208,6 +208,20 @@
 `define GCR_PACC_DETACH  9
 `define GCR_PACC_W       10
 
+// translation behind a response held in an l1, matched against fence broadcasts. the low
+// fields are laid out as in the walk context
+`define GCR_HCTX_VPN     46:0
+`define GCR_HCTX_KIND    48:47
+`define GCR_HCTX_ASID    64:49
+`define GCR_HCTX_VMID    78:65
+`define GCR_HCTX_DOM     82:79
+`define GCR_HCTX_SIZE    85:83
+`define GCR_HCTX_S1SIZE  88:86
+`define GCR_HCTX_GLOBAL  89
+// the response carries a page-table translation or a fault, so that a fence can match it
+`define GCR_HCTX_PAGE    90
+`define GCR_HCTX_W       91
+
 // source id inside GCR_L2REQ_SRC: {core, tlb, mshr}
 `define GCR_SRC_MSHR     0
 `define GCR_SRC_TLB      1
