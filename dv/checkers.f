@@ -1,3 +1,4 @@
+checkers/gcr_fence_rule_pkg.sv
 checkers/gcr_arb_chk.sv
 checkers/gcr_axi_chk.sv
 checkers/gcr_idx_chk.sv

@@ -1,19 +1,28 @@
 `include "gcr_defs.vh"
 
-module gcr_l1ret_chk (
+module gcr_l1ret_chk
+  import gcr_fence_rule_pkg::*;
+#(
+    parameter SLOTS = 16
+) (
     input logic clk,
     input logic rst,
 
     input logic                   hit_load,
     input logic [`GCR_XRSP_W-1:0] hit_word,
+    input logic [`GCR_HCTX_W-1:0] hit_context,
     input logic                   push,
     input logic [`GCR_XRSP_W-1:0] push_word,
+    input logic [`GCR_HCTX_W-1:0] push_context,
 
-    input logic [            `GCR_MSHRS-1:0] release_due,
-    input logic [            `GCR_MSHRS-1:0] release_late,
-    input logic [`GCR_MSHRS*`GCR_XRSP_W-1:0] release_word,
-    input logic [            `GCR_MSHRS-1:0] release_show,
-    input logic [            `GCR_MSHRS-1:0] release_take,
+    input logic [             `GCR_MSHRS-1:0] release_due,
+    input logic [             `GCR_MSHRS-1:0] release_held,
+    input logic [             `GCR_MSHRS-1:0] release_shown,
+    input logic [             `GCR_MSHRS-1:0] release_late,
+    input logic [ `GCR_MSHRS*`GCR_XRSP_W-1:0] release_word,
+    input logic [`GCR_MSHRS*`GCR_HCTX_W-1:0] release_context,
+    input logic [             `GCR_MSHRS-1:0] release_show,
+    input logic [             `GCR_MSHRS-1:0] release_take,
 
     input logic                   m_rsp_valid,
     input logic                   m_rsp_ready,
@@ -21,7 +30,12 @@ module gcr_l1ret_chk (
     input logic                   hit_valid,
     input logic                   hit_drain,
     input logic [            1:0] held_count,
-    input logic [            1:0] out_source
+    input logic [            1:0] out_source,
+
+    input logic                    flush_fence_valid,
+    input logic [`GCR_FENCE_W-1:0] flush_fence,
+    input logic [       SLOTS-1:0] flush_slot,
+    input logic [       SLOTS-1:0] fence_drain
 );
 
   localparam int XRSP_W = `GCR_XRSP_W;
@@ -134,25 +148,135 @@ module gcr_l1ret_chk (
     release_take == (release_show & {`GCR_MSHRS{m_rsp_ready}}))
   else $error("l1ret: taken response not removed from its source exactly once");
 
+  // Fence drain. A broadcast marks, for its own slot, every response that matches it and is
+  // still held at the end of the broadcast cycle: the hit slot, the return buffer and the
+  // releases offered by then. A slot's drain bit is high from the second cycle after the
+  // broadcast while a response marked for it is held, so each place carries its marks as they
+  // stood one cycle earlier as well.
+  logic [`GCR_HCTX_W-1:0] buffer_context_reg[PLACES];
+  logic buffer_fault_reg[PLACES];
+  logic [SLOTS-1:0] buffer_mark_reg[PLACES];
+  logic [SLOTS-1:0] buffer_seen_reg[PLACES];
+  logic [`GCR_HCTX_W-1:0] hit_context_reg;
+  logic hit_fault_reg;
+  logic [SLOTS-1:0] hit_mark_reg;
+  logic [SLOTS-1:0] hit_seen_reg;
+  logic [SLOTS-1:0] release_mark_reg[`GCR_MSHRS];
+  logic [SLOTS-1:0] release_seen_reg[`GCR_MSHRS];
+
+  function automatic logic [SLOTS-1:0] marks_for(logic [`GCR_HCTX_W-1:0] held, bit fault);
+    return (flush_fence_valid && held_matches(flush_fence, held, fault)) ? flush_slot : '0;
+  endfunction
+
+  wire [`GCR_MSHRS-1:0] release_offered = release_held & (release_shown | release_show) & ~release_take;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hit_mark_reg <= '0;
+      hit_seen_reg <= '0;
+      for (int i = 0; i < PLACES; i++) begin
+        buffer_mark_reg[i] <= '0;
+        buffer_seen_reg[i] <= '0;
+      end
+      for (int m = 0; m < `GCR_MSHRS; m++) begin
+        release_mark_reg[m] <= '0;
+        release_seen_reg[m] <= '0;
+      end
+    end else begin
+      // return buffer in push order, the oldest first
+      for (int i = 0; i < PLACES; i++) begin
+        automatic int from = i + int'(buffer_pop);
+        automatic int length_after = length_reg - int'(buffer_pop);
+        if (from < length_reg) begin
+          buffer_context_reg[i] <= buffer_context_reg[from];
+          buffer_fault_reg[i] <= buffer_fault_reg[from];
+          buffer_mark_reg[i] <= buffer_mark_reg[from] |
+              marks_for(buffer_context_reg[from], buffer_fault_reg[from]);
+          buffer_seen_reg[i] <= buffer_mark_reg[from];
+        end else if (push && i == length_after) begin
+          buffer_context_reg[i] <= push_context;
+          buffer_fault_reg[i] <= push_word[`GCR_XRSP_FAULT];
+          buffer_mark_reg[i] <= marks_for(push_context, push_word[`GCR_XRSP_FAULT]);
+          buffer_seen_reg[i] <= '0;
+        end else begin
+          buffer_mark_reg[i] <= '0;
+          buffer_seen_reg[i] <= '0;
+        end
+      end
+
+      if (hit_load) begin
+        hit_context_reg <= hit_context;
+        hit_fault_reg <= hit_word[`GCR_XRSP_FAULT];
+        hit_mark_reg <= marks_for(hit_context, hit_word[`GCR_XRSP_FAULT]);
+        hit_seen_reg <= '0;
+      end else if (hit_full_reg && !hit_pop) begin
+        hit_mark_reg <= hit_mark_reg | marks_for(hit_context_reg, hit_fault_reg);
+        hit_seen_reg <= hit_mark_reg;
+      end else begin
+        hit_mark_reg <= '0;
+        hit_seen_reg <= '0;
+      end
+
+      for (int m = 0; m < `GCR_MSHRS; m++) begin
+        if (release_offered[m]) begin
+          release_mark_reg[m] <= release_mark_reg[m] |
+              marks_for(release_context[m*`GCR_HCTX_W+:`GCR_HCTX_W],
+                        release_word[m*XRSP_W+`GCR_XRSP_FAULT]);
+          release_seen_reg[m] <= release_mark_reg[m];
+        end else begin
+          release_mark_reg[m] <= '0;
+          release_seen_reg[m] <= '0;
+        end
+      end
+    end
+  end
+
+  logic [SLOTS-1:0] drain_expected;
+
+  always_comb begin
+    drain_expected = hit_full_reg ? hit_seen_reg : '0;
+    for (int i = 0; i < PLACES; i++) begin
+      if (i < length_reg) drain_expected |= buffer_seen_reg[i];
+    end
+    for (int m = 0; m < `GCR_MSHRS; m++) drain_expected |= release_seen_reg[m];
+  end
+
+  assert property (@(posedge clk) disable iff (rst) (fence_drain & ~drain_expected) == '0)
+  else $error("l1ret: drain raised for a slot that marked no held response");
+
+  assert property (@(posedge clk) disable iff (rst) (drain_expected & ~fence_drain) == '0)
+  else $error("l1ret: a held response marked for a slot does not raise its drain");
+
 endmodule
 
-bind gcr_l1ret gcr_l1ret_chk u_gcr_l1ret_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .hit_load    (hit_load),
-    .hit_word    (hit_word),
-    .push        (push),
-    .push_word   (push_word),
-    .release_due (release_due),
-    .release_late(release_late),
-    .release_word(release_word),
-    .release_show(release_show),
-    .release_take(release_take),
-    .m_rsp_valid (m_rsp_valid),
-    .m_rsp_ready (m_rsp_ready),
-    .m_rsp       (m_rsp),
-    .hit_valid   (hit_valid),
-    .hit_drain   (hit_drain),
-    .held_count  (held_count),
-    .out_source  (out_source)
+bind gcr_l1ret gcr_l1ret_chk #(
+    .SLOTS(SLOTS)
+) u_gcr_l1ret_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .hit_load         (hit_load),
+    .hit_word         (hit_word),
+    .hit_context      (hit_context),
+    .push             (push),
+    .push_word        (push_word),
+    .push_context     (push_context),
+    .release_due      (release_due),
+    .release_held     (release_held),
+    .release_shown    (release_shown),
+    .release_late     (release_late),
+    .release_word     (release_word),
+    .release_context  (release_context),
+    .release_show     (release_show),
+    .release_take     (release_take),
+    .m_rsp_valid      (m_rsp_valid),
+    .m_rsp_ready      (m_rsp_ready),
+    .m_rsp            (m_rsp),
+    .hit_valid        (hit_valid),
+    .hit_drain        (hit_drain),
+    .held_count       (held_count),
+    .out_source       (out_source),
+    .flush_fence_valid(flush_fence_valid),
+    .flush_fence      (flush_fence),
+    .flush_slot       (flush_slot),
+    .fence_drain      (fence_drain)
 );

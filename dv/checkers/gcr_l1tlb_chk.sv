@@ -1,11 +1,15 @@
 `include "gcr_defs.vh"
 
-module gcr_l1tlb_chk #(
+module gcr_l1tlb_chk
+  import gcr_fence_rule_pkg::*;
+#(
   parameter CORE       = 0,
   parameter TLB        = 0,
   parameter L1_ENTRIES = 32,
   parameter NDOMAINS   = 16,
-  parameter TAG_W      = `GCR_DOMTAG_W(NDOMAINS)
+  parameter NCORES     = 8,
+  parameter TAG_W      = `GCR_DOMTAG_W(NDOMAINS),
+  parameter SLOTS      = NCORES * `GCR_FENCE_SLOTS
 ) (
   input logic                                clk,
   input logic                                rst,
@@ -63,7 +67,8 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_FENCE_W-1:0]             flush_fence,
   input logic                                flush_domain_valid,
   input logic [NDOMAINS-1:0]                 flush_domains,
-  input logic                                fence_drain,
+  input logic [SLOTS-1:0]                    flush_slot,
+  input logic [SLOTS-1:0]                    fence_drain,
   input logic                                fence_hold,
   input logic                                fault_valid,
   // only the core and cause of a record are checked here
@@ -73,6 +78,7 @@ module gcr_l1tlb_chk #(
   input logic                                overrun_valid,
   input logic [`GCR_DOM_W-1:0]               overrun_domain,
   input logic                                hit_load,
+  input logic                                hit_fault,
   input logic                                held_push_valid,
   input logic [`GCR_TAG_W-1:0]               held_push_tag,
   input logic [`GCR_MSHRS-1:0]               release_show,
@@ -89,6 +95,7 @@ module gcr_l1tlb_chk #(
   input logic [`GCR_KIND_W-1:0]              mshr_kind    [`GCR_MSHRS],
   input logic [`GCR_ASID_W-1:0]              mshr_asid    [`GCR_MSHRS],
   input logic [`GCR_VMID_W-1:0]              mshr_vmid    [`GCR_MSHRS],
+  input logic [`GCR_VPN_W+11:0]              mshr_va      [`GCR_MSHRS],
   input logic [`GCR_MSHRS-1:0]               mshr_resend
 );
 
@@ -461,12 +468,110 @@ module gcr_l1tlb_chk #(
         release_show[m] && m_rsp_valid && m_rsp_release && m_rsp == word);
   end
 
-  // Fence drain: every response produced for the core (hit slot, return buffer, or a release
-  // offered) at a broadcast is marked until the core takes it.
+  // Fence drain. A broadcast marks, for its own slot, every response produced for the core
+  // (hit slot, return buffer, or a release offered) that is still held at the end of the
+  // broadcast cycle and matches the operation under the rule of the specification. The
+  // slot's drain bit is high from the second cycle after the broadcast until the core has
+  // taken every response marked for it. Responses are told apart by tag, and the translation
+  // behind each is rebuilt here from the request, the hit entry and the l2 response.
+  function automatic bit mode_known(logic [`GCR_MODE_W-1:0] mode);
+    return mode == `GCR_MODE_BARE || mode == `GCR_MODE_SV39 || mode == `GCR_MODE_SV48 ||
+        mode == `GCR_MODE_SV57;
+  endfunction
+
+  logic [`GCR_HCTX_W-1:0] hit_translation;
+  logic [`GCR_HCTX_W-1:0] push_translation;
+  logic [`GCR_HCTX_W-1:0] show_translation;
+  logic [`GCR_HCTX_W-1:0] held_translation [`GCR_MSHRS];
+  logic held_fault [`GCR_MSHRS];
+  logic show_fault;
+
+  // the page number is the request address above the 4 KiB offset, and below the top bits
+  // that only the canonical check reads
+  logic [`GCR_VPN_W-1:0] request_page;
+  logic [`GCR_VPN_W-1:0] mshr_page [`GCR_MSHRS];
+  // only the size fields and the global bit of a result are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [`GCR_VA_W-1:0] request_va;
+  logic [`GCR_XRES_W-1:0] l2_result;
+  logic [`GCR_S1PERM_W-1:0] l2_first_perm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign request_va = s_req[`GCR_XREQ_VA];
+  assign request_page = request_va[12+:`GCR_VPN_W];
+  for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_mshr_page
+    assign mshr_page[m] = mshr_va[m][12+:`GCR_VPN_W];
+  end
+  assign l2_result = s_l2rsp[`GCR_L2RSP_XRES];
+  assign l2_first_perm = l2_result[`GCR_XRES_S1PERM];
+
+  always_comb begin
+    logic virt;
+    logic [`GCR_MODE_W-1:0] first_mode;
+    logic [`GCR_MODE_W-1:0] gstage_mode;
+    logic [`GCR_PRIV_W-1:0] priv;
+    logic [`GCR_DOM_W-1:0] domain;
+    bit request_error;
+    bit no_tables;
+    virt = s_req[`GCR_XREQ_VIRT];
+    first_mode = s_req[`GCR_XREQ_S1MODE];
+    gstage_mode = s_req[`GCR_XREQ_GMODE];
+    priv = s_req[`GCR_XREQ_PRIV];
+    domain = s_req[`GCR_XREQ_DOM];
+    request_error = int'(domain) >= NDOMAINS || priv == 2'd2 ||
+        (priv != `GCR_PRIV_M && (!mode_known(first_mode) || (virt && !mode_known(gstage_mode))));
+    no_tables = priv == `GCR_PRIV_M ||
+        (first_mode == `GCR_MODE_BARE && (!virt || gstage_mode == `GCR_MODE_BARE));
+    hit_translation = '0;
+    hit_translation[`GCR_HCTX_PAGE] = !request_error && !no_tables;
+    hit_translation[`GCR_HCTX_VPN] = request_page;
+    hit_translation[`GCR_HCTX_KIND] = !virt ? `GCR_KIND_S
+        : (first_mode == `GCR_MODE_BARE ? `GCR_KIND_G : `GCR_KIND_VS);
+    hit_translation[`GCR_HCTX_ASID] = s_req[`GCR_XREQ_ASID];
+    hit_translation[`GCR_HCTX_VMID] = s_req[`GCR_XREQ_VMID];
+    hit_translation[`GCR_HCTX_DOM] = domain;
+    for (int i = 0; i < L1_ENTRIES; i++) begin
+      if (lookup_match[i]) begin
+        hit_translation[`GCR_HCTX_SIZE] = entry_size[i];
+        hit_translation[`GCR_HCTX_S1SIZE] = entry_s1size[i];
+        hit_translation[`GCR_HCTX_GLOBAL] = entry_global[i];
+      end
+    end
+  end
+
+  function automatic logic [`GCR_HCTX_W-1:0] mshr_translation(logic m);
+    mshr_translation = '0;
+    mshr_translation[`GCR_HCTX_PAGE] = 1'b1;
+    mshr_translation[`GCR_HCTX_VPN] = mshr_page[m];
+    mshr_translation[`GCR_HCTX_KIND] = mshr_kind[m];
+    mshr_translation[`GCR_HCTX_ASID] = mshr_asid[m];
+    mshr_translation[`GCR_HCTX_VMID] = mshr_vmid[m];
+    mshr_translation[`GCR_HCTX_DOM] = stored_domain(mshr_domain[m]);
+    mshr_translation[`GCR_HCTX_SIZE] = l2_result[`GCR_XRES_SIZE];
+    mshr_translation[`GCR_HCTX_S1SIZE] = l2_result[`GCR_XRES_S1SIZE];
+    mshr_translation[`GCR_HCTX_GLOBAL] = l2_first_perm[`GCR_S1_G];
+  endfunction
+
+  assign push_translation = mshr_translation(s_l2rsp_mshr);
+  assign show_translation = first_show[1] ? held_translation[1] : held_translation[0];
+  assign show_fault = first_show[1] ? held_fault[1] : held_fault[0];
+
+  // a paced result is kept with its mshr until its release
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      if (rsp_hold && int'(rsp_index) == m) begin
+        held_translation[m] <= push_translation;
+        held_fault[m] <= rsp_word[`GCR_XRSP_FAULT];
+      end
+    end
+  end
+
   logic [255:0] produced;
   logic [255:0] produced_next;
-  logic [255:0] marked;
-  logic [255:0] marked_next;
+  logic [`GCR_HCTX_W-1:0] tag_translation [256];
+  logic [255:0] tag_fault;
+  logic [SLOTS-1:0] tag_marks [256];
+  logic [SLOTS-1:0] tag_seen [256];
 
   always_comb begin
     produced_next = produced;
@@ -475,21 +580,64 @@ module gcr_l1tlb_chk #(
     if (first_show != '0) produced_next[show_tag] = 1'b1;
     // a release can be taken in the cycle it is first offered
     if (m_rsp_valid && m_rsp_ready) produced_next[m_rsp[`GCR_XRSP_TAG]] = 1'b0;
-    marked_next = produced_next & (marked | {256{flush_fence_valid}});
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       produced <= '0;
-      marked   <= '0;
+      for (int t = 0; t < 256; t++) begin
+        tag_marks[t] <= '0;
+        tag_seen[t] <= '0;
+      end
     end else begin
       produced <= produced_next;
-      marked   <= marked_next;
+      for (int t = 0; t < 256; t++) begin
+        automatic logic [`GCR_HCTX_W-1:0] translation = tag_translation[t];
+        automatic bit fault = tag_fault[t];
+        automatic logic [SLOTS-1:0] marks = produced[t] ? tag_marks[t] : '0;
+        if (hit_load && t == int'(s_req[`GCR_XREQ_TAG])) begin
+          translation = hit_translation;
+          fault = hit_fault;
+          marks = '0;
+        end
+        if (held_push_valid && t == int'(held_push_tag)) begin
+          translation = push_translation;
+          fault = rsp_word[`GCR_XRSP_FAULT];
+          marks = '0;
+        end
+        if (first_show != '0 && t == int'(show_tag)) begin
+          translation = show_translation;
+          fault = show_fault;
+          marks = '0;
+        end
+        tag_translation[t] <= translation;
+        tag_fault[t] <= fault;
+        if (!produced_next[t]) begin
+          tag_marks[t] <= '0;
+          tag_seen[t] <= '0;
+        end else begin
+          if (flush_fence_valid && held_matches(flush_fence, translation, fault)) begin
+            tag_marks[t] <= marks | flush_slot;
+          end else begin
+            tag_marks[t] <= marks;
+          end
+          tag_seen[t] <= marks;
+        end
+      end
     end
   end
 
-  drain_marked: assert property (@(posedge clk) disable iff (rst)
-    fence_drain == (marked != '0));
+  logic [SLOTS-1:0] drain_expected;
+
+  always_comb begin
+    drain_expected = '0;
+    for (int t = 0; t < 256; t++) drain_expected |= tag_seen[t];
+  end
+
+  drain_only_marked: assert property (@(posedge clk) disable iff (rst)
+    (fence_drain & ~drain_expected) == '0);
+  drain_raised: assert property (@(posedge clk) disable iff (rst)
+    (drain_expected & ~fence_drain) == '0);
 
   // discard hold: two discards of the current request of a busy mshr
   logic [1:0] discards [`GCR_MSHRS];
@@ -682,7 +830,8 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .CORE      (CORE),
   .TLB       (TLB),
   .L1_ENTRIES(L1_ENTRIES),
-  .NDOMAINS  (NDOMAINS)
+  .NDOMAINS  (NDOMAINS),
+  .NCORES    (NCORES)
 ) u_gcr_l1tlb_chk (
   .clk           (clk),
   .rst           (rst),
@@ -731,6 +880,7 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .flush_fence      (flush_fence),
   .flush_domain_valid(flush_domain_valid),
   .flush_domains    (flush_domains),
+  .flush_slot       (flush_slot),
   .fence_drain      (fence_drain),
   .fence_hold       (fence_hold),
   .fault_valid      (fault_valid),
@@ -738,6 +888,7 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .overrun_valid    (overrun_valid),
   .overrun_domain   (overrun_domain),
   .hit_load         (hit_load),
+  .hit_fault        (immediate_rsp[`GCR_XRSP_FAULT]),
   .held_push_valid  (rsp_push),
   .held_push_tag    (mshr_tag_reg[rsp_index]),
   .release_show     (release_show),
@@ -754,5 +905,6 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .mshr_kind        (mshr_kind_reg),
   .mshr_asid        (mshr_asid_reg),
   .mshr_vmid        (mshr_vmid_reg),
+  .mshr_va          (mshr_va_reg),
   .mshr_resend      ({rsp_resend & (rsp_index == 1'b1), rsp_resend & (rsp_index == 1'b0)})
 );
