@@ -19,6 +19,7 @@ module gcr_l1cam #(
     output wire                     lookup_hit,
     output wire [   `GCR_PPN_W-1:0] lookup_ppn,
     output wire [  `GCR_SIZE_W-1:0] lookup_size,
+    output wire [  `GCR_SIZE_W-1:0] lookup_s1size,
     output wire [`GCR_S1PERM_W-1:0] lookup_s1perm,
     output wire [ `GCR_GPERM_W-1:0] lookup_gperm,
 

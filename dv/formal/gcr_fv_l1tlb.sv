@@ -2,7 +2,8 @@
 
 module gcr_fv_l1tlb #(
     parameter L1_ENTRIES = 8,
-    parameter NDOMAINS   = 2
+    parameter NDOMAINS   = 2,
+    parameter NCORES     = 2
 ) (
     input wire clk,
     input wire rst,
@@ -20,6 +21,7 @@ module gcr_fv_l1tlb #(
     input wire [`GCR_NBANKS*`GCR_DOM_W-1:0] s_wake_domain,
     input wire flush_fence_valid,
     input wire [`GCR_FENCE_W-1:0] flush_fence,
+    input wire [NCORES*`GCR_FENCE_SLOTS-1:0] flush_slot,
     input wire flush_domain_valid,
     input wire [NDOMAINS-1:0] flush_domains,
     input wire [NDOMAINS*`GCR_QUOTA_W-1:0] quota,
@@ -40,7 +42,7 @@ module gcr_fv_l1tlb #(
   wire m_rsp_release;
   wire [MSHRS-1:0] ct_pending;
   wire [MSHRS*`GCR_CT_DL_W-1:0] ct_remain;
-  wire fence_drain;
+  wire [NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain;
   wire fence_hold;
   wire fault_valid;
   wire [`GCR_FREC_W-1:0] fault_rec;
@@ -51,7 +53,8 @@ module gcr_fv_l1tlb #(
       .CORE      (0),
       .TLB       (0),
       .L1_ENTRIES(L1_ENTRIES),
-      .NDOMAINS  (NDOMAINS)
+      .NDOMAINS  (NDOMAINS),
+      .NCORES    (NCORES)
   ) u_l1 (
       .clk               (clk),
       .rst               (rst),
@@ -74,6 +77,7 @@ module gcr_fv_l1tlb #(
       .s_wake_domain     (s_wake_domain),
       .flush_fence_valid (flush_fence_valid),
       .flush_fence       (flush_fence),
+      .flush_slot        (flush_slot),
       .flush_domain_valid(flush_domain_valid),
       .flush_domains     (flush_domains),
       .quota             (quota),
