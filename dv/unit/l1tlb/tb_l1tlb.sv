@@ -2,8 +2,11 @@
 
 module tb_l1tlb #(
   parameter int L1_ENTRIES = 32,
-  parameter int NDOMAINS   = 16
+  parameter int NDOMAINS   = 16,
+  parameter int NCORES     = 8
 );
+
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
 
   localparam int CORE = 5;
   localparam int TLB = 1;
@@ -56,6 +59,7 @@ module tb_l1tlb #(
   logic [`GCR_NBANKS*`GCR_DOM_W-1:0]  s_wake_domain;
   logic                               flush_fence_valid;
   logic [`GCR_FENCE_W-1:0]            flush_fence;
+  logic [SLOTS-1:0]                   flush_slot;
   logic                               flush_domain_valid;
   logic [NDOMAINS-1:0]                flush_domains;
   logic [NDOMAINS*`GCR_QUOTA_W-1:0]   quota;
@@ -67,7 +71,7 @@ module tb_l1tlb #(
   logic [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_peer_remain;
   logic [`GCR_MSHRS-1:0]              ct_pending;
   logic [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_remain;
-  logic                               fence_drain;
+  logic [SLOTS-1:0]                   fence_drain;
   logic                               fence_hold;
   logic                               fault_valid;
   logic [`GCR_FREC_W-1:0]             fault_rec;
@@ -78,7 +82,8 @@ module tb_l1tlb #(
     .CORE      (CORE),
     .TLB       (TLB),
     .L1_ENTRIES(L1_ENTRIES),
-    .NDOMAINS  (NDOMAINS)
+    .NDOMAINS  (NDOMAINS),
+    .NCORES    (NCORES)
   ) dut (
     .clk               (clk),
     .rst               (rst),
@@ -101,6 +106,7 @@ module tb_l1tlb #(
     .s_wake_domain     (s_wake_domain),
     .flush_fence_valid (flush_fence_valid),
     .flush_fence       (flush_fence),
+    .flush_slot        (flush_slot),
     .flush_domain_valid(flush_domain_valid),
     .flush_domains     (flush_domains),
     .quota             (quota),
@@ -590,6 +596,31 @@ module tb_l1tlb #(
     endcase
   endfunction
 
+  // The translation a held response is judged by at a fence, as the entry it would fill. A
+  // fault counts as a non-global 4 KiB page of its request.
+  function automatic entry_t held_entry(req_t r, xres_t x, bit fault);
+    entry_t e;
+    e = '{default: 0};
+    e.kind = kind_of(r);
+    e.dom = r.dom;
+    e.vmid = r.vmid;
+    e.asid = r.asid;
+    e.vpn = r.va[58:12];
+    e.size = fault ? `GCR_SIZE_4K : x.size;
+    e.s1size = fault ? `GCR_SIZE_4K : x.s1size;
+    e.g = !fault && x.s1perm[`GCR_S1_G];
+    return e;
+  endfunction
+
+  function automatic void judge_held(int t, logic [`GCR_FENCE_W-1:0] f, logic [SLOTS-1:0] slot);
+    int hits;
+    hits = 0;
+    foreach (tag_translation[t][i]) if (fence_removes(tag_translation[t][i], f)) hits++;
+    if (hits == 0) return;
+    if (hits == tag_translation[t].size()) drain_mark[t] |= slot;
+    else drain_unsure[t] |= slot;
+  endfunction
+
   // page-table world seen by the l2 model
   int unsigned world_epoch = 0;
   bit knob_fault_all = 0;
@@ -698,6 +729,7 @@ module tb_l1tlb #(
   // scheduled single-cycle events
   int sched_fence_cycle = -1;
   logic [`GCR_FENCE_W-1:0] sched_fence;
+  int sched_slot;
   int sched_grant_cycle = -1;
   int sched_flush_cycle = -1;
   logic [NDOMAINS-1:0] sched_flush;
@@ -768,9 +800,17 @@ module tb_l1tlb #(
   int cov_fresh_discarded;
   int cov_aged_accepted;
 
-  // responses marked by a fence, expected register outputs for the next cycle
-  bit drain_mark[256];
+  // Responses marked by a fence, per slot, and the translation that each is judged by (none
+  // for Bare, M mode and request errors). A hit that could have come from more than one
+  // entry keeps each, and a slot whose fence they judge differently is not checked.
+  logic [SLOTS-1:0] drain_mark[256];
+  logic [SLOTS-1:0] drain_unsure[256];
+  logic [SLOTS-1:0] drain_seen[256];
+  logic [SLOTS-1:0] drain_unsure_seen[256];
+  entry_t tag_translation[256][$];
   bit pend_fence;
+  logic [`GCR_FENCE_W-1:0] pend_fence_word;
+  logic [SLOTS-1:0] pend_slot;
   bit exp_fault_valid;
   logic [`GCR_FREC_W-1:0] exp_fault_rec;
   bit exp_overrun_valid;
@@ -891,6 +931,10 @@ module tb_l1tlb #(
       tag_live[t] = 0;
       held_tag[t] = 0;
       drain_mark[t] = 0;
+      drain_unsure[t] = 0;
+      drain_seen[t] = 0;
+      drain_unsure_seen[t] = 0;
+      tag_translation[t].delete();
       tag_expect[t].delete();
     end
     hit_full = 0;
@@ -1162,6 +1206,7 @@ module tb_l1tlb #(
   logic [`GCR_NBANKS*`GCR_DOM_W-1:0] p_wake_domain;
   logic                              p_fence_valid;
   logic [`GCR_FENCE_W-1:0]           p_fence;
+  logic [SLOTS-1:0]                  p_slot;
   logic                              p_flush_valid;
   logic [NDOMAINS-1:0]               p_flush;
   logic [NDOMAINS*`GCR_QUOTA_W-1:0]  p_quota;
@@ -1173,7 +1218,7 @@ module tb_l1tlb #(
   logic [2*`GCR_CT_DL_W-1:0]         p_peer_remain;
   logic [1:0]                        p_pending;
   logic [2*`GCR_CT_DL_W-1:0]         p_remain;
-  logic                              p_drain;
+  logic [SLOTS-1:0]                  p_drain;
   logic                              p_hold;
   logic                              p_fault_valid;
   logic [`GCR_FREC_W-1:0]            p_fault_rec;
@@ -1385,17 +1430,24 @@ module tb_l1tlb #(
         found = 0;
         hit_full = 1;
         hit_tag = pend_tag;
-        drain_mark[pend_tag] = pend_fence;
+        drain_mark[pend_tag] = '0;
+        drain_unsure[pend_tag] = '0;
+        tag_translation[pend_tag].delete();
+        if (pend_class == CL_ADDRESS) tag_translation[pend_tag].push_back(held_entry(r, none, 1));
+        if (pend_fence) judge_held(pend_tag, pend_fence_word, pend_slot);
         outcome[int'(r.id)] = OUT_IMMEDIATE;
         cover_result(r, none, tag_expect[pend_tag][0], 0);
       end else if (found == 0) begin
         entry_t consistent[$];
+        tag_translation[pend_tag].delete();
         foreach (pend_entries[i]) begin
           bit needs_gpa;
           logic [XRSP_W-1:0] value;
           value = translated_result(r, pend_entries[i].xres, needs_gpa);
           if (resend_reason(r, pend_entries[i].xres, 0, 0) == RS_NONE) begin
             consistent.push_back(pend_entries[i]);
+            tag_translation[pend_tag].push_back(
+                held_entry(r, pend_entries[i].xres, value[`GCR_XRSP_FAULT]));
             tag_expect[pend_tag].push_back(value);
             cover_result(r, pend_entries[i].xres, value, 0);
           end else if (!pend_entries[i].maybe) begin
@@ -1417,7 +1469,9 @@ module tb_l1tlb #(
         end
         hit_full = 1;
         hit_tag = pend_tag;
-        drain_mark[pend_tag] = pend_fence;
+        drain_mark[pend_tag] = '0;
+        drain_unsure[pend_tag] = '0;
+        if (pend_fence) judge_held(pend_tag, pend_fence_word, pend_slot);
         if (pend_fence) cov_drain_hit_at_fence++;
         outcome[int'(r.id)] = OUT_HIT;
       end else begin
@@ -1496,20 +1550,39 @@ module tb_l1tlb #(
       pend_entries.delete();
     end
 
-    // fence drain: a marked response is still on its way to the core
+    // Fence drain: a slot's bit is high while a response marked for it is on its way to the
+    // core, from the second cycle after the broadcast, so the marks are read as they stood
+    // one step earlier.
     begin
-      bit marked;
-      marked = 0;
-      if (hit_full && drain_mark[hit_tag]) marked = 1;
-      for (int t = 0; t < 256; t++) if (held_tag[t] && drain_mark[t]) marked = 1;
-      for (int m = 0; m < 2; m++) begin
-        if (v_state[m] == ST_HOLD && v_shown[m] && drain_mark[v_tag[m]]) begin
-          marked = 1;
-          cov_drain_release++;
+      logic [SLOTS-1:0] marked;
+      logic [SLOTS-1:0] unsure;
+      marked = '0;
+      unsure = '0;
+      if (hit_full) begin
+        marked |= drain_seen[hit_tag];
+        unsure |= drain_unsure_seen[hit_tag];
+      end
+      for (int t = 0; t < 256; t++) begin
+        if (held_tag[t]) begin
+          marked |= drain_seen[t];
+          unsure |= drain_unsure_seen[t];
         end
       end
-      if (p_drain != marked) fail($sformatf("fence drain %0b, expected %0b", p_drain, marked));
-      if (p_drain) cov_drain++;
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_HOLD && v_shown[m]) begin
+          marked |= drain_seen[v_tag[m]];
+          unsure |= drain_unsure_seen[v_tag[m]];
+          if (drain_seen[v_tag[m]] != '0) cov_drain_release++;
+        end
+      end
+      if ((p_drain & ~unsure) != (marked & ~unsure)) begin
+        fail($sformatf("fence drain %h, expected %h", p_drain, marked));
+      end
+      if (p_drain != '0) cov_drain++;
+      for (int t = 0; t < 256; t++) begin
+        drain_seen[t] = drain_mark[t];
+        drain_unsure_seen[t] = drain_unsure[t];
+      end
     end
 
     // mshr request outputs
@@ -1631,6 +1704,7 @@ module tb_l1tlb #(
             else cov_ct_ontime++;
             v_shown[m] = 1;
             drain_mark[v_tag[m]] = 0;
+            drain_unsure[v_tag[m]] = 0;
           end
         end
       end
@@ -1670,6 +1744,7 @@ module tb_l1tlb #(
           fail($sformatf("tag %0d answered before its l2 response", t));
         end
         drain_mark[t] = 0;
+        drain_unsure[t] = 0;
         answer_cycle_of[int'(tag_req[t].id)] = cycle;
         answer_of[int'(tag_req[t].id)] = p_rsp;
         tag_live[t] = 0;
@@ -1692,6 +1767,8 @@ module tb_l1tlb #(
       pend_tag = t;
       pend_cycle = cycle;
       pend_fence = fence_now;
+      pend_fence_word = p_fence;
+      pend_slot = p_slot;
       paced_domain_at_accept = paced_domain(p_req.dom);
       release_at_accept = cycle + deadline_of(p_req.dom);
       pend_class = class_of(p_req);
@@ -1804,6 +1881,8 @@ module tb_l1tlb #(
           x = xres_t'(p_l2rsp[`GCR_L2RSP_XRES]);
           value = translated_result(r, x, needs_gpa);
           tag_expect[v_tag[m]].push_back(value);
+          tag_translation[v_tag[m]].delete();
+          tag_translation[v_tag[m]].push_back(held_entry(r, x, value[`GCR_XRSP_FAULT]));
           cover_result(r, x, value, 1);
           cover_final(r, x, value, p_l2rsp[`GCR_L2RSP_WALK] && private_of(r, sent_forced(m), v_paced[m]));
           if (v_paced[m] && p_l2rsp[`GCR_L2RSP_WALK]) begin
@@ -1814,6 +1893,7 @@ module tb_l1tlb #(
             if (v_paced[m]) cov_ct_l2_hit++;
             held_tag[v_tag[m]] = 1;
             drain_mark[v_tag[m]] = 0;
+            drain_unsure[v_tag[m]] = 0;
             held_count++;
             v_state[m] = ST_IDLE;
           end
@@ -1891,9 +1971,11 @@ module tb_l1tlb #(
           cov_ct_refetch++;
         end
       end
-      if (hit_full) drain_mark[hit_tag] = 1;
-      for (int t = 0; t < 256; t++) if (held_tag[t]) drain_mark[t] = 1;
-      for (int m = 0; m < 2; m++) if (v_state[m] == ST_HOLD && v_shown[m]) drain_mark[v_tag[m]] = 1;
+      if (hit_full) judge_held(hit_tag, p_fence, p_slot);
+      for (int t = 0; t < 256; t++) if (held_tag[t]) judge_held(t, p_fence, p_slot);
+      for (int m = 0; m < 2; m++) begin
+        if (v_state[m] == ST_HOLD && v_shown[m]) judge_held(v_tag[m], p_fence, p_slot);
+      end
       cov_fence[p_fence[`GCR_FENCE_TYPE]][{p_fence[`GCR_FENCE_AV], p_fence[`GCR_FENCE_ASV] | p_fence[`GCR_FENCE_VMV],
                                            p_fence[`GCR_FENCE_DONLY]}]++;
       world_epoch++;
@@ -2182,9 +2264,11 @@ module tb_l1tlb #(
     if (knob_random_events && sched_fence_cycle < next && rnd(1000) < knob_fence_rate) begin
       sched_fence_cycle = next;
       sched_fence = random_fence();
+      sched_slot = rnd(SLOTS);
     end
     flush_fence_valid <= sched_fence_cycle == next;
     flush_fence <= (sched_fence_cycle == next) ? sched_fence : `GCR_FENCE_W'(rnd64());
+    flush_slot <= (sched_fence_cycle == next) ? SLOTS'(1) << sched_slot : SLOTS'(rnd64());
     if (sched_fence_cycle == next) last_fence_cycle = next;
     if (knob_random_events && sched_flush_cycle < next && rnd(1000) < 3) begin
       sched_flush_cycle = next;
@@ -2251,6 +2335,7 @@ module tb_l1tlb #(
     p_wake_domain = s_wake_domain;
     p_fence_valid = flush_fence_valid;
     p_fence = flush_fence;
+    p_slot = flush_slot;
     p_flush_valid = flush_domain_valid;
     p_flush = flush_domains;
     p_quota = quota;
@@ -2353,11 +2438,16 @@ module tb_l1tlb #(
     result = outcome.exists(id) ? outcome[id] : OUT_NONE;
   endtask
 
-  task automatic fence_now(logic [`GCR_FENCE_W-1:0] f);
+  task automatic fence_on_slot(logic [`GCR_FENCE_W-1:0] f, int slot);
     @(negedge clk);
     sched_fence_cycle = cycle + 1;
     sched_fence = f;
+    sched_slot = slot;
     wait_cycles(2);
+  endtask
+
+  task automatic fence_now(logic [`GCR_FENCE_W-1:0] f);
+    fence_on_slot(f, rnd(SLOTS));
   endtask
 
   function automatic xres_t ok_page(logic [2:0] size, logic [2:0] s1size, bit global_page);
@@ -3664,13 +3754,13 @@ module tb_l1tlb #(
     world_override[page_key(r)] = ok_page(0, 0, 0);
     issue(r);
     wait_cycles(20);
-    fence_now(f);
+    fence_on_slot(f, SLOTS - 1);
     wait_cycles(30);
-    if (!fence_drain) fail("drain low with responses held at the fence");
+    if (fence_drain != SLOTS'(1) << (SLOTS - 1)) fail("drain not the fence's slot with responses held");
     knob_rsp_ready = 100;
     wait_idle();
     wait_cycles(2);
-    if (fence_drain) fail("drain still high after the held responses left");
+    if (fence_drain != '0) fail("drain still high after the held responses left");
 
     // a paced release offered and not taken counts at a fence until the core takes it
     ct_en_value[0] = 1;
@@ -3684,8 +3774,9 @@ module tb_l1tlb #(
     while (!((v_state[0] == ST_HOLD && v_shown[0]) || (v_state[1] == ST_HOLD && v_shown[1]))) begin
       @(negedge clk);
     end
-    fence_now(f);
-    if (!fence_drain) fail("drain low with a release offered at the fence");
+    fence_on_slot(f, 1);
+    wait_cycles(1);
+    if (fence_drain != SLOTS'(2)) fail("drain not the fence's slot with a release offered");
     knob_rsp_ready = 100;
     wait_idle();
     set_pacing_off();
@@ -3707,6 +3798,112 @@ module tb_l1tlb #(
     wait_idle();
     knob_walk = 50;
     if (cov_hold == 0) fail("discard hold never rose");
+  endtask
+
+  // One held response against a fence that it does not match and then one that it matches,
+  // each on its own slot. A hit is held when its page was looked up before, a walk response
+  // otherwise.
+  task automatic drain_case(req_t r, xres_t x, bit hit, logic [`GCR_FENCE_W-1:0] other,
+                            logic [`GCR_FENCE_W-1:0] same, string what);
+    int result;
+    int other_slot;
+    int same_slot;
+    other_slot = rnd(SLOTS);
+    same_slot = (other_slot + 1 + rnd(SLOTS - 1)) % SLOTS;
+    world_override[page_key(r)] = x;
+    if (hit) run_one(r, result);
+    knob_rsp_ready = 0;
+    issue(r);
+    wait_cycles(30);
+    if (!m_rsp_valid) fail($sformatf("%s: response not held", what));
+    fence_on_slot(other, other_slot);
+    wait_cycles(3);
+    if (fence_drain != '0) fail($sformatf("%s: drain %h for a fence it does not match", what, fence_drain));
+    fence_on_slot(same, same_slot);
+    wait_cycles(3);
+    if (fence_drain != SLOTS'(1) << same_slot) begin
+      fail($sformatf("%s: drain %h, expected slot %0d alone", what, fence_drain, same_slot));
+    end
+    knob_rsp_ready = 100;
+    wait_idle();
+    wait_cycles(2);
+    if (fence_drain != '0) fail($sformatf("%s: drain %h after the response was taken", what, fence_drain));
+  endtask
+
+  task automatic test_drain_match();
+    context_t c;
+    req_t r;
+    xres_t x;
+    logic [`GCR_FENCE_W-1:0] base;
+    logic [`GCR_FENCE_W-1:0] other;
+    logic [`GCR_FENCE_W-1:0] same;
+    $display("test: fence drain by matching held response and slot");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 1, 5, 0);
+    base = '0;
+    base[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
+
+    for (int hit = 0; hit < 2; hit++) begin
+      // another domain
+      r = make_req(c, 47'h1a000 + 47'(hit * 16), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      other = base;
+      other[`GCR_FENCE_DONLY] = 1'b1;
+      other[`GCR_FENCE_DOM] = 4'd0;
+      same = other;
+      same[`GCR_FENCE_DOM] = 4'd1;
+      drain_case(r, ok_page(`GCR_SIZE_4K, `GCR_SIZE_4K, 0), hit, other, same, "other domain");
+
+      // another asid
+      r = make_req(c, 47'h1a001 + 47'(hit * 16), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      other = base;
+      other[`GCR_FENCE_ASV] = 1'b1;
+      other[`GCR_FENCE_ASID] = 16'd6;
+      same = other;
+      same[`GCR_FENCE_ASID] = 16'd5;
+      drain_case(r, ok_page(`GCR_SIZE_4K, `GCR_SIZE_4K, 0), hit, other, same, "other asid");
+
+      // another page, then an address inside the same 2 MiB page
+      r = make_req(c, 47'h1a200 + 47'(hit * 16), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      other = base;
+      other[`GCR_FENCE_AV] = 1'b1;
+      other[`GCR_FENCE_VPN] = 47'h1a400;
+      same = other;
+      same[`GCR_FENCE_VPN] = 47'h1a3ff;
+      drain_case(r, ok_page(`GCR_SIZE_2M, `GCR_SIZE_2M, 0), hit, other, same, "other page");
+
+      // a global page under an asid filter, then without one
+      r = make_req(c, 47'h1a003 + 47'(hit * 16), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      other = base;
+      other[`GCR_FENCE_ASV] = 1'b1;
+      other[`GCR_FENCE_ASID] = 16'd5;
+      same = base;
+      drain_case(r, ok_page(`GCR_SIZE_4K, `GCR_SIZE_4K, 1), hit, other, same, "global page");
+    end
+
+    // a fault on a 2 MiB leaf counts as a non-global 4 KiB page of its own address
+    r = make_req(c, 47'h1a605, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    x = ok_page(`GCR_SIZE_2M, `GCR_SIZE_2M, 1);
+    x.status = `GCR_ST_PF;
+    other = base;
+    other[`GCR_FENCE_AV] = 1'b1;
+    other[`GCR_FENCE_VPN] = 47'h1a606;
+    same = other;
+    same[`GCR_FENCE_VPN] = 47'h1a605;
+    same[`GCR_FENCE_ASV] = 1'b1;
+    same[`GCR_FENCE_ASID] = 16'd5;
+    drain_case(r, x, 0, other, same, "fault");
+
+    // an M-mode response carries no translation and matches no fence
+    r = make_req(context_of(`GCR_KIND_S, 1, 5, 0), 47'h1a700, `GCR_ACC_LOAD, `GCR_PRIV_M);
+    knob_rsp_ready = 0;
+    issue(r);
+    wait_cycles(5);
+    fence_on_slot(base, 0);
+    wait_cycles(3);
+    if (fence_drain != '0) fail("drain raised for a response without a translation");
+    knob_rsp_ready = 100;
+    wait_idle();
   endtask
 
   // g-stage mxr history: an entry filled with it serves only requests with it
@@ -4698,6 +4895,7 @@ module tb_l1tlb #(
     test_detach();
     test_constant_time();
     test_fence_progress();
+    test_drain_match();
     test_permissions(1200);
     test_immediate(400);
     test_reset_traffic();
