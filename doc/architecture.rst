@@ -232,6 +232,20 @@ after a late release is taken. A fence that matches a held release before it is 
 sends the MSHR back to the request state and counts a discard for the fence
 hold; a release already offered stays and is counted by the fence drain.
 
+The fence drain is kept per slot. Each held response (the hit slot, each
+place of the return buffer and each release already offered) keeps, beside its
+word, the translation that it carries: kind, ASID, VMID, domain, page number,
+size, first-stage size and global bit, with a flag that is clear for Bare, M
+mode and request errors. The L1 registers the broadcast filter and its one-hot
+slot (``flush_slot``) and judges them in the next cycle against the responses
+still held, which are those held at the end of the broadcast cycle. The
+compare is ``gcr_sdn_match``, the one used for entries, with a fault taken as
+a non-global 4 KiB page. A match sets the broadcast slot's mark on that
+response, and the mark is cleared when the core takes it. The registered
+output ``fence_drain`` has one bit per slot, the OR of the marks, so a slot's
+bit reflects its broadcast from the second cycle after it, the first cycle in
+which the shootdown unit reads it.
+
 Keyed index
 -----------
 

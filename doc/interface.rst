@@ -1063,7 +1063,16 @@ the model checks described in the model-checking document.
 * A response held in an L1 (hit slot or return buffer) that matches the
   operation leaves the core port before the operation is complete, including
   a hit taken in A+1. A core that holds its response channel therefore delays
-  the completion, and with it every ``done`` that waits for the operation.
+  the completion, and with it every ``done`` that waits for the operation. A
+  held response matches an operation when an L1 entry of its translation
+  would, by kind, ASID (a global translation matches no ASID filter), VMID and
+  domain, and by the operation's address against the translation's page at
+  its size. A fault matches as a non-global 4 KiB page of its request's kind,
+  context and address, and a response without a page-table translation (Bare,
+  M mode, a request error) matches none. A response is marked for an
+  operation in A+1 (a hit loaded or a return-buffer push in A+1 included, and
+  a constant-time release once it has been offered), and an operation waits
+  only for the responses marked for it.
 * Walk-cache lookups in A+1 miss, and the operation cancels the pending
   walk-cache inserts of every matching walker, busy or idle. A restarted walk
   looks up the walk cache again as a new walk.
