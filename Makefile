@@ -562,10 +562,20 @@ $(GATE_DIR)/harness.result: FORCE
 	  then echo "gate/$(GATE_TEST) pass $$SECONDS $(@D)/harness.log"; \
 	  else echo "gate/$(GATE_TEST) fail $$SECONDS $(@D)/harness.log"; fi > $@
 
+# the testbench is linted against the netlist first, so that a port left unconnected or at
+# another width fails the run. cells and macros stay unknown there, and the netlist's top is
+# named as a second root so that a netlist without it is an error
+GATE_RESET_LINT = $(SLANG) --quiet -Wextra -Werror --ignore-unknown-modules \
+  --suppress-warnings $(GATE_NETLIST) --top tb_gate_reset,$(TOP) \
+  +incdir+rtl/include $(GATE_NETLIST) dv/gate/tb_gate_reset.sv
+
 $(GATE_DIR)/reset.result: $(BUILD)/synth/layout/report.txt dv/gate/tb_gate_reset.sv FORCE
 	@mkdir -p $(@D)
 	@printf '%s\n' +incdir+$(CURDIR)/rtl/include $(GATE_SOURCES) $(CURDIR)/dv/gate/tb_gate_reset.sv > $(@D)/reset.f
-	@if (cd $(@D) && $(call SIM_GATE_RUN,reset.f,tb_gate_reset,1)) > $(@D)/reset.log 2>&1 && \
+	@rm -f $(@D)/reset.log
+	@if ! $(GATE_RESET_LINT) > $(@D)/reset_lint.log 2>&1; \
+	  then echo "gate/reset_from_x fail $$SECONDS $(@D)/reset_lint.log"; \
+	  elif (cd $(@D) && $(call SIM_GATE_RUN,reset.f,tb_gate_reset,1)) > $(@D)/reset.log 2>&1 && \
 	  grep -q "TEST PASSED" $(@D)/reset.log; \
 	  then echo "gate/reset_from_x pass $$SECONDS $(@D)/reset.log"; \
 	  else echo "gate/reset_from_x fail $$SECONDS $(@D)/reset.log"; fi > $@

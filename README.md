@@ -132,7 +132,7 @@ figures of the results table are those of its default-point runs.
 | `make pnr-UNIT` | the same for one unit |
 | `make timing` | worst slack of each unit and of the index lane after synthesis, at the default size and at the layout point |
 | `make timing-lane` | the index lanes alone at 8 and 16 cores, at 320 MHz and built for speed |
-| `make gate` | the layout point's synthesized netlist with the ASAP7 cell models: the top-level test `gate_smoke` (an APB access, a two-stage walk, an L2 hit and a fence) and a run from unknown state through reset that must leave every control output known; `make pnr` runs it last (outside CI) |
+| `make gate` | the layout point's synthesized netlist with the ASAP7 cell models: the top-level test `gate_smoke` (an APB access, a two-stage walk, an L2 hit and a fence) and a run from unknown state through reset that must hold every valid and ready output low in reset and leave every control output known, after a lint of its testbench against the netlist that fails on a port left unconnected or at another width; `make pnr` runs it last (outside CI) |
 | `make model` | Murphi models of the fence and walk race and of A/D writes against fences and other masters (needs the `rumur` package) |
 | `make spike` | single-stage Sv39, Sv48 and Sv57 cross-check of the reference model on Spike, NAPOT pages and hardware A/D update included, and a program that remaps pages with SFENCE.W.INVAL, SINVAL.VMA and SFENCE.INVAL.IR under Spike's Svinval |
 
