@@ -283,8 +283,11 @@ module gcr_l2mt #(
   end
 
   // The round robin over the sources runs for every domain beside the one over domains, and
-  // the domain's grant picks its result. Run in series, the two missed the clock.
+  // the domain's grant picks its result. Run in series, the two missed the clock. Each
+  // domain also encodes its own grant, so that the domain's grant only selects a source
+  // number and the last source of a domain is written from its own encoder.
   wire [NDOMAINS*WAITERS-1:0] domain_grant;
+  wire [  NDOMAINS*SRC_W-1:0] domain_src;
 
   genvar g;
   generate
@@ -292,6 +295,8 @@ module gcr_l2mt #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WAITERS-1:0] holder_above;
       /* verilator lint_on UNUSEDSIGNAL */
+      reg  [  SRC_W-1:0] src;
+      integer            w;
 
       gcr_rr #(
           .N(WAITERS)
@@ -301,24 +306,27 @@ module gcr_l2mt #(
           .grant      (domain_grant[g*WAITERS+:WAITERS]),
           .grant_above(holder_above)
       );
+
+      always @* begin
+        src = {SRC_W{1'b0}};
+        for (w = 0; w < WAITERS; w = w + 1) begin
+          src = src | ({SRC_W{domain_grant[g*WAITERS+w]}} & w[SRC_W-1:0]);
+        end
+      end
+
+      assign domain_src[g*SRC_W+:SRC_W] = src;
     end
   endgenerate
 
   reg [WAITERS-1:0] holder_grant;
+  reg [  SRC_W-1:0] holder_src;
 
   always @* begin
     holder_grant = {WAITERS{1'b0}};
+    holder_src   = {SRC_W{1'b0}};
     for (t = 0; t < NDOMAINS; t = t + 1) begin
       holder_grant = holder_grant | ({WAITERS{turn_grant[t]}} & domain_grant[t*WAITERS+:WAITERS]);
-    end
-  end
-
-  reg [SRC_W-1:0] holder_src;
-
-  always @* begin
-    holder_src = {SRC_W{1'b0}};
-    for (r = 0; r < WAITERS; r = r + 1) begin
-      holder_src = holder_src | ({SRC_W{holder_grant[r]}} & r[SRC_W-1:0]);
+      holder_src   = holder_src | ({SRC_W{turn_grant[t]}} & domain_src[t*SRC_W+:SRC_W]);
     end
   end
 
@@ -417,7 +425,7 @@ module gcr_l2mt #(
       if (reserve) begin
         for (u = 0; u < NDOMAINS; u = u + 1) begin
           if (turn_grant[u]) begin
-            last_src_reg[u*SRC_W+:SRC_W] <= holder_src;
+            last_src_reg[u*SRC_W+:SRC_W] <= domain_src[u*SRC_W+:SRC_W];
           end
         end
       end
