@@ -83,7 +83,7 @@ HARNESS_TESTS += fence_smoke
 HARNESS_TESTS += fence_c1_held fence_c2_hit_a1 fence_c3_insert fence_c4_valid_s3 fence_c5_walk_cache \
   fence_c6_starve fence_restart_bound fence_r2_superpage_fill fence_r3_insert_a1 fence_r4_response_a1 \
   fence_last_read fence_r6_progress fence_r9_fractured fence_r10_all_cores fence_global fence_random \
-  fence_random_guest fence_reset fence_handshake fence_latency
+  fence_random_guest fence_reset fence_handshake fence_latency fence_all_cores_worst
 HARNESS_TESTS += csr_id_param csr_rw_reset csr_errors csr_first_cycle csr_reset_midaccess \
   csr_key_status fq_records fq_guest fq_overflow
 HARNESS_TESTS += count_kinds count_four_lookups count_retry count_fence count_timing
