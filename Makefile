@@ -139,6 +139,13 @@ MAX_TESTS     += svadu_modes svadu_zero svadu_coalesce svadu_retry svadu_fence_w
 HARNESS_ARGS_max_svadu_coalesce ?= +rounds=4
 HARNESS_ARGS_max_svadu_fence_write ?= +fences=8
 
+# A/D updates of a level-0 leaf that another master turns from or into a NAPOT leaf, makes invalid
+# or reserved before the exclusive read's data beat, or whose monitor is lost twice, at both stages
+HARNESS_TESTS += svadu_napot_race_s_clear_n svadu_napot_race_s_clear_v svadu_napot_race_s_reserved \
+  svadu_napot_race_s_lost_twice svadu_napot_race_s_to_napot svadu_napot_race_g_clear_n \
+  svadu_napot_race_g_clear_v svadu_napot_race_g_reserved svadu_napot_race_g_lost_twice \
+  svadu_napot_race_g_to_napot
+
 # sv57 and sv57x4: every mode pair and leaf size, whole guest-page fault GPAs, VS tables under
 # 256 TiB and 512 GiB G leaves, constant time and targets
 HARNESS_TESTS += sv57_single sv57_two_stage sv57_svadu gpa_wide sv57_g_tables ct_spread_modes sv57_perf
