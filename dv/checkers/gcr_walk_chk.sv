@@ -32,6 +32,7 @@ module gcr_walk_chk #(
   input wire                    m_fence_wait,
   input wire                    update_start,
   input wire [`GCR_PTE_WIDTH-1:0] update_value,
+  input wire                    update_gleaf,
   input wire                    recheck_ok,
   input wire                    finish,
   input wire [`GCR_STATUS_W-1:0] res_status,
@@ -352,6 +353,12 @@ module gcr_walk_chk #(
       r_ppn[`GCR_NAPOT_BITS-1:0] == `GCR_NAPOT_PPN;
   wire r_napot_reserved = m_r_data[`GCR_PTE_N] && !r_napot;
 
+  // The changed value of an exclusive read replaces the leaf when the walk goes on with it,
+  // the first change of an update that passes the checks. The G-stage leaf of a VS PTE page
+  // is written after the first-stage leaf was read, so its value changes no state here.
+  wire x_taken = update_changed && update_changes == '0 && recheck_ok && !stale && !update_gleaf;
+  wire leaf_taken = r_taken && r_leaf || x_taken;
+
   logic                        s1_napot;
   logic                        g_napot;
   logic                        g_leaf_4k;
@@ -364,15 +371,15 @@ module gcr_walk_chk #(
       g_napot        <= 1'b0;
       g_leaf_4k      <= 1'b0;
       implicit_napot <= 1'b0;
-    end else if (r_taken && r_leaf && !read_gstage) begin
+    end else if (leaf_taken && !read_gstage) begin
       s1_napot <= r_napot;
-    end else if (r_taken && r_leaf && read_gstage && read_final) begin
+    end else if (leaf_taken && read_gstage && read_final) begin
       g_napot   <= r_napot;
       g_leaf_4k <= read_level == '0 && !m_r_data[`GCR_PTE_N];
-    end else if (r_taken && r_leaf && read_gstage) begin
+    end else if (leaf_taken && read_gstage) begin
       implicit_napot <= r_napot;
       implicit_bits  <= gpa_low;
-    end else if (m_ar_valid && m_ar_ready) begin
+    end else if (m_ar_valid && m_ar_ready && !m_ar_lock) begin
       implicit_napot <= 1'b0;
     end
   end
@@ -401,6 +408,11 @@ module gcr_walk_chk #(
   assert property (@(posedge clk) disable iff (rst)
     napot_end |-> !m_slook_valid && !m_glook_valid && (!m_ar_valid || ct && m_ar_addr == napot_end_addr));
 
+  // a changed value that the walk goes on with is a leaf with no reserved N
+  a_napot_update_value :
+  assert property (@(posedge clk) disable iff (rst)
+    x_taken |-> r_leaf && !r_napot_reserved);
+
   a_napot_reserved_fault :
   assert property (@(posedge clk) disable iff (rst)
     napot_end && m_wres_valid |->
@@ -416,15 +428,16 @@ module gcr_walk_chk #(
     m_wres_valid && status == `GCR_ST_OK && s1size == `GCR_SIZE_64K |->
       size == `GCR_SIZE_64K && (kind == `GCR_KIND_G ? g_napot : s1_napot));
 
-  // a NAPOT first-stage leaf gives 64 KiB, or 4 KiB for both sizes over a 4 KiB G-stage page
+  // A NAPOT first-stage leaf gives 64 KiB, or 4 KiB for both sizes over a 4 KiB G-stage
+  // page. An abandoned update answers with a retry and no sizes.
   a_napot_s1_leaf_size :
   assert property (@(posedge clk) disable iff (rst)
-    m_wres_valid && status == `GCR_ST_OK && kind != `GCR_KIND_G && s1_napot |->
+    m_wres_valid && status == `GCR_ST_OK && !uretry && kind != `GCR_KIND_G && s1_napot |->
       (g_leaf_4k ? size == `GCR_SIZE_4K && s1size == `GCR_SIZE_4K : size == `GCR_SIZE_64K && s1size == `GCR_SIZE_64K));
 
   a_napot_g_leaf_size :
   assert property (@(posedge clk) disable iff (rst)
-    m_wres_valid && status == `GCR_ST_OK && kind != `GCR_KIND_S && g_napot |->
+    m_wres_valid && status == `GCR_ST_OK && !uretry && kind != `GCR_KIND_S && g_napot |->
       size <= `GCR_SIZE_64K && (kind == `GCR_KIND_VS || s1size == `GCR_SIZE_64K));
 
   // a NAPOT translation takes bits 3:0 of its page number from the page translated
@@ -436,7 +449,7 @@ module gcr_walk_chk #(
   // and so does the read of a first-stage PTE through a NAPOT G-stage leaf
   a_napot_implicit_read_bits :
   assert property (@(posedge clk) disable iff (rst)
-    implicit_napot && m_ar_valid && !read_pad |-> m_ar_addr[12+:`GCR_NAPOT_BITS] == implicit_bits);
+    implicit_napot && m_ar_valid && !m_ar_lock && !read_pad |-> m_ar_addr[12+:`GCR_NAPOT_BITS] == implicit_bits);
 
   // a first-stage leaf with A clear ends a two-stage walk before the G stage; a G-stage leaf
   // that gives a translation is a user page
@@ -604,6 +617,7 @@ bind gcr_walk gcr_walk_chk u_walk_chk (
   .m_fence_wait     (m_fence_wait),
   .update_start     (update_start),
   .update_value     (gwrite_reg ? gleaf_pte_reg : leaf_pte_reg),
+  .update_gleaf     (gwrite_reg),
   .recheck_ok       (recheck_ok),
   .finish           (state_reg == ST_FINISH),
   .res_status       (res_reg[`GCR_XRES_STATUS]),
