@@ -32,6 +32,7 @@ module gcr_walk_cov (
     input wire                    m_ev_adretry,
     input wire                    update_start,
     input wire                    update_gwrite,
+    input wire                    recheck_ok,
     input wire                    store,
     input wire                    gleaf_w,
     input wire                    stale,
@@ -50,7 +51,24 @@ module gcr_walk_cov (
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // last PTE read of the current walk; a padding read repeats it
+  // The changed value of an exclusive read that the walk goes on with, the first change of
+  // an update that passes the checks, replaces the PTE of its level. The G-stage leaf of a
+  // VS PTE page is written after the first-stage leaf was read, and replaces nothing.
+  wire xread_changed = m_r_valid && m_r_ready && m_ar_lock && m_r_resp == `GCR_RESP_EXOKAY
+    && m_ev_adretry;
+  logic update_changed_reg;
+
+  always @(posedge clk) begin
+    if (rst || update_start) begin
+      update_changed_reg <= 1'b0;
+    end else if (xread_changed) begin
+      update_changed_reg <= 1'b1;
+    end
+  end
+
+  wire xread_taken = xread_changed && !update_changed_reg && recheck_ok && !stale && !update_gwrite;
+
+  // last PTE of the current walk; a padding read repeats it
   logic read_seen_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [`GCR_PTE_WIDTH-1:0] pte_reg;
@@ -62,41 +80,53 @@ module gcr_walk_cov (
   always @(posedge clk) begin
     if (rst || (s_walk_valid && s_walk_ready)) begin
       read_seen_reg <= 1'b0;
-    end else if (m_r_valid && m_r_ready && !read_pad && !m_ar_lock) begin
+    end else if (m_r_valid && m_r_ready && !read_pad && !m_ar_lock || xread_taken) begin
       read_seen_reg <= 1'b1;
       pte_reg       <= m_r_data;
       level_reg     <= read_level;
     end
   end
 
-  // leaves of the current attempt: NAPOT first-stage leaf, final G-stage leaf, and a
-  // NAPOT G-stage leaf under a first-stage PTE read
+  // Leaves of the current attempt: NAPOT first-stage leaf, final G-stage leaf, and a NAPOT
+  // G-stage leaf under a first-stage PTE read, taken when that read returns.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`GCR_PPN_W-1:0] r_ppn = m_r_data[`GCR_PTE_PPN];
   /* verilator lint_on UNUSEDSIGNAL */
   wire m_r_error = m_ar_lock ? m_r_resp != `GCR_RESP_EXOKAY : m_r_resp[1];
   wire r_leaf = m_r_valid && m_r_ready && !read_pad && !m_r_error && !m_ar_lock
     && (m_r_data[`GCR_PTE_R] || m_r_data[`GCR_PTE_X]);
+  wire leaf_taken = r_leaf || xread_taken;
+  wire s1_read = m_r_valid && m_r_ready && !read_pad && !m_ar_lock && !read_gstage;
   wire r_napot = m_r_data[`GCR_PTE_N] && read_level == '0
     && r_ppn[`GCR_NAPOT_BITS-1:0] == `GCR_NAPOT_PPN;
   logic s1_napot_reg;
   logic g_napot_reg;
   logic [`GCR_LEVEL_W-1:0] g_level_reg;
+  logic table_napot_reg;
   logic implicit_napot_reg;
 
   always @(posedge clk) begin
     if (rst || restart) begin
-      s1_napot_reg       <= 1'b0;
-      g_napot_reg        <= 1'b0;
-      g_level_reg        <= '0;
-      implicit_napot_reg <= 1'b0;
-    end else if (r_leaf && !read_gstage) begin
+      s1_napot_reg <= 1'b0;
+      g_napot_reg  <= 1'b0;
+      g_level_reg  <= '0;
+    end else if (leaf_taken && !read_gstage) begin
       s1_napot_reg <= r_napot;
-    end else if (r_leaf && read_final) begin
+    end else if (leaf_taken && read_final) begin
       g_napot_reg <= r_napot;
       g_level_reg <= read_level;
-    end else if (r_leaf && r_napot) begin
-      implicit_napot_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || restart) begin
+      table_napot_reg    <= 1'b0;
+      implicit_napot_reg <= 1'b0;
+    end else if (s1_read) begin
+      table_napot_reg    <= 1'b0;
+      implicit_napot_reg <= implicit_napot_reg || table_napot_reg;
+    end else if (leaf_taken && read_gstage && !read_final) begin
+      table_napot_reg <= r_napot;
     end
   end
 
@@ -457,6 +487,7 @@ bind gcr_walk gcr_walk_cov u_walk_cov (
     .m_ev_adretry     (m_ev_adretry),
     .update_start     (update_start),
     .update_gwrite    (gwrite_reg),
+    .recheck_ok       (recheck_ok),
     .store            (is_store),
     .gleaf_w          (gleaf_w),
     .stale            (stale_reg),
