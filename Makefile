@@ -145,6 +145,10 @@ HARNESS_TESTS += svadu_napot_race_s_clear_n svadu_napot_race_s_clear_v svadu_nap
   svadu_napot_race_s_lost_twice svadu_napot_race_s_to_napot svadu_napot_race_g_clear_n \
   svadu_napot_race_g_clear_v svadu_napot_race_g_reserved svadu_napot_race_g_lost_twice \
   svadu_napot_race_g_to_napot
+MAX_TESTS     += svadu_napot_race_s_clear_n svadu_napot_race_s_clear_v svadu_napot_race_s_reserved \
+  svadu_napot_race_s_lost_twice svadu_napot_race_s_to_napot svadu_napot_race_g_clear_n \
+  svadu_napot_race_g_clear_v svadu_napot_race_g_reserved svadu_napot_race_g_lost_twice \
+  svadu_napot_race_g_to_napot
 
 # sv57 and sv57x4: every mode pair and leaf size, whole guest-page fault GPAs, VS tables under
 # 256 TiB and 512 GiB G leaves, constant time and targets
