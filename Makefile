@@ -263,7 +263,7 @@ $(TEST_DIR)/unit/%.result: FORCE
 	@cd $(TEST_DIR)/unit/$* && \
 	  if $(call SIM_RUN,$(CURDIR)/dv/unit/$(*D)/tb.f,tb_$(*D),$(patsubst seed%,%,$(*F))) > log 2>&1 \
 	    && grep -q "TEST PASSED" log; then status=pass; else status=fail; fi; \
-	  echo "unit/$* $$status $$SECONDS $(TEST_DIR)/unit/$*/log" > $(CURDIR)/$@
+	  echo "unit/$* $$status $$SECONDS $(TEST_DIR)/unit/$*/log" > $(abspath $@)
 
 $(TEST_DIR)/top/harness.result: FORCE
 	@mkdir -p $(@D)
@@ -280,7 +280,7 @@ $(TEST_DIR)/top/%.result: $$(@D)/build.status FORCE
 	@rm -f $(TEST_DIR)/top/$*/coverage_*.dat
 	@if [ "$$(cut -d' ' -f1 $(@D)/build.status)" != pass ]; then \
 	  echo "top/$* fail 0 $(@D)/build.log" > $@; \
-	elif (cd $(TEST_DIR)/top/$* && $(CURDIR)/$(@D)/obj/$(HARNESS_BIN) +test=$(*F) $(HARNESS_ARGS) \
+	elif (cd $(TEST_DIR)/top/$* && $(abspath $(@D))/obj/$(HARNESS_BIN) +test=$(*F) $(HARNESS_ARGS) \
 	    $(HARNESS_ARGS_$(subst /,_,$*))) \
 	  > $(TEST_DIR)/top/$*/log 2>&1 && grep -q "^PASS $(*F) " $(TEST_DIR)/top/$*/log; then \
 	  echo "top/$* pass $$SECONDS $(TEST_DIR)/top/$*/log" > $@; \
