@@ -218,7 +218,8 @@ HARNESS_ARGS_max_ct_spread_svinval ?= +kinds=0x31
 # held responses beside fences: an operation waits only for the held responses that it
 # matches, whichever core holds them
 HARNESS_TESTS += fence_drain_other fence_drain_return fence_drain_own fence_drain_page \
-  fence_drain_global fence_drain_bare fence_drain_inval fence_drain_match fence_drain_match_other
+  fence_drain_global fence_drain_bare fence_drain_inval fence_drain_match fence_drain_match_other \
+  fence_drain_beside
 MAX_TESTS     += fence_drain_other fence_drain_match_other
 
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))

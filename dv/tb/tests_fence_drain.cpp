@@ -54,6 +54,9 @@ struct DrainCase {
   std::vector<Held> held;
   // whether an operation is meant to match one of the held responses
   bool matches = false;
+  // a FENCE of a lower core that matches nothing held, offered with the operations
+  int beside_core = -1;
+  FenceRequest beside;
 };
 
 FenceRequest sfence(uint32_t domain, bool domain_only) {
@@ -184,9 +187,10 @@ void release_all(Harness& h, DrainCase& drain) {
 }
 
 // latency of each operation sent alone as a FENCE with nothing held
-std::vector<uint64_t> alone_latencies(Harness& h, DrainCase& drain) {
+std::vector<uint64_t> alone_latencies(Harness& h, const std::string& name, int core,
+                                      const std::vector<FenceRequest>& ops) {
   std::vector<uint64_t> alone;
-  for (const FenceRequest& op : drain.ops) {
+  for (const FenceRequest& op : ops) {
     if (op.op == kOpOrder) {
       alone.push_back(0);
       continue;
@@ -196,20 +200,31 @@ std::vector<uint64_t> alone_latencies(Harness& h, DrainCase& drain) {
       alone.push_back(4);
       continue;
     }
-    int id = h.submit_fence(drain.fencer, as_op(op, kOpFence), h.now);
+    int id = h.submit_fence(core, as_op(op, kOpFence), h.now);
     wait_fence(h, id, 2000);
     uint64_t latency = fence_latency(h, id);
     alone.push_back(latency);
     if (latency == ~0ull) {
-      h.fail("%s: %s alone never raised done", drain.name.c_str(), describe(op).c_str());
+      h.fail("%s: %s alone never raised done", name.c_str(), describe(op).c_str());
     } else if (Point::is_default() && has_figure(op) && latency > figure(op)) {
-      h.fail("%s: %s alone raised done in A+%llu, over the figure of %llu", drain.name.c_str(),
+      h.fail("%s: %s alone raised done in A+%llu, over the figure of %llu", name.c_str(),
              describe(op).c_str(), (unsigned long long)latency,
              (unsigned long long)figure(op));
     }
     h.run(4);
   }
   return alone;
+}
+
+// operations of lower cores accepted in the same cycle are broadcast ahead of it
+uint64_t broadcast_wait(const Harness& h, const FenceRecord& record) {
+  uint64_t ahead = 0;
+  for (const FenceRecord& other : h.fence_log) {
+    if (other.accept == record.accept && other.core < record.core && other.request.op != kOpOrder) {
+      ahead++;
+    }
+  }
+  return ahead;
 }
 
 void warm(Harness& h, DrainCase& drain) {
@@ -291,7 +306,10 @@ void check_sources(Harness& h, const DrainCase& drain) {
 }
 
 void run_case(Harness& h, DrainCase& drain) {
-  std::vector<uint64_t> alone = alone_latencies(h, drain);
+  std::vector<uint64_t> alone = alone_latencies(h, drain.name, drain.fencer, drain.ops);
+  bool beside = drain.beside_core >= 0;
+  uint64_t beside_alone =
+      beside ? alone_latencies(h, drain.name, drain.beside_core, {drain.beside}).front() : 0;
   warm(h, drain);
   uint64_t fence_at = hold(h, drain);
 
@@ -313,13 +331,20 @@ void run_case(Harness& h, DrainCase& drain) {
     h.fail("%s: case error: the model finds %s held response that the operations match",
            drain.name.c_str(), releases ? "a" : "no");
   }
+  for (size_t n = 0; beside && n < drain.held.size(); n++) {
+    if (held_matches(drain.beside, drain.held[n], outcomes[n])) {
+      h.fail("%s: case error: %s of core %d matches a held response", drain.name.c_str(),
+             describe(drain.beside).c_str(), drain.beside_core);
+    }
+  }
 
   std::vector<int> ids;
   for (const FenceRequest& op : drain.ops) ids.push_back(h.submit_fence(drain.fencer, op, fence_at));
+  int beside_id = beside ? h.submit_fence(drain.beside_core, drain.beside, fence_at) : -1;
   int last = ids.back();
-  h.run_until([&] { return h.fence_of(last) != nullptr; }, kDoneLimit,
-              drain.name + ": operations accepted");
-  if (!h.fence_of(last)) {
+  auto accepted = [&] { return h.fence_of(last) && (!beside || h.fence_of(beside_id)); };
+  h.run_until(accepted, kDoneLimit, drain.name + ": operations accepted");
+  if (!accepted()) {
     release_all(h, drain);
     return;
   }
@@ -354,7 +379,7 @@ void run_case(Harness& h, DrainCase& drain) {
     if (drain.ops[op].op == kOpOrder) continue;
     const FenceRecord* one = h.fence_of(ids[op]);
     if (!one || alone[op] == ~0ull) continue;
-    uint64_t cycle = one->accept + alone[op];
+    uint64_t cycle = one->accept + broadcast_wait(h, *one) + alone[op];
     for (size_t n = 0; n < drain.held.size(); n++) {
       if (!held_matches(drain.ops[op], drain.held[n], outcomes[n])) continue;
       const Completion& c = h.completion(drain.held[n].id);
@@ -392,12 +417,42 @@ void run_case(Harness& h, DrainCase& drain) {
            (unsigned long long)kDoneLimit, expected.c_str());
   }
 
+  // the FENCE beside raises done as alone, and the matching responses must still be
+  // held then for the case to test anything
+  if (beside && beside_alone != ~0ull) {
+    const FenceRecord* other = h.fence_of(beside_id);
+    uint64_t due = other->accept + broadcast_wait(h, *other) + beside_alone;
+    if (other->raised != due) {
+      h.fail("%s: %s of core %d accepted in %s raised done in %s, expected %s",
+             drain.name.c_str(), describe(drain.beside).c_str(), drain.beside_core,
+             cycle_text(other->accept, a).c_str(), cycle_text(other->raised, a).c_str(),
+             cycle_text(due, a).c_str());
+    } else {
+      h.note("%s: done of core %d in %s as expected", drain.name.c_str(), drain.beside_core,
+             cycle_text(other->raised, a).c_str());
+    }
+    for (size_t n = 0; n < drain.held.size(); n++) {
+      const Completion& c = h.completion(drain.held[n].id);
+      bool matched = false;
+      for (const FenceRequest& op : drain.ops) matched |= held_matches(op, drain.held[n], outcomes[n]);
+      if (matched && c.done && other->raised != ~0ull && c.respond <= other->raised) {
+        h.fail("%s: stimulus: the held response of core %d left in %llu, before the done of "
+               "core %d",
+               drain.name.c_str(), drain.held[n].core, (unsigned long long)c.respond,
+               drain.beside_core);
+      }
+    }
+  }
+
   release_all(h, drain);
   check_sources(h, drain);
 }
 
 // core 1 and a second core other than the fencer where there is one
 int other_core() { return Point::ncores > 2 ? 2 : 0; }
+
+// a core other than 0 and 1 where there is one, else core 1
+int third_core() { return Point::ncores > 2 ? 2 : 1; }
 
 uint32_t other_domain() { return 1 % Point::ndomains; }
 
@@ -658,6 +713,43 @@ GCR_TEST(fence_drain_match_other, "a held response of core 1 that core 0's opera
     drain.matches = true;
     drain.held.push_back(held_at(other_core(), world, unrelated, mapped(world, unrelated),
                                  variant == 1 ? kWalk : kL1Hit));
+    run_case(h, drain);
+  }
+}
+
+GCR_TEST(fence_drain_beside, "a FENCE of core 0 that matches nothing held raises done as alone while an operation of core 1 or 2 waits for a held response of core 1 that it matches") {
+  start(h);
+  World world(h);
+  Context context = asid_context(world, other_domain(), 5);
+  Context unrelated = asid_context(world, 0, 6);
+  for (int variant = 0; variant < 4; variant++) {
+    DrainCase drain;
+    drain.name = "beside variant " + std::to_string(variant);
+    drain.fencer = variant & 1 ? third_core() : 1;
+    uint64_t va = mapped(world, context);
+    Held held = held_at(1, world, context, va, variant == 3 ? kWalk : kL1Hit);
+    held.release = true;
+    drain.held.push_back(held);
+    drain.matches = true;
+    drain.beside_core = 0;
+    switch (variant) {
+      case 0:
+        drain.ops = {sfence(context.domain, true)};
+        drain.beside = sfence(0, true);
+        break;
+      case 1:
+        drain.ops = {with_asid(with_address(sfence(context.domain, false), va), 5)};
+        drain.beside = sfence(0, true);
+        break;
+      case 2:
+        drain.ops = {as_op(sfence(context.domain, true), kOpInval), order()};
+        drain.beside = with_address(sfence(0, true), mapped(world, unrelated));
+        break;
+      default:
+        drain.ops = {sfence(context.domain, true)};
+        drain.beside = with_asid(sfence(0, true), unrelated.asid);
+        break;
+    }
     run_case(h, drain);
   }
 }
