@@ -418,7 +418,7 @@ void run_case(Harness& h, DrainCase& drain) {
   }
 
   // the FENCE beside raises done as alone, and the matching responses must still be
-  // held then for the case to test anything
+  // held in that cycle for the case to test anything
   if (beside && beside_alone != ~0ull) {
     const FenceRecord* other = h.fence_of(beside_id);
     uint64_t due = other->accept + broadcast_wait(h, *other) + beside_alone;
@@ -435,10 +435,10 @@ void run_case(Harness& h, DrainCase& drain) {
       const Completion& c = h.completion(drain.held[n].id);
       bool matched = false;
       for (const FenceRequest& op : drain.ops) matched |= held_matches(op, drain.held[n], outcomes[n]);
-      if (matched && c.done && other->raised != ~0ull && c.respond <= other->raised) {
-        h.fail("%s: stimulus: the held response of core %d left in %llu, before the done of "
-               "core %d",
-               drain.name.c_str(), drain.held[n].core, (unsigned long long)c.respond,
+      if (matched && c.done && c.respond <= due) {
+        h.fail("%s: stimulus: the held response of core %d left in %s, before the done of "
+               "core %d was due",
+               drain.name.c_str(), drain.held[n].core, cycle_text(c.respond, a).c_str(),
                drain.beside_core);
       }
     }
