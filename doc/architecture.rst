@@ -1015,6 +1015,20 @@ test that left no coverage data. Exclusions are kept in
 ``dv/coverage_exclusions.txt``, each with its reason. A branch that the design
 can take is never excluded; it gets a test instead.
 
+Held responses beside fences are tested by fence_drain_other,
+fence_drain_return, fence_drain_own, fence_drain_page, fence_drain_global,
+fence_drain_bare, fence_drain_inval, fence_drain_match,
+fence_drain_match_other and fence_drain_beside. Each holds translate responses
+in the L1s of one or more cores while operations of the same or other cores
+run, and checks that an operation waits only for the held responses that it
+matches. The A/D races at a level-0 leaf are tested by the
+svadu_napot_race_s_* tests at the first stage and the svadu_napot_race_g_*
+tests at the G stage, in which another master turns the leaf from or into a
+NAPOT leaf, clears V or writes a reserved value before the exclusive read's
+data beat, or the exclusive write loses its monitor twice.
+fence_all_cores_worst measures the latency of FENCEs offered by every core in
+one cycle, all by address and mixed with ASID-wide ones.
+
 The cover points are ``cover property`` statements in the checkers
 ``dv/checkers/*_cov.sv``, which are bound like the assertion checkers but
 built only into the coverage build. A point counts over all instances of its
@@ -1043,6 +1057,9 @@ detached by a fence were run only with sv57_single, sv57_two_stage, gpa_wide,
 ct_spread_modes, vs_random_modes and the four detach tests, so other tests may
 hit them as well. ``c_starve_fill_alone`` names ct_spread_svinval, whose own
 coverage data at the default point hit it 16 times on seed 1.
+``c_done_beside_other_drain`` names fence_drain_beside, the only one of the
+fence_drain tests whose own coverage data at the default point hit it (twice
+on seed 1).
 
 A walk counts towards a mode when it ends with a translation other than a
 retry. The mode is read from the walk request: the satp mode for kind S, the
@@ -1347,6 +1364,10 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
      - ``c_done_held_by_write`` (gcr_sdn)
      - a fence has finished its ops and its settling cycles while a walker marked by a fence still has an A/D write outstanding, which holds back ``done``
      - ``fence_random`` ``fence_random_guest`` ``svadu_fence_write``
+   * - held response beside a fence
+     - ``c_done_beside_other_drain`` (gcr_sdn)
+     - a slot completes while an L1 holds a response marked for another slot
+     - ``fence_drain_beside``
    * - miss table full
      - ``c_miss_table_full_retry`` (gcr_l2mt)
      - a miss finds the bank's miss table full and is answered with a retry
