@@ -136,7 +136,7 @@ that covers each finding.
      - Core 1 holds an L1 hit of domain 1 by keeping ``s_xlat_rsp_ready`` low, and core 0 sends a FENCE of domain 0 with ``domain_only`` set. Each L1 marked every response that it held at any broadcast and the shootdown unit waited for the OR of every L1's drain flag, so core 0 got no ``done`` until core 1 took its response. One core could hold the fences of every other core and domain without bound, and the wait was a channel from one domain into another's fence latency.
      - high
      - Each held response keeps the translation that it carries and is marked only for the slot of a broadcast that matches it, as an entry of that translation would match. The L1 sends one drain bit per slot, and each slot completes on its own column. The interface specification (Latency and progress) gives the matching rule.
-     - top-level tests fence_drain_other, fence_drain_return, fence_drain_own, fence_drain_page, fence_drain_global, fence_drain_bare, fence_drain_inval, fence_drain_match and fence_drain_match_other at the minimum, default and mixed points; L1 and shootdown checkers (drain bit per slot against the matching rule); L1 and shootdown unit testbenches
+     - top-level tests fence_drain_other, fence_drain_return, fence_drain_own, fence_drain_page, fence_drain_global, fence_drain_bare, fence_drain_inval, fence_drain_match, fence_drain_match_other and fence_drain_beside at the minimum, default and mixed points; L1 and shootdown checkers (drain bit per slot against the matching rule); L1 and shootdown unit testbenches
 
 Svnapot
 -------
