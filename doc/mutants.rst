@@ -335,6 +335,43 @@ out of the flag, so two rows were written by hand for them.
      - The flag's loop starts at walker 1, so a result of walker 0 is never
        counted.
 
+The fence drain was later made per slot. Each held L1 response keeps its
+translation and is marked for a broadcast's slot only when the broadcast matches
+it (``gcr_l1ret`` and ``gcr_l1tlb``, with a first-stage size output of
+``gcr_l1cam``), and the shootdown unit names the slot of each broadcast
+(``flush_slot``) and completes every slot on its own drain column
+(``gcr_sdn``). For timing, the miss table encodes each domain's granted source
+beside its round robin (``gcr_l2mt``), which changes no behaviour. Its draw,
+with the seed ``goldcrest-19``, takes the lines added or changed since
+3600c26, the commit before the change, in three groups of two rows each: the
+L1 files, ``gcr_sdn`` and ``gcr_l2mt``. Every changed line of ``gcr_l2mt``
+that takes a fault is control, and ``gcr_sdn`` has one datapath line that
+takes a fault. Draws of six rows with 3 and with 4 control rows ended without
+rows, because both L1 rows were drawn from control lines and the control rows
+ran out before the group of ``gcr_l2mt`` was full. The draw therefore takes 6
+rows, 5 control and 1 datapath (m120 to m125). The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-19 --count 6 --control 5 \
+     --group gcr_l1ret.v,gcr_l1tlb.v,gcr_l1cam.v --group gcr_sdn.v \
+     --group gcr_l2mt.v --changed-since 3600c26
+
+No drawn row takes the match out of an L1 mark or gives a slot another slot's
+drain, so two rows were written by hand for them.
+
+.. list-table:: Rows written by hand for the fence drain per slot (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Rule
+     - Fault
+   * - m126
+     - mark on a match
+     - Every held L1 response is marked for the broadcast's slot whatever
+       the match, as before the change.
+   * - m127
+     - drain per slot
+     - Each slot completes on the drain column of its core's other slot.
+
 .. list-table:: Operators
    :header-rows: 1
 
@@ -950,6 +987,57 @@ and one waived (m41), so one of the two waivers is in use.
    * - m119
      - Written by hand, see above.
      - The hold model, on the result of walker 0.
+
+The rows of the fence drain per slot (m120 to m127) were committed before any
+of them was run, and were then run alone with ``run.py`` and the unit seeds 1
+and 2. The L1, shootdown and L2 testbenches passed on the unchanged copy, and
+all eight rows were killed, each on seed 1, so the two rows of the miss table's
+encoder needed no proof. The other 101 rows were then run again on the same
+seeds, two mutants at a time and in parts by unit, because the RTL of the L1,
+the shootdown unit and the miss table had changed, and so had the L1, shootdown
+and walker checks. Every unit testbench passed on the unchanged copy, and every
+row found its line. Of those rows, 96 were killed, each on seed 1, m03, m27,
+m103 and m113 were proved again, and m41 stayed waived. The table now holds 109
+rows: 104 killed, four proved equivalent (m03, m27, m103 and m113) and one
+waived (m41), so one of the two waivers is in use.
+
+.. list-table:: Rows of the fence drain per slot (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m120
+     - The L1's drain flags reset to all ones.
+     - The return-path checker: a drain is raised for a slot that marked no
+       held response.
+   * - m121
+     - A response pushed into the return buffer is held as one without a
+       page-table translation, so no broadcast matches it.
+     - The testbench's drain check: the drain of a matching slot stays low.
+   * - m122
+     - Every slot's drain column reads as raised.
+     - The testbench's done check: a FENCE is not done in its cycle.
+   * - m123
+     - The terms that select the granted domain's source number are joined
+       by AND, so every reservation names source 0.
+     - The miss-table checker: a reservation for a source that is not
+       recorded in that domain.
+   * - m124
+     - A slot's drain is read inverted.
+     - The testbench's done check: a FENCE is not done in its cycle.
+   * - m125
+     - Each domain's encoder joins its terms by AND, so the granted source
+       of every domain encodes as 0.
+     - The miss-table checker, as for m123.
+   * - m126
+     - Written by hand, see above.
+     - The testbench's drain check: a drain is raised for a response that
+       the broadcast does not match.
+   * - m127
+     - Written by hand, see above.
+     - The testbench's check that every running slot is active: the slot
+       frees while its own drain column is raised.
 
 Equivalence proofs
 ------------------
