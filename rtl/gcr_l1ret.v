@@ -18,7 +18,6 @@ module gcr_l1ret #(
 
     // constant-time releases held with their mshrs
     input  wire [             `GCR_MSHRS-1:0] release_due,
-    input  wire [             `GCR_MSHRS-1:0] release_held,
     input  wire [             `GCR_MSHRS-1:0] release_shown,
     input  wire [             `GCR_MSHRS-1:0] release_late,
     input  wire [ `GCR_MSHRS*`GCR_XRSP_W-1:0] release_word,
@@ -263,9 +262,9 @@ module gcr_l1ret #(
     end
   endgenerate
 
-  // Marks per slot, kept until the response is taken. A release counts only once it has
-  // been offered, because one not yet offered at the broadcast is fetched again when its
-  // walk context matches.
+  // Marks per slot, kept until the response is taken. A release counts from its release
+  // cycle, because one not yet due at the broadcast is fetched again when its walk context
+  // matches.
   reg  [               SLOTS-1:0] hit_mark_reg;
   reg  [               SLOTS-1:0] held_mark_reg    [0:HELD_LIMIT-1];
   reg  [`GCR_MSHRS*SLOTS-1:0] release_mark_reg;
@@ -278,7 +277,7 @@ module gcr_l1ret #(
   wire [          `GCR_MSHRS-1:0] release_kept;
 
   assign held_kept    = held_valid_reg & ~held_pop_at & ~held_push_at;
-  assign release_kept = release_held & release_shown & ~release_take;
+  assign release_kept = release_due & ~release_take;
 
   assign hit_mark_next = {SLOTS{hit_valid_reg & ~hit_drain}}
                        & (hit_mark_reg | ({SLOTS{place_match[0]}} & judge_slot_reg));

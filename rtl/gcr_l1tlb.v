@@ -677,7 +677,6 @@ module gcr_l1tlb #(
       .push_word        (rsp_word),
       .push_context     (push_context),
       .release_due      (release_due),
-      .release_held     (mshr_held),
       .release_shown    (mshr_shown_reg),
       .release_late     (mshr_missed_reg),
       .release_word     ({mshr_rsp_reg[1], mshr_rsp_reg[0]}),
@@ -716,10 +715,18 @@ module gcr_l1tlb #(
   assign mshr_allocate[0] = accept & need_mshr & mshr_free[0];
   assign mshr_allocate[1] = accept & need_mshr & ~mshr_free[0];
 
-  // a held release that a fence reaches before it is shown is fetched again
+  // A held release that a fence reaches before its release cycle is fetched again. From
+  // that cycle on it drains like any held response, whether or not the core has let it out.
   wire [`GCR_MSHRS-1:0] release_refetch;
+  reg  [`GCR_MSHRS-1:0] due_next;
 
-  assign release_refetch = fence_mark & mshr_held & ~mshr_shown_reg & ~release_show;
+  assign release_refetch = fence_mark & mshr_held & ~mshr_due;
+
+  always @(*) begin
+    for (m = 0; m < `GCR_MSHRS; m = m + 1) begin
+      due_next[m] = ct_remain[m*`GCR_CT_DL_W+:`GCR_CT_DL_W] <= {{(`GCR_CT_DL_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   // mshr control
   reg [2:0] state_next  [0:`GCR_MSHRS-1];
@@ -812,7 +819,11 @@ module gcr_l1tlb #(
       end else begin
         discard_next[m] = mshr_discard_reg[m];
       end
-      hold_next[m] = (state_next[m] != MSHR_IDLE) & (discard_next[m] == 2'd2);
+      // a paced request is answered in its release cycle, taken or not, and the hold is
+      // registered, so it ends on the count of the cycle before
+      hold_next[m] = (state_next[m] != MSHR_IDLE)
+                   & ~((state_next[m] == MSHR_HOLD) & due_next[m])
+                   & (discard_next[m] == 2'd2);
 
       // Detached from the stale mark until the next request. A request that waits for its
       // grant takes the detach at the mark as well.

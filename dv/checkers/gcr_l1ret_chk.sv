@@ -16,8 +16,6 @@ module gcr_l1ret_chk
     input logic [`GCR_HCTX_W-1:0] push_context,
 
     input logic [             `GCR_MSHRS-1:0] release_due,
-    input logic [             `GCR_MSHRS-1:0] release_held,
-    input logic [             `GCR_MSHRS-1:0] release_shown,
     input logic [             `GCR_MSHRS-1:0] release_late,
     input logic [ `GCR_MSHRS*`GCR_XRSP_W-1:0] release_word,
     input logic [`GCR_MSHRS*`GCR_HCTX_W-1:0] release_context,
@@ -168,7 +166,8 @@ module gcr_l1ret_chk
     return (flush_fence_valid && held_matches(flush_fence, held, fault)) ? flush_slot : '0;
   endfunction
 
-  wire [`GCR_MSHRS-1:0] release_offered = release_held & (release_shown | release_show) & ~release_take;
+  // a release drains from its release cycle until it is taken
+  wire [`GCR_MSHRS-1:0] release_answered = release_due & ~release_take;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -218,7 +217,7 @@ module gcr_l1ret_chk
       end
 
       for (int m = 0; m < `GCR_MSHRS; m++) begin
-        if (release_offered[m]) begin
+        if (release_answered[m]) begin
           release_mark_reg[m] <= release_mark_reg[m] |
               marks_for(release_context[m*`GCR_HCTX_W+:`GCR_HCTX_W],
                         release_word[m*XRSP_W+`GCR_XRSP_FAULT]);
@@ -261,8 +260,6 @@ bind gcr_l1ret gcr_l1ret_chk #(
     .push_word        (push_word),
     .push_context     (push_context),
     .release_due      (release_due),
-    .release_held     (release_held),
-    .release_shown    (release_shown),
     .release_late     (release_late),
     .release_word     (release_word),
     .release_context  (release_context),
