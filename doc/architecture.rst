@@ -228,12 +228,17 @@ response is not being offered, which covers a walk result that arrives in or
 after the release cycle and a release kept off the port by an untaken
 response. A release that is first offered with its release missed, or while
 the port is blocked, is late, and the overrun pulse is raised in the cycle
-after a late release is taken. A fence that matches a held release before it is offered
-sends the MSHR back to the request state and counts a discard for the fence
-hold; a release already offered stays and is counted by the fence drain.
+after a late release is taken. A fence that matches a held release before its
+release cycle sends the MSHR back to the request state and counts a discard
+for the discard hold. From the release cycle on the release stays, offered or
+not, and is counted by the fence drain, so whether a release is fetched again
+never depends on the core's response channel. For the same reason an MSHR
+that holds a release stops raising the discard hold in its release cycle,
+whether or not the core has taken the release, because the count that marks
+the cycle is known at acceptance.
 
 The fence drain is kept per slot. Each held response (the hit slot, each
-place of the return buffer and each release already offered) keeps, beside its
+place of the return buffer and each release from its release cycle on) keeps, beside its
 word, the translation that it carries: kind, ASID, VMID, domain, page number,
 size, first-stage size and global bit, with a flag that is clear for Bare, M
 mode and request errors. The L1 registers the broadcast filter and its one-hot

@@ -1044,7 +1044,7 @@ the model checks described in the model-checking document.
   marked again by a later operation takes the A+1 of that operation. An
   accepted response answers the request. A discarded response is re-sent,
   which is a further L2 lookup of the request (counted by ``LOOKUP``), and it
-  counts towards the request hold below.
+  counts towards the discard hold below.
 * In A+1 the operation also detaches the work that it finds in flight for a
   context that it matches (kind, ASID, VMID and domain, as for walks),
   whatever the address. Detached are every walker that the operation marks,
@@ -1071,8 +1071,8 @@ the model checks described in the model-checking document.
   context and address, and a response without a page-table translation (Bare,
   M mode, a request error) matches none. A response is marked for an
   operation in A+1 (a hit loaded or a return-buffer push in A+1 included, and
-  a constant-time release once it has been offered), and an operation waits
-  only for the responses marked for it.
+  a constant-time release from its release cycle on, whether or not it has
+  been offered), and an operation waits only for the responses marked for it.
 * Walk-cache lookups in A+1 miss, and the operation cancels the pending
   walk-cache inserts of every matching walker, busy or idle. A restarted walk
   looks up the walk cache again as a new walk.
@@ -1134,7 +1134,10 @@ offered.
   walk serves is valid at a core port.
 * Discard hold. The fence ports are closed while any MSHR has discarded two
   responses for its current request, until that request has been answered or
-  a private walk of it has abandoned its A/D update. The abandoned walk hands
+  a private walk of it has abandoned its A/D update. A paced request is
+  answered in its release cycle even if its core does not take the response
+  then or the port is not free for it, and in the cycle after its walk
+  result reaches the L1 if that is later. The abandoned walk hands
   a result to the L2 like any other walk, which also ends its walk hold, so
   another master that keeps writing a PTE cannot keep the fence ports closed.
 * Lookup-starvation hold. A bank counts the consecutive cycles in which a
@@ -1425,11 +1428,12 @@ A paced request keeps its place among the three misses and undelivered
 responses of its L1 until its response has been taken, so while one waits
 for its release the L1 has at most one further miss outstanding. An
 operation (FENCE or INVAL) whose context (kind, ASID, VMID, domain, as for
-requests in flight) matches a response still waiting for its release marks
-it stale: the request is re-sent with its original release cycle, and that
-discard counts towards the request hold of the Latency and progress section.
-A release that has already been offered is not marked; it belongs to the
-responses that leave the core port before the operation is complete.
+requests in flight) matches a response held for a release cycle still to
+come marks it stale: the request is re-sent with its original release cycle,
+and that discard counts towards the discard hold of the Latency and progress
+section. From its release cycle on, a release is not marked stale, whether
+or not it has been offered. It belongs to the held responses that leave the
+core port before the operation is complete.
 
 Registers
 ---------
@@ -1750,7 +1754,7 @@ Where requests meet
    * - The L2 miss table of a bank is full
      - The miss is retried inside the block and is never lost. A domain waits at most ``NDOMAINS - 1`` entry frees of that bank before it gets an entry.
    * - A core holds its response channel
-     - Only that core's L1 TLBs stall; other cores' latency and throughput are unaffected.
+     - Only that core's L1 TLBs stall; other cores' latency and throughput are unaffected. Only an operation that matches a response the core holds waits for the channel (see Fences).
    * - Translation racing a fence
      - A translation returned before ``done`` may use the old or the new page tables. After ``done``, only the new.
    * - Translation racing an INVAL

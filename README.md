@@ -72,8 +72,9 @@ corruption or hang.
   in flight for a context that it matches (walks, queued misses, lookups on their way
   to a bank and MSHRs) is detached: it answers its own requests and fills nothing, so
   no translation walked for an old satp, vsatp or hgatp is cached after the fence.
-  A fence waits only for the responses held in an L1 that it matches, so a core
-  that holds its response channel delays no other core's unrelated fence.
+  A fence waits only for the responses held in an L1 that it matches, and no hold
+  of the fence ports follows a core's response channel, so a core that holds its
+  response channel closes no fence port and delays no other core's unrelated fence.
 - Svinval: the fence port takes an operation beside the fence type, so that a core
   can send SINVAL.VMA, HINVAL.VVMA and HINVAL.GVMA without waiting and then one
   SFENCE.INVAL.IR, whose done comes once its invalidations are complete. Each core
