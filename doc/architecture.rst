@@ -919,7 +919,13 @@ it. A compare moved a stage earlier, to shorten the path from the filters,
 would miss an INVAL broadcast between the compare and the write, and the fill
 would then survive the ``done`` of the INVAL's ORDER. The fill check uses the
 filters of every running slot, so a fill that overlaps several operations is
-checked against each of them.
+checked against each of them. A slot stops taking part in the check in the
+cycle after its probes and scan reads are done and its settling cycles have
+passed (``fence_active`` falls), even if it still waits for held responses or
+an A/D write. Any later fill comes from a walk that began after the
+broadcast, and keeping the check up while a core holds a matching response
+made every other core's refills of matching pages walk again for as long as
+that core held its channel.
 
 In release 1.3, at the default size with every key drawn and six walks in
 flight, the top-level fence smoke test measured an address fence done 22

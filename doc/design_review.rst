@@ -90,7 +90,7 @@ that covers each finding.
    * - R15
      - A constant-time response waiting in the return buffer for its deadline had no MSHR left to mark stale, so a fence accepted meanwhile did not stop it.
      - high
-     - A fence marks held responses that have not been presented; they are re-sent with their original release cycle.
+     - A fence marks held responses whose release cycle has not come; they are re-sent with their original release cycle.
      - top-level test ct_fence; L1 unit testbench (fence re-send of a held response)
    * - R16
      - A final G-stage fault hid a first-stage permission fault, so guest user code could reach a device that the guest kernel had mapped supervisor-only.
@@ -138,10 +138,10 @@ that covers each finding.
      - Each held response keeps the translation that it carries and is marked only for the slot of a broadcast that matches it, as an entry of that translation would match. The L1 sends one drain bit per slot, and each slot completes on its own column. The interface specification (Latency and progress) gives the matching rule.
      - top-level tests fence_drain_other, fence_drain_return, fence_drain_own, fence_drain_page, fence_drain_global, fence_drain_bare, fence_drain_inval, fence_drain_match, fence_drain_match_other and fence_drain_beside at the minimum, default and mixed points; L1 and shootdown checkers (drain bit per slot against the matching rule); L1 and shootdown unit testbenches
    * - R25
-     - Domain 1 is paced with deadline 700. Core 1's load is walked and held for its release cycle, two matching FENCEs fetch it again, and its MSHR has discarded two responses, so the discard hold closes the fence ports. Core 1 then keeps ``s_xlat_rsp_ready`` low in the release cycle and after it. The MSHR held the release until the core took it and raised the hold all that time, so core 0's FENCE of domain 0 waited for core 1's channel without bound. A release kept off the port by an untaken response was also still fetched again by a matching fence, so whether a fence restarted a walk and closed the ports again depended on the channel as well.
+     - Domain 1 is paced with deadline 700. Core 1's load is walked and held for its release cycle, two matching FENCEs fetch it again, and its MSHR has discarded two responses, so the discard hold closes the fence ports. Core 1 then keeps ``s_xlat_rsp_ready`` low in the release cycle and after it. The MSHR held the release until the core took it and raised the hold all that time, so core 0's FENCE of domain 0 waited for core 1's channel without bound. A release kept off the port by an untaken response was also still fetched again by a matching fence, so whether a fence restarted a walk and closed the ports again depended on the channel as well. And while any core held a response that a running operation matched, every bank dropped the fills that the operation's filter matched, so other cores' refills of matching pages walked again for as long as that core held its channel.
      - high
-     - A paced request is answered in its release cycle: its MSHR stops raising the discard hold there, taken or not, and from that cycle a matching fence counts the release in its slot's drain instead of fetching it again. The interface specification (Latency and progress, Constant-time mode) states both rules.
-     - top-level tests discard_hold_rsp_held, discard_hold_port_busy, fence_drain_release_due and discard_hold_random at the minimum and default points; L1 checker (hold and drain models against the release cycle)
+     - A paced request is answered in its release cycle: its MSHR stops raising the discard hold there, taken or not, and from that cycle a matching fence counts the release in its slot's drain instead of fetching it again. A slot's fill check ends once its own probes, scan reads and settling cycles are done, whatever it still waits for. The interface specification (Fences, Latency and progress, Constant-time mode) states the three rules.
+     - top-level tests discard_hold_rsp_held, discard_hold_port_busy, fence_drain_release_due, discard_hold_random and fill_beside_held_drain at the minimum and default points; L1 checker (hold and drain models against the release cycle); shootdown checker (fill check window)
 
 Svnapot
 -------

@@ -1082,9 +1082,12 @@ the model checks described in the model-checking document.
   in turn whenever both are offered. Otherwise probes go first, so an
   operation that probes alone is not slowed. A set hit is checked against the
   entry valid flops as they stand in S3. Every fill that writes the set array
-  or the superpage array between A+1 and the operation's completion is checked
-  against the filter of every operation in that window and is not written if
-  one matches. Its response is delivered.
+  or the superpage array between A+1 and the end of the operation's check
+  window is checked against the filter of every operation in that window and
+  is not written if one matches. Its response is delivered. The check window
+  ends in the cycle after the first cycle from A+3 on in which the first two
+  conditions of completion below hold, so held responses and A/D writes that
+  the operation still waits for keep no fill out of the L2.
 * The operation is complete in the cycle after the first cycle from A+3 on in
   which all of the following hold: its last probe or scan read is in S3, where
   it clears, or has passed it; every fill that entered S1 up to A+1 has been

@@ -159,6 +159,7 @@ module gcr_sdn #(
   reg [SLOTS*FENCE_W-1:0] filter_reg;
   reg [SLOTS*2-1:0] age_reg;
   reg [SLOTS-1:0] drained_reg;
+  reg [SLOTS-1:0] checked_reg;
   reg [SLOTS-1:0] fence_reg;
   wire [SLOTS-1:0] slot_busy;
 
@@ -391,6 +392,7 @@ module gcr_sdn #(
       state_reg   <= {SLOTS{ST_IDLE}};
       age_reg     <= {(SLOTS * 2) {1'b0}};
       drained_reg <= {SLOTS{1'b0}};
+      checked_reg <= {SLOTS{1'b0}};
       fence_reg   <= {SLOTS{1'b0}};
       order_reg   <= {NCORES{1'b0}};
     end else begin
@@ -416,6 +418,7 @@ module gcr_sdn #(
             drained_reg[s] <= 1'b1;
           end
         end
+        checked_reg[s] <= running[s] && !pick[s] && (checked_reg[s] || (settled[s] && !slot_busy[s]));
       end
       order_reg <= (order_reg & ~done_taken) | (accepted & port_order);
     end
@@ -431,7 +434,10 @@ module gcr_sdn #(
 
   assign s_fence_done_valid = done_valid;
   assign fence_filters = filter_reg;
-  assign fence_active = running;
+  // Fills are checked against a slot only until its own work is done. Every later fill comes
+  // from a walk that began after the broadcast, and a slot that waits on held responses
+  // or a/d writes must not keep other cores' fills out of the l2.
+  assign fence_active = running & ~checked_reg;
   assign stat_fence = takes_slot;
 
 endmodule
