@@ -638,7 +638,7 @@ UNIT_FLOW_walloc    := CORE_UTILIZATION=4
 UNIT_FLOW_l2tlb     := CORE_UTILIZATION=1
 
 .PHONY: pnr-units pnr-top $(addprefix pnr-,$(PNR_UNITS))
-.PRECIOUS: $(BUILD)/synth/unit-%/layout.v $(PNR_DIR)/%/routed.v
+.PRECIOUS: $(BUILD)/synth/unit-%/report.txt $(BUILD)/synth/unit-%/layout.v $(PNR_DIR)/%/routed.v
 
 # every unit, as many at once as PNR_JOBS allows, then the figures of all of them, then the
 # gate-level checks of the whole netlist. a unit that fails still leaves the others to run,
@@ -674,7 +674,7 @@ $(PNR_DIR)/%/routed.v: $(BUILD)/synth/unit-%/layout.v syn/config.mk syn/signoff.
 	@rm -rf $@ $(@D)/results $(@D)/logs $(@D)/reports $(@D)/objects $(@D)/equiv $(@D)/equiv.result
 	cd $(@D) && MAKEFLAGS= $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=gcr_$* $(UNIT_FLOW_$*) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$< \
+	  SYNTH_NETLIST_FILES=$(abspath $<) \
 	  NUM_CORES=$(PNR_UNIT_CORES) $(ROUTER_FLOW_VARS) finish > flow.log 2>&1
 	$(if $(UNIT_BOXES_$*),python3 $(BOX_NETLIST) close gcr_$* $(BUILD)/synth/unit-$*/gcr_$*.v \
 	    $(@D)/results/asap7/gcr_$*/base/6_final.v $@ $(UNIT_BOXES_$*), \
