@@ -148,9 +148,9 @@ module gcr_l1ret_chk
 
   // Fence drain. A broadcast marks, for its own slot, every response that matches it and is
   // still held at the end of the broadcast cycle: the hit slot, the return buffer and the
-  // releases offered by then. A slot's drain bit is high from the second cycle after the
-  // broadcast while a response marked for it is held, so each place carries its marks as they
-  // stood one cycle earlier as well.
+  // releases whose release cycle has come, offered or not. A slot's drain bit is high from the
+  // second cycle after the broadcast while a response marked for it is held, so each place
+  // carries its marks as they stood one cycle earlier as well.
   logic [`GCR_HCTX_W-1:0] buffer_context_reg[PLACES];
   logic buffer_fault_reg[PLACES];
   logic [SLOTS-1:0] buffer_mark_reg[PLACES];

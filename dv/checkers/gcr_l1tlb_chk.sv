@@ -334,6 +334,35 @@ module gcr_l1tlb_chk
   tag_answered_once: assert property (@(posedge clk) disable iff (rst)
     m_rsp_valid && m_rsp_ready |-> tag_open[m_rsp[`GCR_XRSP_TAG]]);
 
+  // fence marks of busy mshrs, by walk context with the address left out
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit context_matches(logic [`GCR_FENCE_W-1:0] f, logic [`GCR_KIND_W-1:0] kind,
+                                         logic [`GCR_ASID_W-1:0] asid, logic [`GCR_VMID_W-1:0] vmid,
+                                         logic [`GCR_DOM_W-1:0] domain);
+    bit asid_ok;
+    bit vmid_eq;
+    if (f[`GCR_FENCE_DONLY] && domain != f[`GCR_FENCE_DOM]) return 1'b0;
+    asid_ok = !f[`GCR_FENCE_ASV] || asid == f[`GCR_FENCE_ASID];
+    vmid_eq = vmid == f[`GCR_FENCE_VMID];
+    case (f[`GCR_FENCE_TYPE])
+      `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
+      `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && vmid_eq && asid_ok;
+      default: return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) &&
+          (!f[`GCR_FENCE_VMV] || vmid_eq);
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [`GCR_MSHRS-1:0] mark_now;
+
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      mark_now[m] = flush_fence_valid && mshr_busy[m] &&
+          context_matches(flush_fence, mshr_kind[m], mshr_asid[m], mshr_vmid[m],
+                          stored_domain(mshr_domain[m]));
+    end
+  end
+
   // Constant-time releases. The deadline of every accepted tag is kept here from the policy
   // at acceptance; multi-cycle checks compare registered copies so every property is one cycle.
   logic [31:0] now;
@@ -419,6 +448,47 @@ module gcr_l1tlb_chk
   release_overrun_domain: assert property (@(posedge clk) disable iff (rst)
     overrun_valid |-> overrun_domain == expect_overrun_domain);
 
+  // Held releases. A paced walk result stays with its mshr until the core takes it. A fence
+  // that marks the mshr before the release cycle fetches it again; from the release cycle on
+  // nothing fetches it again, and it counts as a held response from that cycle, or from its
+  // arrival when it comes late.
+  logic [31:0] release_at [`GCR_MSHRS];
+  logic [`GCR_MSHRS-1:0] result_held;
+  logic [`GCR_MSHRS-1:0] result_held_next;
+  logic [`GCR_MSHRS-1:0] result_arrives;
+  logic [`GCR_MSHRS-1:0] release_reached;
+  logic [`GCR_MSHRS-1:0] release_taken;
+  logic [`GCR_MSHRS-1:0] release_counts;
+  logic [`GCR_MSHRS-1:0] refetch_expected;
+
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      result_arrives[m] = rsp_hold && int'(rsp_index) == m;
+      release_reached[m] = now >= release_at[m];
+      release_taken[m] = take_now && result_held[m] && take_tag == mshr_tag[m];
+      release_counts[m] = release_reached[m]
+          && (result_arrives[m] || (result_held[m] && now == release_at[m]));
+      refetch_expected[m] = result_held[m] && mark_now[m] && !release_reached[m];
+      result_held_next[m] = !mshr_allocate[m]
+          && (result_arrives[m] || (result_held[m] && !release_taken[m] && !refetch_expected[m]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) result_held <= '0;
+    else result_held <= result_held_next;
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      if (mshr_allocate[m]) release_at[m] <= now + 32'(req_deadline);
+    end
+  end
+
+  release_offered_held: assert property (@(posedge clk) disable iff (rst)
+    (release_show & ~(result_held & release_reached)) == '0);
+  refetch_rule: assert property (@(posedge clk) disable iff (rst)
+    release_refetch == refetch_expected);
+  refetch_before_release: assert property (@(posedge clk) disable iff (rst)
+    (release_refetch & release_reached) == '0);
+
   // A paced walk result held before its release cycle is offered exactly in that cycle
   // (deadline two or more), unless the core left the previous offer standing. Age counts the
   // cycles since acceptance and stops at the deadline.
@@ -457,7 +527,7 @@ module gcr_l1tlb_chk
           in_time <= 1'b1;
           word <= rsp_word;
         end
-        if (release_refetch[m]) in_time <= 1'b0;
+        if (refetch_expected[m]) in_time <= 1'b0;
       end
     end
 
@@ -469,11 +539,12 @@ module gcr_l1tlb_chk
   end
 
   // Fence drain. A broadcast marks, for its own slot, every response produced for the core
-  // (hit slot, return buffer, or a release offered) that is still held at the end of the
-  // broadcast cycle and matches the operation under the rule of the specification. The
-  // slot's drain bit is high from the second cycle after the broadcast until the core has
-  // taken every response marked for it. Responses are told apart by tag, and the translation
-  // behind each is rebuilt here from the request, the hit entry and the l2 response.
+  // (hit slot, return buffer, or a release from its release cycle, offered or not) that is
+  // still held at the end of the broadcast cycle and matches the operation under the rule of
+  // the specification. The slot's drain bit is high from the second cycle after the broadcast
+  // until the core has taken every response marked for it. Responses are told apart by tag,
+  // and the translation behind each is rebuilt here from the request, the hit entry and the
+  // l2 response.
   function automatic bit mode_known(logic [`GCR_MODE_W-1:0] mode);
     return mode == `GCR_MODE_BARE || mode == `GCR_MODE_SV39 || mode == `GCR_MODE_SV48 ||
         mode == `GCR_MODE_SV57;
@@ -481,10 +552,10 @@ module gcr_l1tlb_chk
 
   logic [`GCR_HCTX_W-1:0] hit_translation;
   logic [`GCR_HCTX_W-1:0] push_translation;
-  logic [`GCR_HCTX_W-1:0] show_translation;
+  logic [`GCR_HCTX_W-1:0] release_translation [`GCR_MSHRS];
   logic [`GCR_HCTX_W-1:0] held_translation [`GCR_MSHRS];
   logic held_fault [`GCR_MSHRS];
-  logic show_fault;
+  logic release_fault [`GCR_MSHRS];
 
   // the page number is the request address above the 4 KiB offset, and below the top bits
   // that only the canonical check reads
@@ -553,8 +624,14 @@ module gcr_l1tlb_chk
   endfunction
 
   assign push_translation = mshr_translation(s_l2rsp_mshr);
-  assign show_translation = first_show[1] ? held_translation[1] : held_translation[0];
-  assign show_fault = first_show[1] ? held_fault[1] : held_fault[0];
+
+  // a late result counts in the cycle it arrives, before it is kept
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      release_translation[m] = result_arrives[m] ? push_translation : held_translation[m];
+      release_fault[m] = result_arrives[m] ? rsp_word[`GCR_XRSP_FAULT] : held_fault[m];
+    end
+  end
 
   // a paced result is kept with its mshr until its release
   always_ff @(posedge clk) begin
@@ -577,8 +654,10 @@ module gcr_l1tlb_chk
     produced_next = produced;
     if (hit_load) produced_next[s_req[`GCR_XREQ_TAG]] = 1'b1;
     if (held_push_valid) produced_next[held_push_tag] = 1'b1;
-    if (first_show != '0) produced_next[show_tag] = 1'b1;
-    // a release can be taken in the cycle it is first offered
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      if (release_counts[m]) produced_next[mshr_tag[m]] = 1'b1;
+    end
+    // a release can be taken in the cycle it starts to count
     if (m_rsp_valid && m_rsp_ready) produced_next[m_rsp[`GCR_XRSP_TAG]] = 1'b0;
   end
 
@@ -605,10 +684,12 @@ module gcr_l1tlb_chk
           fault = rsp_word[`GCR_XRSP_FAULT];
           marks = '0;
         end
-        if (first_show != '0 && t == int'(show_tag)) begin
-          translation = show_translation;
-          fault = show_fault;
-          marks = '0;
+        for (int m = 0; m < `GCR_MSHRS; m++) begin
+          if (release_counts[m] && t == int'(mshr_tag[m])) begin
+            translation = release_translation[m];
+            fault = release_fault[m];
+            marks = '0;
+          end
         end
         tag_translation[t] <= translation;
         tag_fault[t] <= fault;
@@ -639,79 +720,18 @@ module gcr_l1tlb_chk
   drain_raised: assert property (@(posedge clk) disable iff (rst)
     (drain_expected & ~fence_drain) == '0);
 
-  // discard hold: two discards of the current request of a busy mshr
-  logic [1:0] discards [`GCR_MSHRS];
-  logic [1:0] discards_next [`GCR_MSHRS];
-  logic hold_expected;
-
-  always_comb begin
-    for (int m = 0; m < `GCR_MSHRS; m++) begin
-      // an abandoned update of the request starts its count again
-      if (mshr_allocate[m]) discards_next[m] = 2'd0;
-      else if (s_l2rsp_valid && int'(s_l2rsp_mshr) == m && !s_l2rsp[`GCR_L2RSP_RETRY] &&
-               !mshr_discarded[m] && s_l2rsp[`GCR_XRES_URETRY]) discards_next[m] = 2'd0;
-      else if (mshr_discarded[m] && discards[m] != 2'd2) discards_next[m] = discards[m] + 2'd1;
-      else discards_next[m] = discards[m];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hold_expected <= 1'b0;
-      for (int m = 0; m < `GCR_MSHRS; m++) discards[m] <= 2'd0;
-    end else begin
-      hold_expected <= 1'b0;
-      for (int m = 0; m < `GCR_MSHRS; m++) begin
-        discards[m] <= discards_next[m];
-        if (mshr_busy_next[m] && discards_next[m] == 2'd2) hold_expected <= 1'b1;
-      end
-    end
-  end
-
-  hold_counted: assert property (@(posedge clk) disable iff (rst)
-    fence_hold == hold_expected);
-  hold_busy: assert property (@(posedge clk) disable iff (rst)
-    fence_hold |-> mshr_busy != '0);
-
   // Stale marks and fresh fills. A fence marks every busy mshr whose context it matches, and
   // a marked mshr accepts only a fill that entered its bank after the broadcast of the last
   // mark, told by the fence count that the response carries from its s1 cycle. The count
   // is rebuilt here at full width, which is exact while a response takes at most 32
   // cycles from s1 (asserted on the output queue of the bank).
-  // the address of the fence is left out
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bit context_matches(logic [`GCR_FENCE_W-1:0] f, logic [`GCR_KIND_W-1:0] kind,
-                                         logic [`GCR_ASID_W-1:0] asid, logic [`GCR_VMID_W-1:0] vmid,
-                                         logic [`GCR_DOM_W-1:0] domain);
-    bit asid_ok;
-    bit vmid_eq;
-    if (f[`GCR_FENCE_DONLY] && domain != f[`GCR_FENCE_DOM]) return 1'b0;
-    asid_ok = !f[`GCR_FENCE_ASV] || asid == f[`GCR_FENCE_ASID];
-    vmid_eq = vmid == f[`GCR_FENCE_VMID];
-    case (f[`GCR_FENCE_TYPE])
-      `GCR_FENCE_SFENCE: return kind == `GCR_KIND_S && asid_ok;
-      `GCR_FENCE_VVMA: return kind == `GCR_KIND_VS && vmid_eq && asid_ok;
-      default: return (kind == `GCR_KIND_VS || kind == `GCR_KIND_G) &&
-          (!f[`GCR_FENCE_VMV] || vmid_eq);
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [31:0] broadcasts;
   logic [`GCR_MSHRS-1:0] stale_marked;
   logic [31:0] marked_after [`GCR_MSHRS];
-  logic [`GCR_MSHRS-1:0] mark_now;
   logic [31:0] rsp_s1_count;
   logic rsp_is_fill;
   logic rsp_expect_discard;
-
-  always_comb begin
-    for (int m = 0; m < `GCR_MSHRS; m++) begin
-      mark_now[m] = flush_fence_valid && mshr_busy[m] &&
-          context_matches(flush_fence, mshr_kind[m], mshr_asid[m], mshr_vmid[m],
-                          stored_domain(mshr_domain[m]));
-    end
-  end
 
   logic [`GCR_EPOCH_W-1:0] rsp_age;
   assign rsp_age = broadcasts[`GCR_EPOCH_W-1:0] - s_l2rsp[`GCR_L2RSP_EPOCH];
@@ -749,6 +769,46 @@ module gcr_l1tlb_chk
   stale_no_old_fill: assert property (@(posedge clk) disable iff (rst)
     s_l2rsp_valid && !s_l2rsp[`GCR_L2RSP_RETRY] && stale_marked[s_l2rsp_mshr] && !mshr_discarded[s_l2rsp_mshr]
       |-> rsp_is_fill && rsp_s1_count >= marked_after[s_l2rsp_mshr]);
+
+  // Discard hold. Two discards of the current request of a busy mshr, a fetch again of its
+  // held release included, close the fence ports from the next cycle. A paced result held
+  // with its mshr stops closing them in its release cycle, or in the cycle after a late
+  // result arrives, whether the core takes it or not.
+  logic [1:0] discards [`GCR_MSHRS];
+  logic [1:0] discards_next [`GCR_MSHRS];
+  logic [`GCR_MSHRS-1:0] discard_now;
+  logic [`GCR_MSHRS-1:0] holds_next;
+  logic hold_expected;
+
+  always_comb begin
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      discard_now[m] = (s_l2rsp_valid && int'(s_l2rsp_mshr) == m && rsp_expect_discard)
+                     || refetch_expected[m];
+      // an abandoned update of the request starts its count again
+      if (mshr_allocate[m]) discards_next[m] = 2'd0;
+      else if (s_l2rsp_valid && int'(s_l2rsp_mshr) == m && !s_l2rsp[`GCR_L2RSP_RETRY] &&
+               !rsp_expect_discard && s_l2rsp[`GCR_XRES_URETRY]) discards_next[m] = 2'd0;
+      else if (discard_now[m] && discards[m] != 2'd2) discards_next[m] = discards[m] + 2'd1;
+      else discards_next[m] = discards[m];
+      holds_next[m] = mshr_busy_next[m] && discards_next[m] == 2'd2
+          && !(result_held_next[m] && release_at[m] <= now + 32'd1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_expected <= 1'b0;
+      for (int m = 0; m < `GCR_MSHRS; m++) discards[m] <= 2'd0;
+    end else begin
+      hold_expected <= holds_next != '0;
+      for (int m = 0; m < `GCR_MSHRS; m++) discards[m] <= discards_next[m];
+    end
+  end
+
+  hold_counted: assert property (@(posedge clk) disable iff (rst)
+    fence_hold == hold_expected);
+  hold_busy: assert property (@(posedge clk) disable iff (rst)
+    fence_hold |-> mshr_busy != '0);
 
   // Detach. A fence that marks an mshr detaches it until its next request: no response
   // that it takes fills, and every request offered from the mark on, the one waiting at
