@@ -851,8 +851,10 @@ module gcr_l1tlb_chk
                        && !rsp_word[`GCR_XRSP_FAULT] && fill_domain_quota != '0
                        && !(flush_domain_valid && fill_domain_flushed) && fill_room;
 
+  // The sampled reset is part of the property because disable iff sees reset as it is after
+  // the edge, and the l1 ignores a response in the last cycle of a reset.
   fill_written: assert property (@(posedge clk) disable iff (rst)
-    fill_expected |-> fill_target != '0);
+    !rst && fill_expected |-> fill_target != '0);
 
   for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_detach
     // only the detach, forced and private bits are read
