@@ -2,7 +2,8 @@
 
 module gcr_l1tlb_cov #(
     parameter L1_ENTRIES = 32,
-    parameter NDOMAINS   = 16
+    parameter NDOMAINS   = 16,
+    parameter SLOTS      = 16
 ) (
     input wire clk,
     input wire rst,
@@ -22,6 +23,16 @@ module gcr_l1tlb_cov #(
     input wire [`GCR_MSHRS*`GCR_CT_DL_W-1:0] ct_peer_remain,
 
     input wire overrun_valid,
+
+    // discard hold and held releases; the hold is each mshr's part for the next cycle
+    input wire [      `GCR_MSHRS-1:0] mshr_hold_next,
+    input wire [      `GCR_MSHRS-1:0] release_held,
+    input wire [      `GCR_MSHRS-1:0] release_due,
+    input wire [      `GCR_MSHRS-1:0] release_show,
+    input wire [      `GCR_MSHRS-1:0] release_take,
+    input wire [      `GCR_MSHRS-1:0] release_shown,
+    input wire [`GCR_MSHRS*SLOTS-1:0] release_mark,
+    input wire [`GCR_MSHRS*SLOTS-1:0] release_mark_next,
 
     // cam lookups, fills and fences
     input wire                   lookup_valid,
@@ -98,6 +109,42 @@ module gcr_l1tlb_cov #(
   cover property (@(posedge clk) disable iff (rst) s_req_valid && !s_req_ready && release_next);
 
   c_ct_overrun : cover property (@(posedge clk) disable iff (rst) overrun_valid);
+
+  // The discard hold of an mshr ends in its release cycle, the cycle in which its count
+  // reaches zero, with the release kept off the port or offered and not taken.
+  logic [`GCR_MSHRS-1:0] hold_own;
+  logic [`GCR_MSHRS-1:0] hold_own_before;
+  logic [`GCR_MSHRS-1:0] due_before;
+  logic [`GCR_MSHRS-1:0] hold_end_at_release;
+  logic [`GCR_MSHRS-1:0] release_marked;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_own        <= '0;
+      hold_own_before <= '0;
+      due_before      <= '0;
+    end else begin
+      hold_own        <= mshr_hold_next;
+      hold_own_before <= hold_own;
+      due_before      <= release_due;
+    end
+  end
+
+  always_comb begin
+    hold_end_at_release = hold_own_before & ~hold_own & release_held & release_due & ~due_before;
+    for (int m = 0; m < `GCR_MSHRS; m++) begin
+      release_marked[m] = (release_mark_next[m*SLOTS+:SLOTS] & ~release_mark[m*SLOTS+:SLOTS]) != '0;
+    end
+  end
+
+  c_hold_end_unshown : cover property (@(posedge clk) disable iff (rst)
+    (hold_end_at_release & ~release_show) != '0);
+  c_hold_end_offered : cover property (@(posedge clk) disable iff (rst)
+    (hold_end_at_release & release_show & ~release_take) != '0);
+
+  // a fence marks a due release that had not been offered by the end of the broadcast cycle
+  c_drain_due_unshown : cover property (@(posedge clk) disable iff (rst)
+    (release_marked & release_due & ~release_shown) != '0);
 
   // overlaps of a fill and private-on-miss requests
   logic [`GCR_MSHRS-1:0] private_on_miss;
@@ -200,7 +247,8 @@ endmodule
 
 bind gcr_l1tlb gcr_l1tlb_cov #(
     .L1_ENTRIES(L1_ENTRIES),
-    .NDOMAINS  (NDOMAINS)
+    .NDOMAINS  (NDOMAINS),
+    .SLOTS     (SLOTS)
 ) u_l1tlb_cov (
     .clk            (clk),
     .rst            (rst),
@@ -214,6 +262,14 @@ bind gcr_l1tlb gcr_l1tlb_cov #(
     .ct_peer_pending(ct_peer_pending),
     .ct_peer_remain (ct_peer_remain),
     .overrun_valid  (overrun_valid),
+    .mshr_hold_next   (hold_next),
+    .release_held     (mshr_held),
+    .release_due      (mshr_due),
+    .release_show     (release_show),
+    .release_take     (release_take),
+    .release_shown    (mshr_shown_reg),
+    .release_mark     (u_ret.release_mark_reg),
+    .release_mark_next(u_ret.release_mark_next),
     .lookup_valid     (u_cam.lookup_valid),
     .lookup_hit       (u_cam.lookup_hit),
     .lookup_size      (u_cam.lookup_size),
