@@ -19,6 +19,8 @@ module gcr_fv_ctpace_prop #(
     input wire [`GCR_XRSP_W-1:0] rsp_word,
     input wire [`GCR_MSHRS-1:0] release_refetch,
     input wire [`GCR_MSHRS-1:0] release_show,
+    input wire [2*`GCR_MSHRS-1:0] discards,
+    input wire fence_hold,
 
     // core side of the l1
     input wire m_rsp_valid,
@@ -87,7 +89,11 @@ module gcr_fv_ctpace_prop #(
   end
 
   // Per mshr: cycles since acceptance (saturating at the deadline), and whether a walk
-  // result was held for release before its release cycle.
+  // result was held for release before its release cycle. A deadline below two puts the
+  // release cycle at or before the first cycle after acceptance.
+  wire [MSHRS-1:0] reached;
+  wire [MSHRS-1:0] hold_part;
+
   genvar m;
   generate
     for (m = 0; m < MSHRS; m = m + 1) begin : g_mshr
@@ -100,6 +106,10 @@ module gcr_fv_ctpace_prop #(
 
       wire release_cycle = paced && age == deadline && !past;
       wire [`GCR_XRSP_W-1:0] word_now = held_word[m*`GCR_XRSP_W+:`GCR_XRSP_W];
+
+      // the discard hold of an mshr ends in its release cycle if its result is held by then
+      assign reached[m]   = deadline < 2 || age == deadline;
+      assign hold_part[m] = mshr_busy[m] && discards[2*m+:2] == 2'd2 && !(mshr_held[m] && reached[m]);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -134,6 +144,19 @@ module gcr_fv_ctpace_prop #(
         if (!first && !rst && release_show[m]) begin
           assert (mshr_held[m]);
         end
+        // a held release is fetched again only before its release cycle
+        if (!first && !rst && release_refetch[m]) begin
+          assert (!reached[m]);
+        end
+        // helper invariants for every busy mshr, paced or not
+        if (!first && !rst && mshr_busy[m]) begin
+          if (deadline < 2) begin
+            assert (remain[m*DL_W+:DL_W] == {DL_W{1'b0}});
+          end else begin
+            assert (age != {DL_W{1'b0}} && age <= deadline);
+            assert (remain[m*DL_W+:DL_W] == deadline - age);
+          end
+        end
         if (!first && !rst && paced && mshr_busy[m]) begin
           // never offered before the release cycle
           if (age != deadline) begin
@@ -162,6 +185,12 @@ module gcr_fv_ctpace_prop #(
     end
   endgenerate
 
+  always @(posedge clk) begin
+    if (!first && !rst) begin
+      assert (fence_hold == (hold_part != {MSHRS{1'b0}}));
+    end
+  end
+
 endmodule
 
 bind gcr_l1tlb gcr_fv_ctpace_prop #(
@@ -179,6 +208,8 @@ bind gcr_l1tlb gcr_fv_ctpace_prop #(
     .rsp_word       (rsp_word),
     .release_refetch(release_refetch),
     .release_show   (release_show),
+    .discards       ({mshr_discard_reg[1], mshr_discard_reg[0]}),
+    .fence_hold     (fence_hold),
     .m_rsp_valid    (m_rsp_valid),
     .m_rsp_ready    (m_rsp_ready),
     .m_rsp          (m_rsp),
