@@ -884,6 +884,8 @@ module tb_l1tlb #(
   int cov_drain;
   int cov_drain_hit_at_fence;
   int cov_drain_release;
+  int cov_drain_release_unshown;
+  int cov_hold_end[2];
   int cov_hold;
   int cov_fault_record;
   int cov_gmxr_kept_apart;
@@ -1569,10 +1571,11 @@ module tb_l1tlb #(
         end
       end
       for (int m = 0; m < 2; m++) begin
-        if (v_state[m] == ST_HOLD && v_shown[m]) begin
+        if (v_state[m] == ST_HOLD && cycle >= v_release[m]) begin
           marked |= drain_seen[v_tag[m]];
           unsure |= drain_unsure_seen[v_tag[m]];
-          if (drain_seen[v_tag[m]] != '0) cov_drain_release++;
+          if (drain_seen[v_tag[m]] != '0 && v_shown[m]) cov_drain_release++;
+          if (drain_seen[v_tag[m]] != '0 && !v_shown[m]) cov_drain_release_unshown++;
         end
       end
       if ((p_drain & ~unsure) != (marked & ~unsure)) begin
@@ -1703,8 +1706,6 @@ module tb_l1tlb #(
             else if (p_blocked) cov_ct_port_blocked++;
             else cov_ct_ontime++;
             v_shown[m] = 1;
-            drain_mark[v_tag[m]] = 0;
-            drain_unsure[v_tag[m]] = 0;
           end
         end
       end
@@ -1889,6 +1890,8 @@ module tb_l1tlb #(
             v_state[m] = ST_HOLD;
             v_held_word[m] = value;
             v_shown[m] = 0;
+            drain_mark[v_tag[m]] = 0;
+            drain_unsure[v_tag[m]] = 0;
           end else begin
             if (v_paced[m]) cov_ct_l2_hit++;
             held_tag[v_tag[m]] = 1;
@@ -1962,7 +1965,8 @@ module tb_l1tlb #(
           v_fence[m] = 1;
           v_mark_after[m] = tb_epoch + 1;
         end
-        if (v_state[m] == ST_HOLD && !v_shown[m] && fence_reaches(tag_req[v_tag[m]], p_fence)) begin
+        // a held release is fetched again only before its release cycle
+        if (v_state[m] == ST_HOLD && cycle < v_release[m] && fence_reaches(tag_req[v_tag[m]], p_fence)) begin
           v_state[m] = ST_SEND;
           v_send_detach[m] = v_detach[m];
           v_fence[m] = 0;
@@ -1974,7 +1978,7 @@ module tb_l1tlb #(
       if (hit_full) judge_held(hit_tag, p_fence, p_slot);
       for (int t = 0; t < 256; t++) if (held_tag[t]) judge_held(t, p_fence, p_slot);
       for (int m = 0; m < 2; m++) begin
-        if (v_state[m] == ST_HOLD && v_shown[m]) judge_held(v_tag[m], p_fence, p_slot);
+        if (v_state[m] == ST_HOLD && cycle >= v_release[m]) judge_held(v_tag[m], p_fence, p_slot);
       end
       cov_fence[p_fence[`GCR_FENCE_TYPE]][{p_fence[`GCR_FENCE_AV], p_fence[`GCR_FENCE_ASV] | p_fence[`GCR_FENCE_VMV],
                                            p_fence[`GCR_FENCE_DONLY]}]++;
@@ -2001,8 +2005,17 @@ module tb_l1tlb #(
       cov_domain_flush++;
     end
 
+    // a held release stops holding in its release cycle, taken or not
+    for (int m = 0; m < 2; m++) begin
+      if (v_state[m] == ST_HOLD && cycle == v_release[m] && v_discards[m] >= 2) cov_hold_end[v_shown[m]]++;
+    end
     exp_hold = 0;
-    for (int m = 0; m < 2; m++) if (v_state[m] != ST_IDLE && v_discards[m] >= 2) exp_hold = 1;
+    for (int m = 0; m < 2; m++) begin
+      if (v_state[m] != ST_IDLE && v_discards[m] >= 2
+          && !(v_state[m] == ST_HOLD && v_release[m] <= cycle + 1)) begin
+        exp_hold = 1;
+      end
+    end
 
     if (nru_on) nru_step();
     nru_touch = nru_touch_next;
@@ -3734,6 +3747,7 @@ module tb_l1tlb #(
   // fence drain and the discard hold
   task automatic test_fence_progress();
     context_t c;
+    context_t other;
     req_t r;
     logic [`GCR_FENCE_W-1:0] f;
     int result;
@@ -3741,6 +3755,7 @@ module tb_l1tlb #(
     set_knobs_quiet();
     flush_all();
     c = context_of(`GCR_KIND_S, 0, 3, 0);
+    other = context_of(`GCR_KIND_VS, 1, 2, 7);
     f = '0;
     f[`GCR_FENCE_TYPE] = `GCR_FENCE_SFENCE;
 
@@ -3779,6 +3794,59 @@ module tb_l1tlb #(
     if (fence_drain != SLOTS'(2)) fail("drain not the fence's slot with a release offered");
     knob_rsp_ready = 100;
     wait_idle();
+
+    // A due release that an earlier response keeps off the port counts at a fence and is not
+    // fetched again. The earlier response is of kind VS, which the fence does not match.
+    knob_rsp_ready = 0;
+    r = make_req(other, 47'hf020, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    issue(r);
+    r = make_req(c, 47'hf021, `GCR_ACC_LOAD, `GCR_PRIV_S);
+    world_override[page_key(r)] = ok_page(0, 0, 0);
+    issue(r);
+    while (!((v_state[0] == ST_HOLD && cycle > v_release[0]) || (v_state[1] == ST_HOLD && cycle > v_release[1]))) begin
+      @(negedge clk);
+    end
+    if (v_shown[0] || v_shown[1]) fail("release offered past a response not taken");
+    fence_on_slot(f, 2);
+    wait_cycles(1);
+    if (fence_drain != SLOTS'(4)) fail("drain not the fence's slot with a due release kept off the port");
+    if (v_state[0] == ST_SEND || v_state[1] == ST_SEND) fail("due release fetched again");
+    knob_rsp_ready = 100;
+    wait_idle();
+
+    // Two fences before its release cycle fetch a paced release again, so that its mshr holds
+    // the fence ports. The hold ends in the release cycle although the core does not take
+    // the release, offered in that cycle or kept off the port by an earlier response.
+    ct_dl_value[0] = 60;
+    wait_cycles(2);
+    for (int variant = 0; variant < 2; variant++) begin
+      int paced_at;
+      knob_rsp_ready = 0;
+      if (variant == 1) begin
+        r = make_req(other, 47'hf030, `GCR_ACC_LOAD, `GCR_PRIV_S);
+        world_override[page_key(r)] = ok_page(0, 0, 0);
+        issue(r);
+      end
+      r = make_req(c, 47'hf031 + 47'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(r)] = ok_page(0, 0, 0);
+      issue(r);
+      for (int k = 0; k < 2; k++) begin
+        while (!((v_state[0] == ST_HOLD && v_paced[0]) || (v_state[1] == ST_HOLD && v_paced[1]))) begin
+          @(negedge clk);
+        end
+        fence_now(f);
+      end
+      while (!((v_state[0] == ST_HOLD && v_paced[0]) || (v_state[1] == ST_HOLD && v_paced[1]))) begin
+        @(negedge clk);
+      end
+      paced_at = (v_state[0] == ST_HOLD && v_paced[0]) ? v_release[0] : v_release[1];
+      if (!fence_hold) fail("discard hold not raised by two fetches again");
+      while (cycle < paced_at + 3) @(negedge clk);
+      if (fence_hold) fail($sformatf("discard hold kept past the release cycle, variant %0d", variant));
+      knob_rsp_ready = 100;
+      wait_idle();
+    end
     set_pacing_off();
     knob_walk = 50;
     wait_cycles(2);
@@ -4784,6 +4852,9 @@ module tb_l1tlb #(
     require(cov_drain > 0, "fence drain");
     require(cov_drain_hit_at_fence > 0, "hit taken in the fence cycle counted by the drain");
     require(cov_drain_release > 0, "offered release counted by the drain");
+    require(cov_drain_release_unshown > 0, "due release counted by the drain before it was offered");
+    require(cov_hold_end[0] > 0, "discard hold ended in the release cycle of a release kept off the port");
+    require(cov_hold_end[1] > 0, "discard hold ended in the release cycle of a release offered and not taken");
     require(cov_hold > 0, "discard hold");
     require(cov_fresh_accepted > 0, "fresh fill kept by a marked mshr");
     require(cov_fresh_discarded > 0, "fill from before the mark discarded");
@@ -4918,9 +4989,10 @@ module tb_l1tlb #(
                cov_rsp_reason[RS_FIRST_AD], cov_rsp_reason[RS_GSTAGE_AD], cov_rsp_reason[RS_GSTAGE_GPA],
                cov_rsp_reason[RS_ABIT], cov_rsp_reason[RS_URETRY], cov_private_on_miss, cov_nru_same_cycle);
     end
-    $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, offered and waiting %0d, held back %0d/%0d, drain %0d (hit at fence %0d), hold %0d, fault records %0d",
+    $display("tb_l1tlb: releases on time %0d late %0d blocked %0d refetched %0d, offered and waiting %0d, held back %0d/%0d, drain %0d (hit at fence %0d, release offered %0d, not offered %0d), hold %0d (ended at a release not taken %0d/%0d), fault records %0d",
              cov_ct_ontime, cov_ct_late, cov_ct_port_blocked, cov_ct_refetch, cov_ct_shown_pending, cov_ct_collision,
-             cov_ct_release_next, cov_drain, cov_drain_hit_at_fence, cov_hold, cov_fault_record);
+             cov_ct_release_next, cov_drain, cov_drain_hit_at_fence, cov_drain_release, cov_drain_release_unshown,
+             cov_hold, cov_hold_end[0], cov_hold_end[1], cov_fault_record);
     $display("tb_l1tlb: %0d cycles, %0d errors", cycle, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
