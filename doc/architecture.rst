@@ -190,9 +190,10 @@ A paced request keeps its MSHR until its response has been taken. A walk
 response for it is checked and written to the CAM as usual, and the response
 word is kept in the MSHR, which moves to a hold state instead of pushing the
 word into the return buffer. The MSHR thus still holds the request when a
-fence reaches it, and re-sends it with its counter running. Keeping the word
-with the MSHR also keeps the three-place limit of the return path exact,
-because a held release occupies its MSHR and no place in the return buffer.
+fence reaches it before its release cycle, and re-sends it with its counter
+running. Keeping the word with the MSHR also keeps the three-place limit of
+the return path exact, because a held release occupies its MSHR and no place
+in the return buffer.
 
 The L1 output takes a due release first (one on time ahead of a late one),
 then the return buffer, then the hit slot, and keeps whatever it offered and
@@ -228,28 +229,32 @@ response is not being offered, which covers a walk result that arrives in or
 after the release cycle and a release kept off the port by an untaken
 response. A release that is first offered with its release missed, or while
 the port is blocked, is late, and the overrun pulse is raised in the cycle
-after a late release is taken. A fence that matches a held release before its
-release cycle sends the MSHR back to the request state and counts a discard
-for the discard hold. From the release cycle on the release stays, offered or
-not, and is counted by the fence drain, so whether a release is fetched again
-never depends on the core's response channel. For the same reason an MSHR
-that holds a release stops raising the discard hold in its release cycle,
-whether or not the core has taken the release, because the count that marks
-the cycle is known at acceptance.
+after a late release is taken.
+
+A fence that matches the walk context of a held release before its release
+cycle, the address left out, sends the MSHR back to the request state and
+counts a discard for the discard hold. From its release cycle on, a held release
+is never fetched again. A broadcast judges it like any other held response,
+whether or not the core port has offered it yet, and a match keeps the
+broadcast slot's drain bit high until the core takes it. The discard hold of
+an MSHR with a held release ends in its release cycle, or in the cycle after a
+late walk result reaches the L1, whether or not the core takes the release.
+Both rules rest on the release count, which is known at acceptance, so
+neither follows the core's response channel.
 
 The fence drain is kept per slot. Each held response (the hit slot, each
-place of the return buffer and each release from its release cycle on) keeps, beside its
-word, the translation that it carries: kind, ASID, VMID, domain, page number,
-size, first-stage size and global bit, with a flag that is clear for Bare, M
-mode and request errors. The L1 registers the broadcast filter and its one-hot
-slot (``flush_slot``) and judges them in the next cycle against the responses
-still held, which are those held at the end of the broadcast cycle. The
-compare is ``gcr_sdn_match``, the one used for entries, with a fault taken as
-a non-global 4 KiB page. A match sets the broadcast slot's mark on that
-response, and the mark is cleared when the core takes it. The registered
-output ``fence_drain`` has one bit per slot, the OR of the marks, so a slot's
-bit reflects its broadcast from the second cycle after it, the first cycle in
-which the shootdown unit reads it.
+place of the return buffer and each held release from its release cycle)
+keeps, beside its word, the translation that it carries: kind, ASID, VMID,
+domain, page number, size, first-stage size and global bit, with a flag that
+is clear for Bare, M mode and request errors. The L1 registers the broadcast
+filter and its one-hot slot (``flush_slot``) and judges them in the next cycle
+against the responses still held, which are those held at the end of the
+broadcast cycle. The compare is ``gcr_sdn_match``, the one used for entries,
+with a fault taken as a non-global 4 KiB page. A match sets the broadcast
+slot's mark on that response, and the mark is cleared when the core takes it.
+The registered output ``fence_drain`` has one bit per slot, the OR of the
+marks, so a slot's bit reflects its broadcast from the second cycle after it,
+the first cycle in which the shootdown unit reads it.
 
 Keyed index
 -----------
@@ -1070,7 +1075,10 @@ hit them as well. ``c_starve_fill_alone`` names ct_spread_svinval, whose own
 coverage data at the default point hit it 16 times on seed 1.
 ``c_done_beside_other_drain`` names fence_drain_beside, the only one of the
 fence_drain tests whose own coverage data at the default point hit it (twice
-on seed 1).
+on seed 1). ``c_hold_end_unshown``, ``c_hold_end_offered`` and
+``c_drain_due_unshown`` name the tests written to reach them,
+discard_hold_port_busy and discard_hold_rsp_held, which no coverage run has
+measured yet.
 
 A walk counts towards a mode when it ends with a translation other than a
 retry. The mode is read from the walk request: the satp mode for kind S, the
@@ -1419,6 +1427,18 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
      - ``c_ct_overrun`` (gcr_l1tlb)
      - an L1 raises an overrun
      - ``count_timing`` ``ct_overrun``
+   * - discard hold of a paced request
+     - ``c_hold_end_unshown`` (gcr_l1tlb)
+     - the discard hold of an MSHR ends in its release cycle while an earlier response that the core has not taken keeps the release off the port
+     - ``discard_hold_port_busy``
+   * - discard hold of a paced request
+     - ``c_hold_end_offered`` (gcr_l1tlb)
+     - the discard hold of an MSHR ends in its release cycle while the release is offered and not taken
+     - ``discard_hold_rsp_held``
+   * - drain of a held release
+     - ``c_drain_due_unshown`` (gcr_l1tlb)
+     - a fence marks a due release that had not been offered by the end of the broadcast cycle
+     - ``discard_hold_port_busy``
    * - 64 KiB pages in the L1
      - ``c_l1_hit_64k`` (gcr_l1tlb)
      - a lookup hits a 64 KiB entry

@@ -95,6 +95,12 @@ Arbitration, partitioning, pacing and the AXI master
      - k-induction, depth 8 (smtbmc), with helper invariants
      - 35
      - pass
+   * - A held paced release is fetched again only before its release cycle, and the L1's fence hold is high exactly while a busy MSHR has discarded two responses and does not hold a result whose release cycle has come, whether or not the core takes the release
+     - ``gcr_ctpace``
+     - as above, every deadline
+     - k-induction, depth 8 (smtbmc), with helper invariants
+     - (same job)
+     - pass
    * - At most one transaction, read or write, in flight per AXI ID, each issued for the walker of its ID with that walker's address and lock; every R and B beat reaches the walker of its ID in the next cycle with its data and response; no walker sees a response without a transaction of its own open, and no beat lands on a response the walker has not taken
      - ``gcr_axi``
      - ``NWALKERS`` 3, ID width 3
