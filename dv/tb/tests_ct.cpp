@@ -504,3 +504,92 @@ GCR_TEST(ct_release_collision, "constant time: a request whose release would mee
     expect_latency(h, hit, 1, 1, "L1 hit after the release");
   }
 }
+
+GCR_TEST(ct_release_merge, "constant time: a fetch L2 hit and data L1 hits offered in the cycles before a release, all taken, leave the release in its cycle") {
+  start(h);
+  Registers r(h);
+  World world(h);
+  uint32_t paced = 1 % Point::ndomains;
+  Context plain = world.single(0, kModeSv39);
+  Context context = world.single(paced, kModeSv39);
+  const uint32_t deadline = 1000;
+  const int core = 0;
+  h.axi.latency_min = 40;
+  h.axi.latency_max = 40;
+  r.set_ct(paced, true, deadline);
+  h.cores[core].readiness = Readiness::Always;
+
+  Spread spread;
+  int late = 0;
+  for (int fetch_at = -10; fetch_at <= -6; fetch_at++) {
+    for (int first_at = -6; first_at <= -3; first_at++) {
+      for (int second_at = first_at + 1; second_at <= -2; second_at++) {
+        // "shared" ends in the L2 and the data L1 only, "hit" in the data L1
+        uint64_t shared = world.fresh_va(plain, 0);
+        world.map(plain, shared, 0, world.fresh_ppn(0), kGood | kRwx);
+        uint64_t hit = world.fresh_va(plain, 0);
+        world.map(plain, hit, 0, world.fresh_ppn(0), kGood | kRwx);
+        expect_done(h, issue(h, core, make_request(plain, shared, kLoad)), "shared page loaded");
+        expect_done(h, issue(h, core, make_request(plain, hit, kLoad)), "hit page loaded");
+
+        uint64_t va = world.fresh_va(context, 0);
+        map_page(world, context, va);
+        int walk = h.submit(core, paced_request(context, va), h.now);
+        h.run_until([&] { return h.completion(walk).accepted; }, 100, "paced request accepted");
+        uint64_t release = h.completion(walk).accept + deadline;
+        int fetch = h.submit(core, make_request(plain, shared + 0x10, kFetch), release + fetch_at);
+        int first = h.submit(core, make_request(plain, hit + 0x18, kLoad), release + first_at);
+        int second = h.submit(core, make_request(plain, hit + 0x20, kLoad), release + second_at);
+        std::vector<int> ids = {walk, fetch, first, second};
+        h.run_until(
+            [&] {
+              for (int id : ids) {
+                if (!h.completion(id).done) return false;
+              }
+              return true;
+            },
+            deadline + 20000, "paced response and hits");
+
+        char what[64];
+        std::snprintf(what, sizeof(what), "fetch %d, hits %d and %d", fetch_at, first_at, second_at);
+        bool done = true;
+        for (int id : ids) {
+          expect_done(h, id, what);
+          done = done && h.completion(id).done;
+        }
+        if (!done) continue;
+        auto at = [&](uint64_t cycle) { return (long long)cycle - (long long)release; };
+        const Completion& cw = h.completion(walk);
+        const Completion& cf = h.completion(fetch);
+        const Completion& c1 = h.completion(first);
+        const Completion& c2 = h.completion(second);
+        h.note("%s: fetch accepted %+lld answered %+lld, hit %+lld %+lld, hit %+lld %+lld, paced answered %+lld",
+               what, at(cf.accept), at(cf.respond), at(c1.accept), at(c1.respond), at(c2.accept),
+               at(c2.respond), at(cw.respond));
+        int64_t offset = (int64_t)cw.latency() - (int64_t)deadline;
+        spread.add(offset);
+        if (offset != 0) {
+          late++;
+          h.fail("%s: paced response %llu cycles after acceptance, deadline %u", what,
+                 (unsigned long long)cw.latency(), deadline);
+        }
+        for (const Completion* c : {&cf, &c1, &c2}) {
+          if (c->accept + 1 == release) h.fail("%s: request accepted in the cycle before the release", what);
+        }
+        // a walk takes a 40-cycle read at least, and an L2 hit 7 cycles
+        if (cf.latency() >= 40) {
+          h.fail("%s: fetch answered after %llu cycles, not as an L2 hit", what, (unsigned long long)cf.latency());
+        }
+        if (c1.latency() >= 7 || c2.latency() >= 7) {
+          h.fail("%s: loads answered after %llu and %llu cycles, not as L1 hits", what,
+                 (unsigned long long)c1.latency(), (unsigned long long)c2.latency());
+        }
+      }
+    }
+  }
+  std::printf("MEASURE ct_release_merge %d of %d paced responses off their release cycle, offsets %lld to %lld (target 0)\n",
+              late, spread.count, (long long)spread.low, (long long)spread.high);
+  if (spread.count == 0) h.fail("no paced response measured");
+  r.settle();
+  r.expect(reg_count(paced, kCountOverrun), "no overrun with every response taken");
+}
