@@ -222,6 +222,9 @@ HARNESS_TESTS += fence_drain_other fence_drain_return fence_drain_own fence_drai
   fence_drain_beside
 MAX_TESTS     += fence_drain_other fence_drain_match_other
 
+# a discard hold of a paced request ends in its release cycle, whether or not its core takes it
+HARNESS_TESTS += discard_hold_rsp_held
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
