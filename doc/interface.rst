@@ -1695,7 +1695,7 @@ nothing else does.
      - ``2*NCORES``
    * - 7
      - ``OVERRUN``
-     - constant-time responses that left the core port after their release cycle
+     - constant-time responses first offered at the core port after their release cycle
      - ``2*NCORES``
    * - 8
      - ``FENCE``
@@ -1720,7 +1720,8 @@ the core's response channel is ready and no other response of the core is
 waiting, and the same holds for a paced response whose walk result reaches
 the L1 in or after its release cycle. An ``OVERRUN`` event is in the cycle in
 which the late response leaves the core port (``s_xlat_rsp_valid`` and
-``s_xlat_rsp_ready`` both high).
+``s_xlat_rsp_ready`` both high). A release offered in its release cycle is not
+late, however long the core then takes to accept it.
 
 Where requests meet
 -------------------
