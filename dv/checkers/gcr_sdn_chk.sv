@@ -50,6 +50,7 @@ module gcr_sdn_chk #(
     input logic                                            flush_domain_valid,
     input logic [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
     input logic [             NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
+    input logic [             NCORES*`GCR_FENCE_SLOTS-1:0] slot_running,
     input logic [             NCORES*`GCR_FENCE_SLOTS-1:0] slot_busy,
     input logic [                           `GCR_NBANKS-1:0] mop_probe,
     input logic [                           `GCR_NBANKS-1:0] bank_probes,
@@ -95,11 +96,14 @@ module gcr_sdn_chk #(
 
   // Model of the slots from the port rules. An operation takes its core's lowest idle slot,
   // waits for its broadcast, runs until the completion rule holds, and then frees (INVAL)
-  // or shows done until it is taken (FENCE). An ORDER waits without a slot.
+  // or shows done until it is taken (FENCE). An ORDER waits without a slot. A running slot
+  // checks fills until the cycle after its first cycle from the settled age with no probe
+  // or scan read left, whatever held responses or a/d writes it still waits for.
   logic [1:0] m_state_reg[SLOTS];
   logic [1:0] m_age_reg[SLOTS];
   logic [SLOTS-1:0] m_fence_reg;
   logic [SLOTS-1:0] m_drained_reg;
+  logic [SLOTS-1:0] m_checked_reg;
   logic [NCORES-1:0] m_order_reg;
   logic m_flush_reg;
 
@@ -108,6 +112,7 @@ module gcr_sdn_chk #(
   logic [SLOTS-1:0] m_run;
   logic [SLOTS-1:0] m_shown;
   logic [SLOTS-1:0] m_complete;
+  logic [SLOTS-1:0] m_window;
   logic [SLOTS-1:0] m_alloc;
   logic [SLOTS-1:0] broadcast;
   logic [NCORES-1:0] m_free;
@@ -150,6 +155,9 @@ module gcr_sdn_chk #(
         found = 1'b1;
       end
     end
+    for (int s = 0; s < SLOTS; s++) begin
+      m_window[s] = broadcast[s] || (m_run[s] && !m_checked_reg[s]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -160,6 +168,7 @@ module gcr_sdn_chk #(
       end
       m_fence_reg <= '0;
       m_drained_reg <= '0;
+      m_checked_reg <= '0;
       m_order_reg <= '0;
       m_flush_reg <= 1'b0;
     end else begin
@@ -179,6 +188,9 @@ module gcr_sdn_chk #(
         end else if (m_shown[s] && done_taken[s/2]) begin
           m_state_reg[s] <= M_IDLE;
         end
+
+        if (!m_run[s]) m_checked_reg[s] <= 1'b0;
+        else if (m_age_reg[s] == 2'd2 && !slot_busy[s]) m_checked_reg[s] <= 1'b1;
       end
       m_order_reg <= (m_order_reg & ~done_taken) | (accepted & op_order);
       if (dflush_valid && dflush_ready) m_flush_reg <= 1'b1;
@@ -256,21 +268,36 @@ module gcr_sdn_chk #(
   assert property (@(posedge clk) disable iff (rst) (accepted & ~(m_free & ~m_waits)) == '0)
   else $error("sdn: request accepted beyond two slots or one FENCE or ORDER waiting");
 
-  // slots run from their broadcast until the completion rule holds
+  // slots run from their broadcast until the completion rule holds, and check fills until
+  // their own work is done
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    assert property (@(posedge clk) disable iff (rst) fence_active[s] == (m_run[s] || broadcast[s]))
-    else $error("sdn: slot %0d active %0d, expected %0d", s, $sampled(fence_active[s]),
+    assert property (@(posedge clk) disable iff (rst) slot_running[s] == (m_run[s] || broadcast[s]))
+    else $error("sdn: slot %0d running %0d, expected %0d", s, $sampled(slot_running[s]),
                 $sampled(m_run[s] || broadcast[s]));
+
+    assert property (@(posedge clk) disable iff (rst) fence_active[s] == m_window[s])
+    else $error("sdn: slot %0d active %0d, expected %0d", s, $sampled(fence_active[s]),
+                $sampled(m_window[s]));
+
+    // a window opens only in the broadcast cycle of its slot, so one that has closed stays
+    // closed while the slot waits for held responses or a/d writes
+    assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) && $rose(fence_active[s]) |-> flush_fence_valid && flush_slot[s])
+    else $error("sdn: slot %0d fill check opened outside its broadcast cycle", s);
+
+    assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) && $fell(fence_active[s]) |-> !$past(slot_busy[s]))
+    else $error("sdn: slot %0d fill check closed while probes or scan reads of it remained", s);
 
     assert property (@(posedge clk) disable iff (rst) m_shown[s] |-> !slot_busy[s])
     else $error("sdn: slot %0d shows done while probes or scan reads of it remain", s);
 
     assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) && $fell(fence_active[s]) |-> !$past(walk_write_wait))
+      !$past(rst) && $fell(slot_running[s]) |-> !$past(walk_write_wait))
     else $error("sdn: slot %0d completed while an a/d write of a marked walk was outstanding", s);
   end
 
-  // Drain rule, counted from the rise of fence_active and apart from the slot model: a slot
+  // Drain rule, counted from the start of the run and apart from the slot model: a slot
   // completes only after a cycle, two or more after its broadcast, with its own column low.
   logic [1:0] run_age_reg[SLOTS];
   logic [SLOTS-1:0] own_low_reg;
@@ -278,7 +305,7 @@ module gcr_sdn_chk #(
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (rst || !fence_active[s]) begin
+      if (rst || !slot_running[s]) begin
         run_age_reg[s] <= 2'd0;
         own_low_reg[s] <= 1'b0;
       end else if (run_age_reg[s] != 2'd2) begin
@@ -297,8 +324,13 @@ module gcr_sdn_chk #(
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_drain
     assert property (@(posedge clk) disable iff (rst)
-      fence_active[s] && !own_low[s] |=> fence_active[s])
+      slot_running[s] && !own_low[s] |=> slot_running[s])
     else $error("sdn: slot %0d completed with its drain high since its settled age", s);
+
+    // the fill check lasts into the settled age, counted apart from the slot model
+    assert property (@(posedge clk) disable iff (rst)
+      slot_running[s] && run_age_reg[s] != 2'd2 |=> fence_active[s] || !slot_running[s])
+    else $error("sdn: slot %0d fill check closed before its settled age", s);
   end
 
   // the slot named with a broadcast is the one that starts
@@ -456,6 +488,7 @@ bind gcr_sdn gcr_sdn_chk #(
     .flush_domain_valid (flush_domain_valid),
     .fence_filters      (fence_filters),
     .fence_active       (fence_active),
+    .slot_running       (running),
     .slot_busy          (slot_busy),
     .mop_probe          (mop_probe),
     .bank_probes        (bank_probes),
