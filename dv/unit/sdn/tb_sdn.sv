@@ -256,6 +256,7 @@ module sdn_env #(
   int          f_left      [SLOTS];
   int          f_last      [SLOTS];
   int          f_drained   [SLOTS];
+  int          f_closed    [SLOTS];
   int          f_ready     [SLOTS];
   logic        f_held      [SLOTS];
   logic        f_inherited [SLOTS];
@@ -300,6 +301,8 @@ module sdn_env #(
   int          wide_pages;
   int          drain_waits;
   int          done_beside_drain;
+  int          closed_on_drain;
+  int          closed_on_write;
   int          reports;
   logic        quiesce;
   logic        idle_all;
@@ -384,6 +387,7 @@ module sdn_env #(
     f_left[s] = 0;
     f_last[s] = -1000;
     f_drained[s] = -1;
+    f_closed[s] = -1;
     f_expect[s] = -1;
     f_held[s] = 1'b0;
     f_marked[s] = walk_write_wait;
@@ -521,10 +525,19 @@ module sdn_env #(
 
       // completion: the cycle after the last op clears in s3, the broadcast's A+3 and a
       // cycle with the slot's own drain column low, and after that the first cycle without a
-      // write wait. the columns of other slots do not count
+      // write wait. the columns of other slots do not count. the fill check ends in the
+      // cycle after the first two hold, whatever the drain and the write wait
       probes_open = 1'b0;
       for (int x = 0; x < SLOTS; x++) begin
         if (st[x] == ST_RUN) begin
+          if (f_closed[x] < 0 && f_left[x] == 0 && cycle >= f_bcast[x] + 2 &&
+              cycle >= f_last[x] + 3) begin
+            f_closed[x] = cycle + 1;
+          end
+          if (f_closed[x] == cycle) begin
+            if (!column_low(x) && f_drained[x] < 0) closed_on_drain++;
+            else if (walk_write_wait && f_expect[x] < 0) closed_on_write++;
+          end
           if (f_drained[x] < 0 && cycle >= f_bcast[x] + 2) begin
             if (column_low(x)) f_drained[x] = cycle;
             else if (cycle == f_bcast[x] + 2) drain_waits++;
@@ -597,11 +610,17 @@ module sdn_env #(
         if (st[c*2] != ST_IDLE && st[c*2+1] != ST_IDLE) both_full++;
       end
 
-      // a running operation's filter is offered to the fill checks until it is complete
+      // a running operation's filter is offered to the fill checks until its own work is
+      // done, and stays in place until it is complete
       for (int x = 0; x < SLOTS; x++) begin
         if (st[x] == ST_RUN) begin
-          if (!fence_active[x]) fail($sformatf("slot %0d not active while it runs", x));
-          else if (filter_diff(x, fence_filters[x*FENCE_W+:FENCE_W]) != "") begin
+          if (f_closed[x] < 0 || cycle < f_closed[x]) begin
+            if (!fence_active[x]) fail($sformatf("slot %0d not active while it checks fills", x));
+          end else if (fence_active[x]) begin
+            fail($sformatf("slot %0d active %0d cycles after its probes, scan reads and settling were done",
+                           x, cycle - f_closed[x] + 1));
+          end
+          if (filter_diff(x, fence_filters[x*FENCE_W+:FENCE_W]) != "") begin
             fail($sformatf("running filter of slot %0d differs in%s", x,
                            filter_diff(x, fence_filters[x*FENCE_W+:FENCE_W])));
           end
@@ -925,6 +944,7 @@ module sdn_env #(
     measure("address FENCE beside another slot's held response", 0, 1, 32 + 16);
     repeat (100) @(posedge clk);
     if (done_log[1].size() != 0) fail("FENCE done while its marked response was held");
+    if (fence_active[3:2] != '0) fail("FENCE still checks fills while only its held response is left");
     l1_holds[3] <= 1'b0;
     expect_done("FENCE after its marked response left", 1, cycle + 1, 4);
     wait_idle();
@@ -971,6 +991,8 @@ module sdn_env #(
     wide_pages = 0;
     drain_waits = 0;
     done_beside_drain = 0;
+    closed_on_drain = 0;
+    closed_on_write = 0;
     l1_holds = '0;
     for (int l = 0; l < 2 * NCORES; l++) l1_matches[l] = '0;
     last_write_wait = 1'b0;
@@ -1051,12 +1073,16 @@ module sdn_env #(
         fail($sformatf("too few drain cases: %0d slots waiting for their own column, %0d completions beside another slot's column",
                        drain_waits, done_beside_drain));
       end
+      if (closed_on_drain < 10 || closed_on_write < 10) begin
+        fail($sformatf("too few fill checks ended before completion: %0d beside the slot's own drain, %0d beside a write wait",
+                       closed_on_drain, closed_on_write));
+      end
       if (write_holds < 20 || write_marked_holds < 10 || inherited_holds < 5) begin
         fail($sformatf("too few completions held by a write wait: %0d, %0d of them marked at the broadcast, %0d up before it",
                        write_holds, write_marked_holds, inherited_holds));
       end
-      $display("sdn env %0d: %0d fences (%0d of code 3), %0d invalidations and %0d orders done (%0d alone, %0d waiting), %0d fences waiting for an invalidation, %0d cycles with both slots busy, %0d probes, %0d scan reads (%0d right after a probe), %0d held by a write wait (%0d marked at the broadcast, %0d up before it), %0d wide page numbers, %0d slots waiting for their own drain, %0d completions beside another slot's drain, %0d errors",
-               ENV_ID, fences_done, reserved_done, invals_done, orders_done, orders_alone, orders_waited, fences_waited, both_full, probes_seen, scans_seen, alternations, write_holds, write_marked_holds, inherited_holds, wide_pages, drain_waits, done_beside_drain, errors);
+      $display("sdn env %0d: %0d fences (%0d of code 3), %0d invalidations and %0d orders done (%0d alone, %0d waiting), %0d fences waiting for an invalidation, %0d cycles with both slots busy, %0d probes, %0d scan reads (%0d right after a probe), %0d held by a write wait (%0d marked at the broadcast, %0d up before it), %0d wide page numbers, %0d slots waiting for their own drain, %0d completions beside another slot's drain, %0d fill checks ended beside the own drain and %0d beside a write wait, %0d errors",
+               ENV_ID, fences_done, reserved_done, invals_done, orders_done, orders_alone, orders_waited, fences_waited, both_full, probes_seen, scans_seen, alternations, write_holds, write_marked_holds, inherited_holds, wide_pages, drain_waits, done_beside_drain, closed_on_drain, closed_on_write, errors);
       done = 1'b1;
     end
   end
