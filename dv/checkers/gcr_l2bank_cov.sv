@@ -1,6 +1,7 @@
 `include "gcr_defs.vh"
 
 module gcr_l2bank_cov #(
+    parameter NCORES     = 8,
     parameter L2_ENTRIES = 2048,
     parameter L2_WAYS    = 8,
     parameter NDOMAINS   = 16,
@@ -67,7 +68,16 @@ module gcr_l2bank_cov #(
     input wire                         s3_resend,
     input wire                         fill_detach,
     input wire                         fill_detached,
-    input wire                         fill_waiting
+    input wire                         fill_waiting,
+
+    // fills written or offered to the superpage array, and the filters of every slot
+    input wire                                            sp_wr_valid,
+    input wire [NCORES*`GCR_FENCE_SLOTS*`GCR_FENCE_W-1:0] fence_filters,
+    input wire [             NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                          `GCR_CTX_W-1:0] s3_ctx,
+    input wire [                         `GCR_XRES_W-1:0] s3_xres
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // a lookup counts as traffic of its domain for this many cycles
@@ -241,9 +251,37 @@ module gcr_l2bank_cov #(
   cover property (@(posedge clk) disable iff (rst)
     s3_fill && fill_detached && !fill_detach && fill_waiting);
 
+  // A fill written while a slot whose filter matches it no longer checks fills. The top
+  // checker reads this per slot to find such a fill beside a slot that waits on its drain.
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GCR_S1PERM_W-1:0] s3_s1perm = s3_xres[`GCR_XRES_S1PERM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOTS-1:0] slot_matches;
+  logic [SLOTS-1:0] fill_unchecked;
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+    gcr_sdn_match u_match (
+        .fence    (fence_filters[k*`GCR_FENCE_W+:`GCR_FENCE_W]),
+        .kind     (s3_ctx[`GCR_CTX_KIND]),
+        .vpn      (s3_ctx[`GCR_CTX_VPN]),
+        .size     (s3_xres[`GCR_XRES_SIZE]),
+        .s1size   (s3_xres[`GCR_XRES_S1SIZE]),
+        .asid     (s3_ctx[`GCR_CTX_ASID]),
+        .vmid     (s3_ctx[`GCR_CTX_VMID]),
+        .is_global(s3_s1perm[`GCR_S1_G]),
+        .domain   (s3_ctx[`GCR_CTX_DOM]),
+        .match    (slot_matches[k])
+    );
+  end
+
+  always_comb fill_unchecked = {SLOTS{set_write || sp_wr_valid}} & slot_matches & ~fence_active;
+
 endmodule
 
 bind gcr_l2bank gcr_l2bank_cov #(
+    .NCORES    (NCORES),
     .L2_ENTRIES(L2_ENTRIES),
     .L2_WAYS   (L2_WAYS),
     .NDOMAINS  (NDOMAINS)
@@ -291,5 +329,10 @@ bind gcr_l2bank gcr_l2bank_cov #(
     .s3_resend        (s3_resend),
     .fill_detach      (s3_detach_reg),
     .fill_detached    (fill_detached),
-    .fill_waiting     (|oq_push_waiters)
+    .fill_waiting     (|oq_push_waiters),
+    .sp_wr_valid      (sp_wr_valid),
+    .fence_filters    (fence_filters),
+    .fence_active     (fence_active),
+    .s3_ctx           (s3_ctx_reg),
+    .s3_xres          (s3_xres_reg)
 );

@@ -21,6 +21,7 @@ module gcr_sdn_cov #(
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] pick,
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] fence_reg,
     input wire [                 NCORES-1:0] order_reg,
+    input wire [NCORES*`GCR_FENCE_SLOTS-1:0] running,
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] settled,
     input wire [NCORES*`GCR_FENCE_SLOTS-1:0] drained_reg,
@@ -64,7 +65,7 @@ module gcr_sdn_cov #(
   // a fence past its ops and its settling cycles waits for an a/d write of a marked walk
   c_done_held_by_write :
   cover property (@(posedge clk) disable iff (rst)
-    walk_write_wait && (fence_active & settled & ~slot_busy) != '0);
+    walk_write_wait && (running & settled & ~slot_busy) != '0);
 
   // each operation code accepted
   logic [3:0] op_taken;
@@ -137,7 +138,7 @@ module gcr_sdn_cov #(
   end
 
   always_comb begin
-    held_by_other = fence_active & settled & ~slot_busy & (drained_reg | drain_low) &
+    held_by_other = running & settled & ~slot_busy & (drained_reg | drain_low) &
         inherited_reg & {SLOTS{walk_write_wait}};
   end
 
@@ -148,6 +149,11 @@ module gcr_sdn_cov #(
   c_done_beside_other_drain :
   cover property (@(posedge clk) disable iff (rst)
     complete != '0 && (~drain_low & ~complete) != '0);
+
+  // a slot's fill check has ended while it still waits for a held response that it marked
+  c_window_closed_on_drain :
+  cover property (@(posedge clk) disable iff (rst)
+    (running & ~fence_active & ~drained_reg & ~drain_low) != '0);
 
 endmodule
 
@@ -169,6 +175,7 @@ bind gcr_sdn gcr_sdn_cov #(
     .pick           (pick),
     .fence_reg      (fence_reg),
     .order_reg      (order_reg),
+    .running        (running),
     .fence_active   (fence_active),
     .settled        (settled),
     .drained_reg    (drained_reg),

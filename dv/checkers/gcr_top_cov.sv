@@ -42,7 +42,14 @@ module gcr_top_cov #(
     input wire       m_axi_awready,
     input wire       m_axi_bvalid,
     input wire       m_axi_bready,
-    input wire [1:0] m_axi_bresp
+    input wire [1:0] m_axi_bresp,
+
+    // fence slots and the fills that each bank wrote past a matching slot's fill check
+    input wire [              NCORES*`GCR_FENCE_SLOTS-1:0] slot_running,
+    input wire [              NCORES*`GCR_FENCE_SLOTS-1:0] slot_drained,
+    input wire [              NCORES*`GCR_FENCE_SLOTS-1:0] fence_active,
+    input wire [     2*NCORES*NCORES*`GCR_FENCE_SLOTS-1:0] fence_drain,
+    input wire [`GCR_NBANKS*NCORES*`GCR_FENCE_SLOTS-1:0] bank_fill_unchecked
 );
 
   // a request of the pair answered this many cycles after acceptance went past its L1
@@ -313,6 +320,27 @@ module gcr_top_cov #(
   cover property (@(posedge clk) disable iff (rst)
     (answer & s_xlat_rsp_fault & s_xlat_rsp_implicit_write) != '0);
 
+  // a fill that a slot's filter matches is written after the slot's fill check ended, while
+  // the slot still waits for a held response that it marked
+  localparam int SLOTS = NCORES * `GCR_FENCE_SLOTS;
+
+  logic [SLOTS-1:0] drain_high;
+  logic [SLOTS-1:0] unchecked;
+
+  always_comb begin
+    drain_high = '0;
+    unchecked  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int l = 0; l < 2 * NCORES; l++) drain_high[s] |= fence_drain[l*SLOTS+s];
+      for (int b = 0; b < `GCR_NBANKS; b++) unchecked[s] |= bank_fill_unchecked[b*SLOTS+s];
+    end
+  end
+
+  wire [SLOTS-1:0] waits_on_drain = slot_running & ~fence_active & ~slot_drained & drain_high;
+
+  c_fill_after_window :
+  cover property (@(posedge clk) disable iff (rst) (unchecked & waits_on_drain) != '0);
+
 endmodule
 
 bind gcr_top gcr_top_cov #(
@@ -353,5 +381,13 @@ bind gcr_top gcr_top_cov #(
     .m_axi_awready            (m_axi_awready),
     .m_axi_bvalid             (m_axi_bvalid),
     .m_axi_bready             (m_axi_bready),
-    .m_axi_bresp              (m_axi_bresp)
+    .m_axi_bresp              (m_axi_bresp),
+    .slot_running             (u_sdn.running),
+    .slot_drained             (u_sdn.drained_reg),
+    .fence_active             (fence_active),
+    .fence_drain              (fence_drain),
+    .bank_fill_unchecked      ({u_l2tlb.g_bank[3].u_bank.u_l2bank_cov.fill_unchecked,
+                                u_l2tlb.g_bank[2].u_bank.u_l2bank_cov.fill_unchecked,
+                                u_l2tlb.g_bank[1].u_bank.u_l2bank_cov.fill_unchecked,
+                                u_l2tlb.g_bank[0].u_bank.u_l2bank_cov.fill_unchecked})
 );
