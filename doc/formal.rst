@@ -193,6 +193,12 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - k-induction, depth 2 (smtbmc)
      - (same job)
      - pass
+   * - A slot's ``fence_active`` is high from its broadcast cycle until the cycle after the first cycle, two or more after the broadcast, in which none of its probes or scan reads is left, and low otherwise, whatever held responses or A/D writes the slot still waits for
+     - ``sdn``
+     - as above
+     - k-induction, depth 2 (smtbmc)
+     - (same job)
+     - pass
    * - A FENCE's ``done`` follows its acceptance within ``2 * NCORES * NDOMAINS + sets per bank + 8`` cycles (20 here) while every bank takes each op when offered and no L1 holds a response
      - ``sdn_bound``
      - ``NCORES`` 2, ``NDOMAINS`` 2, 4 sets per bank; address, ASID and VMID tied to zero, no A/D write out, no progress hold, one core (chosen freely) sending only batches of two INVALs and an ORDER, the other inputs free
@@ -297,8 +303,8 @@ a FENCE when its ``done`` is taken. A FENCE or ORDER is recorded as the core's
 waiting operation together with the INVALs of the core still in flight at its
 acceptance. Accepted operations enter a queue in core order and leave it at
 the broadcast, whose filter is compared with the one taken at acceptance. The
-helpers tie the slot states, the ORDER flags, the settling ages and the drain
-flags to the model and the queued slots to the queue. Four cores are used so
+helpers tie the slot states, the ORDER flags, the settling ages, the drain
+flags and the fill check flags to the model and the queued slots to the queue. Four cores are used so
 that several operations of one cycle wait behind the one being broadcast.
 
 Copies of the unit with one rule broken each fail the job: a FENCE that shows
@@ -307,11 +313,15 @@ waits only for one free slot, a port that ignores the waiting FENCE or ORDER
 or the progress holds, a slot that completes before the settling age, without
 its drain or during an A/D write, a slot that reads another slot's drain column
 in place of its own, an INVAL that is held for a ``done``, an ORDER that is broadcast,
-a broadcast that is repeated or names the wrong slot on ``flush_slot``, and
-operations of one cycle broadcast in the wrong order.
+a broadcast that is repeated or names the wrong slot on ``flush_slot``,
+operations of one cycle broadcast in the wrong order, and a slot whose fill
+check lasts until completion, ends before the settling age or opens again
+after it has ended. A bounded run of the job at depth 12 finds each of the
+last three at step 6, 4 and 6.
 
 The shootdown times are from runs on the release 1.4 RTL with a drain column per slot,
-at most two jobs at a time.
+at most two jobs at a time. The fill check window was added to ``sdn`` later,
+and the job with it took 21 seconds.
 The completion bounds of ``sdn_bound`` and ``sdn_batch`` are bounded proofs on
 a wrapper that ties the address, ASID, VMID, holds, drain and A/D write wait to
 constants and answers every bank op at once. Depth 27 covers every FENCE

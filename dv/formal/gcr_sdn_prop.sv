@@ -36,7 +36,9 @@ module gcr_sdn_prop #(
     input logic [NCORES-1:0] order_reg,
     input logic dq_valid_reg,
     input logic [NCORES*`GCR_FENCE_SLOTS-1:0] slot_busy,
-    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] complete
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] complete,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] checked_reg,
+    input logic [NCORES*`GCR_FENCE_SLOTS-1:0] fence_active
 `ifdef GCR_SDN_DEADLINE
     ,
     // broadcast choice and the ops unit's registers, for the deadline proof
@@ -146,6 +148,7 @@ module gcr_sdn_prop #(
   logic [SLOTS-1:0] broadcast_reg;
   logic [SLOTS*2-1:0] settle_reg;
   logic [SLOTS-1:0] drain_seen_reg;
+  logic [SLOTS-1:0] window_reg;
   logic [SLOTS-1:0] earlier_reg;
 
   // FENCE or ORDER waiting for done, per core
@@ -217,6 +220,7 @@ module gcr_sdn_prop #(
       broadcast_reg <= '0;
       settle_reg <= '0;
       drain_seen_reg <= '0;
+      window_reg <= '0;
       earlier_reg <= '0;
       waiting_reg <= '0;
       order_model_reg <= '0;
@@ -250,6 +254,11 @@ module gcr_sdn_prop #(
             drain_seen_reg[s] <= 1'b1;
           end
         end
+
+        // fills checked from the broadcast until the cycle after the first cycle from the
+        // settled age with no probe or scan read left
+        if (broadcast_now && head_slot == s) window_reg[s] <= 1'b1;
+        else if (settle_reg[s*2+:2] == 2'd2 && !slot_busy[s]) window_reg[s] <= 1'b0;
 
         // INVALs of the core in flight when its FENCE or ORDER is accepted
         if (complete[s] && inval_reg[s]) earlier_reg[s] <= 1'b0;
@@ -327,6 +336,11 @@ module gcr_sdn_prop #(
 
       // each acceptance of a FENCE or INVAL is one fence event, an ORDER none
       assert (stat_fence == takes_slot);
+
+      // fill check window, whatever held responses or a/d writes the slot still waits for
+      for (int s = 0; s < SLOTS; s++) begin
+        assert (fence_active[s] == ((broadcast_now && head_slot == s) || window_reg[s]));
+      end
     end
   end
 
@@ -380,13 +394,16 @@ module gcr_sdn_prop #(
           if (broadcast_reg[s]) begin
             assert (age_reg[s*2+:2] == settle_reg[s*2+:2]);
             assert (drained_reg[s] == drain_seen_reg[s]);
+            assert (checked_reg[s] == !window_reg[s]);
             assert (!(broadcast_now && head_slot == s));
           end else begin
             assert (broadcast_now && head_slot == s);
             assert (age_reg[s*2+:2] == 2'd0);
             assert (!drained_reg[s]);
+            assert (!checked_reg[s]);
           end
         end
+        if (window_reg[s]) assert (state_reg[s*2+:2] == 2'd2 && broadcast_reg[s]);
         if (state_reg[s*2+:2] == 2'd3) assert (broadcast_reg[s]);
       end
       for (int i = 0; i < QDEPTH; i++) begin
@@ -938,7 +955,9 @@ bind gcr_sdn gcr_sdn_prop #(
     .order_reg         (order_reg),
     .dq_valid_reg      (dq_valid_reg),
     .slot_busy         (slot_busy),
-    .complete          (complete)
+    .complete          (complete),
+    .checked_reg       (checked_reg),
+    .fence_active      (fence_active)
 `ifdef GCR_SDN_DEADLINE
     ,
     .pick              (pick),
