@@ -137,8 +137,10 @@ response arrives in A+1. The superpage array clears matching entries valid at
 the start of A+1, the walk cache is invalidated, walkers of the context are
 marked stale and their pending inserts cancelled, and an insert granted in
 A+1 is dropped. Probes (one for an address, a scan of both sets without one)
-take S1 from A+1 ahead of fills and lookups. Done is raised in the cycle after
-the last probe leaves S3.
+take S1 from A+1 ahead of fills and lookups. Fills are checked against the
+fence from A+1 until the cycle after the last probe leaves S3. Done is raised
+in that cycle, or later if a response that the fence marked is still held at a
+core port, once the last of them has left it.
 
 The only stalls and bypasses are those that the architecture (sections L2
 banks and Shootdown) and the interface specification state, plus the fixes
@@ -148,8 +150,8 @@ found here:
   while a fill is in S2 or S3;
 * probes enter ahead of every request sent after A+1;
 * a walker keeps its result, under its stale mark, until the fill enters S1;
-* a fill that writes while a fence is running is checked against its
-  filter;
+* a fill that writes within a fence's check window is checked against its
+  filter (decision 10);
 * the fixes listed under Counterexamples (response drain, set hit checked in
   S3, walk-cache miss in A+1, insert cancel, request hold).
 
@@ -197,7 +199,9 @@ Properties
 
 Each model also has cover properties (a restarted walk, a stale MSHR
 receiving a fresh walk response, a fill checked against a running fence, a
-fence waiting at its port, superpage and 4 KiB translations in the L1s). rumur reports a cover that is never reached as an error, so a
+matching fill written after the check window while a marked response is still
+held, a fence waiting at its port, superpage and 4 KiB translations in the
+L1s). rumur reports a cover that is never reached as an error, so a
 configuration cannot pass with these scenarios out of reach.
 
 Fence rules compared
@@ -304,23 +308,23 @@ leave out states what the smaller run no longer checks.
      - pass
    * - bank_pipe_b
      - bank_pipe, rule B
-     - 625,706
-     - 118
+     - 545,438
+     - 81
      - pass
    * - bank_pipe_a
      - bank_pipe, rule A
-     - 406,694
-     - 148
+     - 345,690
+     - 53
      - pass
    * - bank_pipe_latency
      - bank_pipe, rule B, latency count in place of liveness
-     - 1,402,686
-     - 179
+     - 1,197,478
+     - 100
      - pass
    * - bank_pipe_latency_a
      - bank_pipe, rule A, latency count in place of liveness
-     - 1,113,349
-     - 124
+     - 934,013
+     - 39
      - pass
 
 Most of a pass run of fence_msg goes to the liveness proof. The detach of
@@ -333,7 +337,11 @@ fence_msg_b_pages keeps both pages with one walker.
 The figures of this section and of the later ones are those of the release
 1.4 run of ``make model``, on two threads at a load of 16 to 20 on eight
 cores. The whole run took 50 minutes, of which about 17 went to compiling the
-models. The fence slots cost the release 1.3 runs of fence_msg processor
+models. The four bank_pipe rows are from later runs, after the fill check was
+made to end with the fence's probes (decision 10), on two threads at a load
+of 5 to 9 on eight cores. The model reaches fewer states with the shorter
+check. The same runs of the model before the change, made beside them,
+reached the release 1.4 state counts again. The fence slots cost the release 1.3 runs of fence_msg processor
 time per state, although they reach slightly fewer states. On one thread
 fence_msg_b takes 58 seconds of processor time and fence_msg_b_pages 289,
 against 50 and 179 seconds for the model before the slots.
@@ -414,8 +422,12 @@ follows, and each belongs in the interface specification.
 #. A stale walker restarts as a new walk: it reads the walk cache again, which
    holds no entry read before the fence.
 #. The fill write check uses the filter of the running fence from A+1 until
-   done. A superpage fill that writes in A+1 is checked, because the flush of
-   A+1 only clears entries valid at its start. The superpage array writes a
+   the cycle after its last probe leaves S3, which is when done is raised if
+   no response that the fence marked is still held. A core that holds such a
+   response delays done but does not extend the check, because every later
+   fill comes from a walk that started in A+1 or later. A superpage fill that writes
+   in A+1 is checked, because the flush of A+1 only clears entries valid at
+   its start. The superpage array writes a
    fill in the cycle after its S3, so a fill that left S3 in cycle A is
    checked against the fence when it writes in A+1.
 #. Under rule B, MSHR stale marks use the context filter of the walkers, and

@@ -233,6 +233,13 @@ begin
   return exists v : vpn_t do active.sets[v] end;
 end;
 
+-- the running fence checks fills until A+1 has passed and its last probe has left S3,
+-- whatever held responses it still waits for
+function checks_fills() : boolean;
+begin
+  return active.valid & (active.first | sets_left() | probe_in_pipe());
+end;
+
 -- clearing
 
 procedure clear_entry(var e : entry_t);
@@ -512,8 +519,9 @@ var a1 : boolean;
     one : waiters_t;
     hit_now : array [core_t] of boolean;
 begin
-  -- fence done, raised the cycle after the last bank op left S3
-  if active.valid & !active.first & !sets_left() & !probe_in_pipe() & !held_drain() then
+  -- fence done, raised the cycle after the last bank op left S3 and the held responses
+  -- that it marked left the core ports
+  if active.valid & !checks_fills() & !held_drain() then
     if port != P_ACTIVE then
       error "done for a port without an active fence";
     end;
@@ -531,7 +539,7 @@ begin
   end;
 
   a1 := active.valid & active.first;
-  live := active.valid;
+  live := checks_fills();
   if active.valid then
     f := active.fence;
   else
@@ -1045,5 +1053,7 @@ liveness "all fences done and all translations returned"
 cover "superpage and 4K fills both reach the L1"
   exists c : core_t do l1[c].super.valid end & exists c : core_t do exists v : vpn_t do l1[c].page[v].valid end end;
 cover "walk restarted" exists v : vpn_t do miss[v].restarts >= 1 end;
-cover "fill checked against a running fence" s3.kind = OP_FILL & active.valid & hits_entry(active.fence, s3.vpn, s3.size);
+cover "fill checked against a running fence" s3.kind = OP_FILL & checks_fills() & hits_entry(active.fence, s3.vpn, s3.size);
+cover "fill written past the check window while a held response drains"
+  s3.kind = OP_FILL & active.valid & !checks_fills() & held_drain() & hits_entry(active.fence, s3.vpn, s3.size);
 cover "fence waits at the port past its latency limit" !LATENCY_CHECK | (port = P_VALID & latency = LATENCY_MAX);
