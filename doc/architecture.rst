@@ -1078,7 +1078,14 @@ fence_drain tests whose own coverage data at the default point hit it (twice
 on seed 1). ``c_hold_end_unshown``, ``c_hold_end_offered`` and
 ``c_drain_due_unshown`` name the tests written to reach them,
 discard_hold_port_busy and discard_hold_rsp_held, which no coverage run has
-measured yet.
+measured yet. ``c_window_closed_on_drain`` names the tests whose own coverage
+data at the default point hit it on seed 1, out of the twelve run when the
+fill check was made to end before completion (fence_smoke,
+fence_c4_valid_s3, fence_r2_superpage_fill, fence_fresh_fill,
+fence_drain_other, fence_drain_beside, fence_drain_match_other,
+fence_random, svinval_ops, svinval_random, svinval_v3 and
+fill_wait_fences). ``c_fill_after_window`` names fill_beside_held_drain, the
+test written to reach it, and none of those twelve hit it.
 
 A walk counts towards a mode when it ends with a translation other than a
 retry. The mode is read from the walk request: the satp mode for kind S, the
@@ -1387,6 +1394,14 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
      - ``c_done_beside_other_drain`` (gcr_sdn)
      - a slot completes while an L1 holds a response marked for another slot
      - ``fence_drain_beside``
+   * - held response beside a fence
+     - ``c_window_closed_on_drain`` (gcr_sdn)
+     - a slot's fill check has ended while the slot still waits for a held response that it marked
+     - ``fence_drain_beside`` ``fence_drain_match_other``
+   * - held response beside a fence
+     - ``c_fill_after_window`` (gcr_top)
+     - a bank writes a set-array fill or offers a superpage fill that a slot's filter matches, after the slot's fill check has ended and while the slot still waits for a held response that it marked
+     - ``fill_beside_held_drain``
    * - miss table full
      - ``c_miss_table_full_retry`` (gcr_l2mt)
      - a miss finds the bank's miss table full and is answered with a retry
