@@ -372,6 +372,44 @@ drain, so two rows were written by hand for them.
      - drain per slot
      - Each slot completes on the drain column of its core's other slot.
 
+A paced request was later answered from its release cycle. A held paced
+release that a broadcast matches is fetched again only before that cycle, its
+discard hold ends there, and from then on it drains like any other held
+response, taken or not (``gcr_l1tlb`` and ``gcr_l1ret``). The shootdown unit
+then ended a slot's fill check once the slot's own work is done, so that a
+slot that still waits for held responses or A/D writes keeps no other core's
+fills out of the L2 (``gcr_sdn``). The draw of these changes, with the seed
+``goldcrest-20``, takes the lines added or changed since d162637, the commit
+before them, in two groups of two rows each: the L1 files and ``gcr_sdn``.
+Every changed line that takes a fault is control, so all four rows are
+control (m128 to m131). The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-20 --count 4 --control 4 \
+     --group gcr_l1tlb.v,gcr_l1ret.v --group gcr_sdn.v --changed-since d162637
+
+The draw reached the release drain (m128), the end of the discard hold
+(m129), the fill check window (m130) and the slot's done mark behind it
+(m131), but not the refetch condition. m129 also ends the hold in every other
+state once the request's count is at most one, which every count reaches
+within its deadline, so it can be caught without the release cycle being
+checked. Two rows were therefore written by hand.
+
+.. list-table:: Rows written by hand for the release cycle (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Operator
+     - Fault
+   * - m132
+     - ``by_hand``
+     - A held release is fetched again until it is offered, as before the
+       change, so a release that is due but held off the port is fetched
+       again instead of drained.
+   * - m133
+     - ``drop_term``
+     - The discard hold of a held release runs on past its release cycle, as
+       before the change.
+
 .. list-table:: Operators
    :header-rows: 1
 
