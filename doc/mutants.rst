@@ -1078,20 +1078,25 @@ waived (m41), so one of the two waivers is in use.
        frees while its own drain column is raised.
 
 The rows of the release cycle and the fill check window (m128 to m133) were
-committed before any of them was run. The four L1 rows were then run alone,
-with the simulator command and the unit seeds of ``make mutants``::
+committed before any of them was run. They were then run alone, with the
+simulator command and the unit seeds of ``make mutants``, the four L1 rows
+first and the two shootdown rows once the shootdown testbench and its checker
+followed the fill check window::
 
    python3 dv/mutants/run.py --ids m128,m129,m132,m133 --seeds '1 2' --jobs 2 \
      --sim '<the simulator command of make mutants>'
+   python3 dv/mutants/run.py --ids m130,m131 --seeds '1 2' --jobs 2 \
+     --sim '<the simulator command of make mutants>'
 
-The L1 testbench passed on the unchanged copy, and all four rows were killed,
-each on seed 1, in the testbench's phase of the fence drain and discard hold.
-m129 and m133 fail in the same cycle on the hold, so m129 is caught by the part
-that keeps the hold through the release cycle, not only by the holds it ends
-early. The two shootdown rows, m130 and m131, have not yet been run, because
-the shootdown testbench and its checker are being changed for the fill check
-window. The full mutant run has not yet been done with these rows, so the
-results of the other rows above are still those of the last full run.
+The L1 and shootdown testbenches passed on the unchanged copy, and all six
+rows were killed, each on seed 1. The change of the shootdown checks touched
+neither the L1 testbench nor its checkers, so the L1 rows were not run again.
+m129 and m133 fail in the same cycle on the hold, so m129 is caught by the
+part that keeps the hold through the release cycle, not only by the holds it
+ends early. The full mutant run has not yet been done with these rows, and the
+other rows of the L1 and shootdown units have not been run again on the
+changed RTL and checks, so the results of the other rows above are still those
+of the last full run.
 
 .. list-table:: Rows of the release cycle and the fill check window (deliberate test bugs, never part of the product)
    :header-rows: 1
@@ -1102,8 +1107,8 @@ results of the other rows above are still those of the last full run.
    * - m128
      - A due release stays marked for a broadcast's slot after the core has
        taken it.
-     - The testbench's drain check: a drain is raised for a release that is
-       no longer held.
+     - The testbench's drain check: the drain stays raised after the core
+       has taken a marked release.
    * - m129
      - The discard hold ends in every state but HOLD once the request's
        count is at most one, and no longer ends in HOLD.
@@ -1112,11 +1117,14 @@ results of the other rows above are still those of the last full run.
    * - m130
      - A slot that does not run offers its filter to the fill checks, save
        in the cycle after a checked slot stops.
-     - Not yet run.
+     - The checker's model of the fill check window: an idle slot is
+       active in the first cycles after reset.
    * - m131
      - A slot is never marked checked, so its fill check runs until it is
        complete, as before the change.
-     - Not yet run.
+     - The testbench's check of the fill check window: a slot is still
+       active in the cycle after its probes, scan reads and settling are
+       done.
    * - m132
      - Written by hand, see above.
      - The checker's refetch rule: a release is fetched again after its
