@@ -225,6 +225,10 @@ MAX_TESTS     += fence_drain_other fence_drain_match_other
 # a discard hold of a paced request ends in its release cycle, whether or not its core takes it
 HARNESS_TESTS += discard_hold_rsp_held
 
+# fills of another core beside an operation that waits for a held response, after its
+# check window
+HARNESS_TESTS += fill_beside_held_drain
+
 point_tests = $(if $(filter max,$(1)),$(filter $(MAX_TESTS),$(HARNESS_TESTS)),$(HARNESS_TESTS))
 
 TOP_RESULTS = $(if $(strip $(HARNESS_TESTS)), \
