@@ -175,6 +175,8 @@ and `make mutants` report those tests as known rather than failed.
 | ASID- or VMID-wide fence, acceptance to done, default size, six walks in flight | at most 80 cycles | 68 cycles, also with NAPOT pages cached and with Sv57 walks in the mix, 69 cycles with the A/D enables set in the mix (svadu_perf) and 68 with an A/D write placed on the bus (svadu_fence_write) | `make test` (top/default/fence_latency, napot_perf, svadu_perf, svadu_fence_write, sv57_perf) |
 | Fence that meets an A/D write on the bus, default size (design review A4) | none: done waits for the write's B response, so the 32- and 80-cycle targets apply to fences that meet reading walks only | 503 cycles with B held up to 500 cycles after acceptance, done always after B (listed in `dv/known_issues.txt`) | `make test` (top/default/svadu_fence_write) |
 | FENCE that only clears, of one domain, while another core holds an unrelated response (design review R24) | `done` in A+4, the specification's rule | A+4 at the minimum and default points; a held response that the operation matches delays `done` to 2 cycles after the core takes it | `make test` (top/*/fence_drain_other, fence_drain_match_other) |
+| Unrelated FENCE while a core holds a paced release whose request was discarded twice (design review R25) | accepted when offered from the release cycle on, `done` in A+4 | accepted in the release cycle with the port busy or free, and when offered 5 cycles after it while the core held its channel 600 cycles, `done` in A+4, at the minimum and default points | `make test` (top/*/discard_hold_rsp_held, discard_hold_port_busy) |
+| L2 refill by another core while an operation waits for a held response that it matches (design review R25) | an L2 hit, 7 cycles after acceptance | 7 cycles with one walk of the page, for FENCEs with no filter, an ASID filter and an address, and for an INVAL, on 4 KiB and 2 MiB pages, at the minimum, default and mixed points | `make test` (top/*/fill_beside_held_drain) |
 | Address and wide fences with all eight cores fencing in one cycle, default size, every key drawn | at most 32 and 80 cycles | 134 cycles for the last of eight address fences, with or without six walks in flight, and up to 125 and 104 cycles with address and ASID-wide fences mixed beside six walks in flight (16 and 76 with `domain_only` set); missed, listed in `dv/known_issues.txt`. The mixes drawn by fence_r10_all_cores give up to 72 and 94 | `make test` (top/default/fence_all_cores_worst, seed 1, and seed 2 with `HARNESS_ARGS=+seed=2`; fence_r10_all_cores) |
 | Split fences, default size, six walks in flight that the invalidations do not match: eight address INVALs of one core then an ORDER, and eight ASID-wide INVALs then an ORDER, from the first INVAL's acceptance to the ORDER's done | at most 144 and 320 cycles | 135 and 273 cycles | `make test` (top/default/svinval_perf) |
 | ORDER with no invalidation in flight, acceptance to done, every size | at most 2 cycles | 1 cycle | `make test` (top/*/svinval_perf) |
