@@ -225,6 +225,11 @@ MAX_TESTS     += fence_drain_other fence_drain_match_other
 # a discard hold of a paced request ends in its release cycle, whether or not its core takes it
 HARNESS_TESTS += discard_hold_rsp_held
 
+# a paced request's discard hold ends in its release cycle whatever its core's response channel,
+# a due release that its core has not taken drains for a matching operation, and only a release
+# first offered after its cycle counts as an overrun
+HARNESS_TESTS += discard_hold_port_busy fence_drain_release_due discard_hold_random ct_overrun_held_release
+
 # fills of another core beside an operation that waits for a held response, after its
 # check window
 HARNESS_TESTS += fill_beside_held_drain
