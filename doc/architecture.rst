@@ -1077,15 +1077,17 @@ coverage data at the default point hit it 16 times on seed 1.
 fence_drain tests whose own coverage data at the default point hit it (twice
 on seed 1). ``c_hold_end_unshown``, ``c_hold_end_offered`` and
 ``c_drain_due_unshown`` name the tests written to reach them,
-discard_hold_port_busy and discard_hold_rsp_held, which no coverage run has
-measured yet. ``c_window_closed_on_drain`` names the tests whose own coverage
+discard_hold_port_busy and discard_hold_rsp_held. In the coverage run of
+commit d6b6d3c discard_hold_rsp_held hit ``c_hold_end_offered`` once, and
+discard_hold_port_busy was not yet registered, so the other two were not
+measured. ``c_window_closed_on_drain`` names the tests whose own coverage
 data at the default point hit it on seed 1, out of the twelve run when the
 fill check was made to end before completion (fence_smoke,
 fence_c4_valid_s3, fence_r2_superpage_fill, fence_fresh_fill,
 fence_drain_other, fence_drain_beside, fence_drain_match_other,
 fence_random, svinval_ops, svinval_random, svinval_v3 and
-fill_wait_fences). ``c_fill_after_window`` names fill_beside_held_drain, the
-test written to reach it, and none of those twelve hit it.
+fill_wait_fences). ``c_fill_after_window`` names fill_beside_held_drain, which hit it 8 times
+in the coverage run of commit d6b6d3c, and none of those twelve hit it.
 
 A walk counts towards a mode when it ends with a translation other than a
 retry. The mode is read from the walk request: the satp mode for kind S, the
