@@ -121,7 +121,7 @@ minimum, default and mixed points), 16 of 16 proofs passed, and so did 116 mutan
 results. The coverage gate failed on two cover points, because four top-level tests
 of the discard hold were missing from `HARNESS_TESTS` in that commit. Commit fa8a2a7
 registers them, and they pass at the minimum, default and mixed points. A fresh-clone
-run of fa8a2a7 passed its proofs (16 of 16), its 116 mutant results and its coverage gate (224 of 224 cover points); its tests had not finished when these figures were written. The figures of the
+run of fa8a2a7 then passed in 3,849 s: 599 tests passed with the same 5 known, 16 of 16 proofs, 116 mutant results and the coverage gate (224 of 224 cover points). The figures of the
 results table that name `make test` are those of its runs, seed 1, unless a row says
 otherwise.
 
