@@ -19,6 +19,7 @@ module gcr_arb #(
     output wire [            2*NCORES-1:0] s_l1rsp_ready,
     input  wire [2*NCORES*`GCR_XRSP_W-1:0] s_l1rsp,
     input  wire [            2*NCORES-1:0] s_l1rsp_release,
+    output wire [            2*NCORES-1:0] s_l1rsp_offered,
     output wire [            2*NCORES-1:0] s_l1rsp_blocked,
     output wire [              NCORES-1:0] m_xlat_rsp_valid,
     input  wire [              NCORES-1:0] m_xlat_rsp_ready,
@@ -117,6 +118,8 @@ module gcr_arb #(
           data_side ? s_l1rsp[(2*core+1)*XRSP_W+:XRSP_W] : s_l1rsp[2*core*XRSP_W+:XRSP_W];
       assign s_l1rsp_ready[2*core] = ~rst & m_xlat_rsp_ready[core] & ~data_side;
       assign s_l1rsp_ready[2*core+1] = ~rst & m_xlat_rsp_ready[core] & data_side;
+      assign s_l1rsp_offered[2*core] = ~rst & valid[0] & ~data_side;
+      assign s_l1rsp_offered[2*core+1] = ~rst & valid[1] & data_side;
       assign s_l1rsp_blocked[2*core] = hold_reg & side_reg;
       assign s_l1rsp_blocked[2*core+1] = hold_reg & ~side_reg;
     end

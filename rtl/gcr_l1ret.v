@@ -25,9 +25,11 @@ module gcr_l1ret #(
     output wire [             `GCR_MSHRS-1:0] release_show,
     output wire [             `GCR_MSHRS-1:0] release_take,
 
-    // towards the per-core merge
+    // towards the per-core merge, which offers this l1's response at the core port or
+    // passes it over for the other l1's
     output wire                   m_rsp_valid,
     input  wire                   m_rsp_ready,
+    input  wire                   m_rsp_offered,
     output wire [`GCR_XRSP_W-1:0] m_rsp,
     output wire                   m_rsp_release,
 
@@ -65,7 +67,8 @@ module gcr_l1ret #(
   reg [           1:0] held_count_reg;
 
   // A due release goes first (one on time ahead of a late one), then held responses, then
-  // the hit slot, and whatever was offered and not taken stays.
+  // the hit slot. Only a response that the core port offered and the core did not take
+  // stays; one that the merge passed over for the other l1's is chosen afresh.
   reg  [       1:0] out_source;
   reg  [       1:0] out_source_reg;
   reg               out_hold_reg;
@@ -125,7 +128,7 @@ module gcr_l1ret #(
       out_hold_reg   <= 1'b0;
       out_source_reg <= OUT_HIT;
     end else begin
-      out_hold_reg   <= m_rsp_valid & ~m_rsp_ready;
+      out_hold_reg   <= m_rsp_valid & m_rsp_offered & ~m_rsp_ready;
       out_source_reg <= out_source;
     end
   end

@@ -21,6 +21,7 @@ module gcr_l1tlb #(
     // response towards the per-core merge
     output wire                   m_rsp_valid,
     input  wire                   m_rsp_ready,
+    input  wire                   m_rsp_offered,
     output wire [`GCR_XRSP_W-1:0] m_rsp,
 
     // one l2 request channel per mshr
@@ -685,6 +686,7 @@ module gcr_l1tlb #(
       .release_take     (release_take),
       .m_rsp_valid      (m_rsp_valid),
       .m_rsp_ready      (m_rsp_ready),
+      .m_rsp_offered    (m_rsp_offered),
       .m_rsp            (m_rsp),
       .m_rsp_release    (m_rsp_release),
       .hit_valid        (hit_valid),

@@ -251,6 +251,7 @@ module gcr_top #(
   wire [NL1-1:0]                       l1rsp_ready;
   wire [NL1*`GCR_XRSP_W-1:0]           l1rsp;
   wire [NL1-1:0]                       l1rsp_release;
+  wire [NL1-1:0]                       l1rsp_offered;
   wire [NL1-1:0]                       l1rsp_blocked;
   wire [NSRC-1:0]                      l2req_valid;
   wire [NSRC-1:0]                      l2req_ready;
@@ -285,6 +286,7 @@ module gcr_top #(
     .s_l1rsp_ready   (l1rsp_ready),
     .s_l1rsp         (l1rsp),
     .s_l1rsp_release (l1rsp_release),
+    .s_l1rsp_offered (l1rsp_offered),
     .s_l1rsp_blocked (l1rsp_blocked),
     .m_xlat_rsp_valid(s_xlat_rsp_valid),
     .m_xlat_rsp_ready(s_xlat_rsp_ready),
@@ -443,6 +445,7 @@ module gcr_top #(
         .s_req_keygen      (lane_keygen[(l/2)*`GCR_KEYGEN_W+:`GCR_KEYGEN_W]),
         .m_rsp_valid       (l1rsp_valid[l]),
         .m_rsp_ready       (l1rsp_ready[l]),
+        .m_rsp_offered     (l1rsp_offered[l]),
         .m_rsp             (l1rsp[l*`GCR_XRSP_W+:`GCR_XRSP_W]),
         .m_l2req_valid     (l2req_valid[l*`GCR_MSHRS+:`GCR_MSHRS]),
         .m_l2req_ready     (l2req_ready[l*`GCR_MSHRS+:`GCR_MSHRS]),
