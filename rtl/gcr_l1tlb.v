@@ -635,6 +635,12 @@ module gcr_l1tlb #(
   assign release_due = mshr_held & mshr_due;
   assign hit_load    = accept & immediate;
 
+  // A release shown and still not taken is past its cycle, even when the merge passed it
+  // over, so a release that falls due next goes ahead of it.
+  wire [`GCR_MSHRS-1:0] release_past;
+
+  assign release_past = mshr_missed_reg | mshr_shown_reg;
+
   // translations behind l2 responses, from the request kept in the mshr
   reg [             `GCR_HCTX_W-1:0] push_context;
   reg [`GCR_MSHRS*`GCR_HCTX_W-1:0] release_context;
@@ -679,7 +685,7 @@ module gcr_l1tlb #(
       .push_context     (push_context),
       .release_due      (release_due),
       .release_shown    (mshr_shown_reg),
-      .release_late     (mshr_missed_reg),
+      .release_late     (release_past),
       .release_word     ({mshr_rsp_reg[1], mshr_rsp_reg[0]}),
       .release_context  (release_context),
       .release_show     (release_show),
