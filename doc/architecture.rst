@@ -196,11 +196,15 @@ the return path exact, because a held release occupies its MSHR and no place
 in the return buffer.
 
 The L1 output takes a due release first (one on time ahead of a late one),
-then the return buffer, then the hit slot, and keeps whatever it offered and
-was not taken. A release offered on time raises ``m_rsp_release``, and the
-per-core merge in ``gcr_arb`` selects that L1 unless it is holding a
-response the core has not taken. The merge tells each L1 when it is holding
-the other L1's response (``m_rsp_blocked``).
+then the return buffer, then the hit slot. A release offered on time raises
+``m_rsp_release``, and the per-core merge in ``gcr_arb`` selects that L1
+unless it is holding a response the core has not taken. The merge tells each
+L1 in every cycle whether its response is the one on the core port
+(``m_rsp_offered``), and the L1 keeps its choice for the next cycle only when
+it was on the port and the core did not take it. A response that the merge
+passed over for the other L1's is not held, so a release that falls due in
+the next cycle goes ahead of it. The merge also tells each L1 when it is
+holding the other L1's response (``m_rsp_blocked``).
 
 .. list-table:: Signals between an L1, its neighbour and the merge
    :header-rows: 1
@@ -217,6 +221,9 @@ the other L1's response (``m_rsp_blocked``).
    * - ``m_rsp_release``
      - out, to the merge
      - the response offered is a release in its own cycle
+   * - ``m_rsp_offered``
+     - in, from the merge
+     - the core port offers this L1's response in this cycle
    * - ``m_rsp_blocked``
      - in, from the merge
      - the core port holds the other L1's response, which was offered and not taken
