@@ -33,6 +33,7 @@ module gcr_fv_arb #(
   wire [NCORES-1:0] s_xlat_ready;
   wire [2*NCORES-1:0] m_l1req_valid;
   wire [2*NCORES-1:0] s_l1rsp_ready;
+  wire [2*NCORES-1:0] s_l1rsp_offered;
   wire [2*NCORES-1:0] s_l1rsp_blocked;
   wire [NCORES-1:0] m_xlat_rsp_valid;
   wire [NCORES*`GCR_XRSP_W-1:0] m_xlat_rsp;
@@ -61,6 +62,7 @@ module gcr_fv_arb #(
       .s_l1rsp_ready   (s_l1rsp_ready),
       .s_l1rsp         (s_l1rsp),
       .s_l1rsp_release (s_l1rsp_release),
+      .s_l1rsp_offered (s_l1rsp_offered),
       .s_l1rsp_blocked (s_l1rsp_blocked),
       .m_xlat_rsp_valid(m_xlat_rsp_valid),
       .m_xlat_rsp_ready(m_xlat_rsp_ready),
@@ -134,43 +136,79 @@ module gcr_fv_arb #(
     end
   endgenerate
 
-  // L1 responses: an offer stays with a stable word until taken (valid/ready rule), and the
-  // two L1s of a core never offer a release in one cycle (constant-time mode of the
-  // interface specification). A release that is not blocked is the word at the core port.
+  // L1 responses: a response that the core port offered and the core did not take stays
+  // with a stable word (valid/ready rule), while one passed over for the other L1 may
+  // change. The two L1s of a core never offer a release in one cycle (constant-time mode
+  // of the interface specification). A release that is not blocked is the word at the core
+  // port.
   localparam XRSP_W = `GCR_XRSP_W;
 
   genvar c;
   genvar t;
   generate
     for (c = 0; c < NCORES; c = c + 1) begin : g_core
+      wire [1:0] offered = s_l1rsp_offered[2*c+:2];
+      wire [XRSP_W-1:0] offered_word = offered[1] ? s_l1rsp[(2*c+1)*XRSP_W+:XRSP_W]
+                                                  : s_l1rsp[2*c*XRSP_W+:XRSP_W];
+
       always @(*) begin
         if (!rst) begin
           assume (!(&(s_l1rsp_valid[2*c+:2] & s_l1rsp_release[2*c+:2])));
         end
       end
 
+      // one L1 at a time at the core port, and the port shows the one offered
+      always @(posedge clk) begin
+        if (!first && !rst) begin
+          assert (!(&offered));
+          assert ((|offered) == m_xlat_rsp_valid[c]);
+          if (|offered) begin
+            assert (m_xlat_rsp[c*XRSP_W+:XRSP_W] == offered_word);
+          end
+        end
+      end
+
       for (t = 0; t < 2; t = t + 1) begin : g_tlb
-        reg offered;
-        reg [XRSP_W-1:0] offered_word;
+        wire valid = s_l1rsp_valid[2*c+t];
+        wire [XRSP_W-1:0] word = s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W];
+        reg kept;
+        reg [XRSP_W-1:0] kept_word;
 
         always @(posedge clk) begin
-          offered      <= !rst && s_l1rsp_valid[2*c+t] && !s_l1rsp_ready[2*c+t];
-          offered_word <= s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W];
+          kept      <= !rst && valid && s_l1rsp_offered[2*c+t] && !s_l1rsp_ready[2*c+t];
+          kept_word <= word;
         end
 
         always @(*) begin
-          if (!rst && offered) begin
-            assume (s_l1rsp_valid[2*c+t]);
-            assume (s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W] == offered_word);
+          if (!rst && kept) begin
+            assume (valid);
+            assume (word == kept_word);
           end
         end
 
         always @(posedge clk) begin
-          if (!first && !rst && s_l1rsp_valid[2*c+t] && s_l1rsp_release[2*c+t] &&
-              !s_l1rsp_blocked[2*c+t]) begin
-            assert (m_xlat_rsp_valid[c]);
-            assert (m_xlat_rsp[c*XRSP_W+:XRSP_W] == s_l1rsp[(2*c+t)*XRSP_W+:XRSP_W]);
-            assert (s_l1rsp_ready[2*c+t] == m_xlat_rsp_ready[c]);
+          if (!first && !rst) begin
+            // offered only with a response, taken only when offered and the core takes it
+            if (s_l1rsp_offered[2*c+t]) begin
+              assert (valid);
+            end
+            assert ((valid && s_l1rsp_ready[2*c+t]) ==
+                    (s_l1rsp_offered[2*c+t] && m_xlat_rsp_ready[c]));
+
+            // a response the core refused is offered again, and a blocked one is not
+            if (kept) begin
+              assert (s_l1rsp_offered[2*c+t]);
+            end
+            if (s_l1rsp_blocked[2*c+t]) begin
+              assert (!s_l1rsp_offered[2*c+t]);
+            end
+
+            if (valid && s_l1rsp_release[2*c+t] && !s_l1rsp_blocked[2*c+t]) begin
+              assert (s_l1rsp_offered[2*c+t]);
+              assert (m_xlat_rsp_valid[c]);
+              assert (m_xlat_rsp[c*XRSP_W+:XRSP_W] == word);
+              assert (s_l1rsp_ready[2*c+t] == m_xlat_rsp_ready[c]);
+            end
           end
         end
       end
