@@ -1,8 +1,9 @@
 `include "gcr_defs.vh"
 
 // The L1 output offers a due release first, then the return buffer in push order, then the
-// hit slot, and keeps what it offered until taken. A reference of that rule runs beside the
-// unit, and one push into the return buffer, chosen freely, is followed to its delivery.
+// hit slot. A response that the core port offered and the core refused stays until taken,
+// and one that the merge passed over is chosen afresh. A reference of that rule runs beside
+// the unit, and one push into the return buffer, chosen freely, is followed to its delivery.
 module gcr_l1ret_prop (
     input logic clk,
     input logic rst,
@@ -20,6 +21,7 @@ module gcr_l1ret_prop (
 
     input logic                   m_rsp_valid,
     input logic                   m_rsp_ready,
+    input logic                   m_rsp_offered,
     input logic [`GCR_XRSP_W-1:0] m_rsp,
     input logic                   hit_valid,
     input logic                   hit_drain,
@@ -64,12 +66,16 @@ module gcr_l1ret_prop (
     end
   end
 
+  // The per-core merge takes only the response it offers at the core port, as the arb proof
+  // shows. Otherwise the offer is free, so a response may be passed over in any cycle.
+  always_comb if (!rst && m_rsp_valid && m_rsp_ready) assume (m_rsp_offered);
+
   wire take = m_rsp_valid && m_rsp_ready;
   wire is_release = out_source == OUT_RELEASE0 || out_source == OUT_RELEASE1;
   wire [XRSP_W-1:0] release0 = release_word[0+:XRSP_W];
   wire [XRSP_W-1:0] release1 = release_word[XRSP_W+:XRSP_W];
 
-  // reference: return buffer length, hit slot, and the offer kept while not taken
+  // reference: return buffer length, hit slot, and the offer kept while refused
   logic [1:0] length_reg;
   logic hit_full_reg;
   logic [XRSP_W-1:0] hit_saved_reg;
@@ -89,7 +95,7 @@ module gcr_l1ret_prop (
       length_reg <= length_reg + 2'(push) - 2'(buffer_pop);
       if (hit_load) hit_full_reg <= 1'b1;
       else if (hit_pop) hit_full_reg <= 1'b0;
-      hold_reg <= m_rsp_valid && !m_rsp_ready;
+      hold_reg <= m_rsp_valid && m_rsp_offered && !m_rsp_ready;
     end
   end
 
@@ -131,13 +137,13 @@ module gcr_l1ret_prop (
       // something is offered exactly while something waits
       assert (m_rsp_valid == (hold_reg || release_due != '0 || length_reg != '0 || hit_full_reg));
 
-      // an offer not taken stays, with the same word unless it is a release
+      // an offer the core refused stays, with the same word unless it is a release
       if (hold_reg) begin
         assert (out_source == kept_source_reg);
         if (!is_release) assert (m_rsp == kept_rsp_reg);
       end
 
-      // a due release first, then the return buffer, then the hit slot
+      // a due release first, then the return buffer, then the hit slot, also after a pass-over
       if (m_rsp_valid && !hold_reg) begin
         if (release_due != '0) assert (is_release);
         else if (length_reg != '0) assert (out_source == OUT_HELD);
@@ -218,6 +224,7 @@ bind gcr_l1ret gcr_l1ret_prop u_gcr_l1ret_prop (
     .release_take  (release_take),
     .m_rsp_valid   (m_rsp_valid),
     .m_rsp_ready   (m_rsp_ready),
+    .m_rsp_offered (m_rsp_offered),
     .m_rsp         (m_rsp),
     .hit_valid     (hit_valid),
     .hit_drain     (hit_drain),
