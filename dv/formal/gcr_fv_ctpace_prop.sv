@@ -25,8 +25,11 @@ module gcr_fv_ctpace_prop #(
     // core side of the l1
     input wire m_rsp_valid,
     input wire m_rsp_ready,
+    input wire m_rsp_offered,
     input wire [`GCR_XRSP_W-1:0] m_rsp,
     input wire m_rsp_release,
+    input wire m_rsp_blocked,
+    input wire [`GCR_MSHRS-1:0] release_late,
 
     // state named by the helper invariants
     input wire [`GCR_MSHRS-1:0] mshr_paced,
@@ -57,7 +60,7 @@ module gcr_fv_ctpace_prop #(
     end
   end
 
-  // the previous offer was left standing by the core
+  // the core port offered the previous response and the core did not take it
   reg offer_kept;
   reg first = 1'b1;
 
@@ -85,7 +88,7 @@ module gcr_fv_ctpace_prop #(
 
   always @(posedge clk) begin
     first      <= 1'b0;
-    offer_kept <= !rst && m_rsp_valid && !m_rsp_ready;
+    offer_kept <= !rst && m_rsp_valid && m_rsp_offered && !m_rsp_ready;
   end
 
   // Per mshr: cycles since acceptance (saturating at the deadline), and whether a walk
@@ -162,12 +165,15 @@ module gcr_fv_ctpace_prop #(
           if (age != deadline) begin
             assert (!release_show[m]);
           end
-          // in the release cycle a result held in time is offered, unless the core left the
-          // previous offer standing
+          // In the release cycle a result held in time is offered, unless the core refused
+          // the response offered in the cycle before. A response that the merge passed over
+          // does not delay it, and the release counts as late only when the port holds the
+          // other L1's response.
           if (release_cycle && in_time && !offer_kept) begin
             assert (release_show[m]);
             assert (m_rsp_valid && m_rsp_release);
             assert (m_rsp == word);
+            assert (release_late[m] == m_rsp_blocked);
           end
           // helper invariants for the induction
           assert (age != {DL_W{1'b0}} && age <= deadline && deadline >= 2);
@@ -212,8 +218,11 @@ bind gcr_l1tlb gcr_fv_ctpace_prop #(
     .fence_hold     (fence_hold),
     .m_rsp_valid    (m_rsp_valid),
     .m_rsp_ready    (m_rsp_ready),
+    .m_rsp_offered  (m_rsp_offered),
     .m_rsp          (m_rsp),
     .m_rsp_release  (m_rsp_release),
+    .m_rsp_blocked  (m_rsp_blocked),
+    .release_late   (release_late),
     .mshr_paced     (mshr_paced),
     .mshr_held      (mshr_held),
     .mshr_shown     (mshr_shown_reg),

@@ -13,6 +13,7 @@ module gcr_fv_l1tlb #(
     input wire [`GCR_SET_W_MAX-1:0] s_req_set,
     input wire [`GCR_KEYGEN_W-1:0] s_req_keygen,
     input wire m_rsp_ready,
+    input wire m_rsp_offered,
     input wire [`GCR_MSHRS-1:0] m_l2req_ready,
     input wire s_l2rsp_valid,
     input wire s_l2rsp_mshr,
@@ -66,6 +67,7 @@ module gcr_fv_l1tlb #(
       .s_req_keygen      (s_req_keygen),
       .m_rsp_valid       (m_rsp_valid),
       .m_rsp_ready       (m_rsp_ready),
+      .m_rsp_offered     (m_rsp_offered),
       .m_rsp             (m_rsp),
       .m_l2req_valid     (m_l2req_valid),
       .m_l2req_ready     (m_l2req_ready),
@@ -138,6 +140,19 @@ module gcr_fv_l1tlb #(
     end
     if (!rst && s_l2rsp_valid) begin
       assume (sent[s_l2rsp_mshr]);
+    end
+    // The per-core merge takes only the response it offers at the core port, offers a
+    // release in its own cycle unless it holds the other L1's response, and then offers
+    // nothing of this L1 (each proved in the arb job). Otherwise the offer is free, so a
+    // response passed over for the other L1 is explored.
+    if (!rst && m_rsp_valid && m_rsp_ready) begin
+      assume (m_rsp_offered);
+    end
+    if (!rst && m_rsp_valid && m_rsp_release && !m_rsp_blocked) begin
+      assume (m_rsp_offered);
+    end
+    if (!rst && m_rsp_blocked) begin
+      assume (!m_rsp_offered);
     end
   end
 
