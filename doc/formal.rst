@@ -25,6 +25,13 @@ A/D update, and its time is from the later run of every job inside the full CI
 targets, where all twelve passed. The ``miss_detach`` time is from its first
 run, alone.
 
+After the per-core merge began to tell each L1 when it offers that L1's
+response at the core port (commit 82d5f43), the three jobs that read the merge
+or the L1 return path (``gcr_arb``, ``gcr_ctpace`` and ``l1ret``) were run
+again on that RTL, at most two at a time, and their times in the tables are
+from that run. ``gcr_arb`` and ``l1ret`` pass. ``gcr_ctpace`` fails, as
+described under Arbitration, partitioning, pacing and the AXI master.
+
 With the Yosys of this release, a job whose ``abc pdr`` engine finds a
 counterexample ends with ``DONE (FAIL, rc=2)`` and writes its trace to
 ``engine_0/trace.vcd`` in the job's folder.
@@ -45,7 +52,7 @@ Arbitration, partitioning, pacing and the AXI master
      - ``gcr_arb``
      - ``NCORES`` 1 (4 MSHRs), ``NDOMAINS`` 4, four banks
      - induction (abc pdr)
-     - 58
+     - 23
      - pass
    * - A granted request reaches its bank's input register whole in the next cycle, access fields included
      - ``gcr_arb``
@@ -53,7 +60,13 @@ Arbitration, partitioning, pacing and the AXI master
      - induction (abc pdr)
      - (same job)
      - pass
-   * - A constant-time release offered by an L1 and not blocked is the response at the core port, and is taken when the core takes it
+   * - The merge offers at most one L1 response of a core at the core port, only a valid one, and shows that one there; an L1 response is taken exactly when it is offered and the core takes it; a response that the core refused is offered again in the next cycle, and a blocked one is not offered
+     - ``gcr_arb``
+     - as above, an L1 response held only while offered and refused
+     - induction (abc pdr)
+     - (same job)
+     - pass
+   * - A constant-time release offered by an L1 and not blocked is offered at the core port as its response, and is taken when the core takes it
      - ``gcr_arb``
      - as above
      - induction (abc pdr)
@@ -89,18 +102,18 @@ Arbitration, partitioning, pacing and the AXI master
      - k-induction, depth 6 (smtbmc)
      - (same job)
      - pass
-   * - A paced response whose walk result is held before its release cycle is offered at the L1 port exactly in that cycle, with the release flag, unless the core left the previous offer standing; no paced response is offered before its release cycle
+   * - A paced response whose walk result is held before its release cycle is offered at the L1 port exactly in that cycle, with the release flag, unless the core refused the response that the core port offered in the cycle before; a response that the merge passed over does not delay it, and the release counts as late in that cycle only while the port holds the other L1's response; no paced response is offered before its release cycle
      - ``gcr_ctpace``
-     - ``gcr_l1tlb`` with ``L1_ENTRIES`` 8 (CAM free), ``NDOMAINS`` 2, full 16-bit deadlines of 2 or more
+     - ``gcr_l1tlb`` with ``L1_ENTRIES`` 8 (CAM free), ``NDOMAINS`` 2, full 16-bit deadlines of 2 or more, the core port's offer free within the rules of the merge
      - k-induction, depth 8 (smtbmc), with helper invariants
-     - 35
-     - pass
+     - 6
+     - fail (step 6)
    * - A held paced release is fetched again only before its release cycle, and the L1's fence hold is high exactly while a busy MSHR has discarded two responses and does not hold a result whose release cycle has come, whether or not the core takes the release
      - ``gcr_ctpace``
      - as above, every deadline
      - k-induction, depth 8 (smtbmc), with helper invariants
      - (same job)
-     - pass
+     - not proved (the job fails)
    * - At most one transaction, read or write, in flight per AXI ID, each issued for the walker of its ID with that walker's address and lock; every R and B beat reaches the walker of its ID in the next cycle with its data and response; no walker sees a response without a transaction of its own open, and no beat lands on a response the walker has not taken
      - ``gcr_axi``
      - ``NWALKERS`` 3, ID width 3
@@ -135,13 +148,47 @@ the job took 11 seconds on the release 1.4 RTL, beside one simulation run.
 The pacing proof runs on the whole L1 TLB because the release depends on the
 MSHR states, the return path and the pacing counters together. An L2 response
 is assumed only for an MSHR whose request was granted and not yet answered.
-The helper invariants tie the property's cycle count to the pacing counter,
-the return path's hold flag to the core handshake, and the L1's own states
-(a shown or missed release has a zero count, a held MSHR is paced, and two
-open releases of one L1 never share a cycle). Each is proved with the rest.
-At the core port the release then depends on the per-core merge, which is the
-second property of ``gcr_arb``. The two results are joined by argument, and no
-single proof covers both L1s of a core with the merge.
+The core port's offer (``m_rsp_offered``) and the block (``m_rsp_blocked``)
+are free, within three rules of the merge that ``gcr_arb`` proves: a response
+is taken only when it is offered, a release in its own cycle is offered unless
+the port is blocked, and nothing of the L1 is offered while the port is
+blocked. Any other response can be passed over in any cycle. The helper
+invariants tie the property's cycle count to the pacing counter, the return
+path's hold flag to a response that the core port offered and the core
+refused, and the L1's own states (a shown or missed release has a zero count,
+a held MSHR is paced, and two open releases of one L1 never share a cycle).
+Each is proved with the rest. At the core port the release then depends on
+the per-core merge, which the last two properties of ``gcr_arb`` cover. The
+two results are joined by argument, and no single proof covers both L1s of a
+core with the merge.
+
+On the RTL of commit 82d5f43 the job fails at step 6. Two MSHRs of one L1
+have their release cycles in consecutive cycles. In the first, the core port
+holds the other L1's response, so the merge passes over the first release,
+which is counted late. In the second, the core has taken that response, but
+the L1 offers the first release again instead of the second one, whose release
+cycle it is. The return path puts one due release behind the other only when
+its release was missed, and a release shown while the port was blocked is not
+marked missed. The second release therefore leaves at least a cycle late and
+counts as an overrun, although the core took the response offered in the
+cycle before, which the interface specification (Constant-time mode) does not
+allow. The old hold rule also keeps the first release on offer in this case,
+and the earlier form of the property excused every offer that was not taken,
+so the case was not seen before. On a copy of the L1 that also gives a
+release already shown to its return path as late, the job passes in 10
+seconds.
+
+Each changed property fails on a copy of the RTL with the old hold rule
+(``out_hold_reg <= m_rsp_valid & ~m_rsp_ready``), which keeps a response that
+the merge passed over. The ``l1ret`` job fails in its induction step on the
+hold helper, and a bounded run of its properties to depth 12 without that
+helper fails at step 3, where a passed-over release that is no longer due
+stays on offer. On the corrected copy of the L1 above, the old rule fails
+``gcr_ctpace`` at step 4 on the hold helper, and a bounded run to depth 20
+without the helper fails at step 5 on the release property, because a hit
+passed over in the cycle before the release cycle is kept and the release is
+not offered in its cycle. A copy of the merge that offers the fetch L1's side whether or
+not it has a response fails ``gcr_arb`` at step 2.
 
 The AXI master proof assumes that a walker has at most one transaction open,
 read or write, from its request handshake until it takes the response, and
@@ -265,11 +312,11 @@ induction. The helpers are asserted and proved with the rest. A job with the
      - k-induction, depth 5 (smtbmc)
      - (same job)
      - pass
-   * - The L1 return path offers a due release first (one on time ahead of a late one), then the return buffer in push order, then the hit slot; an offer not taken stays with its word; each response leaves its source exactly once, when taken
+   * - The L1 return path offers a due release first (one on time ahead of a late one), then the return buffer in push order, then the hit slot; a response that the core port offered and the core refused stays with its word, and one that the merge passed over is chosen again by the same order; each response leaves its source exactly once, when taken
      - ``l1ret``
-     - the unit as built (two MSHRs, three places)
+     - the unit as built (two MSHRs, three places), the core port's offer free except that a response is taken only when offered
      - k-induction, depth 2 (smtbmc)
-     - 15
+     - 6
      - pass
 
 Order and loss are proved by following one push, chosen freely by the solver,
