@@ -25,12 +25,10 @@ A/D update, and its time is from the later run of every job inside the full CI
 targets, where all twelve passed. The ``miss_detach`` time is from its first
 run, alone.
 
-After the per-core merge began to tell each L1 when it offers that L1's
-response at the core port (commit 82d5f43), the three jobs that read the merge
-or the L1 return path (``gcr_arb``, ``gcr_ctpace`` and ``l1ret``) were run
-again on that RTL, at most two at a time, and their times in the tables are
-from that run. ``gcr_arb`` and ``l1ret`` pass. ``gcr_ctpace`` fails, as
-described under Arbitration, partitioning, pacing and the AXI master.
+The three jobs that read the per-core merge or the L1 return path
+(``gcr_arb``, ``gcr_ctpace`` and ``l1ret``) were run again on the RTL of
+commit 3712736, one at a time, and their times in the tables are from that
+run. All three pass.
 
 With the Yosys of this release, a job whose ``abc pdr`` engine finds a
 counterexample ends with ``DONE (FAIL, rc=2)`` and writes its trace to
@@ -52,7 +50,7 @@ Arbitration, partitioning, pacing and the AXI master
      - ``gcr_arb``
      - ``NCORES`` 1 (4 MSHRs), ``NDOMAINS`` 4, four banks
      - induction (abc pdr)
-     - 23
+     - 22
      - pass
    * - A granted request reaches its bank's input register whole in the next cycle, access fields included
      - ``gcr_arb``
@@ -106,14 +104,14 @@ Arbitration, partitioning, pacing and the AXI master
      - ``gcr_ctpace``
      - ``gcr_l1tlb`` with ``L1_ENTRIES`` 8 (CAM free), ``NDOMAINS`` 2, full 16-bit deadlines of 2 or more, the core port's offer free within the rules of the merge
      - k-induction, depth 8 (smtbmc), with helper invariants
-     - 6
-     - fail (step 6)
+     - 12
+     - pass
    * - A held paced release is fetched again only before its release cycle, and the L1's fence hold is high exactly while a busy MSHR has discarded two responses and does not hold a result whose release cycle has come, whether or not the core takes the release
      - ``gcr_ctpace``
      - as above, every deadline
      - k-induction, depth 8 (smtbmc), with helper invariants
      - (same job)
-     - not proved (the job fails)
+     - pass
    * - At most one transaction, read or write, in flight per AXI ID, each issued for the walker of its ID with that walker's address and lock; every R and B beat reaches the walker of its ID in the next cycle with its data and response; no walker sees a response without a transaction of its own open, and no beat lands on a response the walker has not taken
      - ``gcr_axi``
      - ``NWALKERS`` 3, ID width 3
@@ -162,32 +160,23 @@ the per-core merge, which the last two properties of ``gcr_arb`` cover. The
 two results are joined by argument, and no single proof covers both L1s of a
 core with the merge.
 
-On the RTL of commit 82d5f43 the job fails at step 6. Two MSHRs of one L1
-have their release cycles in consecutive cycles. In the first, the core port
-holds the other L1's response, so the merge passes over the first release,
-which is counted late. In the second, the core has taken that response, but
-the L1 offers the first release again instead of the second one, whose release
-cycle it is. The return path puts one due release behind the other only when
-its release was missed, and a release shown while the port was blocked is not
-marked missed. The second release therefore leaves at least a cycle late and
-counts as an overrun, although the core took the response offered in the
-cycle before, which the interface specification (Constant-time mode) does not
-allow. The old hold rule also keeps the first release on offer in this case,
-and the earlier form of the property excused every offer that was not taken,
-so the case was not seen before. On a copy of the L1 that also gives a
-release already shown to its return path as late, the job passes in 10
-seconds.
+The release property also covers two MSHRs of one L1 whose release cycles
+follow each other. When the first is passed over because the port holds the
+other L1's response, the second must still leave in its own cycle, because
+a release shown and not taken counts as late in the order of the two.
 
 Each changed property fails on a copy of the RTL with the old hold rule
 (``out_hold_reg <= m_rsp_valid & ~m_rsp_ready``), which keeps a response that
 the merge passed over. The ``l1ret`` job fails in its induction step on the
 hold helper, and a bounded run of its properties to depth 12 without that
 helper fails at step 3, where a passed-over release that is no longer due
-stays on offer. On the corrected copy of the L1 above, the old rule fails
-``gcr_ctpace`` at step 4 on the hold helper, and a bounded run to depth 20
+stays on offer. The old rule fails ``gcr_ctpace`` at step 4 on the hold helper, and a bounded run to depth 20
 without the helper fails at step 5 on the release property, because a hit
 passed over in the cycle before the release cycle is kept and the release is
-not offered in its cycle. A copy of the merge that offers the fetch L1's side whether or
+not offered in its cycle. With the old hold rule mended but a shown release
+not counted as late in the order of the two (the RTL of commit 82d5f43),
+``gcr_ctpace`` fails at step 6 on the case of consecutive release cycles
+above. A copy of the merge that offers the fetch L1's side whether or
 not it has a response fails ``gcr_arb`` at step 2.
 
 The AXI master proof assumes that a walker has at most one transaction open,
