@@ -90,6 +90,8 @@ HARNESS_TESTS += count_kinds count_four_lookups count_retry count_fence count_ti
 HARNESS_TESTS += part_mask_zero part_quota_flush part_rekey part_disjoint
 HARNESS_TESTS += gate_smoke
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision ct_release_merge
+# two releases of one L1 in consecutive cycles behind a response refused just before them
+HARNESS_TESTS += ct_release_back_to_back
 HARNESS_TESTS += fence_fresh_fill count_timing_seven
 HARNESS_TESTS += vs_fault_causes
 HARNESS_TESTS += retry_storm retry_race retry_lapse
