@@ -35,6 +35,7 @@ module gcr_arb_chk #(
     input wire [                2*NCORES-1:0] m_l2rsp_mshr,
     input wire [   2*NCORES*`GCR_L2RSP_W-1:0] m_l2rsp,
     input wire [                2*NCORES-1:0] s_l1rsp_release,
+    input wire [                2*NCORES-1:0] s_l1rsp_offered,
     input wire [                2*NCORES-1:0] s_l1rsp_blocked
 );
 
@@ -125,13 +126,46 @@ module gcr_arb_chk #(
         s_l1rsp_valid[2*core+tlb] && s_l1rsp_ready[2*core+tlb] |->
           m_xlat_rsp_ready[core] && rsp_out == s_l1rsp[(2*core+tlb)*XRSP_W+:XRSP_W]);
 
+      // an l1 keeps a response that the core port offered and the core did not take
       a_l1rsp_hold :
       assert property (@(posedge clk) disable iff (rst)
-        s_l1rsp_valid[2*core+tlb] && !s_l1rsp_ready[2*core+tlb] |=>
+        s_l1rsp_offered[2*core+tlb] && !s_l1rsp_ready[2*core+tlb] |=>
           s_l1rsp_valid[2*core+tlb] && $stable(
           s_l1rsp[(2*core+tlb)*XRSP_W+:XRSP_W]
       ));
+
+      // offered: this l1's response is the one on the core port
+      a_offered_valid :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_offered[2*core+tlb] |-> s_l1rsp_valid[2*core+tlb]);
+
+      a_offered_shown :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_offered[2*core+tlb] |-> rsp_out == s_l1rsp[(2*core+tlb)*XRSP_W+:XRSP_W]);
+
+      // Ready is steered to one side even when that l1 has nothing, so only a transfer
+      // implies the offer.
+      a_taken_offered :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_valid[2*core+tlb] && s_l1rsp_ready[2*core+tlb] |-> s_l1rsp_offered[2*core+tlb]);
+
+      a_offer_kept :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_offered[2*core+tlb] && !s_l1rsp_ready[2*core+tlb] |=> s_l1rsp_offered[2*core+tlb]);
     end
+
+    a_offered_one :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(s_l1rsp_offered[2*core+:2]));
+
+    a_offered_when_valid :
+    assert property (@(posedge clk) disable iff (rst)
+      m_xlat_rsp_valid[core] == |s_l1rsp_offered[2*core+:2]);
+
+    // the core port holds exactly while one l1 was offered and not taken
+    a_hold_is_offer :
+    assert property (@(posedge clk) disable iff (rst)
+      (m_xlat_rsp_valid[core] && !m_xlat_rsp_ready[core])
+        == |(s_l1rsp_offered[2*core+:2] & ~s_l1rsp_ready[2*core+:2]));
 
     a_merge_fire :
     assert property (@(posedge clk) disable iff (rst)
@@ -362,7 +396,19 @@ module gcr_arb_chk #(
 
       a_blocked_not_shown :
       assert property (@(posedge clk) disable iff (rst)
-        s_l1rsp_blocked[2*core+tlb] |-> !s_l1rsp_ready[2*core+tlb]);
+        s_l1rsp_blocked[2*core+tlb] |-> !s_l1rsp_ready[2*core+tlb] && !s_l1rsp_offered[2*core+tlb]);
+
+      a_release_offered :
+      assert property (@(posedge clk) disable iff (rst)
+        s_l1rsp_valid[2*core+tlb] && s_l1rsp_release[2*core+tlb] && !s_l1rsp_blocked[2*core+tlb] |->
+          s_l1rsp_offered[2*core+tlb]);
+
+      // blocked: the other l1 of the core was offered and not taken in the cycle before
+      a_blocked_by_other :
+      assert property (@(posedge clk) disable iff (rst)
+        ##1 s_l1rsp_blocked[2*core+tlb] == $past(
+          s_l1rsp_offered[2*core+1-tlb] && !s_l1rsp_ready[2*core+1-tlb]
+      ));
     end
   end
 
@@ -403,5 +449,6 @@ bind gcr_arb gcr_arb_chk #(
     .m_l2rsp_mshr    (m_l2rsp_mshr),
     .m_l2rsp         (m_l2rsp),
     .s_l1rsp_release (s_l1rsp_release),
+    .s_l1rsp_offered (s_l1rsp_offered),
     .s_l1rsp_blocked (s_l1rsp_blocked)
 );

@@ -24,6 +24,7 @@ module gcr_l1ret_chk
 
     input logic                   m_rsp_valid,
     input logic                   m_rsp_ready,
+    input logic                   m_rsp_offered,
     input logic [`GCR_XRSP_W-1:0] m_rsp,
     input logic                   hit_valid,
     input logic                   hit_drain,
@@ -49,7 +50,7 @@ module gcr_l1ret_chk
   wire buffer_pop = take && out_source == OUT_HELD;
   wire hit_pop = take && out_source == OUT_HIT;
 
-  // shadow return buffer in push order, hit slot, and the offer kept while not taken
+  // shadow return buffer in push order, hit slot, and the offer kept
   logic [XRSP_W-1:0] buffer_reg[PLACES];
   int length_reg;
   logic hit_full_reg;
@@ -73,7 +74,7 @@ module gcr_l1ret_chk
       length_reg <= length_reg + int'(push) - int'(buffer_pop);
       if (hit_load) hit_full_reg <= 1'b1;
       else if (hit_pop) hit_full_reg <= 1'b0;
-      hold_reg <= m_rsp_valid && !m_rsp_ready;
+      hold_reg <= m_rsp_valid && m_rsp_offered && !m_rsp_ready;
     end
     if (hit_load) hit_saved_reg <= hit_word;
     kept_source_reg <= out_source;
@@ -99,7 +100,8 @@ module gcr_l1ret_chk
     rst || m_rsp_valid == (hold_reg || release_due != '0 || length_reg != 0 || hit_full_reg))
   else $error("l1ret: response valid differs from the responses waiting");
 
-  // an offer not taken stays, with the same word unless it is a release
+  // An offer that the core port showed and the core did not take stays, with the same word
+  // unless it is a release. One that the merge passed over is chosen afresh.
   assert property (@(posedge clk) disable iff (rst)
     hold_reg |-> out_source == kept_source_reg && (is_release || m_rsp == kept_rsp_reg))
   else $error("l1ret: response changed before it was taken");
@@ -267,6 +269,7 @@ bind gcr_l1ret gcr_l1ret_chk #(
     .release_take     (release_take),
     .m_rsp_valid      (m_rsp_valid),
     .m_rsp_ready      (m_rsp_ready),
+    .m_rsp_offered    (m_rsp_offered),
     .m_rsp            (m_rsp),
     .hit_valid        (hit_valid),
     .hit_drain        (hit_drain),

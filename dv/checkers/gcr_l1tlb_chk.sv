@@ -20,6 +20,7 @@ module gcr_l1tlb_chk
   input logic [`GCR_XREQ_W-1:0]              s_req,
   input logic                                m_rsp_valid,
   input logic                                m_rsp_ready,
+  input logic                                m_rsp_offered,
   input logic [`GCR_XRSP_W-1:0]              m_rsp,
   input logic [`GCR_MSHRS-1:0]               m_l2req_valid,
   input logic [`GCR_MSHRS-1:0]               m_l2req_ready,
@@ -129,11 +130,12 @@ module gcr_l1tlb_chk
   // no transfer while in reset
   req_ready_in_reset: assert property (@(posedge clk) rst |-> !s_req_ready);
 
-  // response handshake
+  // Response handshake. Only a response that the core port offered and the core did not take
+  // must stay; one that the merge passed over for the other l1's may change.
   rsp_valid_held: assert property (@(posedge clk) disable iff (rst)
-    m_rsp_valid && !m_rsp_ready |=> m_rsp_valid);
+    m_rsp_valid && m_rsp_offered && !m_rsp_ready |=> m_rsp_valid);
   rsp_payload_stable: assert property (@(posedge clk) disable iff (rst)
-    m_rsp_valid && !m_rsp_ready |=> $stable(m_rsp));
+    m_rsp_valid && m_rsp_offered && !m_rsp_ready |=> $stable(m_rsp));
 
   // l2 request handshakes
   for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_l2req
@@ -490,12 +492,14 @@ module gcr_l1tlb_chk
     (release_refetch & release_reached) == '0);
 
   // A paced walk result held before its release cycle is offered exactly in that cycle
-  // (deadline two or more), unless the core left the previous offer standing. Age counts the
-  // cycles since acceptance and stops at the deadline.
+  // (deadline two or more), at the core port unless the other l1 holds it, except when the
+  // core did not take this l1's response offered in the cycle before. A response that the
+  // merge passed over does not delay the release. Age counts the cycles since acceptance
+  // and stops at the deadline.
   logic offer_kept;
 
   always_ff @(posedge clk) begin
-    offer_kept <= !rst && m_rsp_valid && !m_rsp_ready;
+    offer_kept <= !rst && m_rsp_valid && m_rsp_offered && !m_rsp_ready;
   end
 
   for (genvar m = 0; m < `GCR_MSHRS; m++) begin : g_pace
@@ -536,6 +540,9 @@ module gcr_l1tlb_chk
     release_in_its_cycle: assert property (@(posedge clk) disable iff (rst)
       paced && mshr_busy[m] && release_cycle && in_time && !offer_kept |->
         release_show[m] && m_rsp_valid && m_rsp_release && m_rsp == word);
+    release_at_core_port: assert property (@(posedge clk) disable iff (rst)
+      paced && mshr_busy[m] && release_cycle && in_time && !offer_kept && !m_rsp_blocked |->
+        m_rsp_offered && m_rsp_valid && m_rsp == word);
   end
 
   // Fence drain. A broadcast marks, for its own slot, every response produced for the core
@@ -902,6 +909,7 @@ bind gcr_l1tlb gcr_l1tlb_chk #(
   .s_req         (s_req),
   .m_rsp_valid   (m_rsp_valid),
   .m_rsp_ready   (m_rsp_ready),
+  .m_rsp_offered (m_rsp_offered),
   .m_rsp         (m_rsp),
   .m_l2req_valid (m_l2req_valid),
   .m_l2req_ready (m_l2req_ready),
