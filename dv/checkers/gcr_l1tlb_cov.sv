@@ -24,6 +24,12 @@ module gcr_l1tlb_cov #(
 
     input wire overrun_valid,
 
+    // response at the core port and its source in the return path
+    input wire       m_rsp_valid,
+    input wire       m_rsp_offered,
+    input wire       m_rsp_release,
+    input wire [1:0] rsp_source,
+
     // discard hold and held releases; the hold is each mshr's part for the next cycle
     input wire [      `GCR_MSHRS-1:0] mshr_hold_next,
     input wire [      `GCR_MSHRS-1:0] release_held,
@@ -109,6 +115,30 @@ module gcr_l1tlb_cov #(
   cover property (@(posedge clk) disable iff (rst) s_req_valid && !s_req_ready && release_next);
 
   c_ct_overrun : cover property (@(posedge clk) disable iff (rst) overrun_valid);
+
+  // A response that the merge passed over for the other l1's, and an on-time release offered
+  // at the core port in the next cycle. The second point takes a passed-over response from
+  // the return buffer.
+  localparam [1:0] SOURCE_HELD = 2'd1;
+
+  logic passed_before;
+  logic passed_held_before;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      passed_before      <= 1'b0;
+      passed_held_before <= 1'b0;
+    end else begin
+      passed_before      <= m_rsp_valid && !m_rsp_offered;
+      passed_held_before <= m_rsp_valid && !m_rsp_offered && rsp_source == SOURCE_HELD;
+    end
+  end
+
+  c_release_after_pass : cover property (@(posedge clk) disable iff (rst)
+    passed_before && m_rsp_valid && m_rsp_offered && m_rsp_release);
+
+  c_pass_from_held : cover property (@(posedge clk) disable iff (rst)
+    passed_held_before && m_rsp_valid && m_rsp_offered && m_rsp_release);
 
   // The discard hold of an mshr ends in its release cycle, the cycle in which its count
   // reaches zero, with the release kept off the port or offered and not taken.
@@ -262,6 +292,10 @@ bind gcr_l1tlb gcr_l1tlb_cov #(
     .ct_peer_pending(ct_peer_pending),
     .ct_peer_remain (ct_peer_remain),
     .overrun_valid  (overrun_valid),
+    .m_rsp_valid    (m_rsp_valid),
+    .m_rsp_offered  (m_rsp_offered),
+    .m_rsp_release  (m_rsp_release),
+    .rsp_source     (u_ret.out_source),
     .mshr_hold_next   (hold_next),
     .release_held     (mshr_held),
     .release_due      (mshr_due),
