@@ -35,6 +35,7 @@ module arb_env #(
   logic [          NL1-1:0] s_l1rsp_ready;
   logic [   NL1*XRSP_W-1:0] s_l1rsp;
   logic [          NL1-1:0] s_l1rsp_release;
+  logic [          NL1-1:0] s_l1rsp_offered;
   logic [          NL1-1:0] s_l1rsp_blocked;
   logic [       NCORES-1:0] m_xlat_rsp_valid;
   logic [       NCORES-1:0] m_xlat_rsp_ready;
@@ -72,6 +73,7 @@ module arb_env #(
       .s_l1rsp_ready   (s_l1rsp_ready),
       .s_l1rsp         (s_l1rsp),
       .s_l1rsp_release (s_l1rsp_release),
+      .s_l1rsp_offered (s_l1rsp_offered),
       .s_l1rsp_blocked (s_l1rsp_blocked),
       .m_xlat_rsp_valid(m_xlat_rsp_valid),
       .m_xlat_rsp_ready(m_xlat_rsp_ready),
@@ -148,6 +150,8 @@ module arb_env #(
   logic                     merge_by_release       [NCORES];
   int                       stat_release_won;
   int                       stat_release_blocked;
+  int                       stat_passed_over;
+  int                       stat_passed_changed;
   int                       next_xrsp;
 
   // wake-ups seen in the last cycle
@@ -397,7 +401,8 @@ module arb_env #(
     end
 
     if (rst) begin
-      if (s_l2req_ready !== '0 || s_bout_taken !== '0 || s_l1rsp_ready !== '0 || m_xlat_rsp_valid !== '0)
+      if (s_l2req_ready !== '0 || s_bout_taken !== '0 || s_l1rsp_ready !== '0 || m_xlat_rsp_valid !== '0
+          || s_l1rsp_offered !== '0)
         fail("work accepted in reset");
     end
 
@@ -612,6 +617,14 @@ module arb_env #(
       else if (releasing != 2'b00) side = releasing[1];
       else if (valid == 2'b11) side = merge_prefer[c];
       else side = valid[1];
+      // the l1 whose response the core port shows is told so, the other is passed over
+      for (int t = 0; t < 2; t++) begin
+        logic offered;
+        offered = !rst && valid[t] && side == 1'(t);
+        if (s_l1rsp_offered[2*c+t] !== offered)
+          fail($sformatf("core %0d l1 %0d offered %b, expected %b", c, 2 * c + t,
+                         s_l1rsp_offered[2*c+t], offered));
+      end
       if (!rst && valid != 2'b00) begin
         if (m_xlat_rsp[c*XRSP_W+:XRSP_W] !== s_l1rsp[(2*c+int'(side))*XRSP_W+:XRSP_W])
           fail($sformatf("core %0d merge shows l1 %0d's response, expected the other", c, 2 * c + int'(!side)));
@@ -633,6 +646,8 @@ module arb_env #(
         merge_side[c] = side;
       end
       taken_side = s_l1rsp_ready[2*c+:2] & s_l1rsp_valid[2*c+:2];
+      // a response withdrawn after a pass over counts afresh
+      for (int t = 0; t < 2; t++) if (!s_l1rsp_valid[2*c+t]) l1_waited[2*c+t] = 0;
       if (m_xlat_rsp_valid[c] !== |s_l1rsp_valid[2*c+:2])
         fail($sformatf("core %0d response valid", c));
       if (m_xlat_rsp_valid[c] && m_xlat_rsp_ready[c]) begin
@@ -655,7 +670,21 @@ module arb_env #(
       end else if (taken_side != 2'b00) begin
         fail($sformatf("core %0d l1 response taken without a core handshake", c));
       end
-      for (int t = 0; t < 2; t++) l1_hold[2*c+t] = s_l1rsp_valid[2*c+t] && !taken_side[t];
+      // An l1 keeps a response offered and not taken. One passed over is kept or chosen
+      // again at random, so that valid and the release flag can change under the merge.
+      for (int t = 0; t < 2; t++) begin
+        int l;
+        l = 2 * c + t;
+        if (rst || !s_l1rsp_valid[l] || taken_side[t]) begin
+          l1_hold[l] = 1'b0;
+        end else if (side == 1'(t)) begin
+          l1_hold[l] = 1'b1;
+        end else begin
+          stat_passed_over++;
+          l1_hold[l] = chance(50);
+          if (!l1_hold[l]) stat_passed_changed++;
+        end
+      end
     end
   endtask
 
@@ -689,7 +718,7 @@ module arb_env #(
     {stat_both_bits, stat_resets, stat_first_after_reset, stat_contended} = '0;
     {stat_private, stat_retried, stat_detached, stat_detached_rsp} = '0;
     {stat_detach_rose, stat_rose_granted} = '0;
-    {stat_release_won, stat_release_blocked} = '0;
+    {stat_release_won, stat_release_blocked, stat_passed_over, stat_passed_changed} = '0;
     release_rate = 0;
     quiet = 1'b0;
     rst = 1'b1;
@@ -752,6 +781,7 @@ module arb_env #(
     if (l1_q_total() > 0) fail($sformatf("%0d core responses never delivered", l1_q_total()));
     if (stat_contended == 0 || stat_both_bits == 0 || stat_first_after_reset < 3 || stat_max_domain_wait == 0 ||
         stat_max_mshr_wait == 0 || stat_release_won == 0 || stat_release_blocked == 0 ||
+        stat_passed_over == 0 || stat_passed_changed == 0 ||
         stat_private == 0 || stat_retried == 0 || stat_detached == 0 || stat_detached_rsp == 0 ||
         stat_rose_granted == 0)
       fail("a case was not reached");
