@@ -48,6 +48,7 @@ module tb_l1tlb #(
   logic [`GCR_KEYGEN_W-1:0]           s_req_keygen;
   logic                               m_rsp_valid;
   logic                               m_rsp_ready;
+  logic                               m_rsp_offered;
   logic [XRSP_W-1:0]                  m_rsp;
   logic [`GCR_MSHRS-1:0]              m_l2req_valid;
   logic [`GCR_MSHRS-1:0]              m_l2req_ready;
@@ -95,6 +96,7 @@ module tb_l1tlb #(
     .s_req_keygen      (s_req_keygen),
     .m_rsp_valid       (m_rsp_valid),
     .m_rsp_ready       (m_rsp_ready),
+    .m_rsp_offered     (m_rsp_offered),
     .m_rsp             (m_rsp),
     .m_l2req_valid     (m_l2req_valid),
     .m_l2req_ready     (m_l2req_ready),
@@ -785,6 +787,18 @@ module tb_l1tlb #(
   int knob_peer = 0;
   int knob_blocked = 0;
 
+  // Core port as the per-core merge shows it. A response not taken was offered and refused
+  // (knob_offer percent of cycles) or passed over for the other l1's. The merge offers a
+  // response that it takes, the one it offered and was refused in the cycle before, and a
+  // release unless the other l1 holds the port. The plan fixes ready and the offer per cycle.
+  int knob_offer = 100;
+  logic offer_drive;
+  bit plan_ready[int];
+  bit plan_offer[int];
+
+  assign m_rsp_offered = m_rsp_valid
+      && (m_rsp_ready || (!m_rsp_blocked && (offer_drive || m_rsp_release)));
+
   // Fence epoch: broadcasts since reset as the l1 counts them, with its value in each of the
   // last 64 cycles, and the epoch that follows the last mark of each mshr. A walk response
   // is stamped with the count of the cycle in which its fill is taken to have entered s1.
@@ -897,6 +911,9 @@ module tb_l1tlb #(
   int cov_rsp_detach_unfilled;
   int cov_hit_256t;
   int cov_gpa_high;
+  int cov_passed_over;
+  int cov_release_after_pass[2];
+  int cov_overruns;
 
   // drive state
   bit req_driving;
@@ -1197,6 +1214,7 @@ module tb_l1tlb #(
   req_t                              p_req;
   logic                              p_rsp_valid;
   logic                              p_rsp_ready;
+  logic                              p_rsp_offered;
   logic [XRSP_W-1:0]                 p_rsp;
   logic [1:0]                        p_l2req_valid;
   logic [1:0]                        p_l2req_ready;
@@ -1227,6 +1245,7 @@ module tb_l1tlb #(
   logic                              p_overrun_valid;
   logic [3:0]                        p_overrun_domain;
   bit                                prev_out_hold = 0;
+  int                                prev_passed = -1;
   int                                stale_offset_probe = -100;
   bit                                paced_domain_at_accept;
   int                                release_at_accept;
@@ -1401,6 +1420,7 @@ module tb_l1tlb #(
     end else if (exp_overrun_valid && p_overrun_domain != exp_overrun_domain) begin
       fail($sformatf("overrun domain %0d, expected %0d", p_overrun_domain, exp_overrun_domain));
     end
+    if (p_overrun_valid) cov_overruns++;
     if (p_hold != exp_hold) fail($sformatf("fence hold %0b, expected %0b", p_hold, exp_hold));
     if (p_hold) cov_hold++;
     exp_fault_valid = 0;
@@ -1676,6 +1696,7 @@ module tb_l1tlb #(
     end
     if (busy == 2 && p_req_valid && !p_req_ready) cov_third_blocked++;
     if (busy + held_count == 3 && held_count > 0) cov_held_full++;
+    if (p_rsp_valid && !p_rsp_offered) cov_passed_over++;
     if (p_rsp_valid != (hit_full || held_count > 0 || hold_due_mshr() >= 0)) begin
       fail($sformatf("response valid %0b with hit %0b held %0d", p_rsp_valid, hit_full, held_count));
     end
@@ -1705,6 +1726,7 @@ module tb_l1tlb #(
             if (cycle != v_release[m]) cov_ct_late++;
             else if (p_blocked) cov_ct_port_blocked++;
             else cov_ct_ontime++;
+            if (cycle == v_release[m] && !p_blocked && prev_passed >= 0) cov_release_after_pass[prev_passed]++;
             v_shown[m] = 1;
           end
         end
@@ -2204,8 +2226,24 @@ module tb_l1tlb #(
     s_req_keygen <= req_current.keygen;
     p_req <= req_current;
 
-    // core response backpressure
-    m_rsp_ready <= chance(knob_rsp_ready);
+    // core response backpressure and the merge's choice
+    begin
+      bit ready;
+      bit offer;
+      ready = chance(knob_rsp_ready);
+      // no draw at the default, so that the directed runs keep their random streams
+      offer = prev_out_hold || knob_offer >= 100 || chance(knob_offer);
+      if (plan_ready.exists(next)) begin
+        ready = plan_ready[next];
+        plan_ready.delete(next);
+      end
+      if (plan_offer.exists(next)) begin
+        offer = plan_offer[next];
+        plan_offer.delete(next);
+      end
+      m_rsp_ready <= ready;
+      offer_drive <= offer;
+    end
 
     // l2 grants
     for (int m = 0; m < 2; m++) m_l2req_ready[m] <= chance(knob_grant) || (sched_grant_cycle == next);
@@ -2323,7 +2361,8 @@ module tb_l1tlb #(
       ct_peer_remain[k*`GCR_CT_DL_W+:`GCR_CT_DL_W] <=
           (peer_release[k] < 0) ? 16'(rnd(65536)) : 16'((peer_release[k] > next) ? peer_release[k] - next : 0);
     end
-    m_rsp_blocked <= chance(knob_blocked);
+    // the other l1 cannot hold the port while this l1's offer stands
+    m_rsp_blocked <= chance(knob_blocked) && !prev_out_hold;
     if (knob_random_events && sched_reset_cycle < next && rnd(6000) == 0) begin
       sched_reset_cycle = next + 1;
       sched_reset_length = 1 + rnd(4);
@@ -2337,6 +2376,7 @@ module tb_l1tlb #(
     p_req_ready = s_req_ready;
     p_rsp_valid = m_rsp_valid;
     p_rsp_ready = m_rsp_ready;
+    p_rsp_offered = m_rsp_offered;
     p_rsp = m_rsp;
     p_l2req_valid = m_l2req_valid;
     p_l2req_ready = m_l2req_ready;
@@ -2370,7 +2410,13 @@ module tb_l1tlb #(
     world_hist[cycle%64] = world_epoch;
     model_step();
     tb_epoch = p_rst ? 0 : tb_epoch + int'(p_fence_valid);
-    prev_out_hold = !p_rst && p_rsp_valid && !p_rsp_ready;
+    prev_out_hold = !p_rst && p_rsp_valid && p_rsp_offered && !p_rsp_ready;
+    // source of a response passed over: 0 the hit slot, 1 the return buffer
+    prev_passed = -1;
+    if (!p_rst && p_rsp_valid && !p_rsp_offered) begin
+      if (held_tag[int'(p_rsp[`GCR_XRSP_TAG])]) prev_passed = 1;
+      else if (hit_full && p_rsp[`GCR_XRSP_TAG] == 8'(hit_tag)) prev_passed = 0;
+    end
     drive_next();
     if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog: run exceeded %0d cycles", CYCLE_LIMIT);
   end
@@ -2401,6 +2447,7 @@ module tb_l1tlb #(
     knob_fault_all = 0;
     knob_peer = 0;
     knob_blocked = 0;
+    knob_offer = 100;
     knob_enables = 0;
     knob_update = 0;
     knob_uretry = 0;
@@ -3744,6 +3791,104 @@ module tb_l1tlb #(
     wait_cycles(2);
   endtask
 
+  // A release is not delayed by a response of its own l1 that the merge passed over in the
+  // cycle before (offered low, ready low), from the hit slot or the return buffer. One that
+  // the core port offered and the core refused stays ahead of it, and the release is late.
+  task automatic test_release_after_pass();
+    context_t c;
+    context_t other;
+    req_t paced;
+    req_t early;
+    int result;
+    $display("test: release after a passed-over response");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 0, 5, 0);
+    other = context_of(`GCR_KIND_VS, 1, 2, 7);
+    ct_en_value[0] = 1;
+    ct_dl_value[0] = 30;
+    wait_cycles(2);
+
+    for (int variant = 0; variant < 4; variant++) begin
+      bit from_buffer;
+      bit refused;
+      int m;
+      int release_cycle;
+      int overruns_before;
+      int latency;
+      logic [7:0] paced_tag;
+      logic [7:0] early_tag;
+      string what;
+      from_buffer = variant % 2 == 1;
+      refused = variant >= 2;
+      what = $sformatf("%s %s", from_buffer ? "held response" : "hit",
+                       refused ? "refused" : "passed over");
+
+      // the early response: an l1 hit, or a walk of a domain without pacing
+      early = make_req(other, 47'h9100 + 47'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(early)] = ok_page(0, 0, 0);
+      if (!from_buffer) begin
+        run_one(early, result);
+        early = make_req(other, 47'h9100 + 47'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      end
+
+      knob_walk = 100;
+      knob_delay_min = 4;
+      knob_delay_max = 4;
+      paced = make_req(c, 47'h9000 + 47'(variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(paced)] = ok_page(0, 0, 0);
+      issue(paced);
+      while (!((v_state[0] == ST_HOLD && v_paced[0]) || (v_state[1] == ST_HOLD && v_paced[1]))) begin
+        @(negedge clk);
+      end
+      m = (v_state[0] == ST_HOLD && v_paced[0]) ? 0 : 1;
+      release_cycle = v_release[m];
+      paced_tag = 8'(v_tag[m]);
+      if (release_cycle < cycle + 12) fail($sformatf("%s: release cycle too close to set up", what));
+
+      // the core takes nothing before the release cycle, and takes what it is offered then
+      for (int k = cycle + 1; k < release_cycle; k++) begin
+        plan_ready[k] = 1'b0;
+        plan_offer[k] = refused;
+      end
+      plan_ready[release_cycle] = 1'b1;
+      plan_offer[release_cycle] = 1'b1;
+      overruns_before = cov_overruns;
+      issue(early);
+
+      while (cycle < release_cycle - 1) @(negedge clk);
+      early_tag = m_rsp[`GCR_XRSP_TAG];
+      if (!m_rsp_valid || early_tag == paced_tag || m_rsp_ready || m_rsp_offered != refused)
+        fail($sformatf("%s: early response not waiting at the port the cycle before the release", what));
+      if (from_buffer ? held_count != 1 : !hit_full)
+        fail($sformatf("%s: early response not from its source", what));
+
+      @(negedge clk);
+      if (refused) begin
+        if (!m_rsp_valid || m_rsp[`GCR_XRSP_TAG] != early_tag || m_rsp_release)
+          fail($sformatf("%s: refused response not kept ahead of the release", what));
+      end else begin
+        if (!m_rsp_valid || m_rsp[`GCR_XRSP_TAG] != paced_tag || !m_rsp_release || !m_rsp_offered)
+          fail($sformatf("%s: release not offered in its release cycle", what));
+      end
+
+      wait_idle();
+      wait_cycles(3);
+      latency = answer_cycle_of[int'(paced.id)] - accept_cycle_of[int'(paced.id)];
+      if (refused && (latency != 31 || cov_overruns != overruns_before + 1))
+        fail($sformatf("%s: release after %0d cycles with %0d overruns, expected 31 and 1", what,
+                       latency, cov_overruns - overruns_before));
+      if (!refused && (latency != 30 || cov_overruns != overruns_before))
+        fail($sformatf("%s: release after %0d cycles with %0d overruns, expected 30 and 0", what,
+                       latency, cov_overruns - overruns_before));
+    end
+    set_pacing_off();
+    knob_walk = 50;
+    knob_delay_min = 5;
+    knob_delay_max = 5;
+    wait_cycles(2);
+  endtask
+
   // fence drain and the discard hold
   task automatic test_fence_progress();
     context_t c;
@@ -4779,6 +4924,7 @@ module tb_l1tlb #(
       // pacing in about half of the phases, with the other l1's releases and a blocked port
       knob_peer = chance(50) ? 5 + rnd(20) : 0;
       knob_blocked = chance(30) ? rnd(10) : 0;
+      knob_offer = chance(50) ? 100 : rnd(101);
       for (int d = 0; d < NDOMAINS; d++) begin
         ct_en_value[d] = knob_peer > 0 && chance(60);
         ct_dl_value[d] = random_deadline();
@@ -4848,6 +4994,9 @@ module tb_l1tlb #(
     require(cov_ct_collision > 0, "request held back by a release in the same cycle");
     require(cov_ct_release_next > 0, "request held back the cycle before a release");
     require(cov_ct_refetch > 0, "held release fetched again after a fence");
+    require(cov_passed_over > 0, "response passed over by the merge");
+    require(cov_release_after_pass[0] > 0, "release on time after a passed-over hit");
+    require(cov_release_after_pass[1] > 0, "release on time after a passed-over held response");
     require(cov_ct_l2_hit > 0, "paced request answered by an l2 hit");
     require(cov_drain > 0, "fence drain");
     require(cov_drain_hit_at_fence > 0, "hit taken in the fence cycle counted by the drain");
@@ -4906,6 +5055,7 @@ module tb_l1tlb #(
     s_req_set = '0;
     s_req_keygen = '0;
     m_rsp_ready = 1'b0;
+    offer_drive = 1'b1;
     m_l2req_ready = '0;
     s_l2rsp_valid = 1'b0;
     s_l2rsp_mshr = 1'b0;
@@ -4965,6 +5115,7 @@ module tb_l1tlb #(
     test_gpa_64();
     test_detach();
     test_constant_time();
+    test_release_after_pass();
     test_fence_progress();
     test_drain_match();
     test_permissions(1200);
