@@ -4724,10 +4724,13 @@ module tb_l1tlb #(
       sched_fence_cycle = cycle + 1;
       sched_fence = '0;
       if (at_mark) sched_grant_cycle = cycle + 1;
+      // the answer enters its bank in the cycle after the grant, behind the mark
+      knob_s1_cycle = at_mark ? cycle + 2 : cycle + 6;
       wait_cycles(4);
       sched_grant_cycle = -1;
       knob_grant = 100;
       wait_idle();
+      knob_s1_cycle = -1;
       if (!sent_flags_of.exists(id) || sent_flags_of[id] != 2'b11) begin
         fail($sformatf("request offered at the fence (grant at the mark %0d) not sent detached", at_mark));
       end
