@@ -92,6 +92,8 @@ HARNESS_TESTS += gate_smoke
 HARNESS_TESTS += ct_spread_single ct_spread_two_stage ct_fault ct_overrun ct_traffic ct_fence ct_release_collision ct_release_merge
 # two releases of one L1 in consecutive cycles behind a response refused just before them
 HARNESS_TESTS += ct_release_back_to_back
+# releases beside a response of the other L1 taken in the cycle before, swept and at random
+HARNESS_TESTS += ct_release_merge_held ct_release_merge_fetch ct_release_merge_random
 HARNESS_TESTS += fence_fresh_fill count_timing_seven
 HARNESS_TESTS += vs_fault_causes
 HARNESS_TESTS += retry_storm retry_race retry_lapse
