@@ -306,7 +306,8 @@ class MergeSweep {
     int waiting = -1;
     for (size_t n = 0; n < items.size(); n++) {
       bool own_side = fetch_side(items[n].access) == fetch_side(paced_access_);
-      if (own_side && ready[n] <= -1 && h.completion(ids[n]).respond >= release) waiting = (int)n;
+      bool miss = waiting >= 0 && items[waiting].source != kHit;
+      if (own_side && !miss && ready[n] <= -1 && h.completion(ids[n]).respond >= release) waiting = (int)n;
     }
     bool passed_over = taken >= 0 && fetch_side(items[taken].access) != fetch_side(paced_access_) && waiting >= 0;
     if (passed_over) {
@@ -338,7 +339,7 @@ class MergeSweep {
     }
   }
 
-  void report(int minimum_passed) {
+  void report(int minimum_passed, bool misses_only) {
     std::printf("MEASURE %s %d of %d paced responses off their release cycle, offsets %lld to %lld (target 0), "
                 "%d cases with both L1s valid in R-1 (%d from a hit, %d from an L2 hit, %d from a walk), "
                 "%d of them late, OVERRUN %u\n",
@@ -346,10 +347,11 @@ class MergeSweep {
                 passed_by_source_[kHit], passed_by_source_[kL2Hit], passed_by_source_[kWalk], late_passed_,
                 counted_);
     if (cases_ == 0) h.fail("no paced response measured");
-    if (passed_ < minimum_passed) {
+    int passed = misses_only ? passed_by_source_[kL2Hit] + passed_by_source_[kWalk] : passed_;
+    if (passed < minimum_passed) {
       h.fail("stimulus: %d sweep cases had both L1s valid in the cycle before the release with the other L1 "
-             "taken, expected at least %d",
-             passed_, minimum_passed);
+             "taken%s, expected at least %d",
+             passed, misses_only ? " and a miss response waiting" : "", minimum_passed);
     }
   }
 
@@ -453,7 +455,7 @@ GCR_TEST(ct_release_merge_held, "constant time: a data L1 miss response (L2 hit 
       }
     }
   }
-  sweep.report(1);
+  sweep.report(1, true);
 }
 
 GCR_TEST(ct_release_merge_fetch, "constant time: a fetch L1 hit or L2 hit passed over in the cycle before a fetch release for a data response that the core takes leaves the release in its cycle") {
@@ -473,7 +475,7 @@ GCR_TEST(ct_release_merge_fetch, "constant time: a fetch L1 hit or L2 hit passed
       for (int due = -2; due <= 0; due++) sweep.run(joined(fetches, {Item{kLoad, kL2Hit, due}}), last);
     }
   }
-  sweep.report(1);
+  sweep.report(1, false);
 }
 
 namespace {
