@@ -141,7 +141,7 @@ class MergeSweep {
     calibrate_walk();
   }
 
-  // offset from acceptance to release at which an item of this source is accepted
+  // acceptance cycle of an item, counted from the release cycle
   int accept_offset(const Item& item) const {
     switch (item.source) {
       case kHit: return item.due - kHitLatency;
