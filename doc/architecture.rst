@@ -1451,6 +1451,14 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
      - ``c_ct_overrun`` (gcr_l1tlb)
      - an L1 raises an overrun
      - ``count_timing`` ``ct_overrun``
+   * - constant-time release beside the merge
+     - ``c_release_after_pass`` (gcr_l1tlb)
+     - an L1 offers a release in its own cycle after the merge passed over the L1's response in the cycle before
+     - ``ct_release_merge``
+   * - constant-time release beside the merge
+     - ``c_pass_from_held`` (gcr_l1tlb)
+     - as ``c_release_after_pass``, with the passed-over response from the return buffer
+     - ``ct_release_merge_held``
    * - discard hold of a paced request
      - ``c_hold_end_unshown`` (gcr_l1tlb)
      - the discard hold of an MSHR ends in its release cycle while an earlier response that the core has not taken keeps the release off the port

@@ -142,6 +142,11 @@ that covers each finding.
      - high
      - A paced request is answered in its release cycle: its MSHR stops raising the discard hold there, taken or not, and from that cycle a matching fence counts the release in its slot's drain instead of fetching it again. A slot's fill check ends once its own probes, scan reads and settling cycles are done, whatever it still waits for. The interface specification (Fences, Latency and progress, Constant-time mode) states the three rules.
      - top-level tests discard_hold_rsp_held, discard_hold_port_busy, fence_drain_release_due, discard_hold_random and fill_beside_held_drain at the minimum and default points; L1 checker (hold and drain models against the release cycle); shootdown checker (fill check window)
+   * - R26
+     - Domain 1 is paced with deadline 1,000 and core 0 keeps ``s_xlat_rsp_ready`` high. In the cycle before a paced load's release cycle, a fetch that hit the L2 and a data L1 hit are both ready, and the core port offers the fetch, which the core takes. The data L1 took its hit, which the merge had passed over, as refused by the core and kept it on offer ahead of its due release, so the release left one cycle late and counted as an overrun. Separately, with two releases of one L1 in consecutive cycles and the port holding the other L1's refused response in the first, the first release, shown while the port was blocked, still went ahead of the second in the second cycle, so both left late.
+     - high
+     - The merge tells each L1 when the core port offers its response (``m_rsp_offered``), and an L1 keeps a response ahead of a due release only when the core port offered it and the core did not take it. A release shown and still not taken is past its cycle, so a release that falls due next goes ahead of it.
+     - top-level tests ct_release_merge, ct_release_merge_held, ct_release_merge_fetch, ct_release_merge_random and ct_release_back_to_back at the minimum, default and mixed points; L1, return-path and arbiter checkers (hold only on an offer the core refused, release at the core port in its cycle, the merge's offer); L1 and arbiter unit testbenches; proofs gcr_ctpace, gcr_arb and l1ret
 
 Svnapot
 -------
