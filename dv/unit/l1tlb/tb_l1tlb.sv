@@ -795,6 +795,7 @@ module tb_l1tlb #(
   logic offer_drive;
   bit plan_ready[int];
   bit plan_offer[int];
+  bit plan_blocked[int];
 
   assign m_rsp_offered = m_rsp_valid
       && (m_rsp_ready || (!m_rsp_blocked && (offer_drive || m_rsp_release)));
@@ -2362,7 +2363,15 @@ module tb_l1tlb #(
           (peer_release[k] < 0) ? 16'(rnd(65536)) : 16'((peer_release[k] > next) ? peer_release[k] - next : 0);
     end
     // the other l1 cannot hold the port while this l1's offer stands
-    m_rsp_blocked <= chance(knob_blocked) && !prev_out_hold;
+    begin
+      bit blocked;
+      blocked = chance(knob_blocked);
+      if (plan_blocked.exists(next)) begin
+        blocked = plan_blocked[next];
+        plan_blocked.delete(next);
+      end
+      m_rsp_blocked <= blocked && !prev_out_hold;
+    end
     if (knob_random_events && sched_reset_cycle < next && rnd(6000) == 0) begin
       sched_reset_cycle = next + 1;
       sched_reset_length = 1 + rnd(4);
@@ -3889,6 +3898,91 @@ module tb_l1tlb #(
     wait_cycles(2);
   endtask
 
+  // Two paced releases of one l1 fall due in consecutive cycles, the first in mshr 0. When
+  // the other l1 holds the port in the first release cycle, the first release is shown, not
+  // offered and late, and the second still leaves in its own cycle. When the core refuses the
+  // first release instead, it stays ahead and the second is late.
+  task automatic test_release_behind_shown();
+    context_t c;
+    $display("test: release due behind one shown and not taken");
+    set_knobs_quiet();
+    flush_all();
+    c = context_of(`GCR_KIND_S, 0, 6, 0);
+    ct_en_value[0] = 1;
+    ct_dl_value[0] = 30;
+    wait_cycles(2);
+
+    for (int variant = 0; variant < 2; variant++) begin
+      bit refused;
+      req_t first;
+      req_t second;
+      int first_release;
+      int overruns_before;
+      int first_latency;
+      int second_latency;
+      logic [7:0] first_tag;
+      logic [7:0] second_tag;
+      string what;
+      refused = variant == 1;
+      what = refused ? "first release refused" : "port held by the other l1";
+
+      knob_walk = 100;
+      knob_delay_min = 4;
+      knob_delay_max = 4;
+      first = make_req(c, 47'h9200 + 47'(2 * variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      second = make_req(c, 47'h9201 + 47'(2 * variant), `GCR_ACC_LOAD, `GCR_PRIV_S);
+      world_override[page_key(first)] = ok_page(0, 0, 0);
+      world_override[page_key(second)] = ok_page(0, 0, 0);
+      issue(first);
+      issue(second);
+      while (!(v_state[0] == ST_HOLD && v_paced[0] && v_state[1] == ST_HOLD && v_paced[1])) begin
+        @(negedge clk);
+      end
+      first_release = v_release[0];
+      first_tag = 8'(v_tag[0]);
+      second_tag = 8'(v_tag[1]);
+      if (v_release[1] != first_release + 1)
+        fail($sformatf("%s: releases due at %0d and %0d, not in consecutive cycles", what,
+                       first_release, v_release[1]));
+      if (first_release < cycle + 4) fail($sformatf("%s: release cycle too close to set up", what));
+
+      // the core takes nothing in the first release cycle, and everything from the next
+      plan_ready[first_release] = 1'b0;
+      plan_offer[first_release] = refused;
+      plan_blocked[first_release] = !refused;
+      plan_blocked[first_release + 1] = 1'b0;
+      overruns_before = cov_overruns;
+
+      while (cycle < first_release) @(negedge clk);
+      if (!m_rsp_valid || m_rsp[`GCR_XRSP_TAG] != first_tag || m_rsp_offered != refused)
+        fail($sformatf("%s: first release not at the port in its release cycle", what));
+
+      @(negedge clk);
+      if (refused) begin
+        if (!m_rsp_valid || m_rsp[`GCR_XRSP_TAG] != first_tag || m_rsp_release)
+          fail($sformatf("%s: refused release not kept ahead of the next", what));
+      end else begin
+        if (!m_rsp_valid || m_rsp[`GCR_XRSP_TAG] != second_tag || !m_rsp_release || !m_rsp_offered)
+          fail($sformatf("%s: second release not offered in its release cycle", what));
+      end
+
+      wait_idle();
+      wait_cycles(3);
+      first_latency = answer_cycle_of[int'(first.id)] - accept_cycle_of[int'(first.id)];
+      second_latency = answer_cycle_of[int'(second.id)] - accept_cycle_of[int'(second.id)];
+      if (first_latency != (refused ? 31 : 32) || second_latency != (refused ? 31 : 30)
+          || cov_overruns != overruns_before + 1)
+        fail($sformatf("%s: releases after %0d and %0d cycles with %0d overruns, expected %0d, %0d and 1",
+                       what, first_latency, second_latency, cov_overruns - overruns_before,
+                       refused ? 31 : 32, refused ? 31 : 30));
+    end
+    set_pacing_off();
+    knob_walk = 50;
+    knob_delay_min = 5;
+    knob_delay_max = 5;
+    wait_cycles(2);
+  endtask
+
   // fence drain and the discard hold
   task automatic test_fence_progress();
     context_t c;
@@ -5125,6 +5219,7 @@ module tb_l1tlb #(
     test_immediate(400);
     test_reset_traffic();
     test_random(40000 * scale);
+    test_release_behind_shown();
 
     check_coverage();
     begin
