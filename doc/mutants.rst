@@ -410,6 +410,51 @@ checked. Two rows were therefore written by hand.
      - The discard hold of a held release runs on past its release cycle, as
        before the change.
 
+The merge then began to tell each L1 whether it offers that L1's response at
+the core port (``s_l1rsp_offered`` of ``gcr_arb``). An L1 response now stays
+ahead of a due release only when the core port offered it and the core refused
+it (``gcr_l1ret``), and a release that was shown and not taken goes behind one
+that falls due next, even when the merge passed it over (``release_past`` of
+``gcr_l1tlb``). The draw of these changes, with the seed ``goldcrest-21``,
+takes the lines added or changed since fe995ea, the commit before them, in two
+groups of two rows each: the L1 files and ``gcr_arb``. Four changed lines take
+a fault, all control: the two offer flags, the hold and ``release_past`` (m134
+to m137). The new ports, the declaration and the instance connections take
+none. The command was::
+
+   python3 dv/mutants/draw.py --seed goldcrest-21 --count 4 --control 4 \
+     --group gcr_l1tlb.v,gcr_l1ret.v --group gcr_arb.v --changed-since fe995ea
+
+The draw reached every changed line that takes a fault, but none of its faults
+puts back the behaviour that the change removed. m137 drops the core's ready
+from the hold instead of the offer, m134 joins the terms of ``release_past``
+by AND instead of leaving out the shown release, and neither offer flag lost
+the merge's side. Four rows were therefore written by hand.
+
+.. list-table:: Rows written by hand for the offer at the core port (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Operator
+     - Fault
+   * - m138
+     - ``drop_term``
+     - The hold leaves out the offer, as before the change, so a response that
+       the merge passed over stays ahead of a release due in the next cycle.
+   * - m139
+     - ``drop_term``
+     - The fetch L1's offer flag leaves out the merge's side, so it is raised
+       whenever that L1 has a response, also while the merge offers the data
+       L1's.
+   * - m140
+     - ``drop_term``
+     - The data L1's offer flag leaves out the merge's side, as for m139.
+   * - m141
+     - ``drop_term``
+     - ``release_past`` leaves out the shown release, as before the change, so
+       a release that was shown and not taken, and has missed no release cycle,
+       stays ahead of one that falls due next.
+
 .. list-table:: Operators
    :header-rows: 1
 
@@ -1132,6 +1177,107 @@ of the last full run.
    * - m133
      - Written by hand, see above.
      - The testbench's hold model, as for m129.
+
+The rows of the offer at the core port (m134 to m141) were committed before
+any of them was run. They were then run alone, with the simulator command and
+the unit seeds of ``make mutants``::
+
+   python3 dv/mutants/run.py --ids m134,m135,m136,m137,m138,m139,m140,m141 \
+     --seeds '1 2' --jobs 2 --sim '<the simulator command of make mutants>'
+
+The L1 and arbiter testbenches passed on the unchanged copy. Seven rows were
+killed, each on seed 1, and m141 survived both seeds. In the L1 testbench's
+model of the merge, a release is shown and not taken without having missed a
+release cycle only when the other L1 holds the port in its release cycle or
+the core refuses it, and no run held the port in the release cycle of a
+release that another followed one cycle later. The testbench then gained a case in which two paced releases of
+one L1 fall due in consecutive cycles, the first in MSHR 0. With the port held
+by the other L1 in the first release cycle and free in the next, the second
+release must be offered in its own cycle, because the interface specification
+(Constant-time mode) lets a release wait only behind a response that the core
+did not take in the cycle before. With the first release refused by the core
+instead, that release must stay ahead and the second is late. Both variants
+also check the latency of each release and the overrun count. The case runs
+after the random traffic, so the stimulus of the cases before it is unchanged.
+It kills m141 on seed 1, and the L1 testbench passes on both seeds.
+
+The RTL of ``gcr_l1tlb``, ``gcr_l1ret`` and ``gcr_arb`` changed, so every row
+of the L1 and arbiter units, 31 in all, was then run again in the same way on
+the changed L1 testbench. Both testbenches passed on the unchanged copy, and
+every row found its line. The lines of 15 of the earlier rows have moved since
+they were drawn, by 1 to 19 lines (m04, m09, m30, m32, m43, m44, m84, m87,
+m120, m121, m126, m128, m129, m132 and m133). The old text of each stands once
+in its file, except that of m09, whose nearest occurrence is one line below
+the recorded line, where the line stood before the change. All 31 rows were
+killed, each on seed 1.
+
+.. list-table:: Rows of the L1 and arbiter units after the offer at the core port (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survived
+     - Proved equivalent
+     - Line gone
+   * - ``l1tlb``
+     - 26
+     - 26
+     - 0
+     - 0
+     - 0
+   * - ``arb``
+     - 5
+     - 5
+     - 0
+     - 0
+     - 0
+
+The table now holds 123 rows. The rows of the other units were not run again,
+and the full mutant run has not been done with the new rows, so the other
+results are those of each row's last run. By those, 118 rows are killed, four
+are proved equivalent (m03, m27, m103 and m113) and one is waived (m41).
+
+.. list-table:: Rows of the offer at the core port (deliberate test bugs, never part of the product)
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Caught by
+   * - m134
+     - A release counts as past only when it was both shown and missed.
+     - The testbench's check of the release flag, in the constant-time case:
+       the flag is raised for a response that is not a release on time.
+   * - m135
+     - The fetch L1's offer flag is taken from the data L1's valid.
+     - The arbiter testbench's check of the offer flags: the fetch L1's flag
+       is low while the merge offers its response.
+   * - m136
+     - The data L1's offer flag is raised in every cycle after reset.
+     - The arbiter testbench's check of the offer flags: the data L1's flag
+       is raised while the merge does not offer its response.
+   * - m137
+     - A response offered at the core port stays on offer after the core
+       takes it.
+     - The testbench's check of the response valid: a response is offered
+       with nothing left to answer.
+   * - m138
+     - Written by hand, see above.
+     - The testbench's case of a release after a passed-over response: the
+       release is not offered in its release cycle behind a hit that the merge
+       passed over.
+   * - m139
+     - Written by hand, see above.
+     - The arbiter testbench's check of the offer flags: the fetch L1's flag
+       is raised while the merge offers the data L1's response.
+   * - m140
+     - Written by hand, see above.
+     - The arbiter testbench's check of the offer flags, as for m139, on the
+       data L1's flag.
+   * - m141
+     - Written by hand, see above.
+     - The testbench's case of a release due behind one shown and not taken:
+       the second release is not offered in its release cycle.
 
 Equivalence proofs
 ------------------
