@@ -238,8 +238,11 @@ module gcr_walk #(
   wire fence_hit = flush_fence_valid && fence_match && (state_reg != ST_IDLE) && !handoff;
 
   // The pte comes straight from the r buffer register, or from the leaf register once an
-  // update has landed. An exclusive read's changed value goes through the same checks.
-  wire resume = (state_reg == ST_RESUME);
+  // update has landed. An exclusive read's changed value goes through the same checks. The
+  // choice is registered beside the state, which keeps the state decode and its load of
+  // every pte bit off the checks.
+  reg  resume_reg;
+  wire resume = resume_reg;
   wire [`GCR_PTE_WIDTH-1:0] pte_data = resume ? leaf_pte_reg : m_r_data;
 
   wire pte_a = pte_data[`GCR_PTE_A];
@@ -668,12 +671,14 @@ module gcr_walk #(
   always @(posedge clk) begin
     if (rst) begin
       state_reg        <= ST_IDLE;
+      resume_reg       <= 1'b0;
       stale_reg        <= 1'b0;
       gwrite_reg       <= 1'b0;
       sins_pending_reg <= 1'b0;
       gins_pending_reg <= 1'b0;
     end else begin
       state_reg        <= state_next;
+      resume_reg       <= state_next == ST_RESUME;
       gwrite_reg       <= gwrite_next;
       // a restart begins after the fence, so a fence in the restart cycle needs no mark
       stale_reg        <= (fence_hit || stale_reg) && (state_next != ST_START);
