@@ -198,15 +198,15 @@ and `make mutants` report those tests as known rather than failed.
 | Test-plan cover points hit | every one | 224 of 224 in the fresh-clone run of fa8a2a7, whose coverage gate passed with 94.2% lines (655 of 695) and 97.7% branches (694 of 710). The run of d6b6d3c hit 222 of 224, missing `c_hold_end_unshown` and `c_drain_due_unshown` of `discard_hold_port_busy`, which fa8a2a7 registers (the fence operations, both slots busy, a slot done beside another slot's held response (`fence_drain_beside`), an ORDER and a FENCE waiting on an INVAL, the alternation taken and an inherited A/D write wait among them), including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
 | Proofs (SymbiYosys): `sdn` fence ports with two slots per core, done order of FENCE, INVAL and ORDER, each FENCE and INVAL broadcast once in acceptance order and a slot freed per complete INVAL (k-induction), `sdn_bound` FENCE done within its bound (bounded, depth 27), `sdn_batch` an ORDER behind two INVALs done within its bound (bounded, depth 30), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 16 of 16 pass in the fresh-clone run of d6b6d3c, `sdn_deadline` and `sdn_deadline_batch` (the FENCE and batch bounds by induction at two cores) and `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
 | Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 115 rows (116 results with the check of the waiver count), 36 of them new in release 1.4 and drawn from its changed lines or written by hand for the done order, the alternation, the A/D write wait, the bank's starvation count, the per-slot drain, the release-cycle refetch and hold and the fill check window: 110 killed by their tests, m03, m27, m103 and m113 proved equivalent, and m41 waived, in the fresh-clone run of d6b6d3c | `make mutants` |
-| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass on the netlist of the final release 1.4 RTL (commit 3712736), the reset check with every port of the top connected, every valid and ready output in its control vector and every ready output in its accepting vector | `make gate` (run by `make pnr`) |
-| Cells at the default size | none | 1,389,942 cells, 208,620 registers | `make timing` |
-| Worst slack at the default size, 320 MHz | 0 ps | -7.5 ps before buffering in the walker, missed and listed in `dv/known_issues.txt` (weakness/walker-timing), and -324 ps on the reset input, which is left to the reset tree and listed there as well. The layout estimate meets by 9 ps | `make timing` |
-| Cells at the layout point | 40,000 for a whole-block layout | 233,929 cells (laid out unit by unit) | `make timing` |
-| Worst slack at the layout point | 0 ps | +243.1 ps before buffering (walker; reset input +447 ps), +23 ps by the layout estimate | `make timing` |
+| Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass on the netlist of the final release 1.4 RTL (commit 581b2f7), the reset check with every port of the top connected, every valid and ready output in its control vector and every ready output in its accepting vector | `make gate` (run by `make pnr`) |
+| Cells at the default size | none | 1,399,329 cells, 208,626 registers | `make timing` |
+| Worst slack at the default size, 320 MHz | 0 ps | +156 ps before buffering (L1 TLB; the reset input, -160 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +4 ps by the layout estimate | `make timing` |
+| Cells at the layout point | 40,000 for a whole-block layout | 234,215 cells (laid out unit by unit) | `make timing` |
+| Worst slack at the layout point | 0 ps | +439 ps before buffering (walker; reset input +376 ps), +3 ps by the layout estimate | `make timing` |
 | Layout of every unit of the layout point, 320 MHz, WC and BC corners | setup and hold slack of at least 0 ps, no router DRC violation, every net routed, each routed netlist proved equal to its RTL | every unit meets, setup at least +324.9 ps, hold at least +11.5 ps, no DRC violation, every net routed, 10 of 10 netlists proved | `make pnr-UNIT` for every unit, then the report over all ten |
 | Chains of port paths from a register in one unit of the layout point to a register in another, WC | at most the period (3,125 ps), no wire or clock skew between units counted | every chain fits, the longest 2,402.4 ps | `make pnr-UNIT` for every unit, then the report over all ten |
-| Index lane slack from the core port, 8 cores (default size) | 0 ps | +256 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
-| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +181 ps before buffering; every unit meets, the tightest the walker (+61.5 ps), and the whole design meets by 3 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
+| Index lane slack from the core port, 8 cores (default size) | 0 ps | +219 ps before buffering (moved by up to 220 ps between builds, listed in `dv/known_issues.txt`) | `make timing` (path lane) |
+| Index lane slack from the core port, 16 cores (default size otherwise) | 0 ps | +264 ps before buffering; every unit meets, the tightest the L1 TLB (+187 ps), and the whole design meets by 1 ps by the layout estimate | `make timing TIMING_POINTS=cores16` (path lane) |
 | Index lanes alone, 8 and 16 cores | 0 ps | +537 ps and +472 ps before buffering, +423 ps and +519 ps by the layout estimate | `make timing-lane` |
 | Period for which the lanes alone are built for speed, 8 and 16 cores | at most 3,125 ps | 1,380 ps and 1,433 ps (release 1.2: 1,414 ps and 1,413 ps) | `make timing-lane` |
 
@@ -230,72 +230,66 @@ applies to the report alone. Slack is in ps, depth counts the cells on the path.
 
 | Unit | Default size | Layout point | Sixteen cores | Worst path at the default size (start to end, depth) |
 |---|---|---|---|---|
-| reset input | -324 | +447 | -402 | `rst` to `u_arb.g_grant.bank_req_reg`, 42 |
-| `gcr_top` (output ports) | +796 | +977 | +762 | `s_xlat_domain` to `s_xlat_ready`, 19 |
-| `gcr_idx` | +1,643 | +1,557 | +1,785 | `s_entropy_valid` to `u_idx.key_reg`, 9 |
-| `gcr_arb` | +173 | +1,149 | +232 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 42 |
-| `gcr_l1tlb` | +148 | +476 | +175 | `u_arb.g_return.mshr_reg` to `g_l1.u_l1tlb.u_cam.referenced_reg`, 41 |
-| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,286 | +1,509 | +845 | `u_sdn.filter_reg` to `u_l2tlb.sp_wr_entry_reg`, 26 |
-| `gcr_l2bank` | +292 | +534 | +375 | `u_l2tlb.g_bank.u_bank.s2_set_reg` to `u_l2tlb.g_bank.u_bank.s3_way_reg`, 36 |
-| `gcr_l2sp` | +184 | +1,037 | +663 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.valid_reg`, 28 |
-| `gcr_walloc` | +609 | +1,016 | +650 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 26 |
+| reset input | -160 | +376 | -322 | `rst` to `g_l1.u_l1tlb.mshr_sent_detach_reg`, 43 |
+| `gcr_top` (output ports) | +741 | +1,018 | +790 | `u_sdn.u_ops.new_filter_reg` to `s_xlat_ready`, 25 |
+| `gcr_idx` | +1,777 | +1,864 | +1,870 | `s_entropy_valid` to `u_idx.key_reg`, 9 |
+| `gcr_arb` | +315 | +1,251 | +221 | `g_l1.u_l1tlb.mshr_domain_reg` to `u_arb.g_grant.bank_req_reg`, 43 |
+| `gcr_l1tlb` | +156 | +492 | +187 | `u_arb.g_return.mshr_reg` to `g_l1.u_l1tlb.u_cam.referenced_reg`, 43 |
+| `gcr_l2tlb` (fill arbiter, superpage write register) | +1,320 | +1,489 | +1,092 | `u_sdn.filter_reg` to `u_l2tlb.sp_wr_entry_reg`, 24 |
+| `gcr_l2bank` | +455 | +610 | +330 | `u_l2tlb.g_bank.u_bank.s2_valid_reg` to a macro address of `u_l2tlb.g_bank.u_bank.u_ram`, 26 |
+| `gcr_l2sp` | +479 | +1,031 | +602 | `u_l2tlb.sp_wr_domain_reg` to `u_l2tlb.u_sp.entry_reg`, 26 |
+| `gcr_walloc` | +500 | +877 | +986 | `u_l2tlb.u_walloc.pick_domain_reg` to `u_l2tlb.u_walloc.entry_mask_reg`, 26 |
 | `gcr_walkers` | none | none | none | no end point of its own |
-| `gcr_walk` | -7.5 | +243.1 | +61.5 | `u_walkers.g_walker.u_walk.state_reg` to `u_walkers.g_walker.u_walk.u_pos.rd_addr_reg`, 30 |
-| `gcr_pwc` | +247 | +1,501 | +365 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_spwc.ins_own_reg`, 21 |
-| `gcr_axi` | +1,166 | +1,262 | +1,050 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.u_aw_rr.above_reg`, 16 |
-| `gcr_sdn` | +578 | +974 | +474 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_set_reg`, 34 |
-| `gcr_csr` | +1,075 | +1,420 | +1,078 | `s_apb_paddr` to `u_csr.rdata_reg`, 20 |
-| `gcr_ctpace` | +290 | +729 | +449 | `s_xlat_virt` to `g_l1.u_l1tlb.u_pace.remain_reg`, 27 |
-| index lane | +256 | +476 | +181 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 35 |
+| `gcr_walk` | +437 | +439 | +434 | `u_walkers.g_walker.u_walk.resume_reg` to `u_walkers.g_walker.u_walk.u_pos.rd_addr_reg`, 23 |
+| `gcr_pwc` | +407 | +1,553 | +191 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_spwc.ins_ptr_reg`, 25 |
+| `gcr_axi` | +1,223 | +1,319 | +1,190 | `u_walkers.g_walker.u_walk.stale_reg` to `u_walkers.u_axi.u_aw_rr.above_reg`, 16 |
+| `gcr_sdn` | +732 | +1,019 | +419 | `u_idx.key_valid_reg` to `u_sdn.u_ops.stage_bank_reg`, 35 |
+| `gcr_csr` | +1,076 | +1,474 | +844 | `s_apb_paddr` to `u_csr.rdata_reg`, 21 |
+| `gcr_ctpace` | +391 | +564 | +437 | `s_xlat_satp_mode` to `g_l1.u_l1tlb.u_pace.remain_reg`, 30 |
+| index lane | +219 | +518 | +264 | `s_xlat_domain` to `g_l1.u_l1tlb.mshr_set_reg`, 38 |
 
 The table is from one `make timing TIMING_POINTS="default layout cores16"` run of the
-final release 1.4 RTL, that of commit 3712736 (later commits change no file under
-`rtl/`). Every unit but the walker meets 320 MHz before buffering at all three points.
-The walker misses by 7.5 ps at the default size, on a path from its state register
-through the PTE checks and two unbuffered selects of 54 and 55 loads into the read
-address register of `gcr_walk_pos`, which `dv/known_issues.txt` lists
-(weakness/walker-timing). The reset input misses by 324 ps at the default size and
-402 ps at sixteen cores (release 1.3: 67 ps and 176 ps), which is left to the reset
-tree that layout builds and listed in `dv/known_issues.txt`. The layout estimate meets
-the clock with 9 ps to spare at the default size, 23 ps at the layout point and 3 ps
-at sixteen cores (release 1.3: 12 ps, 17 ps and 13 ps). At the default size its
-latest path runs from the reset input into a bank request register of the arbiter,
-and at sixteen cores from the reset input into the sent-detach register of an L1
-MSHR. The default size is 1,389,942 cells with 208,620 registers (release 1.3:
-1,342,594 and 199,309), because the fence filters, the banks' scan membership and the
-done tracking are kept for two slots per core, and every response held in an L1 keeps
-the translation that it carries and one mark per fence slot.
+final release 1.4 RTL, that of commit 581b2f7 (later commits change no file under
+`rtl/`). Every unit meets 320 MHz before buffering at all three points. The reset
+input misses by 160 ps at the default size and 322 ps at sixteen cores (release 1.3:
+67 ps and 176 ps), which is left to the reset tree that layout builds and listed in
+`dv/known_issues.txt`. The layout estimate meets the clock with 4 ps to spare at the
+default size, 3 ps at the layout point and 1 ps at sixteen cores (release 1.3: 12 ps,
+17 ps and 13 ps). At the default size its latest path runs from the virtual address
+of a core request into the context register of an L1's hit slot, at the layout point
+from the reset input into the sent-detach register of an L1 MSHR, and at sixteen
+cores from the reset input into a bank request register of the arbiter. The default
+size is 1,399,329 cells with 208,626 registers (release 1.3: 1,342,594 and 199,309),
+because the fence filters, the banks' scan membership and the done tracking are kept
+for two slots per core, and every response held in an L1 keeps the translation that
+it carries and one mark per fence slot.
 
 Each L1 TLB entry keeps the compare mask of its size, worked out when it is filled, so
 the lookup does not decode the size. Several unit figures are smaller than in release
 1.3, which `dv/known_issues.txt` lists with their reasons: at the default size the
-walker (-7.5 ps, was +190 ps), the arbiter (+173 ps, was +406 ps), the L2's own logic
-(+1,286 ps, was +1,446 ps), the register file (+1,075 ps, was +1,230 ps), the output
-ports (+796 ps, was +908 ps), the walk cache (+247 ps, was +353 ps), the shootdown
-unit (+578 ps, was +682 ps), the walker allocator (+609 ps, was +710 ps) and the
-superpage array, the index lane and the L1 TLB by less, at the layout point the AXI
-master (+1,262 ps, was +1,721 ps), the index unit (+1,557 ps, was +1,837 ps), the
-walker (+243.1 ps, was +323 ps) and the register file by less, and at sixteen cores
-the L2's own logic (+845 ps, was +1,159 ps), the walker allocator (+650 ps, was
-+869 ps), the AXI master (+1,050 ps, was +1,155 ps), the pacing unit (+449 ps, was
-+522 ps), the index lane (+181 ps, was +248 ps), the arbiter (+232 ps, was +296 ps),
-the walker (+61.5 ps, was +97 ps) and the L1 TLB and the walk cache by less. The
-shootdown unit, the L1 TLB and its return path, the arbiter, the bank, the L2's own
-logic and the register file (one constant bit) have new RTL, so most of the other
-paths moved because synthesis built the whole design differently around them. The
-walker's worst path runs the same way at the layout point and at sixteen cores. The
-L1 TLB's runs at the default size from the arbiter's return register into the CAM's
-replacement marks, and at sixteen cores from the MSHR state of another L1 into an
-MSHR's sent-detach register. The synthesis tool trades slack for area once a path
-meets, so these figures are not the limits of the paths.
+walker allocator (+500 ps, was +710 ps), the output ports (+741 ps, was +908 ps), the
+register file (+1,076 ps, was +1,230 ps), the L2's own logic (+1,320 ps, was
++1,446 ps), the arbiter (+315 ps, was +406 ps) and the index lane (+219 ps, was
++269 ps), at the layout point the AXI master (+1,319 ps, was +1,721 ps) and the pacing
+unit (+564 ps, was +667 ps), and at sixteen cores the register file (+844 ps, was
++1,046 ps), the walk cache (+191 ps, was +373 ps), the pacing unit (+437 ps, was
++522 ps), the arbiter (+221 ps, was +296 ps), the L2's own logic (+1,092 ps, was
++1,159 ps), the shootdown unit (+419 ps, was +470 ps) and the superpage array and the
+L1 TLB by less. The shootdown unit, the L1 TLB and its return path, the arbiter, the
+bank, the L2's own logic, the register file (one constant bit) and the walker have new
+RTL, so most of the other paths moved because synthesis built the whole design
+differently around them. The L1 TLB's worst path runs at the default size and at
+sixteen cores from the arbiter's return register into the CAM's replacement marks. The
+synthesis tool trades slack for area once a path meets, so these figures are not the
+limits of the paths.
 
 The index lane runs from the core request fields through the key table choice, the
 two keyed rounds and the fold into the bank, set and key generation registers of the
 L1 MSHRs. In the first release 1.1 build it missed by 93 ps at the default size,
 because synthesis had joined the kept per-group domain decodes into one net that
 drove the whole key. Every key group, and the second round's permute key, now has a
-domain decode of its own that synthesis keeps apart, and the lane meets by 256 ps,
-476 ps and 181 ps in the final release 1.4 run (release 1.3: 269 ps, 473 ps and
+domain decode of its own that synthesis keeps apart, and the lane meets by 219 ps,
+518 ps and 264 ps in the final release 1.4 run (release 1.3: 269 ps, 473 ps and
 248 ps). Its slack has moved by up to 220 ps between builds with its RTL unchanged
 (`dv/known_issues.txt`). Built alone on the release 1.3 RTL, whose lane takes the
 47-bit page number into the same 64-bit state, the lanes meet 320 MHz before
@@ -318,6 +312,13 @@ the source; run in series they missed by 137 ps at the default size. Each domain
 encodes its own granted source, so the grant over domains selects a source number,
 and a domain's last source is written from its own encoder.
 
+The walker takes each PTE from the read buffer or, once an A/D update has landed, from
+its leaf register. The choice is a flag registered beside the walker's state, so the
+walker's worst path at all three points starts at that flag and runs through the PTE
+checks into the read address register of `gcr_walk_pos`. Decoded from the state, the
+choice put the state decode and its load of every PTE bit at the head of that path,
+which missed by 7.5 ps at the default size.
+
 The walker allocator picks a domain a cycle ahead of its bank and entry,
 so that no path runs from one bank's miss table through the allocator into another's,
 and a walk starts one cycle later than it did. No layout of the default size was run.
@@ -325,7 +326,7 @@ and a walk starts one cycle later than it did. No layout of the default size was
 ### Layout by unit
 
 The layout point (2 cores, a 512-entry L2, every other parameter at its minimum) is
-233,929 cells as one block in release 1.4 (release 1.3: 220,799), far above the 40,000 of a whole-block layout, so it is
+234,215 cells as one block in release 1.4 (release 1.3: 220,799), far above the 40,000 of a whole-block layout, so it is
 laid out unit by unit from `syn/config.mk` and `syn/constraints/gcr_top.sdc`.
 `make pnr` synthesizes every unit alone with the parameters that its parent gives it
 at that point, lays it out with the stock flow at the slow (WC) and fast (BC) corners,
@@ -386,7 +387,7 @@ count the nets of two or more pins that have wires.
 | `l2bank` | 4 | 31,596 | 12 | 4,428.7 | +1,156.8 | +34.1 | +1,527.7 | +32.7 | 0 | 31,158 of 31,158 | proved |
 | `l2sp` | 1 | 28,938 | 0 | 3,515.6 | +904.6 | +44.0 | +1,410.8 | +34.8 | 0 | 28,358 of 28,358 | proved |
 | `walloc` | 1 | 16,511 | 0 | 1,372.8 | +987.7 | +58.6 | +1,444.2 | +34.9 | 0 | 20,305 of 20,305 | proved |
-| `walkers` | 1 | 26,216 | 0 | 3,417.9 | +1,299.4 | +40.3 | +1,600.4 | +26.0 | 0 | 25,607 of 25,607 | proved |
+| `walkers` | 1 | 26,476 | 0 | 3,432.1 | +1,305.3 | +30.4 | +1,602.7 | +26.0 | 0 | 25,867 of 25,867 | proved |
 | `csr` | 1 | 19,585 | 0 | 2,534.3 | +1,709.7 | +37.0 | +1,811.5 | +33.2 | 0 | 19,556 of 19,556 | proved |
 
 The worst port path times of each unit at the slow corner, in ps, from the same run
@@ -403,7 +404,7 @@ setup time, the output time from the clock to the output port):
 | `l2bank` | 1,174.4 | 1,328.0 | 718.2 |
 | `l2sp` | 1,398.8 | 1,180.7 | 970.4 |
 | `walloc` | 927.8 | 1,351.1 | 887.3 |
-| `walkers` | 1,112.6 | 865.8 | 575.6 |
+| `walkers` | 1,049.6 | 909.2 | 569.7 |
 | `csr` | 761.4 | 434.0 | 130.1 |
 
 Every chain between units fits the 3,125 ps period. The report found chains into
@@ -415,10 +416,10 @@ longest chain from a register of each unit, with its port path times in ps.
 |---|---|---|---|
 | `l2bank` `fill_ready` 730.3 | `l2tlb` to `fill_valid` 440.4, `l2bank` to `s_req_ready` 149.9, `arb` to `s_l2req_ready` 787.5 | `l1tlb` `m_l2req_ready` 294.3 | 2,402.4 |
 | `sdn` `mop_valid` 487.7 | `l2bank` to `fill_ready` 177.0, `l2tlb` to `fill_valid` 440.4, `l2bank` to `s_req_ready` 149.9, `arb` to `s_l2req_ready` 787.5 | `l1tlb` `m_l2req_ready` 294.3 | 2,336.8 |
-| `walkers` `m_wres_valid` 625.6 | `l2tlb` to `fill_valid` 315.9, `l2bank` to `s_req_ready` 149.9, `arb` to `s_l2req_ready` 787.5 | `l1tlb` `m_l2req_ready` 294.3 | 2,173.2 |
+| `walkers` `m_wres_valid` 556.1 | `l2tlb` to `fill_valid` 334.1, `l2bank` to `s_req_ready` 149.9, `arb` to `s_l2req_ready` 787.5 | `l1tlb` `m_l2req_ready` 294.3 | 2,121.9 |
 | `l1tlb` `m_rsp_release` 912.6 | `arb` to `s_l1rsp_ready` 382.9 | `l1tlb` `m_rsp_ready` 795.7 | 2,091.2 |
 | `idx` `lane_bank` 1,878.4 | none | `l1tlb` `s_req_bank` 39.4 | 1,917.8 |
-| `walloc` `m_walk_req` 1,348.1 | none | `walkers` `s_walk_req` 549.0 | 1,897.1 |
+| `walloc` `m_walk_req` 1,348.1 | none | `walkers` `s_walk_req` 504.6 | 1,852.7 |
 | `l2tlb` `fill_valid` 458.5 | `l2bank` to `s_req_ready` 149.9, `arb` to `s_l2req_ready` 787.5 | `l1tlb` `m_l2req_ready` 294.3 | 1,690.2 |
 | `arb` `m_bank_req` 291.4 | `l2bank` to `sp_cmp_vmid` 90.3 | `l2sp` `cmp_vmid` 1,298.8 | 1,680.5 |
 | `l2sp` `wr_full` 1,131.7 | `l2tlb` to `stat_drop_domain` 203.1 | `csr` `stat_drop_domain` 33.8 | 1,368.6 |
@@ -432,18 +433,20 @@ index unit at the slow corner (+324.9 ps) and the smallest hold slack that of th
 shootdown unit at the slow corner (+11.5 ps). The equivalence checker proved every
 routed netlist in mode replace with registers free (not paired one to one), the RTL's
 unknown values not taken as don't-cares, and the L2's banks, superpage array and
-walker allocator compared at their pins. The L1 TLB was laid out with `make pnr-UNIT`
-on the final release 1.4 RTL (commit 3712736). The other nine units and the top were
-laid out on commit 82d5f43, whose RTL differs from it only in the L1 TLB, and the
-report was then written over all ten. `make gate` was run on the layout point's
-netlist of commit 3712736, and both of its checks passed. The walker allocator's 6,549
-pins do not fit the edge of its die with a pin on every second track, so its pins are
-placed on every track (`syn/config.mk`). No script or patch of an engineering change
-or a metal fix belongs to this layout. The shootdown unit grew from 3,405 to 4,956
-cells with the second fence slot of each core, the L1 TLB from 16,469 to 19,225 with
-the translation and slot marks of its held responses, the bank from 30,079 to 31,596
-and the arbiter from 19,048 to 19,344. Several slacks are smaller and several port
-path times and chains longer than in release 1.3, which `dv/known_issues.txt` lists.
+walker allocator compared at their pins. The walkers were laid out with
+`make pnr-UNIT` on the final release 1.4 RTL (commit 581b2f7), and the L1 TLB on
+commit 3712736, whose RTL differs from it only in the walker. The other eight units and the
+top were laid out on commit 82d5f43, whose RTL differs from it only in the L1 TLB and
+the walker, and the report was then written over all ten. `make gate` was run on the
+layout point's netlist of commit 581b2f7, and both of its checks passed. The walker
+allocator's 6,549 pins do not fit the edge of its die with a pin on every second
+track, so its pins are placed on every track (`syn/config.mk`). No script or patch of
+an engineering change or a metal fix belongs to this layout. The shootdown unit grew
+from 3,405 to 4,956 cells with the second fence slot of each core, the L1 TLB from
+16,469 to 19,225 with the translation and slot marks of its held responses, the bank
+from 30,079 to 31,596, the arbiter from 19,048 to 19,344 and the walkers from 26,216
+to 26,476. Several slacks are smaller and several port path times and chains longer
+than in release 1.3, which `dv/known_issues.txt` lists.
 
 ## Layout of the repository
 
