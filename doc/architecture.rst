@@ -1082,19 +1082,12 @@ hit them as well. ``c_starve_fill_alone`` names ct_spread_svinval, whose own
 coverage data at the default point hit it 16 times on seed 1.
 ``c_done_beside_other_drain`` names fence_drain_beside, the only one of the
 fence_drain tests whose own coverage data at the default point hit it (twice
-on seed 1). ``c_hold_end_unshown``, ``c_hold_end_offered`` and
-``c_drain_due_unshown`` name the tests written to reach them,
-discard_hold_port_busy and discard_hold_rsp_held. In the coverage run of
-commit d6b6d3c discard_hold_rsp_held hit ``c_hold_end_offered`` once, and
-discard_hold_port_busy was not yet registered, so the other two were not
-measured. ``c_window_closed_on_drain`` names the tests whose own coverage
-data at the default point hit it on seed 1, out of the twelve run when the
-fill check was made to end before completion (fence_smoke,
-fence_c4_valid_s3, fence_r2_superpage_fill, fence_fresh_fill,
-fence_drain_other, fence_drain_beside, fence_drain_match_other,
-fence_random, svinval_ops, svinval_random, svinval_v3 and
-fill_wait_fences). ``c_fill_after_window`` names fill_beside_held_drain, which hit it 8 times
-in the coverage run of commit d6b6d3c, and none of those twelve hit it.
+on seed 1). The points of the held-channel and
+constant-time release tests (``c_hold_end_unshown``, ``c_hold_end_offered``,
+``c_drain_due_unshown``, ``c_window_closed_on_drain``,
+``c_fill_after_window``, ``c_release_after_pass`` and ``c_pass_from_held``)
+name every test that hit them in the ``make coverage`` run of the fresh-clone
+CI run of commit 581b2f7.
 
 A walk counts towards a mode when it ends with a translation other than a
 retry. The mode is read from the walk request: the satp mode for kind S, the
@@ -1406,7 +1399,7 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
    * - held response beside a fence
      - ``c_window_closed_on_drain`` (gcr_sdn)
      - a slot's fill check has ended while the slot still waits for a held response that it marked
-     - ``fence_drain_beside`` ``fence_drain_match_other``
+     - ``fence_c1_held`` ``fence_c2_hit_a1`` ``fence_drain_match`` ``fence_drain_match_other`` ``fence_drain_beside`` ``fence_drain_release_due`` ``discard_hold_random`` ``fill_beside_held_drain``
    * - held response beside a fence
      - ``c_fill_after_window`` (gcr_top)
      - a bank writes a set-array fill or offers a superpage fill that a slot's filter matches, after the slot's fill check has ended and while the slot still waits for a held response that it marked
@@ -1454,23 +1447,23 @@ every guest with 4 KiB G-stage leaves, so only sv57_g_tables reaches the second
    * - constant-time release beside the merge
      - ``c_release_after_pass`` (gcr_l1tlb)
      - an L1 offers a release in its own cycle after the merge passed over the L1's response in the cycle before
-     - ``ct_release_merge``
+     - ``ct_release_merge`` ``ct_release_back_to_back`` ``ct_release_merge_held`` ``ct_release_merge_fetch`` ``ct_release_merge_random``
    * - constant-time release beside the merge
      - ``c_pass_from_held`` (gcr_l1tlb)
      - as ``c_release_after_pass``, with the passed-over response from the return buffer
-     - ``ct_release_merge_held``
+     - ``ct_release_merge_held`` ``ct_release_merge_fetch`` ``ct_release_merge_random``
    * - discard hold of a paced request
      - ``c_hold_end_unshown`` (gcr_l1tlb)
      - the discard hold of an MSHR ends in its release cycle while an earlier response that the core has not taken keeps the release off the port
-     - ``discard_hold_port_busy``
+     - ``discard_hold_port_busy`` ``fence_drain_release_due``
    * - discard hold of a paced request
      - ``c_hold_end_offered`` (gcr_l1tlb)
      - the discard hold of an MSHR ends in its release cycle while the release is offered and not taken
-     - ``discard_hold_rsp_held``
+     - ``discard_hold_rsp_held`` ``discard_hold_port_busy`` ``fence_drain_release_due``
    * - drain of a held release
      - ``c_drain_due_unshown`` (gcr_l1tlb)
      - a fence marks a due release that had not been offered by the end of the broadcast cycle
-     - ``discard_hold_port_busy``
+     - ``fence_drain_release_due`` ``discard_hold_random``
    * - 64 KiB pages in the L1
      - ``c_l1_hit_64k`` (gcr_l1tlb)
      - a lookup hits a 64 KiB entry

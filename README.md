@@ -114,15 +114,13 @@ results and the coverage gate. The 430 are the model self-test, 20 unit testbenc
 runs, the Spike cross-check (Sv57 included), and 124 top-level tests at each of the
 minimum, default and mixed points and 37 at the maximum point.
 For the final release 1.4 RTL, `bash .ci/run` was run the same way on a fresh clone
-of commit d6b6d3c on this 8-core machine and took 3,435 s. Lint and the structural
-check passed at every point, 587 tests passed and 5 were known (`fence_r10_all_cores`
-and `fence_all_cores_worst` at the default point, and `ct_release_merge` at the
-minimum, default and mixed points), 16 of 16 proofs passed, and so did 116 mutant
-results. The coverage gate failed on two cover points, because four top-level tests
-of the discard hold were missing from `HARNESS_TESTS` in that commit. Commit fa8a2a7
-registers them, and they pass at the minimum, default and mixed points. A fresh-clone
-run of fa8a2a7 then passed in 3,849 s: 599 tests passed with the same 5 known, 16 of 16 proofs, 116 mutant results and the coverage gate (224 of 224 cover points). The figures of the
-results table that name `make test` are those of its runs, seed 1, unless a row says
+of commit 581b2f7 on this 8-core machine and passed in 2,302 s: lint and the
+structural check at every point, 614 tests passed and 2 known (`fence_r10_all_cores`
+and `fence_all_cores_worst` at the default point), 16 of 16 proofs, 124 mutant
+results and the coverage gate. The 614 and 2 are the model self-test, 20 unit
+testbench runs, the Spike cross-check, and 176 top-level tests at each of the minimum,
+default and mixed points and 66 at the maximum point. Later commits change documents
+and the known-issues text only. The figures of the results table that name `make test` are those of its runs, seed 1, unless a row says
 otherwise.
 
 | Target | What it does |
@@ -194,10 +192,10 @@ and `make mutants` report those tests as known rather than failed.
 | Constant-time response time spread over A/D states and walk-cache hit patterns with the enables set, every translation mode, deadline from the specification's budget (design review A3) | 0 cycles | 0 cycles at min, default and mixed | `make test` (top/*/svadu_ct) |
 | Constant-time response time spread of the twelve modes and mode pairs (Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 and the nine two-stage pairs), with and without the A/D enables, deadline from the specification's budget | 0 cycles | 0 cycles at min, default and mixed (194 paced walks at the default point) | `make test` (top/*/ct_spread_modes) |
 | L2 hit rate after warm-up of a 64 KiB-page footprint twice the superpage array, default size (design review N1) | none | 1.000 (768 of 768 lookups over 256 ranges), the same as an equal footprint of 4 KiB pages | `make test` (top/default/napot_l2_reach) |
-| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 94.2% lines (655 of 695), 97.7% branches (694 of 710), over 169 runs, no exclusions, in the fresh-clone run of d6b6d3c | `make coverage` |
-| Test-plan cover points hit | every one | 224 of 224 in the fresh-clone run of fa8a2a7, whose coverage gate passed with 94.2% lines (655 of 695) and 97.7% branches (694 of 710). The run of d6b6d3c hit 222 of 224, missing `c_hold_end_unshown` and `c_drain_due_unshown` of `discard_hold_port_busy`, which fa8a2a7 registers (the fence operations, both slots busy, a slot done beside another slot's held response (`fence_drain_beside`), an ORDER and a FENCE waiting on an INVAL, the alternation taken and an inherited A/D write wait among them), including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
-| Proofs (SymbiYosys): `sdn` fence ports with two slots per core, done order of FENCE, INVAL and ORDER, each FENCE and INVAL broadcast once in acceptance order and a slot freed per complete INVAL (k-induction), `sdn_bound` FENCE done within its bound (bounded, depth 27), `sdn_batch` an ORDER behind two INVALs done within its bound (bounded, depth 30), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 16 of 16 pass in the fresh-clone run of d6b6d3c, `sdn_deadline` and `sdn_deadline_batch` (the FENCE and batch bounds by induction at two cores) and `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
-| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 115 rows (116 results with the check of the waiver count), 36 of them new in release 1.4 and drawn from its changed lines or written by hand for the done order, the alternation, the A/D write wait, the bank's starvation count, the per-slot drain, the release-cycle refetch and hold and the fill check window: 110 killed by their tests, m03, m27, m103 and m113 proved equivalent, and m41 waived, in the fresh-clone run of d6b6d3c | `make mutants` |
+| Line and branch coverage of `rtl/`, top-level tests at the default point and the RAM unit testbench | 90% lines, 90% branches | 94.2% lines (655 of 695), 97.7% branches (694 of 710), over 177 runs, no exclusions, in the fresh-clone run of 581b2f7 | `make coverage` |
+| Test-plan cover points hit | every one | 226 of 226 in the fresh-clone run of 581b2f7 (the fence operations, both slots busy, a slot done beside another slot's held response (`fence_drain_beside`), an ORDER and a FENCE waiting on an INVAL, the alternation taken, an inherited A/D write wait, the end of a paced request's discard hold with its release unshown and offered, and a release in its cycle after the merge passed over a hit or a return-buffer response of its L1 among them), including a walk of each of the fifteen modes and mode pairs, a level-4 leaf at each stage (`c_leaf_256t_g_table` reached by `sv57_g_tables`), each detach source and `c_fence_write_issue` (`svadu_fence_issue`) | `make coverage` |
+| Proofs (SymbiYosys): `sdn` fence ports with two slots per core, done order of FENCE, INVAL and ORDER, each FENCE and INVAL broadcast once in acceptance order and a slot freed per complete INVAL (k-induction), `sdn_bound` FENCE done within its bound (bounded, depth 27), `sdn_batch` an ORDER behind two INVALs done within its bound (bounded, depth 30), `miss` one walk per page and context and every waiter answered once, `l2oq` and `l1ret` nothing lost, doubled or reordered, `gcr_arb` bank grant within NDOMAINS-1 grants to other domains, `gcr_repl` and `gcr_l2bank_fill` no fill over another domain and none with an empty mask (with the NAPOT flag rules), `gcr_ctpace` paced response offered in its release cycle, `gcr_axi` one read per ID and every beat to its walker, one transaction per ID with writes only to the address of that ID's last exclusive read and no B stall, `l1cam` no two L1 entries match one lookup under the newest-fill rule, 64 KiB pages included, `walk_ad` no exclusive access after a walk's stale mark, one transaction at a time, writes of the value read with only A and D added and at most two exclusive pairs per update | every job passes | 16 of 16 pass in the fresh-clone run of 581b2f7, `sdn_deadline` and `sdn_deadline_batch` (the FENCE and batch bounds by induction at two cores) and `miss_detach` (a detached miss-table entry neither joins nor is joined, bounded at depth 12) included (sizes, depths and run times in `doc/formal.rst`) | `make formal` |
+| Mutants (deliberate test bugs, `doc/mutants.rst`) | every row killed or proved equivalent, at most two waived | 123 rows (124 results with the check of the waiver count), 44 of them new in release 1.4 and drawn from its changed lines or written by hand for the done order, the alternation, the A/D write wait, the bank's starvation count, the per-slot drain, the release-cycle refetch and hold, the fill check window, the core port's offer to each L1 and the order of a shown release: 118 killed by their tests, m03, m27, m103 and m113 proved equivalent, and m41 waived, in the fresh-clone run of 581b2f7 | `make mutants` |
 | Gate-level checks of the layout point's netlist: `gate_smoke`, and control outputs known after reset from unknown state | pass | both pass on the netlist of the final release 1.4 RTL (commit 581b2f7), the reset check with every port of the top connected, every valid and ready output in its control vector and every ready output in its accepting vector | `make gate` (run by `make pnr`) |
 | Cells at the default size | none | 1,399,329 cells, 208,626 registers | `make timing` |
 | Worst slack at the default size, 320 MHz | 0 ps | +156 ps before buffering (L1 TLB; the reset input, -160 ps, is left to the reset tree and listed in `dv/known_issues.txt`), +4 ps by the layout estimate | `make timing` |
