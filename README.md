@@ -177,7 +177,7 @@ and `make mutants` report those tests as known rather than failed.
 | FENCE that only clears, of one domain, while another core holds an unrelated response (design review R24) | `done` in A+4, the specification's rule | A+4 at the minimum and default points; a held response that the operation matches delays `done` to 2 cycles after the core takes it | `make test` (top/*/fence_drain_other, fence_drain_match_other) |
 | Unrelated FENCE while a core holds a paced release whose request was discarded twice (design review R25) | accepted when offered from the release cycle on, `done` in A+4 | accepted in the release cycle with the port busy or free, and when offered 5 cycles after it while the core held its channel 600 cycles, `done` in A+4, at the minimum and default points | `make test` (top/*/discard_hold_rsp_held, discard_hold_port_busy) |
 | L2 refill by another core while an operation waits for a held response that it matches (design review R25) | an L2 hit, 7 cycles after acceptance | 7 cycles with one walk of the page, for FENCEs with no filter, an ASID filter and an address, and for an INVAL, on 4 KiB and 2 MiB pages, at the minimum, default and mixed points | `make test` (top/*/fill_beside_held_drain) |
-| Paced response beside a response of the same core that the port took in the cycle before its release, core always ready (design review R26) | exactly D cycles after acceptance, no overrun | on time in 50 of 50 swept cases with a data L1 hit passed over, 56 of 56 with a response from the return buffer or a hit, 54 of 54 with the release in the instruction L1, and 200 of 200 at random; with the core ready at random, every late release follows a response refused in the cycle before and is counted; two releases of one L1 in consecutive cycles behind a refused response leave in the second and third cycle with one overrun; at the minimum, default and mixed points | `make test` (top/*/ct_release_merge, ct_release_merge_held, ct_release_merge_fetch, ct_release_merge_random, ct_release_back_to_back) |
+| Paced response beside a response of the same core that the port took in the cycle before its release, core always ready (design review R26) | exactly D cycles after acceptance, no overrun | on time in 50 of 50 swept cases around a passed-over data L1 hit, 56 of 56 around passed-over responses of the return buffer, 54 of 54 with the release in the instruction L1, and 200 of 200 at random; with the core ready at random, every late release follows a response refused in the cycle before and is counted; of two releases of one L1 in consecutive cycles behind a response refused in the cycle before the first, the second leaves in its own cycle and the first in the cycle after it, with one overrun (24 of 24 cases as the specification gives); at the minimum, default and mixed points | `make test` (top/*/ct_release_merge, ct_release_merge_held, ct_release_merge_fetch, ct_release_merge_random, ct_release_back_to_back) |
 | Address and wide fences with all eight cores fencing in one cycle, default size, every key drawn | at most 32 and 80 cycles | 134 cycles for the last of eight address fences, with or without six walks in flight, and up to 125 and 104 cycles with address and ASID-wide fences mixed beside six walks in flight (16 and 76 with `domain_only` set); missed, listed in `dv/known_issues.txt`. The mixes drawn by fence_r10_all_cores give up to 72 and 94 | `make test` (top/default/fence_all_cores_worst, seed 1, and seed 2 with `HARNESS_ARGS=+seed=2`; fence_r10_all_cores) |
 | Split fences, default size, six walks in flight that the invalidations do not match: eight address INVALs of one core then an ORDER, and eight ASID-wide INVALs then an ORDER, from the first INVAL's acceptance to the ORDER's done | at most 144 and 320 cycles | 135 and 273 cycles | `make test` (top/default/svinval_perf) |
 | ORDER with no invalidation in flight, acceptance to done, every size | at most 2 cycles | 1 cycle | `make test` (top/*/svinval_perf) |
