@@ -1233,10 +1233,9 @@ killed, each on seed 1.
      - 0
      - 0
 
-The table now holds 123 rows. The rows of the other units were not run again,
-and the full mutant run has not been done with the new rows, so the other
-results are those of each row's last run. By those, 118 rows are killed, four
-are proved equivalent (m03, m27, m103 and m113) and one is waived (m41).
+The table now holds 123 rows. In the full mutant run of the fresh-clone CI
+run of commit 581b2f7, 118 rows are killed, four are proved equivalent (m03,
+m27, m103 and m113) and one is waived (m41).
 
 .. list-table:: Rows of the offer at the core port (deliberate test bugs, never part of the product)
    :header-rows: 1
